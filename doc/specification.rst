@@ -1,0 +1,508 @@
+Veery-L1T functional specification
+==================================
+
+Veery-L1T is a calorimeter jet and dijet-mass trigger processor on one
+360.72 MHz clock (``clk_i``). It sees one bunch crossing in nine, so a new
+event arrives every 81 clocks. For every event it takes 4,032 towers
+(56 eta rows by 72 phi columns) over 36 lanes, finds 9x9 jets with pile-up
+subtraction, keeps the 12 hardest, forms all 66 pair masses and 32 trigger
+items, and throttles accepts with byte-based leaky buckets. Every stage after
+the link receivers is a fixed pipeline without stall, so the decision for
+every event leaves a constant number of clocks after its nominal trailer.
+Errors change data and flags, never timing.
+
+This note gives every rule and number that the reference model and the tests
+need. Ports and registers are in *Veery-L1T interface*. The unit structure is
+in *Veery-L1T microarchitecture*.
+
+Event timebase
+--------------
+
+The aligner owns an event counter that runs through phases 0 to 80. Phase 0
+of an event is the clock at which the header of a lane without skew reaches
+the lane input. All other timing is given in phases of the event it belongs
+to, and phases past 80 belong to the same event while the next one has
+already started.
+
+==========================  ===========  ==========================================
+point                       phase        note
+==========================  ===========  ==========================================
+nominal header              0
+nominal trailer             57           latency reference for L
+latest on-time trailer      69           ``SKEW_MAX`` = 12
+row ``r`` due               15 + r       ``1 + r + SKEW_MAX + 2``
+lane verdicts final         72
+release of row ``r``        73 + r       rows 0 to 55 at 73 to 128
+decision                    175          L = 118 clocks after phase 57
+==========================  ===========  ==========================================
+
+A lane may start its frame from 2 clocks before phase 0 (jitter) to 12 clocks
+after it (skew) and still be on time in every row, provided it sends its words
+back to back.
+
+Lanes and frames
+----------------
+
+Lane ``l`` carries phi columns ``2l`` (bits 15:0 of each row word) and
+``2l+1`` (bits 31:16) for all 56 eta rows. A frame is 58 words:
+
+==========  ===========================================================
+word        content
+==========  ===========================================================
+0           header
+1 to 56     row words for eta rows 0 to 55 in order
+57          trailer: CRC-32 of words 0 to 56, ``tlast`` set
+==========  ===========================================================
+
+The CRC is the one of zlib (``zlib.crc32``) over the 228 bytes of words 0 to
+56, each word taken little-endian (bits 7:0 first).
+
+Header word:
+
+========  =============  ===============================================
+bits      field          check
+========  =============  ===============================================
+11:0      crossing ID    equal to the expected crossing ID of the event
+15:12     slot           equal to the ``SLOT`` register
+21:16     lane number    equal to the physical lane index
+23:22     reserved       not checked
+31:24     marker         equal to ``0xF7``
+========  =============  ===============================================
+
+Tower word (16 bits):
+
+========  ==================  ==================================================
+bits      field               use
+========  ==================  ==================================================
+9:0       ET                  jet finding, full scale 1,023
+12:10     hadronic fraction   parity only, kept for later clustering
+13        fine grain          parity only, kept for later clustering
+14        saturation          forces full-scale ET and the saturation flag
+15        parity              even parity over all 16 bits
+========  ==================  ==================================================
+
+Receivers
+~~~~~~~~~
+
+Every receiver is always ready (``tready`` high) outside reset. It takes the
+first word after reset, or after a frame has ended, as a header. A frame ends
+at the word that carries ``tlast``. The frame has a length error when
+``tlast`` comes on a word before word 57, or word 57 arrives without it.
+After a missing ``tlast`` the receiver discards words up to and including the
+next word with ``tlast``, and the word after that is taken as a header. Note
+that this also loses the following frame when the sender dropped ``tlast``
+altogether. A header with a wrong marker also makes the receiver discard up
+to the next ``tlast``.
+
+Row words enter a 16-word skew FIFO two clocks after they reach the lane
+input. A push into a full FIFO is an overflow, and the frame is zeroed.
+
+Lock
+~~~~
+
+The lock finds phase 0 and the expected crossing ID from the majority of the
+enabled lanes, so that no single lane can stop or misplace it.
+
+#. The search starts when ``RUN`` is set, the tables are initialized and no
+   event is being released. A search counter ``q`` starts at 0.
+#. Window A is ``q`` from 81 to 161 and window B from 162 to 242. For every
+   enabled lane and window the first header that reaches the lane input inside
+   the window is recorded with ``h = q mod 81`` and
+   ``b = (crossing ID - 9 * floor(q / 81)) mod ORBIT``. The record is valid
+   when its frame ends with a good CRC, marker, lane number, slot and length
+   before ``q`` = 324. The crossing ID is not checked here.
+#. Every valid record ``i`` is a candidate. Record ``j`` of another or the
+   same lane belongs to it when ``d = (h_j - h_i) mod 81`` is at most
+   ``SKEW_MAX`` and ``b_j = b_i - 9 * [h_j < h_i]`` (mod ``ORBIT``). The
+   candidate's count is the number of lanes with at least one record that
+   belongs to it.
+#. The candidate with the highest count wins, and on equal counts the one
+   found first, in the order lane 0 window A, lane 0 window B, lane 1 window
+   A and so on. The lock is taken when the winning count is more than half
+   the number of enabled lanes. Otherwise the search starts again from step 2
+   with ``q`` reset.
+#. Phase 0 is then every clock with ``q mod 81 = h`` of the winner, and the
+   expected crossing ID at such a clock is ``b + 9 * floor(q / 81)`` of the
+   winner (mod ``ORBIT``). The first event starts at the first such clock
+   with ``q`` at least 405.
+
+With no lane enabled, the lock is taken at ``q`` = 405 with phase 0 there and
+an expected crossing ID of 0. Once locked, the counter runs free, and the
+expected crossing ID advances by 9 per event modulo ``ORBIT`` (default
+3,564). Events run with every lane zeroed if all lanes stop.
+
+Clearing ``RUN`` or writing ``RESYNC`` takes effect at the next phase 0: no
+new event starts, and every event already started is assembled, released and
+decided. After the release of the last event ends, the aligner is idle
+(``RUN`` clear) or searches again (``RESYNC`` with ``RUN`` set). During a
+search, clearing ``RUN`` stops it at once and ``RESYNC`` restarts it.
+
+Alignment and lane verdicts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At phase ``15 + r`` the aligner takes row ``r`` of the current frame from
+every lane FIFO that holds it at its head and writes the assembled 1,152-bit
+row into the frame store. A lane whose row ``r`` is not at the head at that
+clock is late for the whole event, and the rest of its frame is discarded as
+it arrives.
+
+At phase 72 every lane has one verdict. The first of the following that holds
+is taken:
+
+=====  ==========  ================================================================
+code   verdict     condition
+=====  ==========  ================================================================
+0      good        none of the below
+1      disabled    the lane's enable bit is clear
+2      length      length error in the event's frame
+3      header      marker, lane number, slot or crossing ID wrong
+4      crc         frame complete with a CRC mismatch
+5      overflow    skew FIFO overflow during the frame
+6      late        a row not at the FIFO head when due, no frame, or frame not
+                   complete by phase 72
+=====  ==========  ================================================================
+
+The event's frame of a lane is the first frame whose header arrives from phase
+-2 on. A frame whose header arrives more than 2 clocks early belongs to the
+previous event, so it is discarded as excess and the lane is late for the
+event.
+
+From phase 73 the aligner releases rows 0 to 55, one per clock, with the
+towers of every lane whose verdict is not good forced to zero. Each event
+carries a tag: the expected crossing ID, a 16-bit event number that counts
+released events from reset, and the settings bank.
+
+Event quality word
+~~~~~~~~~~~~~~~~~~
+
+The quality word holds one bit per lane (set for every verdict other than
+good, disabled included) and 16 flag bits:
+
+=====  ===============  ===================================================
+bit    name             set when
+=====  ===============  ===================================================
+0      lane_error       a lane verdict is length, header, crc, overflow or late
+1      late             a lane verdict is late
+2      crc              a lane verdict is crc
+3      header           a lane verdict is header
+4      length           a lane verdict is length
+5      overflow         a lane verdict is overflow
+6      parity           a tower had a parity error
+7      saturated        a tower was saturated after conditioning
+8      auto_masked      a tower of the event had its auto-mask bit set
+15:9   reserved         zero
+=====  ===============  ===================================================
+
+Tower conditioning
+------------------
+
+Each tower of a released row is conditioned in this order:
+
+#. A tower of a lane with a verdict other than good is zero.
+#. A tower whose 16 bits have odd parity becomes zero and counts as a parity
+   error.
+#. A tower whose manual mask bit or auto-mask bit is set becomes zero.
+#. A tower with the saturation bit set, or ET equal to 1,023, keeps ET 1,023
+   and the saturation flag, and counts as saturated.
+#. Otherwise ET becomes ``min(floor(ET * SCALE[row] / 256), 1022)``, with
+   ``SCALE`` a 10-bit factor per eta row (default 256).
+
+The zero-suppressed count of an event is the number of conditioned towers with
+ET above ``ZS_THRESHOLD``.
+
+Hot-tower monitor
+~~~~~~~~~~~~~~~~~
+
+Every tower has an 8-bit occupancy count and an auto-mask bit. A tower *fires*
+in an event when its raw ET (before masking) reaches ``HOT_THRESHOLD`` or its
+raw saturation bit is set. For every tower of an event:
+
+* a tower of a lane that is not good, or with a parity error, keeps its count
+  and mask bit;
+* otherwise the count rises by ``HOT_RISE`` when the tower fires and falls by
+  ``HOT_FALL`` when it does not, saturating at 0 and 255;
+* the mask bit is set when the new count is at least ``HOT_MASK_LEVEL`` and
+  cleared when it is at most ``HOT_RELEASE_LEVEL``, and kept otherwise.
+
+The mask bits used to condition event ``k`` are those left by event ``k-1``.
+With ``HOT_ENABLE`` clear, counts and mask bits are held and no tower is
+auto-masked. A tower firing in every event is masked from event
+``ceil(HOT_MASK_LEVEL / HOT_RISE) + 1`` after it starts firing, the second
+event after the programmed window.
+
+A clear request makes the next event write zero to every count and mask bit
+while it is still conditioned with the old mask bits.
+
+Jet finding
+-----------
+
+Every centre ``(c, p)`` with ``c`` in 0 to 55 and ``p`` in 0 to 71 has:
+
+* the 9x9 sum ``S`` of conditioned ET over rows ``c-4`` to ``c+4`` and phi
+  ``p-4`` to ``p+4``;
+* four 3x9 strips: top over rows ``c+5`` to ``c+7`` and phi ``p-4`` to
+  ``p+4``, bottom over rows ``c-7`` to ``c-5``, right over rows ``c-4`` to
+  ``c+4`` and phi ``p+5`` to ``p+7``, left over phi ``p-7`` to ``p-5``;
+* the saturation flag, the OR of the saturation flags in the 9x9 window.
+
+Phi wraps modulo 72 everywhere. Rows outside 0 to 55 hold zero.
+
+Local maximum
+~~~~~~~~~~~~~
+
+The local-maximum test compares the conditioned ET ``E`` of the centre tower
+with the 80 other towers of its 9x9 window, not the 9x9 sums. Comparing sums
+would move an isolated narrow jet to the corner of a plateau of equal sums
+and lose it at the seed cut.
+
+A neighbour at offset ``(dr, dp)`` with ``dr, dp`` in -4 to 4 comes *earlier*
+when ``dr < 0``, or ``dr = 0`` and ``dp < 0``, and *later* otherwise. The
+centre is a local maximum when ``E`` is strictly greater than every earlier
+neighbour and greater than or equal to every later neighbour. Neighbours in
+rows outside 0 to 55 do not exist and are not compared. Phi neighbours wrap.
+
+A tower of ET 0 is never a local maximum, because the earlier neighbours in
+its own row always exist. Two local maxima are at least 5 rows or 5 phi
+apart, so a row holds at most one in any 4 adjacent phi positions.
+
+Pile-up and seed
+~~~~~~~~~~~~~~~~
+
+The pile-up estimate is the sum of the three lowest strips, the four strips
+minus the largest. A jet candidate exists at ``(c, p)`` when:
+
+* the centre is a local maximum,
+* ``E`` is at least ``SEED_THRESHOLD``, and
+* ``S`` minus pile-up is above zero.
+
+Its raw ET is ``S`` minus pile-up (17 bits, at most 82,863), and its
+saturation flag is the window's.
+
+Each row is compacted into 18 slots, slot ``s`` holding the candidate of phi
+``4s`` to ``4s+3`` if there is one.
+
+Calibration
+-----------
+
+Every row maps to one of 16 eta bins through ``CALIB_BIN[row]``. The raw ET
+selects one of 32 ET bins:
+
+* raw ET below 8: bin ``floor(raw / 2)``;
+* otherwise, with ``m`` the index of the highest set bit (3 to 16): bin
+  ``2 * (m - 3) + 4 + bit m-1 of raw``.
+
+Each LUT entry holds an 18-bit unsigned multiplier ``M`` (1,024 is 1.0) and a
+16-bit two's complement offset ``O``. The calibrated ET is
+``floor(raw * M / 1024) + O``. A result below zero becomes zero. A result
+above 65,535 becomes 65,535 and sets the jet's saturation flag. A saturated
+candidate bypasses the LUT and takes ET 65,535 with its flag. After reset
+every entry is identity (``M`` = 1,024, ``O`` = 0), so a raw ET above 65,535
+saturates.
+
+Sorting
+-------
+
+Jets order by calibrated ET (higher first), then row (lower first), then phi
+(lower first). The event list holds the first 12 jets in this order, valid
+jets first and empty slots (all fields zero) after them.
+
+Energy sums
+-----------
+
+A listed jet enters the sums when its ET is at least ``HT_JET_THRESHOLD`` and
+its row is within ``HT_ETA_MIN`` to ``HT_ETA_MAX`` inclusive.
+
+* ``HT`` is the sum of their ET (20 bits).
+* With ``C[p] = floor(65536 * cos(2*pi*(p + 0.5)/72) + 0.5)`` and ``S[p]`` the
+  same with sine (18-bit two's complement), ``MHT_X = floor(-sum(ET * C[phi])
+  / 65536)`` and ``MHT_Y`` the same with ``S``. Each is 21-bit two's
+  complement.
+* ``MHT2 = MHT_X^2 + MHT_Y^2`` (41 bits).
+
+``HT_PASS[n]`` is ``HT >= HT_THRESHOLD[n]`` and ``MHT_PASS[n]`` is
+``MHT2 >= MHT2_THRESHOLD[n]``, for n = 0 to 3.
+
+Pair masses
+-----------
+
+All 66 pairs ``(i, j)`` with ``i < j`` of the list are evaluated, numbered in
+the order (0,1), (0,2), ..., (0,11), (1,2), ..., (10,11). A pair is valid when
+both jets are. ``dEta = |row_i - row_j|`` (0 to 55) and
+``dPhi = min(|phi_i - phi_j|, 72 - |phi_i - phi_j|)`` (0 to 36). The mass is
+
+    m² = 2 · ET_i · ET_j · ((cosh(0.087 · dEta) - 1) + (1 - cos(5° · dPhi)))
+
+in units of ET LSB squared, evaluated bit for bit as follows. All roundings
+of table values are ``floor(x + 0.5)``.
+
+#. Cosh term. ``A = cosh(0.087 * dEta) - 1``. For dEta = 0 the entry is zero.
+   Otherwise ``e_A = floor(log2(A * 2^26)) - 17`` and
+   ``m_A = floor(A * 2^(26 - e_A) + 0.5)``, clamped to 262,143; then
+   ``A26 = m_A << e_A``.
+#. Cos term. ``B16 = floor((1 - cos(5° * dPhi)) * 65536 + 0.5)`` in 2.16
+   format, and ``B26 = B16 << 10``.
+#. Factor. ``F = A26 + B26`` (unsigned, at most 33 bits). If ``F`` is zero
+   the code is 0. Otherwise with ``k`` the index of its highest set bit,
+   ``m_F = F >> (k - 17)`` when ``k >= 17`` and ``F << (17 - k)`` otherwise,
+   and ``e_F = k - 17``.
+#. ET product. ``P = ET_i * ET_j``. If ``P`` is zero the code is 0. With
+   ``n`` the index of its highest set bit, ``m_P = P >> (n - 23)`` when
+   ``n >= 23`` and ``P << (23 - n)`` otherwise, and ``e_P = n - 23``.
+#. Product. ``Q = m_P * m_F`` (42 bits, its highest set bit is 40 or 41).
+   With ``t`` that index, ``m_Q = Q >> (t - 17)``.
+#. The value is ``m_Q * 2^(t - 17 + e_P + e_F - 26 + 1)``. Its exponent is
+   ``E = t + e_P + e_F - 25``, the index of its highest set bit, so that
+   ``m² = m_Q * 2^(E - 17)``.
+#. The code is 24 bits: ``{E + 16, m_Q}`` with 6 exponent bits above 18
+   mantissa bits. ``E + 16`` below 1 gives code 0, and above 62 gives all
+   ones.
+#. Every valid pair with a saturated jet has the code all ones (``0xFFFFFF``).
+   An invalid pair has code 0 and dEta 0.
+
+Codes order as the values do, so thresholds are programmed as codes and
+compared as unsigned integers. The engine reports every pair's code and dEta,
+the maximum code over the valid pairs, and for each of 8 windows the number
+of valid pairs with ``M2_LOW <= code <= M2_HIGH`` and
+``DETA_LOW <= dEta <= DETA_HIGH``.
+
+For jets at least 5 rows or 5 phi apart the factor is at least 0.0937, and
+the code is within 2^-11 relative of a float64 evaluation of the formula on
+the same ET, dEta and dPhi.
+
+Trigger menu
+------------
+
+Shared conditions are formed once per event:
+
+* 8 jet conditions, each the count of listed jets with ET at least
+  ``JET_ET`` and row within ``JET_ETA_MIN`` to ``JET_ETA_MAX`` inclusive,
+* ``HT_PASS[3:0]`` and ``MHT_PASS[3:0]``,
+* the 8 window counts,
+* the quality flags.
+
+Each of the 32 items has enable bits for five terms. The item is true when at
+least one term is enabled and every enabled term holds:
+
+=========  ====================================================================
+term       holds when
+=========  ====================================================================
+jet        count of jet condition ``JET_SEL`` is at least ``JET_MIN``
+ht         ``HT_PASS[HT_SEL]``
+mht        ``MHT_PASS[MHT_SEL]``
+mass       count of window ``WIN_SEL`` is at least ``WIN_MIN``
+veto       ``quality flags & VETO_MASK`` is zero
+=========  ====================================================================
+
+A true item passes its prescaler. Each item has a 24-bit accumulator and a
+24-bit ratio ``P`` with 8 fraction bits (256 is 1.0). On every event in which
+the item is true, ``a = acc + 256``; if ``a >= P`` the item passes and
+``acc = a - P``, otherwise it does not and ``acc = a``. A ratio below 256
+acts as 256. Accumulators clear at reset only. A passed item then fires
+unless its bit in ``ITEM_MASK`` is set.
+
+Throttle
+--------
+
+Every bucket (32 item buckets and one global bucket) is the byte-based leaky
+bucket of Yoshigoe and Christensen's rate control for IEEE 802.3. A bucket has
+a level, a credit per tick and a depth. The tick is one event. At every event,
+before the decision, ``level = min(level + CREDIT, DEPTH)``. Levels are zero
+after reset.
+
+The event cost is ``COST_BASE + COST_PER_TOWER * zs_count``. A fired item is
+eligible when its bucket level is at least the cost. The event is accepted
+when
+
+* at least one item is eligible,
+* the global level is at least the cost,
+* every enabled trigger rule allows it, and
+* ``daq_busy_i``, after its two-flop synchronizer, is low at the decision.
+
+On accept the cost is taken from the global bucket and from every eligible
+item's bucket. Nothing is taken otherwise.
+
+A trigger rule ``n`` with ``RULE_MAX`` = N and ``RULE_WINDOW`` = W allows an
+accept when fewer than N accepts fell in the W - 1 events before this one, so
+that no W consecutive events hold more than N accepts. N is 1 to 16 and W is
+1 to 4,095.
+
+A bucket's depth must be at least ``COST_BASE + COST_PER_TOWER * 4032 - 1 +
+CREDIT``. Every bucket below that sets its bit in ``CFG_ERROR``. The bucket
+still runs.
+
+An event that had at least one fired item but was not accepted counts once in
+each veto counter whose cause held: busy, rule, global bucket, no eligible
+item.
+
+With a cost of 1,500, a credit of 12 and a depth of 1,511, a stream of events
+that fire one item is accepted exactly every 125 events once the level has
+first reached the cost.
+
+Outputs
+-------
+
+Every event gives one decision pulse at phase 175 (``L`` = 118) with the
+accept bit, the crossing ID and the fired items.
+
+Every event also gives one jet record of 47 words of 64 bits on the jet output
+stream, ``tlast`` on the last word:
+
+=======  ==========  ===========================================================
+word     bits        field
+=======  ==========  ===========================================================
+0        63:56       marker ``0xA5``
+0        55:44       crossing ID
+0        43:28       event number
+0        27          a record was dropped since the previous record
+0        26          accept
+1        63:48       quality flags
+1        35:0        quality lane bits
+2 to 7   31:0        jet ``2(w-2)``
+2 to 7   63:32       jet ``2(w-2)+1``
+8        19:0        HT
+8        52:32       MHT_X
+9        20:0        MHT_Y
+10       40:0        MHT2
+11       23:0        maximum m² code
+11       27:24       HT_PASS
+11       31:28       MHT_PASS
+11       63:32       fired items
+12       55:0        window counts, window ``n`` in bits ``7n+6:7n``
+13       31:0        eligible items
+13       32          accept
+13       36:33       veto causes (busy, rule, global, no eligible item)
+14 to 46 31:0        pair ``2(w-14)``: dEta in 29:24, code in 23:0
+14 to 46 63:32       pair ``2(w-14)+1``, same layout
+=======  ==========  ===========================================================
+
+A jet is 32 bits: valid (31), saturation (30), row (29:24), phi (22:16) and
+ET (15:0). Unused bits are zero.
+
+The output buffer holds two records. When a new record finds no room for all
+of its 47 words, it is dropped whole, counted, and the next record that is
+written carries the drop bit. The decision is never delayed.
+
+Settings
+--------
+
+Software writes settings into a staging copy. Writing 1 to ``COMMIT`` copies
+the staging copy into the bank that the events in flight do not use, and the
+next event to start its release carries that bank's index and reads every
+setting from it in every unit. An event is in flight from the release of its
+row 0 to its decision. While another event still names the other bank, the
+commit is pending, ``COMMIT`` reads 1, and every write to a staging register
+or to ``COMMIT`` waits (``PREADY`` low) until the copy is made.
+
+The manual mask array, the calibration LUT and the hot-tower counters are not
+banked. Their writes are carried out between rows or between events, and an
+event in flight may see the old or the new content of the entries touched.
+
+Resets
+------
+
+``rst_ni`` is the only reset. It is asserted asynchronously and released
+through a synchronizer. While it is asserted no lane or APB transfer is
+accepted and no output is valid. After release the block is idle, unlocked,
+with its default settings, and initializes the calibration LUT and hot-tower
+memory before it sets ``INIT_DONE``. Events in flight at reset are lost. An
+APB access to a table before ``INIT_DONE`` waits.

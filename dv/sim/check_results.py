@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Fail unless a cocotb run executed tests and every one passed.
+
+A test listed in the known-failures file may fail without failing the run.
+A missing or empty results file, a simulator error exit or an assertion
+message in the log is a failure.
+"""
+import argparse
+import re
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+ASSERT_PATTERN = re.compile(r"assertion \S+ failed|^ERROR: .*\.sv:\d+", re.MULTILINE)
+
+
+def load_known(path):
+    known = set()
+    if path and Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                known.add(line)
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--log", required=True)
+    parser.add_argument("--sim-exit", type=int, default=0)
+    parser.add_argument("--known", default=None)
+    args = parser.parse_args()
+
+    known = load_known(args.known)
+    results = Path(args.results)
+    if not results.exists():
+        print(f"FAIL: no results file {results} (simulator exit {args.sim_exit})")
+        print(f"see {args.log}")
+        return 1
+
+    root = ET.parse(results).getroot()
+    passed, failed, known_failed = [], [], []
+    for case in root.iter("testcase"):
+        name = f"{case.get('classname')}.{case.get('name')}"
+        bad = case.find("failure") is not None or case.find("error") is not None
+        if not bad:
+            passed.append(name)
+        elif name in known:
+            known_failed.append(name)
+        else:
+            failed.append(name)
+
+    log_text = Path(args.log).read_text(errors="replace") if Path(args.log).exists() else ""
+    assert_hits = ASSERT_PATTERN.findall(log_text)
+
+    for name in passed:
+        print(f"PASS {name}")
+    for name in known_failed:
+        print(f"KNOWN-FAIL {name}")
+    for name in failed:
+        print(f"FAIL {name}")
+
+    ok = True
+    if not passed and not known_failed and not failed:
+        print("FAIL: no test executed")
+        ok = False
+    if failed:
+        ok = False
+    if assert_hits and not known_failed:
+        print(f"FAIL: {len(assert_hits)} assertion message(s) in {args.log}, first: {assert_hits[0]}")
+        ok = False
+    if args.sim_exit != 0 and not known_failed:
+        print(f"FAIL: simulator exit code {args.sim_exit}, see {args.log}")
+        ok = False
+    print(f"{len(passed)} passed, {len(failed) + len(known_failed)} failed")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,22 @@
+// Reset synchronizer: asserts asynchronously, releases on the clock.
+module vy_rst_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [STAGES-1:0] chain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_q <= '0;
+    end else begin
+      chain_q <= {chain_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = chain_q[STAGES-1];
+
+endmodule

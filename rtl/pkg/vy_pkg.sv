@@ -1,0 +1,417 @@
+// Shared widths, records and settings of the Veery-L1T trigger.
+package vy_pkg;
+
+  // GEOMETRY
+  localparam int unsigned N_LANES = 36;
+  localparam int unsigned N_ROWS = 56;
+  localparam int unsigned N_PHI = 72;
+  localparam int unsigned N_TOWERS = N_ROWS * N_PHI;
+  localparam int unsigned ROW_W = 6;
+  localparam int unsigned PHI_W = 7;
+  localparam int unsigned LANE_W = 6;
+  localparam int unsigned TOWERS_PER_LANE = 2;
+
+  // EVENT TIMEBASE
+  localparam int unsigned EVENT_CLKS = 81;
+  localparam int unsigned PHASE_W = 8;
+  localparam int unsigned SKEW_MAX = 12;
+  localparam int unsigned JITTER_MAX = 2;
+  localparam int unsigned RX_DELAY = 2;
+  localparam int unsigned FRAME_WORDS = 58;
+  localparam int unsigned SKEW_FIFO_DEPTH = 16;
+  localparam int unsigned PHASE_TRAILER = 57;
+  localparam int unsigned PHASE_ROW0_DUE = 1 + SKEW_MAX + RX_DELAY;  // 15
+  localparam int unsigned PHASE_VERDICT = 72;
+  localparam int unsigned PHASE_RELEASE = 73;
+  localparam int unsigned LOCK_WINDOW_A = 81;
+  localparam int unsigned LOCK_WINDOW_B = 162;
+  localparam int unsigned LOCK_RECORD_END = 324;
+  localparam int unsigned LOCK_START_MIN = 405;
+
+  // LATENCY BUDGET (clocks from a row entering a unit to the same row leaving)
+  localparam int unsigned LAT_COND = 3;
+  localparam int unsigned LAT_WINLM = 16;  // window 11 incl. flush rows, local max 5
+  localparam int unsigned LAT_CALIB = 4;
+  localparam int unsigned LAT_SORT_ROW = 4;
+  localparam int unsigned LAT_SORT_MERGE = 3;  // last sorted row to event list
+  localparam int unsigned LAT_PAIR = 11;  // event list to masses, sums beside
+  localparam int unsigned LAT_MENU = 3;
+  localparam int unsigned LAT_THROTTLE = 3;  // menu result to decision port
+
+  localparam int unsigned PHASE_COND_ROW0 = PHASE_RELEASE + LAT_COND;  // 76
+  localparam int unsigned PHASE_CAND_ROW0 = PHASE_COND_ROW0 + LAT_WINLM;  // 92
+  localparam int unsigned PHASE_CALIB_ROW0 = PHASE_CAND_ROW0 + LAT_CALIB;  // 96
+  localparam int unsigned PHASE_SORT_ROW0 = PHASE_CALIB_ROW0 + LAT_SORT_ROW;  // 100
+  localparam int unsigned PHASE_LIST = PHASE_SORT_ROW0 + N_ROWS - 1 + LAT_SORT_MERGE;  // 158
+  localparam int unsigned PHASE_MASS = PHASE_LIST + LAT_PAIR;  // 169
+  localparam int unsigned PHASE_MENU = PHASE_MASS + LAT_MENU;  // 172
+  localparam int unsigned PHASE_DECISION = PHASE_MENU + LAT_THROTTLE;  // 175
+  localparam int unsigned LATENCY_L = PHASE_DECISION - PHASE_TRAILER;  // 118
+
+  // FRAME FORMAT
+  localparam logic [7:0] HEADER_MARKER = 8'hF7;
+  localparam int unsigned BCID_W = 12;
+  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned EVNUM_W = 16;
+  localparam logic [BCID_W-1:0] ORBIT_DEFAULT = 12'd3564;
+  localparam int unsigned BCID_STEP = 9;
+
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [PHI_W-1:0] phi_t;
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [BCID_W-1:0] bcid_t;
+  typedef logic [PHASE_W-1:0] phase_t;
+
+  typedef struct packed {
+    logic [7:0] marker;
+    logic [1:0] reserved;
+    lane_t lane;
+    logic [SLOT_W-1:0] slot;
+    bcid_t bcid;
+  } header_t;
+
+  // TOWERS
+  localparam int unsigned TOWER_ET_W = 10;
+  localparam logic [TOWER_ET_W-1:0] TOWER_ET_FULL = 10'd1023;
+  localparam logic [TOWER_ET_W-1:0] TOWER_ET_CLAMP = 10'd1022;
+  localparam int unsigned SCALE_W = 10;  // 2.8 fixed point
+  localparam int unsigned ZS_COUNT_W = 13;  // 0 to 4032
+  typedef logic [TOWER_ET_W-1:0] tower_et_t;
+
+  typedef struct packed {
+    logic parity;
+    logic sat;
+    logic fine_grain;
+    logic [2:0] had_frac;
+    tower_et_t et;
+  } tower_t;  // 16 bits, even parity over all bits
+
+  typedef struct packed {
+    logic sat;
+    tower_et_t et;
+  } ctower_t;  // conditioned tower
+
+  typedef tower_t [N_PHI-1:0] tower_row_t;
+  typedef ctower_t [N_PHI-1:0] ctower_row_t;
+
+  // LANE VERDICTS AND QUALITY
+  typedef enum logic [2:0] {
+    VERDICT_GOOD     = 3'd0,
+    VERDICT_DISABLED = 3'd1,
+    VERDICT_LENGTH   = 3'd2,
+    VERDICT_HEADER   = 3'd3,
+    VERDICT_CRC      = 3'd4,
+    VERDICT_OVERFLOW = 3'd5,
+    VERDICT_LATE     = 3'd6
+  } verdict_e;
+
+  localparam int unsigned N_ERR_KINDS = 5;  // length, header, crc, overflow, late
+  localparam int unsigned QFLAG_W = 16;
+  localparam int unsigned QF_LANE_ERROR = 0;
+  localparam int unsigned QF_LATE = 1;
+  localparam int unsigned QF_CRC = 2;
+  localparam int unsigned QF_HEADER = 3;
+  localparam int unsigned QF_LENGTH = 4;
+  localparam int unsigned QF_OVERFLOW = 5;
+  localparam int unsigned QF_PARITY = 6;
+  localparam int unsigned QF_SATURATED = 7;
+  localparam int unsigned QF_AUTO_MASKED = 8;
+
+  typedef struct packed {
+    logic [QFLAG_W-1:0] flags;
+    logic [N_LANES-1:0] lanes;  // set for every verdict but good
+  } quality_t;
+
+  // ROW STREAM
+  typedef struct packed {
+    bcid_t bcid;
+    logic [EVNUM_W-1:0] event_num;
+    logic bank;
+  } event_tag_t;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    row_t row;
+    event_tag_t tag;
+  } row_ctl_t;
+
+  // JETS
+  localparam int unsigned WIN_SUM_W = 17;  // 81 x 1023 = 82863
+  localparam int unsigned STRIP_W = 15;  // 27 x 1023 = 27621
+  localparam int unsigned RAW_ET_W = 17;
+  localparam int unsigned JET_ET_W = 16;
+  localparam logic [JET_ET_W-1:0] JET_ET_FULL = 16'hFFFF;
+  localparam int unsigned N_SLOTS = 18;
+  localparam int unsigned SLOT_SPAN = 4;
+  localparam int unsigned N_JETS = 12;
+  localparam int unsigned N_PAIRS = 66;
+  localparam int unsigned N_ETA_BINS = 16;
+  localparam int unsigned N_ET_BINS = 32;
+  localparam int unsigned CALIB_MULT_W = 18;  // 1024 is 1.0
+  localparam int unsigned CALIB_OFFSET_W = 16;  // two's complement
+
+  typedef logic [RAW_ET_W-1:0] raw_et_t;
+  typedef logic [JET_ET_W-1:0] jet_et_t;
+
+  typedef struct packed {
+    logic [N_PHI-1:0][WIN_SUM_W-1:0] sum;
+    logic [N_PHI-1:0][STRIP_W-1:0] strip_top;
+    logic [N_PHI-1:0][STRIP_W-1:0] strip_bottom;
+    logic [N_PHI-1:0][STRIP_W-1:0] strip_left;
+    logic [N_PHI-1:0][STRIP_W-1:0] strip_right;
+    logic [N_PHI-1:0] sat;
+  } window_row_t;
+
+  typedef struct packed {
+    logic valid;
+    logic sat;
+    phi_t phi;
+    raw_et_t et;
+  } cand_t;  // jet candidate before calibration
+
+  typedef struct packed {
+    logic valid;
+    logic sat;
+    phi_t phi;
+    jet_et_t et;
+  } cjet_t;  // calibrated jet in a row slot
+
+  typedef struct packed {
+    logic valid;
+    logic sat;
+    row_t row;
+    phi_t phi;
+    jet_et_t et;
+  } jet_t;
+
+  typedef cand_t [N_SLOTS-1:0] cand_row_t;
+  typedef cjet_t [N_SLOTS-1:0] cjet_row_t;
+  typedef jet_t [N_JETS-1:0] jet_list_t;
+
+  typedef struct packed {
+    logic [CALIB_MULT_W-1:0] mult;
+    logic [CALIB_OFFSET_W-1:0] offset;
+  } calib_entry_t;
+
+  typedef calib_entry_t [N_ET_BINS-1:0] calib_word_t;
+
+  // SUMS AND MASSES
+  localparam int unsigned HT_W = 20;
+  localparam int unsigned MHT_W = 21;
+  localparam int unsigned MHT2_W = 41;
+  localparam int unsigned TRIG_COS_W = 18;
+  localparam int unsigned M2_W = 24;
+  localparam int unsigned M2_EXP_W = 6;
+  localparam int unsigned M2_MANT_W = 18;
+  localparam int unsigned M2_BIAS = 16;
+  localparam int unsigned DETA_W = 6;
+  localparam int unsigned N_HT_THR = 4;
+  localparam int unsigned N_MHT_THR = 4;
+  localparam int unsigned N_WINDOWS = 8;
+  localparam int unsigned WIN_COUNT_W = 7;  // 0 to 66
+  localparam logic [M2_W-1:0] M2_SATURATED = '1;
+
+  typedef logic [M2_W-1:0] m2_code_t;
+
+  typedef struct packed {
+    logic [HT_W-1:0] ht;
+    logic signed [MHT_W-1:0] mht_x;
+    logic signed [MHT_W-1:0] mht_y;
+    logic [MHT2_W-1:0] mht2;
+    logic [N_HT_THR-1:0] ht_pass;
+    logic [N_MHT_THR-1:0] mht_pass;
+  } sums_t;
+
+  typedef struct packed {
+    logic [N_PAIRS-1:0][DETA_W-1:0] deta;
+    logic [N_PAIRS-1:0][M2_W-1:0] code;
+    m2_code_t max_code;
+    logic [N_WINDOWS-1:0][WIN_COUNT_W-1:0] win_count;
+  } masses_t;
+
+  // MENU AND THROTTLE
+  localparam int unsigned N_ITEMS = 32;
+  localparam int unsigned N_JET_CONDS = 8;
+  localparam int unsigned JET_COUNT_W = 4;  // 0 to 12
+  localparam int unsigned PRESCALE_W = 24;  // 16.8 fixed point
+  localparam int unsigned N_BUCKETS = N_ITEMS + 1;  // global bucket is the last
+  localparam int unsigned CREDIT_W = 16;
+  localparam int unsigned DEPTH_W = 24;
+  localparam int unsigned LEVEL_W = 24;
+  localparam int unsigned COST_W = 21;  // 65535 + 255 x 4032
+  localparam int unsigned N_RULES = 4;
+  localparam int unsigned RULE_MAX_W = 5;  // 1 to 16
+  localparam int unsigned RULE_WINDOW_W = 12;
+  localparam int unsigned N_VETO_CAUSES = 4;
+  localparam int unsigned VETO_BUSY = 0;
+  localparam int unsigned VETO_RULE = 1;
+  localparam int unsigned VETO_GLOBAL = 2;
+  localparam int unsigned VETO_NO_ITEM = 3;
+
+  typedef struct packed {
+    logic valid;
+    event_tag_t tag;
+    logic accept;
+    logic [N_ITEMS-1:0] fired;
+    logic [N_ITEMS-1:0] eligible;
+    logic [N_VETO_CAUSES-1:0] veto;
+  } decision_t;
+
+  // OUTPUT RECORD
+  localparam int unsigned REC_W = 64;
+  localparam int unsigned REC_WORDS = 47;
+  localparam logic [7:0] REC_MARKER = 8'hA5;
+  localparam int unsigned REC_JET_WORD0 = 2;
+  localparam int unsigned REC_PAIR_WORD0 = 14;
+
+  // SETTINGS (one bank; the control unit holds the staging copy and two banks)
+  typedef struct packed {
+    jet_et_t et;
+    row_t eta_min;
+    row_t eta_max;
+  } jet_cond_cfg_t;
+
+  typedef struct packed {
+    m2_code_t m2_low;
+    m2_code_t m2_high;
+    logic [DETA_W-1:0] deta_low;
+    logic [DETA_W-1:0] deta_high;
+  } window_cfg_t;
+
+  typedef struct packed {
+    logic use_jet;
+    logic [2:0] jet_sel;
+    logic [JET_COUNT_W-1:0] jet_min;
+    logic use_ht;
+    logic [1:0] ht_sel;
+    logic use_mht;
+    logic [1:0] mht_sel;
+    logic use_mass;
+    logic [2:0] win_sel;
+    logic [WIN_COUNT_W-1:0] win_min;
+    logic use_veto;
+    logic [QFLAG_W-1:0] veto_mask;
+    logic [PRESCALE_W-1:0] prescale;
+  } item_cfg_t;
+
+  typedef struct packed {
+    logic [CREDIT_W-1:0] credit;
+    logic [DEPTH_W-1:0] depth;
+  } bucket_cfg_t;
+
+  typedef struct packed {
+    logic enable;
+    logic [RULE_MAX_W-1:0] max_accepts;
+    logic [RULE_WINDOW_W-1:0] window;
+  } rule_cfg_t;
+
+  typedef struct packed {
+    // conditioner and hot towers
+    logic [N_ROWS-1:0][SCALE_W-1:0] eta_scale;
+    tower_et_t zs_threshold;
+    logic hot_enable;
+    tower_et_t hot_threshold;
+    logic [7:0] hot_rise;
+    logic [7:0] hot_fall;
+    logic [7:0] hot_mask_level;
+    logic [7:0] hot_release_level;
+    // jet finding and calibration
+    tower_et_t seed_threshold;
+    logic [N_ROWS-1:0][3:0] calib_bin;
+    // sums
+    jet_et_t ht_jet_threshold;
+    row_t ht_eta_min;
+    row_t ht_eta_max;
+    logic [N_HT_THR-1:0][HT_W-1:0] ht_threshold;
+    logic [N_MHT_THR-1:0][MHT2_W-1:0] mht2_threshold;
+    // masses and menu
+    window_cfg_t [N_WINDOWS-1:0] window;
+    jet_cond_cfg_t [N_JET_CONDS-1:0] jet_cond;
+    item_cfg_t [N_ITEMS-1:0] item;
+    logic [N_ITEMS-1:0] item_mask;
+    // throttle
+    logic [15:0] cost_base;
+    logic [7:0] cost_per_tower;
+    bucket_cfg_t [N_BUCKETS-1:0] bucket;
+    rule_cfg_t [N_RULES-1:0] rule;
+  } settings_t;
+
+  // Direct table access from the register block (calibration LUT, mask
+  // array, hot-tower memory). A request is held until acknowledged.
+  localparam int unsigned TBL_ADDR_W = 14;
+  typedef struct packed {
+    logic req;
+    logic write;
+    logic [TBL_ADDR_W-1:0] addr;
+    logic [31:0] wdata;
+  } tbl_req_t;
+
+  typedef struct packed {
+    logic ack;
+    logic [31:0] rdata;
+  } tbl_rsp_t;
+
+  // Per-event statistics for the counters of the register block.
+  typedef struct packed {
+    logic valid;
+    logic [N_LANES-1:0][2:0] verdict;
+  } link_stats_t;
+
+  // Event-level result of the conditioner, held until its next event.
+  typedef struct packed {
+    logic valid;
+    event_tag_t tag;
+    quality_t quality;
+    logic [ZS_COUNT_W-1:0] zs_count;
+  } cond_event_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [ZS_COUNT_W-1:0] parity_errors;
+    logic [ZS_COUNT_W-1:0] saturated;
+    logic [ZS_COUNT_W-1:0] masks_set;
+    logic [ZS_COUNT_W-1:0] masks_released;
+  } cond_stats_t;
+
+  // DEFAULTS
+  function automatic settings_t settings_default();
+    settings_t s;
+    s = '0;
+    for (int r = 0; r < N_ROWS; r++) begin
+      s.eta_scale[r] = SCALE_W'(256);
+      s.calib_bin[r] = 4'((r * N_ETA_BINS) / N_ROWS);
+    end
+    s.hot_threshold = 10'd1000;
+    s.hot_rise = 8'd16;
+    s.hot_fall = 8'd1;
+    s.hot_mask_level = 8'd128;
+    s.hot_release_level = 8'd64;
+    s.ht_eta_max = row_t'(N_ROWS - 1);
+    for (int n = 0; n < N_HT_THR; n++) s.ht_threshold[n] = '1;
+    for (int n = 0; n < N_MHT_THR; n++) s.mht2_threshold[n] = '1;
+    for (int w = 0; w < N_WINDOWS; w++) begin
+      s.window[w].m2_high = '1;
+      s.window[w].deta_high = DETA_W'(N_ROWS - 1);
+    end
+    for (int c = 0; c < N_JET_CONDS; c++) s.jet_cond[c].eta_max = row_t'(N_ROWS - 1);
+    for (int i = 0; i < N_ITEMS; i++) s.item[i].prescale = PRESCALE_W'(256);
+    for (int n = 0; n < N_RULES; n++) begin
+      s.rule[n].max_accepts = RULE_MAX_W'(1);
+      s.rule[n].window = RULE_WINDOW_W'(1);
+    end
+    return s;
+  endfunction
+
+  // HELPERS
+  function automatic logic [BCID_W-1:0] bcid_add(input logic [BCID_W-1:0] bcid,
+                                                 input logic [BCID_W:0] step,
+                                                 input logic [BCID_W-1:0] orbit);
+    logic [BCID_W+1:0] sum;
+    sum = {2'b00, bcid} + {1'b0, step};
+    if (sum >= {2'b00, orbit}) sum = sum - {2'b00, orbit};
+    return sum[BCID_W-1:0];
+  endfunction
+
+endpackage

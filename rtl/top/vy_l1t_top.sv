@@ -1,0 +1,331 @@
+// Veery-L1T calorimeter jet and dijet-mass trigger, top level.
+`include "vy_assert.svh"
+
+module vy_l1t_top
+  import vy_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lanes
+    input  logic [N_LANES-1:0]       lane_tvalid_i,
+    output logic [N_LANES-1:0]       lane_tready_o,
+    input  logic [N_LANES-1:0][31:0] lane_tdata_i,
+    input  logic [N_LANES-1:0]       lane_tlast_i,
+
+    // Jet record stream
+    output logic              jet_tvalid_o,
+    input  logic              jet_tready_i,
+    output logic [REC_W-1:0]  jet_tdata_o,
+    output logic              jet_tlast_o,
+
+    // Decision
+    output logic               dec_valid_o,
+    output logic               dec_accept_o,
+    output bcid_t              dec_bcid_o,
+    output logic [N_ITEMS-1:0] dec_items_o,
+    input  logic               daq_busy_i,
+
+    // APB4 registers
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [15:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic        pready_o,
+    output logic [31:0] prdata_o,
+    output logic        pslverr_o
+);
+
+  logic rst_n;
+
+  vy_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // CONTROL
+  settings_t [1:0] settings;
+  logic active_bank;
+  logic run;
+  logic resync;
+  logic [N_LANES-1:0] lane_enable;
+  logic [SLOT_W-1:0] slot;
+  bcid_t orbit;
+  logic locked;
+  logic searching;
+  logic init_done;
+  logic cond_init_done;
+  logic calib_init_done;
+  link_stats_t link_stats;
+  cond_stats_t cond_stats;
+  tbl_req_t mask_req;
+  tbl_rsp_t mask_rsp;
+  tbl_req_t hot_req;
+  tbl_rsp_t hot_rsp;
+  logic hot_clear;
+  tbl_req_t lut_req;
+  tbl_rsp_t lut_rsp;
+  logic record_dropped;
+
+  assign init_done = cond_init_done && calib_init_done;
+
+  // LINK RECEIVERS AND ALIGNER
+  vy_link_pkg::rx_to_align_t [N_LANES-1:0] rx_to_align;
+  vy_link_pkg::align_to_rx_t [N_LANES-1:0] align_to_rx;
+  row_ctl_t aligned_ctl;
+  tower_row_t aligned_towers;
+  quality_t link_quality;
+
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
+    vy_link_rx #(
+        .LANE(lane)
+    ) u_link_rx (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .s_tvalid_i(lane_tvalid_i[lane]),
+        .s_tready_o(lane_tready_o[lane]),
+        .s_tdata_i (lane_tdata_i[lane]),
+        .s_tlast_i (lane_tlast_i[lane]),
+        .align_i   (align_to_rx[lane]),
+        .rx_o      (rx_to_align[lane])
+    );
+  end
+
+  vy_aligner u_aligner (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .rx_i         (rx_to_align),
+      .rx_o         (align_to_rx),
+      .run_i        (run),
+      .resync_i     (resync),
+      .lane_enable_i(lane_enable),
+      .slot_i       (slot),
+      .orbit_i      (orbit),
+      .init_done_i  (init_done),
+      .active_bank_i(active_bank),
+      .locked_o     (locked),
+      .searching_o  (searching),
+      .row_ctl_o    (aligned_ctl),
+      .row_towers_o (aligned_towers),
+      .quality_o    (link_quality),
+      .link_stats_o (link_stats)
+  );
+
+  // TOWER CONDITIONER
+  row_ctl_t cond_ctl;
+  ctower_row_t cond_towers;
+  cond_event_t cond_event;
+
+  vy_tower_cond u_tower_cond (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .settings_i  (settings),
+      .row_ctl_i   (aligned_ctl),
+      .row_towers_i(aligned_towers),
+      .quality_i   (link_quality),
+      .row_ctl_o   (cond_ctl),
+      .row_towers_o(cond_towers),
+      .event_o     (cond_event),
+      .stats_o     (cond_stats),
+      .mask_req_i  (mask_req),
+      .mask_rsp_o  (mask_rsp),
+      .hot_req_i   (hot_req),
+      .hot_rsp_o   (hot_rsp),
+      .hot_clear_i (hot_clear),
+      .init_done_o (cond_init_done)
+  );
+
+  // WINDOW SUMS AND LOCAL MAXIMUM
+  row_ctl_t cand_ctl;
+  cand_row_t cands;
+
+  vy_jet_finder u_jet_finder (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .settings_i  (settings),
+      .row_ctl_i   (cond_ctl),
+      .row_towers_i(cond_towers),
+      .row_ctl_o   (cand_ctl),
+      .cands_o     (cands)
+  );
+
+  // CALIBRATION
+  row_ctl_t calib_ctl;
+  cjet_row_t calib_jets;
+
+  vy_jet_calib u_jet_calib (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .settings_i (settings),
+      .row_ctl_i  (cand_ctl),
+      .cands_i    (cands),
+      .row_ctl_o  (calib_ctl),
+      .jets_o     (calib_jets),
+      .lut_req_i  (lut_req),
+      .lut_rsp_o  (lut_rsp),
+      .init_done_o(calib_init_done)
+  );
+
+  // SORTING
+  logic list_valid;
+  event_tag_t list_tag;
+  jet_list_t jet_list;
+
+  vy_jet_sort u_jet_sort (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .row_ctl_i   (calib_ctl),
+      .jets_i      (calib_jets),
+      .list_valid_o(list_valid),
+      .list_tag_o  (list_tag),
+      .list_o      (jet_list)
+  );
+
+  // SUMS AND PAIR MASSES
+  logic sums_valid;
+  event_tag_t sums_tag;
+  sums_t sums;
+  logic masses_valid;
+  event_tag_t masses_tag;
+  masses_t masses;
+
+  vy_energy_sums u_energy_sums (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .settings_i  (settings),
+      .list_valid_i(list_valid),
+      .list_tag_i  (list_tag),
+      .list_i      (jet_list),
+      .sums_valid_o(sums_valid),
+      .sums_tag_o  (sums_tag),
+      .sums_o      (sums)
+  );
+
+  vy_pair_mass u_pair_mass (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .settings_i    (settings),
+      .list_valid_i  (list_valid),
+      .list_tag_i    (list_tag),
+      .list_i        (jet_list),
+      .masses_valid_o(masses_valid),
+      .masses_tag_o  (masses_tag),
+      .masses_o      (masses)
+  );
+
+  // MENU AND THROTTLE
+  logic menu_valid;
+  event_tag_t menu_tag;
+  logic [N_ITEMS-1:0] menu_fired;
+  decision_t decision;
+
+  vy_menu u_menu (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .settings_i    (settings),
+      .list_valid_i  (list_valid),
+      .list_tag_i    (list_tag),
+      .list_i        (jet_list),
+      .sums_valid_i  (sums_valid),
+      .sums_tag_i    (sums_tag),
+      .sums_i        (sums),
+      .masses_valid_i(masses_valid),
+      .masses_tag_i  (masses_tag),
+      .masses_i      (masses),
+      .cond_event_i  (cond_event),
+      .menu_valid_o  (menu_valid),
+      .menu_tag_o    (menu_tag),
+      .menu_fired_o  (menu_fired)
+  );
+
+  vy_throttle u_throttle (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .settings_i  (settings),
+      .menu_valid_i(menu_valid),
+      .menu_tag_i  (menu_tag),
+      .menu_fired_i(menu_fired),
+      .cond_event_i(cond_event),
+      .daq_busy_i  (daq_busy_i),
+      .decision_o  (decision)
+  );
+
+  // OUTPUTS
+  vy_jet_out u_jet_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .list_valid_i  (list_valid),
+      .list_tag_i    (list_tag),
+      .list_i        (jet_list),
+      .sums_valid_i  (sums_valid),
+      .sums_i        (sums),
+      .masses_valid_i(masses_valid),
+      .masses_i      (masses),
+      .cond_event_i  (cond_event),
+      .decision_i    (decision),
+      .m_tvalid_o    (jet_tvalid_o),
+      .m_tready_i    (jet_tready_i),
+      .m_tdata_o     (jet_tdata_o),
+      .m_tlast_o     (jet_tlast_o),
+      .dropped_o     (record_dropped)
+  );
+
+  assign dec_valid_o  = decision.valid;
+  assign dec_accept_o = decision.accept;
+  assign dec_bcid_o   = decision.tag.bcid;
+  assign dec_items_o  = decision.fired;
+
+  // REGISTERS
+  vy_ctrl u_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .pready_o      (pready_o),
+      .prdata_o      (prdata_o),
+      .pslverr_o     (pslverr_o),
+      .settings_o    (settings),
+      .active_bank_o (active_bank),
+      .run_o         (run),
+      .resync_o      (resync),
+      .lane_enable_o (lane_enable),
+      .slot_o        (slot),
+      .orbit_o       (orbit),
+      .locked_i      (locked),
+      .searching_i   (searching),
+      .init_done_i   (init_done),
+      .release_ctl_i (aligned_ctl),
+      .decision_i    (decision),
+      .link_stats_i  (link_stats),
+      .cond_stats_i  (cond_stats),
+      .dropped_i     (record_dropped),
+      .mask_req_o    (mask_req),
+      .mask_rsp_i    (mask_rsp),
+      .hot_req_o     (hot_req),
+      .hot_rsp_i     (hot_rsp),
+      .hot_clear_o   (hot_clear),
+      .lut_req_o     (lut_req),
+      .lut_rsp_i     (lut_rsp)
+  );
+
+  // INVARIANTS
+  localparam int unsigned RELEASE_TO_DECISION = PHASE_DECISION - PHASE_RELEASE;
+
+  `VY_ASSERT(a_no_tready_in_reset, !rst_n |-> lane_tready_o == '0, clk_i, 1'b1)
+  `VY_ASSERT(a_one_decision_per_event,
+             aligned_ctl.valid && aligned_ctl.first |-> ##RELEASE_TO_DECISION decision.valid)
+  `VY_ASSERT(a_no_decision_without_event,
+             decision.valid |-> $past(aligned_ctl.valid && aligned_ctl.first, RELEASE_TO_DECISION))
+  `VY_ASSERT(a_decision_keeps_tag,
+             decision.valid |-> decision.tag == $past(aligned_ctl.tag, RELEASE_TO_DECISION))
+
+endmodule

@@ -1,0 +1,4 @@
+pkg/vy_pkg.sv
+common/vy_ram_1p.sv
+common/vy_sync2.sv
+common/vy_rst_sync.sv
