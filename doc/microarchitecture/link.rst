@@ -1,0 +1,274 @@
+Link receivers and aligner
+==========================
+
+Each of the 36 lanes has its own ``vy_link_rx``. It parses frames, computes
+the CRC-32, checks what it can check alone (marker, lane number, length, CRC,
+FIFO overflow) and pushes row words into a 16-word skew FIFO. One
+``vy_aligner`` owns the event timebase. It finds phase 0 with the lock search,
+checks what depends on registers and timing (slot, crossing ID, enable, frame
+assignment, lateness), pops row ``r`` of every lane at phase ``15 + r``, writes
+the assembled row into the frame store and releases the event from phase 73
+with the towers of every lane that is not good forced to zero.
+
+Files:
+
+======================  =============================================================
+file                    content
+======================  =============================================================
+``vy_link_pkg.sv``      receiver and aligner bundles, phases, lock constants, CRC step
+``vy_link_rx.sv``       AXI4-Stream slave, frame parse, CRC, header events
+``vy_link_fifo.sv``     skew FIFO in flops with a combinational head
+``vy_aligner.sv``       timebase and run control, release, quality and statistics
+``vy_link_lock.sv``     lock records, reduction, candidate loop and decision
+``vy_link_lane.sv``     per-lane frame assignment, FIFO control and verdict
+``vy_link_store.sv``    frame store, two one-port banks of 56 x 1,152 bits
+======================  =============================================================
+
+Ports
+-----
+
+The port names and types are those that ``vy_l1t_top`` uses.
+
+``vy_link_rx`` (parameter ``LANE``):
+
+==============  ===  =================  =============================================
+port            dir  type               use
+==============  ===  =================  =============================================
+``s_tvalid_i``  in   ``logic``          lane AXI4-Stream
+``s_tready_o``  out  ``logic``          flop, 0 in reset and 1 from the first clock after
+``s_tdata_i``   in   ``logic [31:0]``   lane word
+``s_tlast_i``   in   ``logic``          last word of a frame
+``align_i``     in   ``align_to_rx_t``  take, pop and drop from the aligner
+``rx_o``        out  ``rx_to_align_t``  events and FIFO head to the aligner
+==============  ===  =================  =============================================
+
+``vy_aligner``:
+
+=================  ===  ======================  =============================================
+port               dir  type                    use
+=================  ===  ======================  =============================================
+``rx_i``           in   ``rx_to_align_t [35:0]`` one bundle per lane
+``rx_o``           out  ``align_to_rx_t [35:0]`` one bundle per lane
+``run_i``          in   ``logic``               level
+``resync_i``       in   ``logic``               pulse, kept until the next phase 0
+``lane_enable_i``  in   ``logic [35:0]``        level
+``slot_i``         in   ``logic [3:0]``         compared at every header
+``orbit_i``        in   ``bcid_t``              at least 9
+``init_done_i``    in   ``logic``               the search waits for it
+``active_bank_i``  in   ``logic``               taken in the clock of row 0
+``locked_o``       out  ``logic``               events are starting
+``searching_o``    out  ``logic``               lock search in progress
+``row_ctl_o``      out  ``row_ctl_t``           rows 0 to 55 at phases 73 to 128
+``row_towers_o``   out  ``tower_row_t``         released towers
+``quality_o``      out  ``quality_t``           lane bits and flags 0 to 5
+``link_stats_o``   out  ``link_stats_t``        verdicts, pulse with row 0
+=================  ===  ======================  =============================================
+
+Receiver
+--------
+
+A word accepted at the lane input in clock ``t`` sits in the input register
+in ``t+1``, where the parse state decides what it is. A row word is pushed at
+the end of ``t+1`` and is at the FIFO head in ``t+2``. Header and frame-end
+events are registered in ``t+1`` and reach the aligner in ``t+2`` as well, so
+every piece of information from the lane is 2 clocks old when the aligner sees
+it.
+
+The parse has three states:
+
+* header: the word is a header. With ``tlast`` it is a one-word frame and a
+  length error. Otherwise the body follows with word index 1.
+* body: words 1 to 56 are rows and word 57 is the trailer. ``tlast`` on a row
+  ends the frame with a length error. Word 57 with ``tlast`` ends it, and its
+  value is compared with the CRC. Word 57 without ``tlast`` ends it with a
+  length error, and the parse hunts.
+* hunt: words are dropped up to and including the next ``tlast``.
+
+Every header gives exactly one frame-end event, so the aligner can pair them.
+The CRC register starts at ``0xFFFFFFFF`` with the header and takes one word
+per clock, bit 0 first, which is zlib's reflected CRC-32 over the words taken
+little-endian. The trailer must equal the inverted register.
+
+A header with a wrong marker keeps its rows out of the FIFO. We still count
+its words, so it ends at ``tlast`` or word 57 like any other frame and its
+length is checked. Its discarding up to the next ``tlast`` is therefore
+exactly what the specification asks. A wrong lane number, slot or crossing ID
+does not stop the rows from entering the FIFO, and the verdict zeroes them.
+
+Rows enter the FIFO only while the frame is taken. ``take`` comes from the
+aligner in the clock in which the header event is reported, which is the clock
+in which row 0 sits in the input register. ``drop`` flushes the FIFO,
+suppresses the push in the same clock and clears ``take`` for the rest of the
+frame. A push into a full FIFO without a pop in the same clock is an overflow,
+the word is lost and ``overflow`` is reported with the same 2-clock delay.
+
+Timebase and run control
+------------------------
+
+``phase_q`` is the phase at the lane input in the current clock. A header
+event seen with phase ``p`` reached the input at ``p - 2``, so the header
+events of phases 0 to 80 are exactly those of the window from phase -2 to 78
+in which the specification assigns headers to the event.
+
+============  ==============================================================
+state         meaning
+============  ==============================================================
+``IDLE``      no search and no event, waits for ``run_i`` and ``init_done_i``
+``SEARCH``    records and candidate loop, ``searching_o`` high
+``ARMED``     lock taken, timebase running, waiting for the first phase 0
+              with ``q`` of at least 405, ``searching_o`` high
+``RUN``       an event starts at every phase 0, ``locked_o`` high
+``DRAIN``     no new event, the last started events finish their release
+============  ==============================================================
+
+In ``RUN`` we decide at every phase 0 whether an event starts. It does not
+when ``run_i`` is low, ``resync_i`` is high or a ``RESYNC`` pulse has been seen
+since the last phase 0. The state then goes to ``DRAIN``, which lasts until
+row 55 of the last event has left, and then to ``IDLE``. From ``IDLE`` a new
+search starts in the next clock if ``run_i`` is still set. In ``SEARCH`` and
+``ARMED`` a low ``run_i`` returns to ``IDLE`` at once and ``resync_i`` restarts
+the search with ``q`` = 0.
+
+The expected crossing ID of each event is loaded at its phase 0 from a
+register that is then advanced by 9 modulo ``ORBIT``. The advance subtracts
+``ORBIT`` at most once, so ``ORBIT`` must be at least 9.
+
+Lock search
+-----------
+
+``vy_link_lock`` follows the Lock section of the specification. The spec's
+``q`` is 0 at the lane input in the first clock of ``SEARCH``. Because the
+events arrive 2 clocks late, its counter holds ``q`` of the words now leaving
+the receivers. It starts at -2 and all windows and deadlines are compared with
+it directly.
+
+* Records. For each enabled lane and window the first header event inside the
+  window stores ``h = q mod 81``, the header result (marker, lane number, slot)
+  and ``e = crossing ID + 45 - 9 * floor(q / 81)``. The record becomes valid
+  when the frame-end event of that frame is seen with ``q`` below 324 and
+  neither a length nor a CRC error.
+* Reduction. At ``q`` = 243 to 255 every record subtracts ``ORBIT << k`` for k
+  = 12 down to 0 whenever it is not below it, which leaves ``e`` modulo
+  ``ORBIT`` for any crossing ID. ``e`` is ``b`` of the specification advanced
+  by 45, the value at the first possible event (``floor(q / 81)`` is 5 for
+  every ``q`` from 405 to 485). The relation between records is unchanged by
+  the common offset, and the winner's ``e`` is the expected crossing ID of the
+  first event.
+* Candidates. From ``q`` = 324 one candidate per clock is taken, record
+  ``i = q - 324`` in the order lane 0 window A, lane 0 window B, lane 1 window
+  A and so on. A four-stage pipeline selects it, forms ``e - 9`` modulo
+  ``ORBIT``, compares it with all 72 records at once and counts the enabled
+  lanes with a matching record.
+* Decision. At ``q`` = 400 the best count (the first of equal counts) is
+  compared with the number of enabled lanes. The lock is taken when twice the
+  count is above that number, and always when no lane is enabled (then
+  ``h`` = 0 and the crossing ID 0). Otherwise the search starts again.
+
+On a lock the phase counter is set so that phase 0 falls where ``q mod 81``
+equals the winner's ``h``, and the first event starts at the first phase 0
+with ``q`` of at least 405.
+
+Lane tracking and verdicts
+--------------------------
+
+``vy_link_lane`` keeps the state of one lane for the event of the current
+period (phases 0 to 80 of the aligner). The state is cleared at phase 0.
+
+* The first header event of the period starts the event's frame, if the
+  period carries an event. The crossing ID, the slot and the receiver's
+  marker and lane results give the header error.
+* ``take`` is high while the event has no frame and the lane is not late, so
+  excess frames never reach the FIFO.
+* At phase ``15 + r`` the lane pops the head if it holds row ``r``. Otherwise
+  the lane becomes late and ``drop`` is raised once.
+* A frame-end event of the event's frame marks it complete with its length
+  and CRC results. Overflow events of the period mark overflow.
+
+The verdict is formed at phase 71 from the state including that clock's
+events and is held from phase 72 until the next event's phase 72. It follows
+the priority of the specification. A frame counts as complete when its
+frame-end event reaches the aligner by phase 71, which means its trailer
+reached the lane input by phase 69, the latest on-time trailer of the
+timebase table.
+
+With the window starting at phase -2, a frame sent back to back has at most
+15 rows waiting in the FIFO, so overflow cannot be reached by lane traffic.
+The check stays in as a guard.
+
+Frame store and release
+-----------------------
+
+The assembled row is the concatenation of the 36 FIFO heads in the clock in
+which it is due, lane 0 in bits 31:0. It is written in that clock into the
+bank of the event's parity. Lanes that did not deliver the row write whatever
+is at their head and are zeroed at release by their verdict.
+
+==========  ======================================================
+phase       action
+==========  ======================================================
+15 to 70    rows 0 to 55 written (bank of the event)
+71          verdicts and release tag loaded, read of row 0
+72 to 127   rows 1 to 55 read, read data masked into the output register
+73 to 128   rows 0 to 55 on ``row_ctl_o`` and ``row_towers_o``
+==========  ======================================================
+
+The reads of an event end at phase 126 and the writes of the event after next
+start at its own phase 15 (phase 177 of the first), so a bank never sees a
+read and a write in one clock.
+
+The tag carries the expected crossing ID, the event number (released events
+since reset, from 0) and ``active_bank_i`` of the clock of row 0, passed
+through combinationally for row 0 and held for rows 1 to 55. ``quality_o`` is
+loaded with row 0 and holds until the next row 0. Its flags 6 to 15 are zero
+here and are set by the conditioner. ``link_stats_o.valid`` pulses with row 0.
+
+Choices where the specification is open
+---------------------------------------
+
+* The trailer must reach the lane input by phase 69 for the frame to count as
+  complete at phase 72.
+* ``q`` = 0 is the lane input in the first clock of ``searching_o``.
+* ``locked_o`` rises in the clock after phase 0 of the first event and falls
+  in the clock after the phase 0 at which RUN clear or RESYNC takes effect.
+  ``searching_o`` covers the search and the wait for the first event.
+* A header with a wrong marker still has its length checked, so its verdict
+  is length if its ``tlast`` is misplaced.
+* A push into a full FIFO with a pop in the same clock is not an overflow.
+* Disabled lanes are received and aligned like the others and zeroed by their
+  verdict. Their headers make no lock records.
+* ``ORBIT`` must be at least 9. A crossing ID at or above ``ORBIT`` never
+  equals the expected one.
+* ``lane_enable_i`` is sampled at phase 71 for the verdict, at the header for
+  lock records and during the candidate loop for the counts.
+
+Assertions
+----------
+
+=================================  =================================================
+assertion                          checks
+=================================  =================================================
+``a_not_ready_in_reset``           ``s_tready_o`` low while ``rst_ni`` is low
+``a_lane_hold``                    AXI4-Stream valid and payload held until ready
+``a_full_push_flags_overflow``     a push into a full FIFO is reported
+``a_no_pop_empty``                 the FIFO is never popped empty
+``a_release_phase``                row ``r`` leaves exactly at phase ``73 + r``
+``a_release_after_start``          every started event releases row 0 73 clocks later
+``a_rows_consecutive``             rows 0 to 55 back to back
+``a_one_stats_per_event``          one ``link_stats_o`` pulse per released event
+``a_quality_stable``               ``quality_o`` stable over the rows of an event
+``a_locked_until_stop``            ``locked_o`` stays high until RUN clear or RESYNC
+``a_fifos_empty_at_period_start``  no row of an earlier period is left at phase 0
+``a_one_access_per_bank``          no read and write of one bank in one clock
+=================================  =================================================
+
+Verification status
+-------------------
+
+Lint with Verilator ``-Wall`` and slang is clean for ``vy_aligner`` and
+``vy_link_rx`` apart from unused parameters of the shared package. A
+throwaway smoke test fed frames from a Python model (zlib CRC) into 36
+receivers and the aligner. It checked the lock, the release phases, the data
+of good lanes, the verdicts of CRC, header, slot, lane number, length,
+missing ``tlast``, late, excess and disabled lanes, a gap within the skew
+limit, and RESYNC and RUN clear in mid-traffic. Nothing else has been run on
+this unit yet, no synthesis or timing in particular.

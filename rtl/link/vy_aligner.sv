@@ -1,0 +1,403 @@
+// Link aligner: event timebase, lock, row assembly, lane verdicts and release.
+`include "vy_assert.svh"
+
+module vy_aligner
+  import vy_pkg::*;
+  import vy_link_pkg::*;
+(
+    input  logic                       clk_i,
+    // The assertion macros sample the reset in disable iff.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  rx_to_align_t [N_LANES-1:0] rx_i,
+    output align_to_rx_t [N_LANES-1:0] rx_o,
+    input  logic                       run_i,
+    input  logic                       resync_i,
+    input  logic         [N_LANES-1:0] lane_enable_i,
+    input  logic         [ SLOT_W-1:0] slot_i,
+    input  bcid_t                      orbit_i,
+    input  logic                       init_done_i,
+    input  logic                       active_bank_i,
+    output logic                       locked_o,
+    output logic                       searching_o,
+    output row_ctl_t                   row_ctl_o,
+    output tower_row_t                 row_towers_o,
+    output quality_t                   quality_o,
+    output link_stats_t                link_stats_o
+);
+
+  localparam row_t LAST_ROW = row_t'(N_ROWS - 1);
+
+  // LANE FIELDS
+  logic [N_LANES-1:0] header;
+  logic [N_LANES-1:0] header_good;
+  bcid_t [N_LANES-1:0] header_bcid;
+  logic [N_LANES-1:0] frame_end;
+  logic [N_LANES-1:0] frame_good;
+  logic [N_LANES-1:0] head_valid;
+  logic [N_LANES-1:0][WORD_W-1:0] head_data;
+
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_fields
+    assign header[lane] = rx_i[lane].header;
+    assign header_good[lane] = rx_i[lane].header_ok && rx_i[lane].slot == slot_i;
+    assign header_bcid[lane] = rx_i[lane].bcid;
+    assign frame_end[lane] = rx_i[lane].frame_end;
+    assign frame_good[lane] = !rx_i[lane].length_error && !rx_i[lane].crc_error;
+    assign head_valid[lane] = rx_i[lane].head_valid;
+    assign head_data[lane] = rx_i[lane].head_data;
+  end
+
+  // TIMEBASE
+  align_state_e state_q;
+  align_state_e state_d;
+  phase_t phase_q;
+  phase_t phase_after_lock;
+  logic arrival_q;  // the period from phase 0 to 80 carries an event
+  logic resync_pending_q;
+  bcid_t expected_q;
+  bcid_t expected_next_q;
+  bcid_t expected;
+  logic write_bank_q;
+  logic [Q_W-1:0] search_q;
+  logic decide;
+  logic lock_taken;
+  logic [H_W-1:0] lock_h;
+  bcid_t lock_bcid;
+  logic searching;
+  logic timebase_on;
+  logic phase_zero;
+  logic stop_request;
+  logic lock_now;
+  logic event_start;
+  logic open;
+  logic due;
+  row_t due_row;
+  logic verdict_load;
+  logic release_busy;
+
+  assign searching = state_q == ALIGN_SEARCH || state_q == ALIGN_ARMED;
+  assign timebase_on = state_q == ALIGN_ARMED || state_q == ALIGN_RUN || state_q == ALIGN_DRAIN;
+  assign phase_zero = phase_q == '0;
+  assign stop_request = !run_i || resync_i || resync_pending_q;
+  assign lock_now = state_q == ALIGN_SEARCH && run_i && !resync_i && decide && lock_taken;
+  assign event_start = phase_zero && ((state_q == ALIGN_RUN && !stop_request)
+      || (state_q == ALIGN_ARMED && run_i && !resync_i && search_q >= Q_W'(LOCK_FIRST_Q)));
+  assign open = phase_zero ? event_start : arrival_q;
+  assign due = arrival_q && phase_q >= phase_t'(PHASE_ROW0_DUE)
+      && phase_q <= phase_t'(PHASE_ROW_LAST_DUE);
+  assign due_row = row_t'(phase_q - phase_t'(PHASE_ROW0_DUE));
+  assign verdict_load = arrival_q && phase_q == phase_t'(PHASE_VERDICT_LOAD);
+  assign expected = phase_zero ? expected_next_q : expected_q;
+  assign phase_after_lock = (phase_t'(lock_h) <= phase_t'(PHASE_AT_DECISION))
+      ? phase_t'(PHASE_AT_DECISION) - phase_t'(lock_h)
+      : phase_t'(PHASE_AT_DECISION + EVENT_CLKS) - phase_t'(lock_h);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ALIGN_IDLE: begin
+        if (run_i && init_done_i && !release_busy) begin
+          state_d = ALIGN_SEARCH;
+        end
+      end
+      ALIGN_SEARCH, ALIGN_ARMED: begin
+        if (!run_i) begin
+          state_d = ALIGN_IDLE;
+        end else if (resync_i) begin
+          state_d = ALIGN_SEARCH;
+        end else if (lock_now) begin
+          state_d = ALIGN_ARMED;
+        end else if (event_start) begin
+          state_d = ALIGN_RUN;
+        end
+      end
+      ALIGN_RUN: begin
+        if (phase_zero && stop_request) begin
+          state_d = ALIGN_DRAIN;
+        end
+      end
+      ALIGN_DRAIN: begin
+        if (!release_busy) begin
+          state_d = ALIGN_IDLE;
+        end
+      end
+      default: state_d = ALIGN_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ALIGN_IDLE;
+      phase_q <= '0;
+      arrival_q <= 1'b0;
+      resync_pending_q <= 1'b0;
+      expected_q <= '0;
+      expected_next_q <= '0;
+      write_bank_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+
+      if (lock_now) begin
+        phase_q <= phase_after_lock;
+      end else if (timebase_on) begin
+        phase_q <= (phase_q == phase_t'(PHASE_LAST)) ? '0 : phase_q + 1'b1;
+      end
+
+      if (!timebase_on) begin
+        arrival_q <= 1'b0;
+      end else if (phase_zero) begin
+        arrival_q <= event_start;
+      end
+
+      if (state_q != ALIGN_RUN || phase_zero) begin
+        resync_pending_q <= 1'b0;
+      end else if (resync_i) begin
+        resync_pending_q <= 1'b1;
+      end
+
+      if (lock_now) begin
+        expected_next_q <= lock_bcid;
+      end else if (event_start) begin
+        expected_q <= expected_next_q;
+        expected_next_q <= bcid_add(expected_next_q, (BCID_W + 1)'(BCID_STEP), orbit_i);
+      end
+
+      if (event_start) begin
+        write_bank_q <= !write_bank_q;
+      end
+    end
+  end
+
+  assign locked_o = state_q == ALIGN_RUN;
+  assign searching_o = searching;
+
+  // LOCK SEARCH
+  vy_link_lock u_lock (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .search_i     (searching),
+      .restart_i    (searching && resync_i),
+      .lane_enable_i(lane_enable_i),
+      .orbit_i      (orbit_i),
+      .header_i     (header),
+      .header_good_i(header_good),
+      .bcid_i       (header_bcid),
+      .frame_end_i  (frame_end),
+      .frame_good_i (frame_good),
+      .q_o          (search_q),
+      .decide_o     (decide),
+      .lock_o       (lock_taken),
+      .phase0_h_o   (lock_h),
+      .bcid_o       (lock_bcid)
+  );
+
+  // LANES
+  verdict_e [N_LANES-1:0] verdict;
+
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
+    vy_link_lane u_lane (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .period_start_i (phase_zero),
+        .open_i         (open),
+        .due_i          (due),
+        .due_row_i      (due_row),
+        .verdict_load_i (verdict_load),
+        .enable_i       (lane_enable_i[lane]),
+        .expected_bcid_i(expected),
+        .header_i       (header[lane]),
+        .header_good_i  (header_good[lane]),
+        .bcid_i         (header_bcid[lane]),
+        .frame_end_i    (frame_end[lane]),
+        .length_error_i (rx_i[lane].length_error),
+        .crc_error_i    (rx_i[lane].crc_error),
+        .overflow_i     (rx_i[lane].overflow),
+        .head_valid_i   (head_valid[lane]),
+        .head_row_i     (rx_i[lane].head_row),
+        .align_o        (rx_o[lane]),
+        .verdict_o      (verdict[lane])
+    );
+  end
+
+  // FRAME STORE
+  logic read_start;
+  logic read_en;
+  row_t read_row;
+  logic read_bank;
+  logic read_busy_q;
+  row_t read_row_q;
+  logic read_bank_q;
+  logic read_valid_q;
+  row_t read_valid_row_q;
+  tower_row_t store_rdata;
+
+  assign read_start = arrival_q && phase_q == phase_t'(PHASE_READ0);
+  assign read_en = read_start || read_busy_q;
+  assign read_row = read_start ? '0 : read_row_q;
+  assign read_bank = read_start ? write_bank_q : read_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_busy_q <= 1'b0;
+      read_row_q <= '0;
+      read_bank_q <= 1'b0;
+      read_valid_q <= 1'b0;
+      read_valid_row_q <= '0;
+    end else begin
+      read_busy_q  <= read_en && read_row != LAST_ROW;
+      read_valid_q <= read_en;
+      if (read_en) begin
+        read_row_q <= read_row + 1'b1;
+        read_bank_q <= read_bank;
+        read_valid_row_q <= read_row;
+      end
+    end
+  end
+
+  vy_link_store u_store (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (due),
+      .wr_bank_i(write_bank_q),
+      .wr_row_i (due_row),
+      .wr_data_i(tower_row_t'(head_data)),
+      .rd_en_i  (read_en),
+      .rd_bank_i(read_bank),
+      .rd_row_i (read_row),
+      .rd_data_o(store_rdata)
+  );
+
+  // VERDICT SUMMARY
+  logic [N_LANES-1:0][WORD_W-1:0] good_mask;
+  quality_t quality_d;
+
+  always_comb begin
+    quality_d = '0;
+    for (int l = 0; l < N_LANES; l++) begin
+      good_mask[l] = {WORD_W{verdict[l] == VERDICT_GOOD}};
+      quality_d.lanes[l] = verdict[l] != VERDICT_GOOD;
+      if (verdict[l] inside {VERDICT_LENGTH, VERDICT_HEADER, VERDICT_CRC, VERDICT_OVERFLOW,
+                             VERDICT_LATE}) begin
+        quality_d.flags[QF_LANE_ERROR] = 1'b1;
+      end
+      if (verdict[l] == VERDICT_LATE) begin
+        quality_d.flags[QF_LATE] = 1'b1;
+      end
+      if (verdict[l] == VERDICT_CRC) begin
+        quality_d.flags[QF_CRC] = 1'b1;
+      end
+      if (verdict[l] == VERDICT_HEADER) begin
+        quality_d.flags[QF_HEADER] = 1'b1;
+      end
+      if (verdict[l] == VERDICT_LENGTH) begin
+        quality_d.flags[QF_LENGTH] = 1'b1;
+      end
+      if (verdict[l] == VERDICT_OVERFLOW) begin
+        quality_d.flags[QF_OVERFLOW] = 1'b1;
+      end
+    end
+  end
+
+  // RELEASE
+  logic release_first;
+  bcid_t release_bcid_q;
+  logic out_valid_q;
+  row_t out_row_q;
+  tower_row_t out_towers_q;
+  bcid_t out_bcid_q;
+  logic [EVNUM_W-1:0] out_event_num_q;
+  logic [EVNUM_W-1:0] event_count_q;
+  logic bank_hold_q;
+  quality_t quality_q;
+  logic stats_valid_q;
+
+  assign release_first = read_valid_q && read_valid_row_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_bcid_q <= '0;
+      out_valid_q <= 1'b0;
+      out_row_q <= '0;
+      out_bcid_q <= '0;
+      out_event_num_q <= '0;
+      event_count_q <= '0;
+      bank_hold_q <= 1'b0;
+      quality_q <= '0;
+      stats_valid_q <= 1'b0;
+    end else begin
+      if (verdict_load) begin
+        release_bcid_q <= expected_q;
+      end
+
+      out_valid_q   <= read_valid_q;
+      stats_valid_q <= release_first;
+      if (read_valid_q) begin
+        out_row_q <= read_valid_row_q;
+      end
+      if (release_first) begin
+        out_bcid_q <= release_bcid_q;
+        out_event_num_q <= event_count_q;
+        event_count_q <= event_count_q + 1'b1;
+        quality_q <= quality_d;
+      end
+      if (row_ctl_o.first) begin
+        bank_hold_q <= active_bank_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      out_towers_q <= tower_row_t'(store_rdata & good_mask);
+    end
+  end
+
+  // The bank is the one active in the clock of row 0, and later rows repeat it.
+  assign row_ctl_o.valid = out_valid_q;
+  assign row_ctl_o.first = out_valid_q && out_row_q == '0;
+  assign row_ctl_o.last = out_valid_q && out_row_q == LAST_ROW;
+  assign row_ctl_o.row = out_row_q;
+  assign row_ctl_o.tag.bcid = out_bcid_q;
+  assign row_ctl_o.tag.event_num = out_event_num_q;
+  assign row_ctl_o.tag.bank = row_ctl_o.first ? active_bank_i : bank_hold_q;
+  assign row_towers_o = out_towers_q;
+  assign quality_o = quality_q;
+  assign release_busy = arrival_q || read_busy_q || read_valid_q || out_valid_q;
+
+  always_comb begin
+    link_stats_o.valid = stats_valid_q;
+    for (int l = 0; l < N_LANES; l++) begin
+      link_stats_o.verdict[l] = verdict[l];
+    end
+  end
+
+  // ASSERTIONS
+  logic [PHASE_W:0] release_sum;
+  phase_t release_phase;
+  row_t row_before;
+
+  assign row_before = out_row_q - 1'b1;
+
+  assign release_sum = (PHASE_W + 1)'(PHASE_RELEASE) + (PHASE_W + 1)'(out_row_q);
+  assign release_phase = phase_t'((release_sum >= (PHASE_W + 1)'(EVENT_CLKS))
+      ? release_sum - (PHASE_W + 1)'(EVENT_CLKS) : release_sum);
+
+  `VY_ASSERT(a_release_phase, row_ctl_o.valid |-> phase_q == release_phase)
+  `VY_ASSERT(a_release_after_start, event_start |-> ##PHASE_RELEASE row_ctl_o.first)
+  `VY_ASSERT(a_release_only_after_read, row_ctl_o.first |-> $past(read_start, 2))
+  `VY_ASSERT(a_rows_consecutive, row_ctl_o.valid && !row_ctl_o.last |=> row_ctl_o.valid)
+  `VY_ASSERT(a_rows_in_order, out_valid_q && out_row_q != '0 |-> $past(out_row_q) == row_before)
+  `VY_ASSERT(a_one_stats_per_event, link_stats_o.valid == row_ctl_o.first)
+  `VY_ASSERT(a_quality_stable, row_ctl_o.valid && !row_ctl_o.first |-> $stable(quality_o))
+  `VY_ASSERT(a_locked_until_stop, locked_o && !(phase_zero && stop_request) |=> locked_o)
+  `VY_ASSERT(a_fifos_empty_at_period_start, phase_zero |-> head_valid == '0)
+  `VY_ASSERT(a_no_event_while_searching, searching |-> !arrival_q && !release_busy)
+  `VY_ASSERT_KNOWN(a_outputs_known, {row_ctl_o.valid, link_stats_o.valid, locked_o, searching_o})
+  `VY_COVER(c_lock, lock_now)
+  `VY_COVER(c_lock_retry, state_q == ALIGN_SEARCH && decide && !lock_taken)
+  `VY_COVER(c_drain_done, state_q == ALIGN_DRAIN && !release_busy)
+  `VY_COVER(c_lane_late, link_stats_o.valid && quality_o.flags[QF_LATE])
+  `VY_COVER(c_lane_crc, link_stats_o.valid && quality_o.flags[QF_CRC])
+
+endmodule
