@@ -1,0 +1,250 @@
+Tower conditioner and hot-tower monitor
+=======================================
+
+``vy_tower_cond`` takes the aligned rows, one row of 72 towers per clock, and
+returns each conditioned row exactly ``LAT_COND`` = 3 clocks later with its
+``row_ctl_t`` delayed alongside. It holds the manual mask array
+(``vy_tower_mask``) and the hot-tower monitor (``vy_hot_tower``). Both are
+read in the clock in which a row enters, so their bits are ready one clock
+later in the same stage. Nothing in the unit stalls, and the rows of an event
+must arrive back to back from row 0 to row 55, which the aligner guarantees.
+
+Files:
+
+=====================  ==========================================================
+file                   content
+=====================  ==========================================================
+``vy_tower_pkg.sv``    local widths, hot-tower entry layout, row bit-count tree
+``vy_tower_cond.sv``   conditioning pipeline, event counts, ``event_o``, ``stats_o``
+``vy_tower_mask.sv``   manual mask array and its table port
+``vy_hot_tower.sv``    occupancy counts, auto-mask bits, clear, table port, init
+=====================  ==========================================================
+
+Ports
+-----
+
+The port names and types are those that ``vy_l1t_top`` uses.
+
+================  ===  ====================  ====================================================
+port              dir  type                  use
+================  ===  ====================  ====================================================
+``settings_i``    in   ``settings_t [1:0]``  both banks, each stage reads ``tag.bank`` of its row
+``row_ctl_i``     in   ``row_ctl_t``         aligned row control, rows 0 to 55 back to back
+``row_towers_i``  in   ``tower_row_t``       raw towers of the row
+``quality_i``     in   ``quality_t``         lane bits and link flags, stable over the rows
+``row_ctl_o``     out  ``row_ctl_t``         ``row_ctl_i`` delayed by 3 clocks
+``row_towers_o``  out  ``ctower_row_t``      conditioned towers, valid with ``row_ctl_o.valid``
+``event_o``       out  ``cond_event_t``      event result, see below
+``stats_o``       out  ``cond_stats_t``      per-event counts, pulses with ``event_o.valid``
+``mask_req_i``    in   ``tbl_req_t``         manual mask table request
+``mask_rsp_o``    out  ``tbl_rsp_t``         manual mask table response
+``hot_req_i``     in   ``tbl_req_t``         hot-tower table request
+``hot_rsp_o``     out  ``tbl_rsp_t``         hot-tower table response
+``hot_clear_i``   in   ``logic``             one-clock pulse, clears the hot-tower memory
+``init_done_o``   out  ``logic``             both memories cleared after reset
+================  ===  ====================  ====================================================
+
+Pipeline
+--------
+
+Row ``r`` enters in clock ``t``. The stages are:
+
+=======  =====================================================================
+clock    work
+=======  =====================================================================
+t        lane of every tower (phi ``p`` is lane ``p/2``), parity, eta scale
+         select, hot fire test, mask and hot-tower memory reads
+t+1      manual and auto-mask bits arrive, zero and saturation decisions,
+         10x10 scale product, hot count step
+t+2      product floor and clamp to 1,022, zero-suppression compare, hot
+         mask hysteresis
+t+3      conditioned row on ``row_towers_o``, hot write-back, row counts added
+         to the event sums
+t+4      ``event_o.valid`` and ``stats_o.valid`` after row 55
+=======  =====================================================================
+
+The conditioning rules and their order are those of the specification. A
+tower that is zeroed (bad lane, parity error, manual or auto-mask) carries
+ET 0 and no saturation flag.
+
+Synthesis of the unit alone at the ASAP7 slow corner (RVT cells, macros from
+their Liberty models) met the 2.772 ns clock by its layout estimate, with
+48,700 cells of which 9,100 are registers. The latest path runs from the
+eta scale register through the 72 scale multipliers at t+1. The estimate
+suggests about 1.2 ns of slack for a build aimed at speed. No layout has
+been run.
+
+Event result
+------------
+
+``event_o`` pulses ``valid`` for one clock, one clock after row 55 leaves on
+``row_towers_o``. Its tag, quality word and ``zs_count`` then stay unchanged
+until the next pulse, so later units can sample them at any time before the
+next event ends. The quality word contains the lane bits and link flags
+(bits 0 to 5) of ``quality_i`` as they were during the event's rows, with
+these bits added:
+
+* bit 6 (parity) when at least one tower had a parity error,
+* bit 7 (saturated) when at least one conditioned tower carries the
+  saturation flag,
+* bit 8 (auto_masked) when at least one tower of the event had its auto-mask
+  bit set while ``HOT_ENABLE`` was set. Towers of zeroed lanes and towers with
+  a parity error count here too, because their mask bit is still set.
+
+``stats_o`` pulses in the same clock and carries the counts of the event:
+
+====================  ===========================================================
+field                 count
+====================  ===========================================================
+``parity_errors``     towers of good lanes with odd parity
+``saturated``         conditioned towers with the saturation flag
+``masks_set``         auto-mask bits written from 0 to 1 by this event's update
+``masks_released``    auto-mask bits written from 1 to 0, a clear included
+====================  ===========================================================
+
+Every sum restarts at row 0, so a reset or an aborted event leaves nothing
+behind in the next one.
+
+Manual mask array
+-----------------
+
+The 4,032 mask bits sit in three one-port RAMs of 56 words behind
+``vy_ram_1p`` (32, 32 and 8 bits wide, all in flops). Word ``w`` of a row is
+its own RAM, so a software write of one word needs no read-modify-write. All
+three are read with the row address in the clock in which the row enters.
+
+A table request is taken in the first clock in which no row enters, and
+acknowledged in the next clock (``rdata`` valid with ``ack``). Rows of an
+event come back to back, so a request raised while an event enters waits for
+the end of its rows. The longest wait is for a request raised with row 0, which
+is acknowledged 57 clocks later. In the gap between events the acknowledgement
+comes one clock after the request. A write therefore lands between events,
+and the next event to enter uses it.
+
+Table address ``row * 4 + w`` selects word ``w`` of the row. An address with
+a row above 55, word 3 or any bit above bit 7 set reads 0 and writes nothing.
+Word 2 holds phi 64 to 71 in bits 7:0, and its bits 31:8 read 0 and are not
+stored.
+
+Hot-tower monitor
+-----------------
+
+Memory
+~~~~~~
+
+Every tower has a 9-bit entry, its count in bits 7:0 and its auto-mask bit in
+bit 8. A row of 72 entries (648 bits) is one RAM word. The 56 rows are split
+by row parity into two one-port banks of 28 words (row ``r`` is word
+``r/2`` of bank ``r mod 2``). At 18,144 bits each, the wrapper maps a bank
+onto three ``fakeram7_64x256`` macros.
+
+A row is read in the clock it enters and written back 3 clocks later. The
+row entering at that clock has the other parity, so every bank sees exactly
+one access per clock. Bank 0, for example, reads rows 0, 2 and 4 in clocks
+0, 2 and 4 of the event and writes them back in clocks 3, 5 and 7. A
+distance of 1 is not possible because the read data arrive one clock after
+the read, so 3 is the shortest odd distance.
+
+Update
+~~~~~~
+
+For every tower of the row, with the settings of the event's bank:
+
+#. The tower fires when its raw ET is at least ``HOT_THRESHOLD`` or its raw
+   saturation bit is set. A stuck saturation bit with ET 0 therefore fires
+   and is masked in time.
+#. A tower of a zeroed lane or with a parity error keeps its count and mask
+   bit.
+#. Otherwise the count rises by ``HOT_RISE`` or falls by ``HOT_FALL``,
+   saturating at 255 and 0.
+#. The mask bit is set when the new count is at least ``HOT_MASK_LEVEL``,
+   cleared when it is at most ``HOT_RELEASE_LEVEL``, and kept otherwise. The
+   set test comes first, so a mask level at or below the release level sets
+   the bit.
+
+The mask bit read for the event is used to condition it (gated by
+``HOT_ENABLE``) before the event writes its own update, so event ``k`` is
+masked with the bits left by event ``k-1``. With level 128 and rise 16, a
+tower that fires from event 0 on reaches 128 in the update of event 7 and is
+zeroed from event 8 on.
+
+With ``HOT_ENABLE`` clear, the write-back is skipped and no tower is
+auto-masked, so counts and mask bits hold.
+
+Clear
+~~~~~
+
+A ``hot_clear_i`` pulse arms a clear for the next event whose row 0 enters
+in a later clock. A pulse in the same clock as row 0 therefore applies to the
+following event. That event is conditioned with the old mask bits and writes
+zero to every count and mask bit of every row, whatever the lane verdicts,
+parity and ``HOT_ENABLE``. Bits that were set and are cleared this way count
+in ``masks_released``. Until the next event arrives the memory keeps the old
+content, and software reads see it.
+
+Software reads
+~~~~~~~~~~~~~~
+
+The table address is ``row * 128 + phi``, and ``rdata`` returns the entry
+with the mask bit in bit 8 and the count in bits 7:0. Both banks are busy on
+every clock from row 0 of an event to the write-back of row 55, so a read is
+taken only when no row is in the monitor pipeline (the gap between events).
+The read then takes two clocks: the RAM read, then the entry select into the
+response register. A read raised in the gap is acknowledged 2 clocks later.
+A read raised with row 0 of an event waits for the 56 rows and the 3-clock
+write-back and is acknowledged 61 clocks after it was raised. This is the
+longest wait, because events are 81 clocks apart and the gap is longer than
+the read.
+
+Addresses with a row above 55, phi above 71 or bit 13 set read 0. The memory
+is read-only from software, so a write request is acknowledged without effect.
+
+Reset and initialization
+------------------------
+
+After reset both memories are cleared: the hot-tower banks in 28 clocks
+(both banks in parallel) and the manual mask array in 56 clocks.
+``init_done_o`` rises when both are done, 56 clocks after reset release. No
+row and no table request may arrive before it. The aligner does not start
+before ``INIT_DONE`` and the register block holds table requests until then,
+and assertions check both.
+
+Control state (stage valid bits, the clear request, sums, ``event_o`` and
+``stats_o``) is reset. The datapath registers are loaded only with a valid
+row and carry no reset.
+
+Assertions
+----------
+
+==============================  ================================================================
+assertion                       checks
+==============================  ================================================================
+``a_valid_latency``             ``row_ctl_o.valid`` is ``row_ctl_i.valid`` of 3 clocks before
+``a_ctl_latency``               the whole ``row_ctl_o`` is ``row_ctl_i`` of 3 clocks before
+``a_rows_in_order``             input rows are consecutive, first is row 0, last is row 55
+``a_quality_stable``            ``quality_i`` does not change within an event
+``a_event_held``                ``event_o`` content changes only with its valid pulse
+``a_one_access_per_bank``       at most one of init, row read, write-back, software read per bank
+``a_write_back_delay``          every write-back is exactly 3 clocks after its row's read
+``a_count_rises/falls/held``    a step never wraps the count, held towers keep it
+``a_mask_sets_at_level``        a mask bit is set only at or above the mask level
+``a_mask_releases_at_level``    a mask bit is cleared only at or below the release level
+``a_mask_held_by_hold``         zeroed-lane and parity-error towers keep their mask bit
+``a_request_held``              table requests stay stable until acknowledged
+``a_ack_one_clock``             acknowledgements last one clock and only answer a request
+==============================  ================================================================
+
+Verification status
+-------------------
+
+We linted the unit with Verilator ``-Wall`` and slang, with and without the
+ASAP7 macro models, and ran the structural check of synthesis and the
+synthesis above on it. A
+throwaway cocotb smoke test (``build/tower/smoke``, not part of the project)
+ran 24 events from random initial register state with assertions on. It
+compared every conditioned tower, ``event_o`` and ``stats_o`` with a small
+model of the specification, with random scale factors, lane errors, parity
+errors, saturated towers, a hot tower, a bank with ``HOT_ENABLE`` clear, a
+clear request, manual mask writes and hot-tower reads, and measured the
+longest table waits above. The project's own tests and reference model are
+the verifiers' work.
