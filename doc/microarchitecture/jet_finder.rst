@@ -1,0 +1,213 @@
+Jet finder
+==========
+
+``vy_jet_finder`` turns conditioned tower rows into jet candidates. Row ``r``
+of an event enters on ``row_ctl_i`` and ``row_towers_i``, and candidate row
+``r`` leaves on ``row_ctl_o`` and ``cands_o`` exactly ``LAT_WINLM`` = 16
+clocks later. ``row_ctl_o`` is ``row_ctl_i`` delayed by 16 clocks, so
+``first``, ``last`` and the event tag follow the row. The block has two
+units, fed with the same tower rows:
+
+* ``vy_window`` forms, for every centre, the 9x9 sum, the four 3x9 strips and
+  the saturation OR of the window. It takes 12 clocks.
+* ``vy_local_max`` runs the 80-neighbour tower test with the seed cut from the
+  tower rows, then subtracts pile-up from the window sums and compacts the
+  row into 18 slots. Its last four stages follow the window unit, so it adds
+  4 clocks.
+
+We moved one clock of the planned 11 plus 5 into the window unit, which
+registers its input before the line buffer. Nothing stalls. The rows of an
+event must arrive back to back from row 0 to row 55, and the next event may
+start once the 7 flush rows of the window unit are in (it starts 25 clocks
+later in the chip).
+
+Files:
+
+==========================  ====================================================
+file                        content
+==========================  ====================================================
+``vy_jet_finder.sv``        the two units, seed threshold per bank, stream checks
+``vy_window.sv``            flush rows, column sums, phi sums, strips, saturation
+``vy_window_rowdelay.sv``   row delay line on two one-port RAM banks by parity
+``vy_local_max.sv``         pile-up, jet ET cut, compaction
+``vy_local_max_peak.sv``    80-neighbour tower test and seed cut
+==========================  ====================================================
+
+Ports
+-----
+
+The names and types are those that ``vy_l1t_top`` uses.
+
+================  ===  =====================  ================================================
+port              dir  type                   use
+================  ===  =====================  ================================================
+``settings_i``    in   ``settings_t [1:0]``   ``seed_threshold`` of bank ``row_ctl_i.tag.bank``
+``row_ctl_i``     in   ``row_ctl_t``          conditioned row control, rows 0 to 55 back to back
+``row_towers_i``  in   ``ctower_row_t``       conditioned ET and saturation flag of 72 towers
+``row_ctl_o``     out  ``row_ctl_t``          ``row_ctl_i`` delayed by 16 clocks
+``cands_o``       out  ``cand_row_t``         slot ``s`` holds the candidate of phi ``4s`` to
+                                              ``4s+3``, all fields zero when there is none
+================  ===  =====================  ================================================
+
+Pipeline
+--------
+
+Row ``c`` enters at clock ``t``. Centre row ``c`` needs tower rows up to
+``c+4`` for its window and its tower test, and up to ``c+7`` for the top
+strip, which arrives last and sets the pace.
+
+=======  ===================================================  ==============================================
+clock    window unit                                          local-maximum unit
+=======  ===================================================  ==============================================
+t+1      row ``c`` registered, written to the line buffer     row ``c`` registered, row maxima, early test
+t+6                                                           below test of centre ``c``
+t+7      9-row column sums of rows ``c-4`` to ``c+4``         peak bits registered, held for 5 clocks
+t+10     column sums leave their 3-clock delay, 3-row sums
+         of rows ``c+5`` to ``c+7``
+t+11     three-phi sums
+t+12     9x9 sum, four strips, window saturation
+t+13                                                          sum of the four strips, largest strip
+t+14                                                          pile-up
+t+15                                                          jet ET and candidate cut
+t+16                                                          compacted row on ``cands_o``
+=======  ===================================================  ==============================================
+
+Window sums
+-----------
+
+The window unit works on rows ``k`` = 0 to 62. After row 55 it feeds itself
+7 zero rows (56 to 62), because the top strip of centre 55 ends at row 62.
+Rows below 0 and above 55 are zero.
+
+* **Line buffer.** Each row's 72 ET values (720 bits) are written to one of
+  two one-port banks chosen by the row parity, at slot ``(k / 2) mod 5``. In
+  the same clock the row ``k-9`` is read from the other bank, since 9 is odd.
+  The saturation flags are not stored (see below).
+* **Column sums.** The 9-row sum of every phi column adds row ``k`` and
+  subtracts row ``k-9``. The 3-row sums add rows ``k``, ``k-1`` and ``k-2``
+  from a two-row history.
+* **Column saturation.** A 4-bit counter per column holds the number of rows
+  since the last saturated tower, saturating at 9. The column is saturated
+  for the window while the count is below 9.
+* **Phi sums.** A 9-wide sum is built from three-phi sums at ``p-3``, ``p``
+  and ``p+3``, one adder stage each, with phi wrapping modulo 72. The side
+  strips need no adder of their own: the right strip of ``p`` is the
+  three-phi sum of the 9-row columns at ``p+6`` and the left strip the one at
+  ``p-6``.
+* **Alignment.** The 9-row column sums of centre ``c`` are complete 3 clocks
+  before the rows of its top strip are, so they wait in a 3-clock delay
+  (1,008 bits a stage) before their phi sums. This is the narrowest point at
+  which to wait.
+* **Bottom strip.** The bottom strip of centre ``c`` is the top strip formed
+  for centre ``c-12``. The top strips (1,080 bits per row) go into a second
+  parity-banked delay line. It reads the strip of row ``k-11`` while writing
+  row ``k``, and the data, one clock later, meet the top strip of row
+  ``k+1``.
+
+=================  =====  ================================================
+value              bits   largest value
+=================  =====  ================================================
+9-row column sum   14     9,207
+3-row column sum   12     3,069
+9x9 sum            17     82,863
+strip              15     27,621
+=================  =====  ================================================
+
+Local maximum
+-------------
+
+The tower test compares the centre ET ``E`` with rows of row maxima, so each
+centre needs a handful of comparators instead of 80.
+
+* For each row and phi the unit forms the pair maxima, from them the
+  maximum over ``p-4`` to ``p-1`` (left) and over ``p+1`` to ``p+4``
+  (right), and from those the nine-phi row maximum. Four levels of 10-bit
+  maxima fit one clock.
+* The row maxima of the last four rows are kept. Their maximum (the block
+  maximum) is at once the maximum of the four rows above the centre now
+  entering and of the four rows below the centre five rows back, so one
+  block maximum serves both tests.
+* When centre ``c`` enters, the early test asks for ``E`` above the left
+  maximum, at least the right maximum, and above the block maximum of rows
+  ``c-4`` to ``c-1``. Rows below row 0 are masked to zero there. Five clocks
+  later ``E`` must be at least the block maximum of rows ``c+1`` to ``c+4``.
+  Rows past 55 arrive as zero, which gives the same result as leaving them
+  out, because the strict test against the left maximum already needs ``E``
+  above zero.
+* The seed cut ``E >= seed_threshold`` uses the bank in the tag of row
+  ``c``. The peak bits (local maximum and seed) are held until the window row
+  of centre ``c`` arrives.
+
+After the window row arrives:
+
+* The pile-up is the sum of the four strips less the largest, formed over
+  two stages.
+* The jet ET is the 9x9 sum less the pile-up. A candidate is kept when the
+  centre is a peak and the jet ET is above zero. Its ET (17 bits) and
+  saturation flag are those of its window.
+* Each slot takes the one kept candidate of its four phi and records its
+  phi.
+
+Resets and stale data
+---------------------
+
+Every running value restarts at row 0 of each event. The 9-row sums start
+from zero, the line buffer and the strip delay return zero for rows before
+row 0 without reading the RAM, the 3-row sums mask their history at rows 0
+and 1, the saturation counters restart at row 0, and the tower test masks
+the rows above row 0. Nothing of an earlier event, of the state before a
+reset or of the power-up content of the RAMs reaches a sum.
+
+Both units take rows only from the first row 0 after reset. The rest of an
+event cut by a reset still passes on ``row_ctl_o`` with its tag, and all its
+slots stay empty.
+
+Choices left open by the specification
+--------------------------------------
+
+* ``cands_o`` is all zero whenever ``row_ctl_o.valid`` is low, and an empty
+  slot has every field zero.
+* Rows of an event cut by a reset give no candidates, as above.
+* Two candidates in one slot cannot occur under the tie rule. Should they
+  occur, the lower phi is kept and the assertions below fire.
+
+Assertions
+----------
+
+====================================  ========================================================
+assertion                             checks
+====================================  ========================================================
+``a_row_latency``                     ``row_ctl_o`` equals ``row_ctl_i`` 16 clocks earlier
+``a_first_is_row_0``                  ``first`` is set exactly on row 0
+``a_last_is_row_55``                  ``last`` is set exactly on row 55
+``a_rows_in_order``                   rows of an event come one per clock from row 0
+``a_no_row_while_flushing``           no new row while the flush rows are fed
+``a_output_aligned``                  window results belong to the row on the window control
+``a_window_valid``, ``a_window_row``  window rows arrive 12 clocks after their tower rows
+``a_read_or_write``                   no bank of a delay line is read and written in one clock
+``a_rows_in_order`` (delay line)      rows are written in sequence, so the slots hold
+``a_maxima_apart``                    two maxima of one row are at least 5 phi apart
+``a_one_max_per_slot``                no group of 4 phi holds two maxima
+``a_one_candidate_per_slot``          compaction never meets two candidates
+``a_candidates_in_rows``              candidates appear only on valid rows 0 to 55
+====================================  ========================================================
+
+Storage and timing
+------------------
+
+====================  ===============  =============================================
+storage               bits             held in
+====================  ===============  =============================================
+line buffer           2 x 5 x 720      RAM wrapper (flops at this size)
+strip delay line      2 x 6 x 1,080    RAM wrapper (5 macros of 64 x 256 per bank)
+window pipeline       about 15,600     flops
+tower test            about 8,400      flops
+pile-up and output    about 8,300      flops
+====================  ===============  =============================================
+
+We synthesized the unit alone at the slow corner with the macros of the
+strip delay line as black boxes with their timing models. It has about
+142,000 cells, 39,000 of them registers, and meets the 2,772 ps clock with
+84 ps to spare by the estimate of the layout, in a build traded for area.
+The longest path is the row maximum of the tower test. The unit has not yet
+been placed and routed.
