@@ -1,0 +1,300 @@
+Jet calibration, sorting and energy sums
+========================================
+
+Three units sit between the jet finder and the pair-mass engine.
+``vy_jet_calib`` calibrates the 18 candidate slots of each row,
+``vy_jet_sort`` keeps the 12 hardest jets of the event, and
+``vy_energy_sums`` forms HT and missing HT from that list beside the pair-mass
+engine. All three are fixed pipelines without stall. The rows of an event
+arrive back to back, one per clock, and events are at least 81 clocks apart.
+
+====================================  ==================================================
+file                                  content
+====================================  ==================================================
+``rtl/jet/vy_jet_calib.sv``           ET bin, LUT read, multiply, offset and clamp, LUT
+                                      initialization and table port
+``rtl/jet/vy_jet_sort.sv``            sorter top, per-row stage and merge
+``rtl/jet/vy_jet_sort_row.sv``        top 12 of the 18 slots of one row
+``rtl/jet/vy_jet_sort_merge.sv``      two accumulators and the final merge
+``rtl/trig/vy_energy_sums.sv``        HT, MHT x and y, MHT2 and the threshold bits
+``rtl/trig/vy_trig_tables_pkg.sv``    cos and sin tables, written by
+                                      ``scripts/gen_trig_tables.py``
+====================================  ==================================================
+
+Each unit has its own file list next to it (``vy_jet_calib.f``,
+``vy_jet_sort.f``, ``vy_energy_sums.f``), read after ``rtl/vy_common.f``.
+
+Calibration
+-----------
+
+Ports
+~~~~~
+
+================  ===  ====================  ==============================================
+port              dir  type                  use
+================  ===  ====================  ==============================================
+``settings_i``    in   ``settings_t [1:0]``  ``calib_bin`` of the bank named by the row tag
+``row_ctl_i``     in   ``row_ctl_t``         candidate row control
+``cands_i``       in   ``cand_row_t``        18 candidate slots
+``row_ctl_o``     out  ``row_ctl_t``         ``row_ctl_i`` delayed by ``LAT_CALIB`` = 4
+``jets_o``        out  ``cjet_row_t``        calibrated slots, empty slots all zero
+``lut_req_i``     in   ``tbl_req_t``         LUT access from the register block
+``lut_rsp_o``     out  ``tbl_rsp_t``         one-clock acknowledge with read data
+``init_done_o``   out  ``logic``             LUT holds identity, accesses are served
+================  ===  ====================  ==============================================
+
+Pipeline
+~~~~~~~~
+
+The LUT is one word per eta bin. A word holds the 32 entries of that bin, so
+one read per row serves all 18 slots. Row ``r`` enters in clock ``t``:
+
+=======  =====================================================================
+clock    work
+=======  =====================================================================
+t        eta bin from ``calib_bin[r]``, LUT word read, ET bin of every slot
+t+1      LUT word arrives, each slot picks the entry of its ET bin
+t+2      raw ET times the two 9-bit halves of the multiplier
+t+3      halves and offset added, floor, clamp, saturation bypass
+t+4      row on ``row_ctl_o`` and ``jets_o``
+=======  =====================================================================
+
+The offset is added at weight 1,024 ahead of the shift. Because it is a
+multiple of 1,024 this gives exactly ``floor(raw * M / 1024) + O`` with one
+37-bit carry chain. A negative result gives a valid jet of ET 0. A result
+above 65,535, and every candidate that arrives saturated, gives ET 65,535 with
+the saturation flag.
+
+LUT storage
+~~~~~~~~~~~
+
+The LUT is 16 words of ``calib_word_t`` (1,088 bits, entry ``b`` in bits
+``34b+33:34b``, multiplier above offset) behind ``vy_ram_1p``. With the ASAP7
+macros enabled the wrapper places it on five ``fakeram7_64x256`` macros, of
+which 16 words and 1,088 columns are used. The port does one read or one write
+per clock, and an assertion checks that it is never asked for both.
+
+Rows always win the port. After reset the unit writes the identity word
+(multiplier 1,024, offset 0) to the 16 addresses in the clocks that no row
+takes, and sets ``init_done_o`` after the last one, 16 clocks after reset
+when no rows come.
+
+Software access
+~~~~~~~~~~~~~~~
+
+A request is held on ``lut_req_i`` until ``lut_rsp_o.ack`` is high for one
+clock, and it must drop in the clock after the ack. Requests wait until
+``init_done_o`` is set, so a write issued right after reset lands after the
+identity sweep and is never overwritten by it.
+
+==============  ============================================================
+address bits    meaning
+==============  ============================================================
+9:6             eta bin
+5:1             ET bin
+0               0 multiplier (data bits 17:0), 1 offset (data bits 15:0)
+13:10           must be zero
+==============  ============================================================
+
+A read returns the field with all higher bits zero, so the offset is not
+sign-extended. A write takes only the field bits of ``wdata``. A request with
+any of bits 13:10 set is acknowledged at once, reads zero and writes nothing.
+The APB window never produces one.
+
+Because the macro has no write mask, a write is a read of the whole word, the
+merge of the new field, and a write of the word in the next clock. If a row
+takes that clock, its read replaces the word on the RAM output, so the access
+goes back and reads again. Both the read and the write use only clocks without
+a row. With 56 back-to-back rows per event and events at least 81 clocks
+apart, the ack comes at most 59 clocks after a read request is raised and at
+most 60 clocks after a write request.
+
+Each row reads its word in the clock it enters. Rows of an event that enter
+before a write see the old entry and rows that enter after it see the new
+one, so an event in flight can see either. All slots of one row see the same
+word.
+
+Sorting
+-------
+
+Ports
+~~~~~
+
+================  ===  ================  ================================================
+port              dir  type              use
+================  ===  ================  ================================================
+``row_ctl_i``     in   ``row_ctl_t``     calibrated row control, from ``vy_jet_calib``
+``jets_i``        in   ``cjet_row_t``    calibrated slots
+``list_valid_o``  out  ``logic``         one-clock pulse, 7 clocks after the last row
+                                         enters
+``list_tag_o``    out  ``event_tag_t``   tag of the event, held until the next pulse
+``list_o``        out  ``jet_list_t``    event list, held until the next pulse
+================  ===  ================  ================================================
+
+Jets order by ET (higher first), then row (lower first), then phi (lower
+first). Empty entries are all zero and come after every valid jet. Inside the
+sorter a jet is compared by the 30-bit key ``{valid, et, ~row, ~phi}``. All
+empty entries share one key, and where two keys are equal a fixed list order
+breaks the tie, so every entry has a distinct place.
+
+Per-row top 12
+~~~~~~~~~~~~~~
+
+``vy_jet_sort_row`` ranks the 18 slots in four clocks. The row is
+registered at ``t+1``. At ``t+1`` the 153 slot pairs are compared on
+``{valid, et, ~phi}``, ties going to the lower slot. At ``t+2`` each slot counts
+the slots that beat it, and that rank becomes a one-hot place among the
+first 12. At ``t+3`` each of the 12 places takes the slot that holds it, with
+the row index filled in. The row list is registered at ``t+4``
+(``LAT_SORT_ROW``). A row of up to 14 jets loses its weakest ones here.
+
+Merge across rows
+~~~~~~~~~~~~~~~~~
+
+The per-row lists go alternately to accumulators A and B, starting with A at
+the first row. An accumulator takes a row every second clock, so its update is
+split over two clocks, each of which closes in one clock:
+
+* the compare clock compares the accumulator with the new row list,
+* the select clock writes the merged list back.
+
+An entry ``a[i]`` of the accumulator lands at place ``i + k`` where ``k`` is
+the number of new entries that beat it, and the compare bits of a sorted list
+form a thermometer. Place ``p`` is therefore decided by two compare bits per
+candidate and the select is a plain AND-OR. Only pairs with ``i + j < 12``
+can decide a place in the top 12, so 78 of the 144 pairs are compared.
+
+The last row is not written back. With row 55 entering at clock ``t``:
+
+=======  =====================================================================
+clock    work
+=======  =====================================================================
+t+4      row 55 list ready, compared with its accumulator X
+t+5      accumulator Y holds row 54, compared with X and with row 55; each
+         entry of the three lists gets its place as its index plus two counts
+t+6      each place of the event list takes its entry
+t+7      ``list_valid_o`` with ``list_o`` and ``list_tag_o``
+=======  =====================================================================
+
+Row 55 is held for the last clock, so the next event may start right behind it.
+The first row of an event clears both accumulators. A last row that comes
+without its first row since reset gives no list, so an event cut by a reset
+is dropped. An event with fewer than 56 rows is sorted from the rows it has.
+
+Energy sums
+-----------
+
+Ports
+~~~~~
+
+================  ===  ====================  ==============================================
+port              dir  type                  use
+================  ===  ====================  ==============================================
+``settings_i``    in   ``settings_t [1:0]``  HT jet threshold, eta range and thresholds
+``list_valid_i``  in   ``logic``             event list ready
+``list_tag_i``    in   ``event_tag_t``       event tag, its bank selects the settings
+``list_i``        in   ``jet_list_t``        event list, sampled at ``list_valid_i``
+``sums_valid_o``  out  ``logic``             one-clock pulse ``LAT_PAIR`` = 11 clocks later
+``sums_tag_o``    out  ``event_tag_t``       list tag, held until the next pulse
+``sums_o``        out  ``sums_t``            sums, held until the next pulse
+================  ===  ====================  ==============================================
+
+Pipeline
+~~~~~~~~
+
+The list is taken in clock ``c`` when ``list_valid_i`` is high. Every event
+carries its own tag down the pipeline, so events may come on any clock.
+
+=======  =====================================================================
+clock    work
+=======  =====================================================================
+c        jet selection (valid, ET threshold, eta range), cos and sin lookup
+c+1      ET halves times cos and sin (signed 9x18), HT pairs
+c+2      products of 34 bits, HT to three terms
+c+3      12 products to 6, HT complete
+c+4      6 to 3
+c+5      3 to 1 (38 bits)
+c+6      negation and arithmetic shift by 16, MHT x and y
+c+7      squares as two partial products each
+c+8      squares complete (40 bits), HT thresholds
+c+9      MHT2, MHT2 thresholds
+c+10     output register loaded
+c+11     ``sums_valid_o``
+=======  =====================================================================
+
+The arithmetic shift of the negated sum gives the floor of the
+specification for either sign. The selection reads the bank named by
+``list_tag_i`` in clock ``c``, and the threshold compares read the bank of the
+tag carried with the event, which the commit rules keep unchanged while the
+event is in flight.
+
+The cos and sin tables are 72 signed 18-bit constants each. The script
+``scripts/gen_trig_tables.py`` writes them from the formula of the
+specification, and the package must be written again by it if the formula
+changes.
+
+Assertions
+----------
+
+================================  ================================================
+assertion                         check
+================================  ================================================
+``a_ram_one_op``                  LUT port never read and written in one clock
+``a_row_latency_fwd``, ``_back``  calibrated row leaves exactly 4 clocks after it
+                                  enters, with the same control
+``a_lut_req_held``                request and its fields held until the ack
+``a_lut_ack_pulse``               ack lasts one clock and only after init
+``a_empty_zero``                  empty slots and empty list entries all zero
+``a_sat_full``                    saturated calibrated jet has ET 65,535
+``a_place_onehot``                every place of the row list and of the event
+                                  list taken by exactly one entry
+``a_sorted``, ``a_distinct``      row and event lists in the order, no two valid
+                                  entries equal
+``a_valid_first``                 no valid entry behind an empty one
+``a_input_sorted``                every row list into the merge is sorted
+``a_list_latency``                ``list_valid_o`` exactly 7 clocks after the last
+                                  row, and only then
+``a_list_stable``                 list and tag change only at the pulse
+``a_sums_latency``                ``sums_valid_o`` exactly 11 clocks after the list
+``a_mht2_of_parts``               MHT2 equals the sum of the squared components
+================================  ================================================
+
+Status
+------
+
+Each unit passes Verilator ``-Wall`` and slang with the file lists above,
+apart from Verilator's unused-parameter warnings on the shared package. The
+waivers in the RTL are inline with their reasons.
+
+We ran throwaway simulations of each unit on the simulator, from random
+register state and with the assertions on, against a separate Python
+evaluation of the specification:
+
+* calibration: identity after reset, a write in the first clocks after reset,
+  all 1,024 LUT fields written and read back, random events in both banks with
+  random entries (negative results, overflow, saturated candidates), and
+  reads and writes started at every clock of an event (longest time from
+  request to ack 59 clocks for a read and 60 for a write);
+* sorting: 40 random events with ET ties, empty rows and rows of 14 jets,
+  dense events, all jets in row 55 or in rows 0 and 1, and events back to back
+  with 1 to 56 rows;
+* sums: 300 random lists, both banks, some lists 1 to 12 clocks apart.
+
+These runs are not the project tests, which are written separately from the
+specification.
+
+Synthesis of each unit alone at the ASAP7 slow corner (RVT cells, 2.772 ns,
+LUT macros from their Liberty model) met the clock by the layout estimate:
+
+===================  ======  =========  =============================================
+unit                 cells   registers  latest path
+===================  ======  =========  =============================================
+``vy_jet_calib``     32,700  3,490      table request to the LUT write data
+``vy_jet_sort``      36,200  4,440      final merge, accumulator select to place count
+``vy_energy_sums``   23,500  4,470      cos table register to the 9x18 product
+===================  ======  =========  =============================================
+
+The builds trade spare time for area. The estimate gives about 1.4 ns of
+slack for each unit in a build aimed at speed. No layout, equivalence check,
+gate-level simulation, coverage run or formal proof has been done on these
+units.

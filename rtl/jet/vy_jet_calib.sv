@@ -1,0 +1,354 @@
+// Jet calibration through the eta and ET binned LUT held in SRAM.
+`include "vy_assert.svh"
+
+module vy_jet_calib
+  import vy_pkg::*;
+(
+    input logic clk_i,
+    // The reset also disables the assertions, which Verilator counts as a
+    // synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Only the eta bin map of each bank is used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input settings_t [1:0] settings_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input row_ctl_t  row_ctl_i,
+    input cand_row_t cands_i,
+
+    output row_ctl_t  row_ctl_o,
+    output cjet_row_t jets_o,
+
+    // Address bits above the LUT and data bits above a field are ignored.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tbl_req_t lut_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output tbl_rsp_t lut_rsp_o,
+    output logic     init_done_o
+);
+
+  localparam int unsigned ETA_BIN_W = $clog2(N_ETA_BINS);
+  localparam int unsigned ET_BIN_W = $clog2(N_ET_BINS);
+  localparam int unsigned WORD_W = $bits(calib_word_t);
+  localparam int unsigned LUT_ADDR_W = ETA_BIN_W + ET_BIN_W + 1;
+  localparam int unsigned MULT_SPLIT = 9;  // multiplier halves of 9 bits
+  localparam int unsigned PP_W = RAW_ET_W + MULT_SPLIT;
+  localparam int unsigned CALIB_SHIFT = 10;  // multiplier 1,024 is 1.0
+  localparam int unsigned SUM_W = RAW_ET_W + CALIB_MULT_W + 2;
+  localparam int unsigned CAL_W = SUM_W - CALIB_SHIFT;
+  localparam logic [CALIB_MULT_W-1:0] MULT_ONE = CALIB_MULT_W'(1) << CALIB_SHIFT;
+
+  typedef logic [ETA_BIN_W-1:0] eta_bin_t;
+  typedef logic [ET_BIN_W-1:0] et_bin_t;
+
+  typedef enum logic [1:0] {
+    ACC_IDLE,
+    ACC_READ,
+    ACC_MERGE,
+    ACC_ACK
+  } acc_state_e;
+
+  // Pseudo-logarithmic ET bin, two per octave from 8 up
+  function automatic et_bin_t et_bin(input raw_et_t raw);
+    et_bin_t bin;
+    bin = et_bin_t'(raw[2:1]);
+    for (int m = 3; m < RAW_ET_W; m++) begin
+      if (raw[m]) begin
+        bin = et_bin_t'(2 * (m - 3) + 4) + et_bin_t'(raw[m-1]);
+      end
+    end
+    return bin;
+  endfunction
+
+  function automatic calib_word_t identity_word();
+    calib_word_t word;
+    for (int b = 0; b < N_ET_BINS; b++) begin
+      word[b].mult   = MULT_ONE;
+      word[b].offset = '0;
+    end
+    return word;
+  endfunction
+
+  // RAM PORT
+  logic ram_rd;
+  logic ram_wr;
+  eta_bin_t ram_addr;
+  calib_word_t ram_wdata;
+  calib_word_t ram_rdata;
+
+  logic row_rd;
+  eta_bin_t row_bin;
+  logic init_wr;
+  logic acc_rd;
+  logic acc_wr;
+  logic init_done_q;
+  eta_bin_t init_addr_q;
+  calib_word_t merged_word;
+
+  assign row_rd = row_ctl_i.valid;
+  assign row_bin = (row_ctl_i.row < ROW_W'(N_ROWS))
+      ? settings_i[row_ctl_i.tag.bank].calib_bin[row_ctl_i.row] : '0;
+
+  // Rows always win the port. Initialization and software accesses take the
+  // clocks between rows.
+  assign init_wr = !init_done_q && !row_rd;
+  assign ram_rd = row_rd || acc_rd;
+  assign ram_wr = init_wr || acc_wr;
+
+  always_comb begin
+    if (row_rd) begin
+      ram_addr = row_bin;
+    end else if (init_wr) begin
+      ram_addr = init_addr_q;
+    end else begin
+      ram_addr = lut_req_i.addr[LUT_ADDR_W-1-:ETA_BIN_W];
+    end
+  end
+
+  assign ram_wdata = init_wr ? identity_word() : merged_word;
+
+  vy_ram_1p #(
+      .DEPTH(N_ETA_BINS),
+      .WIDTH(WORD_W)
+  ) u_lut_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (ram_rd || ram_wr),
+      .we_i   (ram_wr),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // INITIALIZATION
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_addr_q <= '0;
+      init_done_q <= 1'b0;
+    end else if (init_wr) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == eta_bin_t'(N_ETA_BINS - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // SOFTWARE ACCESS
+  acc_state_e acc_state_q;
+  acc_state_e acc_state_d;
+  tbl_rsp_t rsp_q;
+  tbl_rsp_t rsp_d;
+  logic req_in_range;
+  et_bin_t req_et_bin;
+  logic req_offset;
+  calib_entry_t req_entry;
+
+  assign req_in_range = (lut_req_i.addr[TBL_ADDR_W-1:LUT_ADDR_W] == '0);
+  assign req_et_bin = lut_req_i.addr[ET_BIN_W:1];
+  assign req_offset = lut_req_i.addr[0];
+  assign req_entry = ram_rdata[req_et_bin];
+
+  always_comb begin
+    merged_word = ram_rdata;
+    if (req_offset) begin
+      merged_word[req_et_bin].offset = lut_req_i.wdata[CALIB_OFFSET_W-1:0];
+    end else begin
+      merged_word[req_et_bin].mult = lut_req_i.wdata[CALIB_MULT_W-1:0];
+    end
+  end
+
+  // A write reads the whole word and writes it back on the next clock. If a
+  // row takes that clock the read data is lost, so the access reads again.
+  always_comb begin
+    acc_state_d = acc_state_q;
+    acc_rd = 1'b0;
+    acc_wr = 1'b0;
+    rsp_d = '0;
+    unique case (acc_state_q)
+      ACC_IDLE: begin
+        if (lut_req_i.req && init_done_q) begin
+          if (req_in_range) begin
+            acc_state_d = ACC_READ;
+          end else begin
+            rsp_d.ack   = 1'b1;
+            acc_state_d = ACC_ACK;
+          end
+        end
+      end
+      ACC_READ: begin
+        if (!row_rd) begin
+          acc_rd = 1'b1;
+          acc_state_d = ACC_MERGE;
+        end
+      end
+      ACC_MERGE: begin
+        if (!lut_req_i.write) begin
+          rsp_d.ack   = 1'b1;
+          rsp_d.rdata = req_offset ? 32'(req_entry.offset) : 32'(req_entry.mult);
+          acc_state_d = ACC_ACK;
+        end else if (!row_rd) begin
+          acc_wr = 1'b1;
+          rsp_d.ack = 1'b1;
+          acc_state_d = ACC_ACK;
+        end else begin
+          acc_state_d = ACC_READ;
+        end
+      end
+      ACC_ACK: begin
+        acc_state_d = ACC_IDLE;
+      end
+      default: begin
+        acc_state_d = ACC_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_state_q <= ACC_IDLE;
+      rsp_q <= '0;
+    end else begin
+      acc_state_q <= acc_state_d;
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign lut_rsp_o = rsp_q;
+
+  // ET BIN AND LUT READ
+  row_ctl_t ctl1_q;
+  cand_row_t cands1_q;
+  et_bin_t [N_SLOTS-1:0] et_bin1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl1_q <= '0;
+    end else begin
+      ctl1_q <= row_ctl_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cands1_q <= cands_i;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      et_bin1_q[s] <= et_bin(cands_i[s].et);
+    end
+  end
+
+  // ENTRY SELECT
+  row_ctl_t ctl2_q;
+  cand_row_t cands2_q;
+  calib_entry_t [N_SLOTS-1:0] entry2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl2_q <= '0;
+    end else begin
+      ctl2_q <= ctl1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cands2_q <= cands1_q;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      entry2_q[s] <= ram_rdata[et_bin1_q[s]];
+    end
+  end
+
+  // PARTIAL PRODUCTS
+  row_ctl_t ctl3_q;
+  cand_row_t cands3_q;
+  logic [N_SLOTS-1:0][PP_W-1:0] pp_low3_q;
+  logic [N_SLOTS-1:0][PP_W-1:0] pp_high3_q;
+  logic [N_SLOTS-1:0][CALIB_OFFSET_W-1:0] offset3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl3_q <= '0;
+    end else begin
+      ctl3_q <= ctl2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cands3_q <= cands2_q;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      pp_low3_q[s]  <= PP_W'(cands2_q[s].et) * PP_W'(entry2_q[s].mult[MULT_SPLIT-1:0]);
+      pp_high3_q[s] <= PP_W'(cands2_q[s].et) * PP_W'(entry2_q[s].mult[CALIB_MULT_W-1:MULT_SPLIT]);
+      offset3_q[s]  <= entry2_q[s].offset;
+    end
+  end
+
+  // OFFSET, CLAMP AND BYPASS
+  // The offset is added at weight 1,024 before the shift, which gives the
+  // same floor as adding it after the shift and saves one carry chain.
+  cjet_row_t jets_d;
+
+  always_comb begin
+    for (int s = 0; s < N_SLOTS; s++) begin
+      logic [SUM_W-1:0] sum;
+      logic [CAL_W-1:0] cal;
+      sum = SUM_W'(pp_low3_q[s]) + (SUM_W'(pp_high3_q[s]) << MULT_SPLIT) +
+          (SUM_W'($signed(offset3_q[s])) << CALIB_SHIFT);
+      cal = CAL_W'(sum >> CALIB_SHIFT);
+      jets_d[s] = '0;
+      if (cands3_q[s].valid) begin
+        jets_d[s].valid = 1'b1;
+        jets_d[s].phi   = cands3_q[s].phi;
+        if (cands3_q[s].sat) begin
+          jets_d[s].sat = 1'b1;
+          jets_d[s].et  = JET_ET_FULL;
+        end else if (cal[CAL_W-1]) begin
+          jets_d[s].et = '0;
+        end else if (cal[CAL_W-2:JET_ET_W] != '0) begin
+          jets_d[s].sat = 1'b1;
+          jets_d[s].et  = JET_ET_FULL;
+        end else begin
+          jets_d[s].et = cal[JET_ET_W-1:0];
+        end
+      end
+    end
+  end
+
+  row_ctl_t  ctl4_q;
+  cjet_row_t jets4_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl4_q  <= '0;
+      jets4_q <= '0;
+    end else begin
+      ctl4_q  <= ctl3_q;
+      jets4_q <= jets_d;
+    end
+  end
+
+  assign row_ctl_o = ctl4_q;
+  assign jets_o = jets4_q;
+
+  // ASSERTIONS
+  `VY_ASSERT(a_ram_one_op, !(ram_rd && ram_wr))
+  `VY_ASSERT(a_row_latency_fwd, row_ctl_i.valid |-> ##LAT_CALIB row_ctl_o == $past(row_ctl_i,
+                                                                                   LAT_CALIB))
+  `VY_ASSERT(a_row_latency_back, row_ctl_o.valid |-> $past(row_ctl_i.valid, LAT_CALIB))
+  `VY_ASSERT_KNOWN(a_row_valid_known, row_ctl_i.valid)
+  `VY_ASSERT_HANDSHAKE(a_lut_req_held, lut_req_i.req, lut_rsp_o.ack, lut_req_i)
+  `VY_ASSERT(a_lut_ack_pulse, lut_rsp_o.ack |=> !lut_rsp_o.ack)
+  `VY_ASSERT(a_lut_ack_after_init, lut_rsp_o.ack |-> init_done_o)
+  `VY_ASSERT(a_lut_ack_on_req, lut_rsp_o.ack |-> lut_req_i.req)
+  `VY_ASSERT(a_init_done_holds, init_done_o |=> init_done_o)
+
+  for (genvar s = 0; s < N_SLOTS; s++) begin : g_slot_check
+    `VY_ASSERT(a_empty_zero, row_ctl_o.valid && !jets_o[s].valid |-> jets_o[s] == '0)
+    `VY_ASSERT(a_sat_full, row_ctl_o.valid && jets_o[s].sat |-> jets_o[s].et == JET_ET_FULL)
+  end
+
+  `VY_COVER(c_write_retry, acc_state_q == ACC_MERGE && lut_req_i.write && row_rd)
+  `VY_COVER(c_read_waits, acc_state_q == ACC_READ && row_rd)
+
+endmodule

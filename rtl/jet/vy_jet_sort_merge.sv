@@ -1,0 +1,376 @@
+// Merge of the per-row top 12 lists into the event list.
+`include "vy_assert.svh"
+
+module vy_jet_sort_merge
+  import vy_pkg::*;
+(
+    input logic clk_i,
+    // The reset also disables the assertions, which Verilator counts as a
+    // synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Rows are told apart by first and last, not by their index.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input row_ctl_t  row_ctl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input jet_list_t top_i,
+
+    output logic       list_valid_o,
+    output event_tag_t list_tag_o,
+    output jet_list_t  list_o
+);
+
+  localparam int unsigned KEY_W = 1 + JET_ET_W + ROW_W + PHI_W;
+  // Only pairs (i, j) with i + j < 12 can decide a place in the top 12.
+  localparam int unsigned N_TRI = N_JETS * (N_JETS + 1) / 2;
+  localparam int unsigned COUNT_W = $clog2(N_JETS + 1);
+  localparam int unsigned POS_W = $clog2(3 * N_JETS);
+
+  typedef logic [KEY_W-1:0] key_t;
+  typedef logic [N_TRI-1:0] tri_t;
+  typedef logic [POS_W-1:0] pos_t;
+
+  // Higher key first: ET high, then row low, then phi low. Empty entries
+  // are all zero and share one key below every jet.
+  // The saturation flag takes no part in the order.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic key_t jet_key(input jet_t jet);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return {jet.valid, jet.et, ~jet.row, ~jet.phi};
+  endfunction
+
+  function automatic int tri_index(input int first, input int second);
+    return first * N_JETS - (first * (first - 1)) / 2 + second;
+  endfunction
+
+  // Bit (i, j) is set when entry i of the first list is at least entry j of
+  // the second, so ties go to the first list.
+  function automatic tri_t compare_lists(input jet_list_t first, input jet_list_t second);
+    tri_t first_wins;
+    first_wins = '0;
+    for (int i = 0; i < N_JETS; i++) begin
+      for (int j = 0; i + j < N_JETS; j++) begin
+        first_wins[tri_index(i, j)] = jet_key(first[i]) >= jet_key(second[j]);
+      end
+    end
+    return first_wins;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_ones(input logic [N_JETS-1:0] bits);
+    logic [3:0][1:0] count3;
+    logic [1:0][2:0] count6;
+    for (int g = 0; g < 4; g++) begin
+      count3[g] = 2'(bits[3*g]) + 2'(bits[3*g+1]) + 2'(bits[3*g+2]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      count6[h] = 3'(count3[2*h]) + 3'(count3[2*h+1]);
+    end
+    return COUNT_W'(count6[0]) + COUNT_W'(count6[1]);
+  endfunction
+
+  // Entries of the second list that beat entry i of the first.
+  function automatic logic [COUNT_W-1:0] lost_to_second(input tri_t first_wins, input int i);
+    logic [N_JETS-1:0] lost;
+    lost = '0;
+    for (int j = 0; i + j < N_JETS; j++) begin
+      lost[j] = !first_wins[tri_index(i, j)];
+    end
+    return count_ones(lost);
+  endfunction
+
+  // Entries of the first list that beat entry j of the second.
+  function automatic logic [COUNT_W-1:0] lost_to_first(input tri_t first_wins, input int j);
+    logic [N_JETS-1:0] lost;
+    lost = '0;
+    for (int i = 0; i + j < N_JETS; i++) begin
+      lost[i] = first_wins[tri_index(i, j)];
+    end
+    return count_ones(lost);
+  endfunction
+
+  // ACCUMULATOR MERGE, FIRST CLOCK
+  // Rows alternate between accumulators A and B, starting with A. Each one
+  // takes a row every second clock, so its loop holds two register stages,
+  // the compare here and the select below.
+  jet_list_t acc_a_q;
+  jet_list_t acc_b_q;
+  logic toggle_q;
+  logic b_fresh_q;
+  logic open_q;
+
+  logic row_valid;
+  logic row_first;
+  logic row_last;
+  logic dest_b;
+  logic acc_zero;
+  jet_list_t acc_in;
+
+  assign row_valid = row_ctl_i.valid;
+  assign row_first = row_ctl_i.first;
+  assign row_last = row_ctl_i.last;
+  assign dest_b = !row_first && toggle_q;
+  assign acc_zero = row_first || (dest_b && b_fresh_q);
+
+  always_comb begin
+    if (acc_zero) begin
+      acc_in = '0;
+    end else if (dest_b) begin
+      acc_in = acc_b_q;
+    end else begin
+      acc_in = acc_a_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      toggle_q <= 1'b0;
+      b_fresh_q <= 1'b1;
+      open_q <= 1'b0;
+    end else if (row_valid) begin
+      toggle_q <= row_first || !toggle_q;
+      b_fresh_q <= row_first || (b_fresh_q && !dest_b);
+      open_q <= !row_last && (row_first || open_q);
+    end
+  end
+
+  logic m2_write_q;
+  logic m2_dest_b_q;
+  logic m2_acc_zero_q;
+  tri_t acc_wins_q;
+  jet_list_t new_q;
+  logic f1_go_q;
+  logic f1_y_zero_q;
+  event_tag_t f1_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m2_write_q <= 1'b0;
+      f1_go_q <= 1'b0;
+    end else begin
+      m2_write_q <= row_valid && !row_last;
+      f1_go_q <= row_valid && row_last && (open_q || row_first);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    m2_dest_b_q <= dest_b;
+    m2_acc_zero_q <= acc_zero;
+    acc_wins_q <= compare_lists(acc_in, top_i);
+    new_q <= top_i;
+    f1_y_zero_q <= !dest_b && (row_first || b_fresh_q);
+    f1_tag_q <= row_ctl_i.tag;
+  end
+
+  // ACCUMULATOR MERGE, SECOND CLOCK
+  // The entry at place p is acc[i] when exactly p - i new entries beat it,
+  // read off the thermometer of compare bits, and likewise for new[j].
+  jet_list_t acc_old;
+  jet_list_t merged;
+
+  always_comb begin
+    if (m2_acc_zero_q) begin
+      acc_old = '0;
+    end else if (m2_dest_b_q) begin
+      acc_old = acc_b_q;
+    end else begin
+      acc_old = acc_a_q;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < N_JETS; p++) begin
+      merged[p] = '0;
+      for (int i = 0; i < p; i++) begin
+        if (!acc_wins_q[tri_index(i, p-i-1)] && acc_wins_q[tri_index(i, p-i)]) begin
+          merged[p] = merged[p] | acc_old[i];
+        end
+      end
+      if (acc_wins_q[tri_index(p, 0)]) begin
+        merged[p] = merged[p] | acc_old[p];
+      end
+      for (int j = 0; j < p; j++) begin
+        if (acc_wins_q[tri_index(p-j-1, j)] && !acc_wins_q[tri_index(p-j, j)]) begin
+          merged[p] = merged[p] | new_q[j];
+        end
+      end
+      if (!acc_wins_q[tri_index(0, p)]) begin
+        merged[p] = merged[p] | new_q[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m2_write_q && !m2_dest_b_q) begin
+      acc_a_q <= merged;
+    end
+    if (m2_write_q && m2_dest_b_q) begin
+      acc_b_q <= merged;
+    end
+  end
+
+  // FINAL MERGE, FIRST CLOCK
+  // The last row is not written back. X is the accumulator it was compared
+  // with, Y the other one. Its compare bits against X are reused, so only
+  // Y needs new compares, and every entry gets its place as a sum of counts.
+  jet_list_t final_x;
+  jet_list_t final_y;
+  tri_t x_wins_y;
+  tri_t y_wins_new;
+
+  always_comb begin
+    final_x = acc_old;
+    if (f1_y_zero_q) begin
+      final_y = '0;
+    end else if (m2_dest_b_q) begin
+      final_y = acc_a_q;
+    end else begin
+      final_y = acc_b_q;
+    end
+    x_wins_y   = compare_lists(final_x, final_y);
+    y_wins_new = compare_lists(final_y, new_q);
+  end
+
+  pos_t [N_JETS-1:0] pos_x_d;
+  pos_t [N_JETS-1:0] pos_y_d;
+  pos_t [N_JETS-1:0] pos_new_d;
+
+  always_comb begin
+    for (int k = 0; k < N_JETS; k++) begin
+      pos_x_d[k] = pos_t'(k) + pos_t'(lost_to_second(acc_wins_q, k)) +
+          pos_t'(lost_to_second(x_wins_y, k));
+      pos_y_d[k] = pos_t'(k) + pos_t'(lost_to_first(x_wins_y, k)) +
+          pos_t'(lost_to_second(y_wins_new, k));
+      pos_new_d[k] = pos_t'(k) + pos_t'(lost_to_first(acc_wins_q, k)) +
+          pos_t'(lost_to_first(y_wins_new, k));
+    end
+  end
+
+  pos_t [N_JETS-1:0] pos_x_q;
+  pos_t [N_JETS-1:0] pos_y_q;
+  pos_t [N_JETS-1:0] pos_new_q;
+  jet_list_t last_q;
+  logic f2_go_q;
+  logic f2_dest_b_q;
+  logic f2_x_zero_q;
+  logic f2_y_zero_q;
+  event_tag_t f2_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_go_q <= 1'b0;
+    end else begin
+      f2_go_q <= f1_go_q;
+    end
+  end
+
+  // The last row is held here because the next event's rows may already
+  // pass through the first merge clock.
+  always_ff @(posedge clk_i) begin
+    if (f1_go_q) begin
+      pos_x_q <= pos_x_d;
+      pos_y_q <= pos_y_d;
+      pos_new_q <= pos_new_d;
+      last_q <= new_q;
+      f2_dest_b_q <= m2_dest_b_q;
+      f2_x_zero_q <= m2_acc_zero_q;
+      f2_y_zero_q <= f1_y_zero_q;
+      f2_tag_q <= f1_tag_q;
+    end
+  end
+
+  // FINAL MERGE, SECOND CLOCK
+  jet_list_t hold_x;
+  jet_list_t hold_y;
+  jet_list_t list_d;
+
+  always_comb begin
+    hold_x = '0;
+    hold_y = '0;
+    if (!f2_x_zero_q) begin
+      hold_x = f2_dest_b_q ? acc_b_q : acc_a_q;
+    end
+    if (!f2_y_zero_q) begin
+      hold_y = f2_dest_b_q ? acc_a_q : acc_b_q;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < N_JETS; p++) begin
+      list_d[p] = '0;
+      for (int k = 0; k <= p; k++) begin
+        if (pos_x_q[k] == pos_t'(p)) begin
+          list_d[p] = list_d[p] | hold_x[k];
+        end
+        if (pos_y_q[k] == pos_t'(p)) begin
+          list_d[p] = list_d[p] | hold_y[k];
+        end
+        if (pos_new_q[k] == pos_t'(p)) begin
+          list_d[p] = list_d[p] | last_q[k];
+        end
+      end
+    end
+  end
+
+  logic list_valid_q;
+  event_tag_t list_tag_q;
+  jet_list_t list_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_valid_q <= 1'b0;
+      list_tag_q <= '0;
+      list_q <= '0;
+    end else begin
+      list_valid_q <= f2_go_q;
+      if (f2_go_q) begin
+        list_tag_q <= f2_tag_q;
+        list_q <= list_d;
+      end
+    end
+  end
+
+  assign list_valid_o = list_valid_q;
+  assign list_tag_o = list_tag_q;
+  assign list_o = list_q;
+
+  // ASSERTIONS
+  `VY_ASSERT(a_list_latency,
+             row_valid && row_last && (open_q || row_first) |-> ##LAT_SORT_MERGE list_valid_o)
+  `VY_ASSERT(a_list_from_last_row, list_valid_o |-> $past(row_valid && row_last, LAT_SORT_MERGE))
+  `VY_ASSERT(a_list_stable, !list_valid_o |-> $stable(list_o) && $stable(list_tag_o))
+  `VY_ASSERT_KNOWN(a_row_valid_known, row_valid)
+
+`ifdef VY_ASSERTIONS_ON
+  logic [N_JETS-1:0][3*N_JETS-1:0] place_hits;
+
+  always_comb begin
+    place_hits = '0;
+    for (int p = 0; p < N_JETS; p++) begin
+      for (int k = 0; k <= p; k++) begin
+        place_hits[p][k] = pos_x_q[k] == pos_t'(p);
+        place_hits[p][N_JETS+k] = pos_y_q[k] == pos_t'(p);
+        place_hits[p][2*N_JETS+k] = pos_new_q[k] == pos_t'(p);
+      end
+    end
+  end
+`endif
+
+  for (genvar p = 0; p < N_JETS; p++) begin : g_place_check
+    `VY_ASSERT(a_place_onehot, f2_go_q |-> $onehot(place_hits[p]))
+    `VY_ASSERT(a_empty_zero, !list_o[p].valid |-> list_o[p] == '0)
+  end
+
+  for (genvar p = 0; p + 1 < N_JETS; p++) begin : g_order_check
+    `VY_ASSERT(a_input_sorted, row_valid |-> jet_key(top_i[p]) >= jet_key(top_i[p+1]))
+    `VY_ASSERT(a_valid_first, !list_o[p].valid |-> !list_o[p+1].valid)
+    `VY_ASSERT(a_sorted, list_valid_o |-> jet_key(list_o[p]) >= jet_key(list_o[p+1]))
+    `VY_ASSERT(a_distinct,
+               list_valid_o && list_o[p+1].valid |-> jet_key(list_o[p]) != jet_key(list_o[p+1]))
+  end
+
+  `VY_COVER(c_full_list, list_valid_o && list_o[N_JETS-1].valid)
+  `VY_COVER(c_empty_list, list_valid_o && !list_o[0].valid)
+
+endmodule
