@@ -1,0 +1,207 @@
+Pair masses, menu and throttle
+==============================
+
+The back end of the event path is three fixed pipelines. The pair-mass engine
+takes the sorted jet list, the menu combines the masses with the sums and the
+quality flags into 32 item bits, and the throttle turns those bits into the
+decision. None of them stalls. Each reads the settings bank named in its
+event tag, and each expects events at least its own depth apart, which the
+81-clock event spacing always gives.
+
+=================  =========================  =============  ===================
+unit               starts on                  clocks         result
+=================  =========================  =============  ===================
+``vy_pair_mass``   ``list_valid_i``           11 (LAT_PAIR)  ``masses_valid_o``
+``vy_menu``        ``masses_valid_i``         3 (LAT_MENU)   ``menu_valid_o``
+``vy_throttle``    ``menu_valid_i``           3              ``decision_o.valid``
+=================  =========================  =============  ===================
+
+Every result is a one-clock valid pulse, and its data is held until the next
+pulse of the same unit.
+
+Pair-mass engine
+----------------
+
+The list and its tag are captured on ``list_valid_i``. The captured list feeds
+66 copies of ``vy_pair_mass_pair``, one per pair, followed by
+``vy_pair_mass_windows`` for the window counts and the maximum. The
+arithmetic follows the specification bit for bit. We split it so that no
+stage holds more than one wide adder or one multiplier half.
+
+=====  ======================  ==============================================
+clock  unit                    work
+=====  ======================  ==============================================
+1      ``vy_pair_mass``        capture list and tag
+2      pair                    dEta, wrapped dPhi, 16x16 ET product
+3      pair                    cosh and cos tables, product normalized to 24
+                               bits by a log shifter
+4      pair                    cosh mantissa shifted by its exponent, plus
+                               ``B16 << 10`` (33 bits)
+5      pair                    factor normalized to 18 bits, code exponent
+6      pair                    product mantissa times factor bits 8:0 and
+                               17:9, two 24x9 partial products
+7      pair                    partial products added (42 bits)
+8      pair                    code, with saturation and clamping
+9      windows                 window hits, maximum over 66 to 17 codes
+10     windows                 window counts, maximum over 17 to 3 codes
+11     ``vy_pair_mass``        maximum of 3, output register
+=====  ======================  ==============================================
+
+The code exponent is formed early. With ``zp`` and ``zf`` the leading-zero
+counts of the 32-bit product and the 33-bit factor, ``E + 16`` is
+``54 - zp - zf`` plus the top bit of the 42-bit product, so the last pair
+stage only adds one bit and applies the clamps. A saturated valid pair takes
+all ones ahead of every other rule, an invalid pair has code 0 and dEta 0,
+and a zero product or factor gives code 0.
+
+The tables live in ``vy_mass_tables_pkg``, which
+``scripts/gen_mass_tables.py`` writes with the rounding rules of the
+specification. Each table is padded to 64 entries with zeros so that every
+6-bit index reads a defined value. The invalid-pair path also forces both
+indexes to zero. The generator was checked against 200-bit arithmetic. No
+entry lies within 8e-4 of a rounding or exponent boundary, so float64 and
+exact evaluation agree.
+
+Window hits need a valid pair, ``M2_LOW <= code <= M2_HIGH`` and
+``DETA_LOW <= dEta <= DETA_HIGH``. The counts are an adder tree over groups
+of six hits. The maximum is taken over all 66 codes. Invalid pairs carry code
+0, so it equals the maximum over the valid pairs, and it is 0 when no pair is
+valid.
+
+The pair codes are read by the output register three clocks after they
+settle, without delay registers of their own. This is safe because the
+captured list does not change until the next event, and
+``a_list_spacing`` checks that list pulses are at least 11 clocks apart.
+
+Trigger menu
+------------
+
+The eight jet-count conditions are evaluated on ``list_valid_i`` from the
+list and the bank of its tag, and held. The rest runs from
+``masses_valid_i``, which comes in the same clock as ``sums_valid_i``.
+
+=====  ==================================================================
+clock  work
+=====  ==================================================================
+1      item terms from jet counts, ``HT_PASS``, ``MHT_PASS``, window
+       counts and the quality flags of ``cond_event_i``
+2      fractional prescalers (``vy_prescaler``, one per item)
+3      item mask, output register
+=====  ==================================================================
+
+The prescaler adds 256 to its 24-bit accumulator on every event in which
+its item is true, and passes when the sum reaches the ratio (at least 256).
+The sum is 25 bits wide. The accumulator always stays below the larger of the
+old and the new ratio, so a ratio lowered by a commit cannot overflow it.
+The item then passes on consecutive true events until the accumulator
+drops below the new ratio. Accumulators clear only at reset.
+
+Throttle
+--------
+
+The throttle has 33 ``vy_bucket`` instances (items 0 to 31, the global bucket
+last) and four ``vy_trigger_rule`` instances.
+
+=====  ==================================================================
+clock  work
+=====  ==================================================================
+1      capture fired items and tag, event cost from ``COST_BASE``,
+       ``COST_PER_TOWER`` and ``zs_count``
+2      tick of every bucket: ``level = min(level + CREDIT, DEPTH)``, and
+       ageing of the rule histories
+3      eligibility, rule check, busy, accept, and the charge of the global
+       bucket and of every eligible item bucket on accept
+4      decision register (``decision_o.valid``)
+=====  ==================================================================
+
+The tick and the charge fall in different clocks, so a bucket level is only
+ever written by one of them. Levels are 24 bits and clear at reset.
+
+A rule keeps the ages, in events, of the last 16 accepts, newest first. Every
+tick adds one to each age, stopping at 4,095, the longest window. An accept
+shifts in an age of 0. At the decision the ages count from the earlier
+accepts to this event, so fewer than ``N`` accepts fell in the ``W - 1``
+events before it exactly when entry ``N - 1`` is empty or at least ``W`` old.
+The history records every accept, whether or not the rule is enabled. A rule
+that is enabled or reprogrammed in a run is then checked against the real
+past.
+
+``daq_busy_i`` passes through ``vy_sync2``. The decision uses the synchronized
+level in clock 3, which is ``daq_busy_i`` as sampled by the rising edge that
+ends the ``menu_valid_i`` clock (phase 172 of the event, three clocks before
+the decision at phase 175).
+
+The decision carries ``eligible`` for every event, accepted or not. The veto
+bits are set only for an event with at least one fired item that was not
+accepted. Each bit shows one cause that held (busy, rule, global bucket, no
+eligible item), and several can be set together.
+
+Choices where the specification is open
+---------------------------------------
+
+We made these choices. Each also stands as a question to the specification
+owner.
+
+* ``RULE_MAX`` of 0 on an enabled rule blocks every accept. A value above 16
+  acts as 16, so a rule never lets more through than programmed.
+* ``RULE_WINDOW`` of 0 behaves like 1. With ``N`` of at least 1 the rule
+  then never blocks.
+* The maximum code is 0 for an event with no valid pair.
+* DAQ busy is sampled at the point given above.
+
+Assertions
+----------
+
+==========================  ====================================================
+assertion                   checks
+==========================  ====================================================
+``a_masses_latency``        masses valid exactly 11 clocks after each list
+``a_masses_from_list``      no masses valid without a list 11 clocks before
+``a_count_bounded``         window counts at most 66
+``a_max_covers_pair``       maximum code not below any pair code
+``a_invalid_pair_empty``    invalid pair has code 0 and dEta 0
+``a_product_normalized``    42-bit mantissa product has bit 41 or 40 set
+``a_sums_with_masses``      sums and masses arrive in the same clock
+``a_cond_event_tag``        conditioner tag matches the event
+``a_menu_latency``          menu result exactly 3 clocks after the masses
+``a_held_fits``             prescaler sum fits when the item does not pass
+``a_remainder_fits``        prescaler remainder fits when the item passes
+``a_level_after_tick``      bucket level at most ``DEPTH`` after the tick
+``a_level_after_charge``    bucket level at most ``DEPTH`` after the charge
+``a_charge_covered``        a bucket is charged only when it holds the cost
+``a_within_limit``          on accept, fewer than ``N`` earlier accepts younger
+                            than ``W``, counted apart from the rule logic
+``a_one_decision``          one decision exactly 3 clocks after each menu result
+``a_decision_from_menu``    no decision without a menu result
+``a_veto_has_cause``        a fired event that was refused names a cause
+==========================  ====================================================
+
+Registers without reset (pair pipeline, window hits) hold X after power-up
+until the first list has passed, so the checks on them are qualified by a
+valid pulse or by a known value.
+
+Implementation results
+----------------------
+
+Each unit was synthesized alone at the ASAP7 slow corner (RVT, 2,772 ps,
+inputs and outputs at zero external delay) from the current RTL. Synthesis
+traded spare time for area, so small positive slack is expected.
+
+===============================  ========  =========  ==========
+unit                             cells     registers  slack (ps)
+===============================  ========  =========  ==========
+``vy_pair_mass_pair`` (one)      2,683     393        68
+``vy_pair_mass_windows``         41,805    1,064      16
+``vy_pair_mass`` (whole)         227,039   29,635     3
+``vy_menu``                      15,029    986        1
+``vy_throttle``                  13,924    1,761      22
+===============================  ========  =========  ==========
+
+Verilator ``-Wall`` and slang report nothing in these files. The warnings
+left in a unit-level Verilator run are unused parameters of ``vy_pkg``. We
+checked the three units in throwaway simulations against a small model written
+from the specification: 300 random pair-mass events with random windows, 600
+random menu events with random settings, the 1,500-byte, 12-per-tick
+throttle case (accepts every 125 events after the first at event 124) and
+1,600 random throttle events. The project testbenches, coverage and the
+formal bucket proof have not been run on these units yet.

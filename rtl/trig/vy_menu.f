@@ -1,0 +1,2 @@
+vy_prescaler.sv
+vy_menu.sv

@@ -1,0 +1,176 @@
+// Trigger menu: shared conditions, 32 items, prescalers and the item mask.
+`include "vy_assert.svh"
+
+module vy_menu
+  import vy_pkg::*;
+(
+    input logic clk_i,
+    // The reset also disables the assertions, which Verilator sees as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Only the menu fields of the settings, the ET and row of the jets, the
+    // pass bits of the sums, the window counts and the quality flags are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input settings_t [1:0] settings_i,
+
+    input logic       list_valid_i,
+    input event_tag_t list_tag_i,
+    input jet_list_t  list_i,
+
+    input logic       sums_valid_i,
+    input event_tag_t sums_tag_i,
+    input sums_t      sums_i,
+
+    input logic       masses_valid_i,
+    input event_tag_t masses_tag_i,
+    input masses_t    masses_i,
+
+    input cond_event_t cond_event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic                     menu_valid_o,
+    output event_tag_t               menu_tag_o,
+    output logic       [N_ITEMS-1:0] menu_fired_o
+);
+
+  typedef logic [N_JET_CONDS-1:0][JET_COUNT_W-1:0] jet_counts_t;
+
+  // JET CONDITIONS
+  jet_cond_cfg_t [N_JET_CONDS-1:0] jet_cfg;
+  jet_counts_t jet_count;
+  jet_counts_t jet_count_q;
+  event_tag_t list_tag_q;
+
+  assign jet_cfg = settings_i[list_tag_i.bank].jet_cond;
+
+  always_comb begin
+    for (int c = 0; c < N_JET_CONDS; c++) begin
+      jet_count[c] = '0;
+      for (int j = 0; j < N_JETS; j++) begin
+        if (list_i[j].valid && (list_i[j].et >= jet_cfg[c].et) &&
+            (list_i[j].row >= jet_cfg[c].eta_min) && (list_i[j].row <= jet_cfg[c].eta_max)) begin
+          jet_count[c] = jet_count[c] + JET_COUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jet_count_q <= '0;
+      list_tag_q  <= '0;
+    end else if (list_valid_i) begin
+      jet_count_q <= jet_count;
+      list_tag_q  <= list_tag_i;
+    end
+  end
+
+  // STAGE 1: ITEM TERMS
+  item_cfg_t  [N_ITEMS-1:0] item_cfg;
+  logic       [QFLAG_W-1:0] flags;
+  logic       [N_ITEMS-1:0] jet_term;
+  logic       [N_ITEMS-1:0] ht_term;
+  logic       [N_ITEMS-1:0] mht_term;
+  logic       [N_ITEMS-1:0] mass_term;
+  logic       [N_ITEMS-1:0] veto_term;
+  logic       [N_ITEMS-1:0] item_true;
+  logic       [N_ITEMS-1:0] item_true_q;
+  event_tag_t               stage1_tag_q;
+  logic       [        2:0] stage_valid_q;
+
+  assign item_cfg = settings_i[masses_tag_i.bank].item;
+  assign flags    = cond_event_i.quality.flags;
+
+  always_comb begin
+    for (int i = 0; i < N_ITEMS; i++) begin
+      jet_term[i] = jet_count_q[item_cfg[i].jet_sel] >= item_cfg[i].jet_min;
+      ht_term[i] = sums_i.ht_pass[item_cfg[i].ht_sel];
+      mht_term[i] = sums_i.mht_pass[item_cfg[i].mht_sel];
+      mass_term[i] = masses_i.win_count[item_cfg[i].win_sel] >= item_cfg[i].win_min;
+      veto_term[i] = (flags & item_cfg[i].veto_mask) == '0;
+      item_true[i] = (item_cfg[i].use_jet || item_cfg[i].use_ht || item_cfg[i].use_mht ||
+                      item_cfg[i].use_mass || item_cfg[i].use_veto) &&
+                     (!item_cfg[i].use_jet || jet_term[i]) &&
+                     (!item_cfg[i].use_ht || ht_term[i]) &&
+                     (!item_cfg[i].use_mht || mht_term[i]) &&
+                     (!item_cfg[i].use_mass || mass_term[i]) &&
+                     (!item_cfg[i].use_veto || veto_term[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      item_true_q   <= '0;
+      stage1_tag_q  <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[1:0], masses_valid_i};
+      if (masses_valid_i) begin
+        item_true_q  <= item_true;
+        stage1_tag_q <= masses_tag_i;
+      end
+    end
+  end
+
+  // STAGE 2: PRESCALERS
+  item_cfg_t  [N_ITEMS-1:0] stage1_item_cfg;
+  logic       [N_ITEMS-1:0] passed;
+  event_tag_t               stage2_tag_q;
+
+  assign stage1_item_cfg = settings_i[stage1_tag_q.bank].item;
+
+  for (genvar i = 0; i < N_ITEMS; i++) begin : g_item
+    vy_prescaler u_prescaler (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .event_i(stage_valid_q[0]),
+        .true_i (item_true_q[i]),
+        .ratio_i(stage1_item_cfg[i].prescale),
+        .pass_o (passed[i])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_tag_q <= '0;
+    end else if (stage_valid_q[0]) begin
+      stage2_tag_q <= stage1_tag_q;
+    end
+  end
+
+  // STAGE 3: MASK
+  logic       [N_ITEMS-1:0] item_mask;
+  logic       [N_ITEMS-1:0] fired_q;
+  event_tag_t               menu_tag_q;
+
+  assign item_mask = settings_i[stage2_tag_q.bank].item_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_q    <= '0;
+      menu_tag_q <= '0;
+    end else if (stage_valid_q[1]) begin
+      fired_q    <= passed & ~item_mask;
+      menu_tag_q <= stage2_tag_q;
+    end
+  end
+
+  assign menu_valid_o = stage_valid_q[2];
+  assign menu_tag_o   = menu_tag_q;
+  assign menu_fired_o = fired_q;
+
+  // ASSERTIONS
+  `VY_ASSERT_INIT(a_menu_depth, LAT_MENU == 3)
+  `VY_ASSERT(a_sums_with_masses, masses_valid_i == sums_valid_i)
+  `VY_ASSERT(a_sums_tag, masses_valid_i |-> sums_tag_i == masses_tag_i)
+  `VY_ASSERT(a_list_tag, masses_valid_i |-> list_tag_q == masses_tag_i)
+  `VY_ASSERT(a_cond_event_tag, masses_valid_i |-> cond_event_i.tag == masses_tag_i)
+  `VY_ASSERT(a_event_spacing, masses_valid_i |=> !masses_valid_i [* LAT_MENU])
+  `VY_ASSERT(a_menu_latency, masses_valid_i |-> ##LAT_MENU menu_valid_o)
+  `VY_ASSERT(a_menu_from_masses, menu_valid_o |-> $past(masses_valid_i, LAT_MENU))
+  `VY_ASSERT(a_fired_were_true, menu_valid_o |-> (menu_fired_o & ~$past(item_true, LAT_MENU)) == '0)
+  `VY_ASSERT_KNOWN(a_menu_known, menu_valid_o ? {menu_tag_o, menu_fired_o} : '0)
+
+endmodule

@@ -1,0 +1,231 @@
+// Mass code and dEta of one jet pair.
+`include "vy_assert.svh"
+
+module vy_pair_mass_pair
+  import vy_pkg::*;
+  import vy_mass_tables_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input jet_t jet_a_i,
+    input jet_t jet_b_i,
+
+    output logic                  valid_o,
+    output logic     [DETA_W-1:0] deta_o,
+    output m2_code_t              code_o
+);
+
+  localparam int unsigned DPHI_W = 6;  // 0 to 36
+  localparam int unsigned PHI_HALF = N_PHI / 2;
+  localparam int unsigned PRODUCT_W = 2 * JET_ET_W;
+  localparam int unsigned PRODUCT_MANT_W = 24;
+  localparam int unsigned PRODUCT_ZEROS_W = $clog2(PRODUCT_W + 1);
+  localparam int unsigned FACTOR_W = 33;
+  localparam int unsigned FACTOR_MANT_W = M2_MANT_W;
+  localparam int unsigned FACTOR_ZEROS_W = $clog2(FACTOR_W + 1);
+  localparam int unsigned COS_SHIFT = ALIGN_FRACTION_BITS - COS_FRACTION_BITS;
+  localparam int unsigned SPLIT_W = FACTOR_MANT_W / 2;
+  localparam int unsigned PARTIAL_W = PRODUCT_MANT_W + SPLIT_W;
+  localparam int unsigned FULL_W = PRODUCT_MANT_W + FACTOR_MANT_W;
+  localparam int unsigned CODE_EXP_W = 8;  // signed, -9 to 55
+  localparam int unsigned CODE_EXP_MAX = (1 << M2_EXP_W) - 2;
+
+  // Code exponent E + 16 is EXP_OFFSET + top bit of the product - both zero counts.
+  localparam int signed EXP_OFFSET = int'(FULL_W - 2) + int'(PRODUCT_W - PRODUCT_MANT_W) +
+      int'(FACTOR_W - FACTOR_MANT_W) - int'(ALIGN_FRACTION_BITS) + 1 + int'(M2_BIAS);
+
+  typedef logic signed [CODE_EXP_W-1:0] code_exp_t;
+
+  // STAGE 1: DIFFERENCES AND ET PRODUCT
+  logic                 pair_valid;
+  logic [    ROW_W-1:0] row_diff;
+  logic [    PHI_W-1:0] phi_diff;
+  logic [   DPHI_W-1:0] phi_wrapped;
+  logic                 s1_valid_q;
+  logic                 s1_sat_q;
+  logic [   DETA_W-1:0] s1_deta_q;
+  logic [   DPHI_W-1:0] s1_dphi_q;
+  logic [PRODUCT_W-1:0] s1_product_q;
+
+  assign pair_valid = jet_a_i.valid && jet_b_i.valid;
+  assign row_diff = (jet_a_i.row > jet_b_i.row) ? jet_a_i.row - jet_b_i.row
+                                                : jet_b_i.row - jet_a_i.row;
+  assign phi_diff = (jet_a_i.phi > jet_b_i.phi) ? jet_a_i.phi - jet_b_i.phi
+                                                : jet_b_i.phi - jet_a_i.phi;
+  assign phi_wrapped = (phi_diff > PHI_W'(PHI_HALF)) ? DPHI_W'(PHI_W'(N_PHI) - phi_diff)
+                                                     : DPHI_W'(phi_diff);
+
+  always_ff @(posedge clk_i) begin
+    s1_valid_q   <= pair_valid;
+    s1_sat_q     <= jet_a_i.sat || jet_b_i.sat;
+    s1_deta_q    <= pair_valid ? DETA_W'(row_diff) : '0;
+    s1_dphi_q    <= pair_valid ? phi_wrapped : '0;
+    s1_product_q <= jet_a_i.et * jet_b_i.et;
+  end
+
+  // STAGE 2: TABLES AND PRODUCT NORMALIZE
+  logic [      PRODUCT_W-1:0] product_shifted;
+  logic [PRODUCT_ZEROS_W-1:0] product_zeros;
+  logic                       s2_valid_q;
+  logic                       s2_sat_q;
+  logic                       s2_product_zero_q;
+  logic [         DETA_W-1:0] s2_deta_q;
+  logic [    COSH_MANT_W-1:0] s2_cosh_mant_q;
+  logic [     COSH_EXP_W-1:0] s2_cosh_exp_q;
+  logic [          COS_W-1:0] s2_cos_q;
+  logic [ PRODUCT_MANT_W-1:0] s2_product_mant_q;
+  logic [PRODUCT_ZEROS_W-1:0] s2_product_zeros_q;
+
+  always_comb begin
+    product_shifted = s1_product_q;
+    product_zeros   = '0;
+    for (int step = PRODUCT_ZEROS_W - 2; step >= 0; step--) begin
+      if ((product_shifted >> (PRODUCT_W - (1 << step))) == '0) begin
+        product_shifted = product_shifted << (1 << step);
+        product_zeros   = product_zeros + PRODUCT_ZEROS_W'(1 << step);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_valid_q         <= s1_valid_q;
+    s2_sat_q           <= s1_sat_q;
+    s2_product_zero_q  <= s1_product_q == '0;
+    s2_deta_q          <= s1_deta_q;
+    s2_cosh_mant_q     <= COSH_MANT[s1_deta_q];
+    s2_cosh_exp_q      <= COSH_EXP[s1_deta_q];
+    s2_cos_q           <= COS_TERM[s1_dphi_q];
+    s2_product_mant_q  <= product_shifted[PRODUCT_W-1-:PRODUCT_MANT_W];
+    s2_product_zeros_q <= product_zeros;
+  end
+
+  // STAGE 3: ANGULAR FACTOR
+  logic [       FACTOR_W-1:0] s3_factor_q;
+  logic                       s3_valid_q;
+  logic                       s3_sat_q;
+  logic                       s3_product_zero_q;
+  logic [         DETA_W-1:0] s3_deta_q;
+  logic [ PRODUCT_MANT_W-1:0] s3_product_mant_q;
+  logic [PRODUCT_ZEROS_W-1:0] s3_product_zeros_q;
+
+  always_ff @(posedge clk_i) begin
+    s3_factor_q        <= (FACTOR_W'(s2_cosh_mant_q) << s2_cosh_exp_q) +
+                          (FACTOR_W'(s2_cos_q) << COS_SHIFT);
+    s3_valid_q <= s2_valid_q;
+    s3_sat_q <= s2_sat_q;
+    s3_product_zero_q <= s2_product_zero_q;
+    s3_deta_q <= s2_deta_q;
+    s3_product_mant_q <= s2_product_mant_q;
+    s3_product_zeros_q <= s2_product_zeros_q;
+  end
+
+  // STAGE 4: FACTOR NORMALIZE
+  logic      [      FACTOR_W-1:0] factor_shifted;
+  logic      [FACTOR_ZEROS_W-1:0] factor_zeros;
+  logic                           s4_valid_q;
+  logic                           s4_force_zero_q;
+  logic                           s4_force_ones_q;
+  logic      [        DETA_W-1:0] s4_deta_q;
+  logic      [PRODUCT_MANT_W-1:0] s4_product_mant_q;
+  logic      [ FACTOR_MANT_W-1:0] s4_factor_mant_q;
+  code_exp_t                      s4_exp_q;
+
+  always_comb begin
+    factor_shifted = s3_factor_q;
+    factor_zeros   = '0;
+    for (int step = FACTOR_ZEROS_W - 1; step >= 0; step--) begin
+      if ((factor_shifted >> (FACTOR_W - (1 << step))) == '0) begin
+        factor_shifted = factor_shifted << (1 << step);
+        factor_zeros   = factor_zeros + FACTOR_ZEROS_W'(1 << step);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_valid_q <= s3_valid_q;
+    s4_force_ones_q <= s3_valid_q && s3_sat_q;
+    s4_force_zero_q <= !s3_valid_q || s3_product_zero_q || (s3_factor_q == '0);
+    s4_deta_q <= s3_deta_q;
+    s4_product_mant_q <= s3_product_mant_q;
+    s4_factor_mant_q <= factor_shifted[FACTOR_W-1-:FACTOR_MANT_W];
+    s4_exp_q          <= code_exp_t'(EXP_OFFSET) - code_exp_t'(s3_product_zeros_q) -
+                         code_exp_t'(factor_zeros);
+  end
+
+  // STAGES 5 AND 6: MANTISSA PRODUCT IN TWO HALVES
+  logic      [PARTIAL_W-1:0] s5_partial_low_q;
+  logic      [PARTIAL_W-1:0] s5_partial_high_q;
+  logic                      s5_valid_q;
+  logic                      s5_force_zero_q;
+  logic                      s5_force_ones_q;
+  logic      [   DETA_W-1:0] s5_deta_q;
+  code_exp_t                 s5_exp_q;
+  logic      [   FULL_W-1:0] s6_full_q;
+  logic                      s6_valid_q;
+  logic                      s6_force_zero_q;
+  logic                      s6_force_ones_q;
+  logic      [   DETA_W-1:0] s6_deta_q;
+  code_exp_t                 s6_exp_q;
+
+  always_ff @(posedge clk_i) begin
+    s5_partial_low_q  <= s4_product_mant_q * s4_factor_mant_q[SPLIT_W-1:0];
+    s5_partial_high_q <= s4_product_mant_q * s4_factor_mant_q[FACTOR_MANT_W-1:SPLIT_W];
+    s5_valid_q        <= s4_valid_q;
+    s5_force_zero_q   <= s4_force_zero_q;
+    s5_force_ones_q   <= s4_force_ones_q;
+    s5_deta_q         <= s4_deta_q;
+    s5_exp_q          <= s4_exp_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    s6_full_q       <= FULL_W'(s5_partial_low_q) + (FULL_W'(s5_partial_high_q) << SPLIT_W);
+    s6_valid_q      <= s5_valid_q;
+    s6_force_zero_q <= s5_force_zero_q;
+    s6_force_ones_q <= s5_force_ones_q;
+    s6_deta_q       <= s5_deta_q;
+    s6_exp_q        <= s5_exp_q;
+  end
+
+  // STAGE 7: CODE
+  logic                      full_top;
+  code_exp_t                 code_exp;
+  logic      [M2_MANT_W-1:0] code_mant;
+  m2_code_t                  code;
+  logic                      s7_valid_q;
+  logic      [   DETA_W-1:0] s7_deta_q;
+  m2_code_t                  s7_code_q;
+
+  assign full_top  = s6_full_q[FULL_W-1];
+  assign code_exp  = s6_exp_q + code_exp_t'(full_top);
+  assign code_mant = full_top ? s6_full_q[FULL_W-1-:M2_MANT_W] : s6_full_q[FULL_W-2-:M2_MANT_W];
+
+  always_comb begin
+    if (s6_force_ones_q) begin
+      code = M2_SATURATED;
+    end else if (s6_force_zero_q || (code_exp < code_exp_t'(1))) begin
+      code = '0;
+    end else if (code_exp > code_exp_t'(CODE_EXP_MAX)) begin
+      code = M2_SATURATED;
+    end else begin
+      code = {code_exp[M2_EXP_W-1:0], code_mant};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s7_valid_q <= s6_valid_q;
+    s7_deta_q  <= s6_deta_q;
+    s7_code_q  <= code;
+  end
+
+  assign valid_o = s7_valid_q;
+  assign deta_o  = s7_deta_q;
+  assign code_o  = s7_code_q;
+
+  // ASSERTIONS
+  `VY_ASSERT(a_deta_in_table, s1_deta_q < DETA_W'(COSH_ENTRIES))
+  `VY_ASSERT(a_dphi_in_table, s1_dphi_q < DPHI_W'(COS_ENTRIES))
+  `VY_ASSERT(a_product_normalized,
+             !s6_force_zero_q && !s6_force_ones_q |-> s6_full_q[FULL_W-1-:2] != 2'b00)
+
+endmodule
