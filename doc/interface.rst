@@ -1,0 +1,384 @@
+Veery-L1T interface
+===================
+
+Veery-L1T has one clock (``clk_i``, 360.72 MHz) and one asynchronous
+active-low reset (``rst_ni``). It takes 36 AXI4-Stream tower lanes, gives one
+decision pulse and one 47-word jet record per event, and is programmed over
+APB4. Every port is sampled or driven on the rising edge of ``clk_i``. The
+functions behind the ports are given in *Veery-L1T functional specification*,
+and this note gives what software and a testbench see at the pins.
+
+Ports
+-----
+
+=================  =====  ===========  ==============================================
+port               dir    width        meaning
+=================  =====  ===========  ==============================================
+``clk_i``          in     1            clock
+``rst_ni``         in     1            asynchronous reset, active low
+``lane_tvalid_i``  in     36           lane ``l`` word valid
+``lane_tready_o``  out    36           lane ``l`` ready, high outside reset
+``lane_tdata_i``   in     36 x 32      lane ``l`` word
+``lane_tlast_i``   in     36           lane ``l`` last word of a frame
+``jet_tvalid_o``   out    1            record word valid
+``jet_tready_i``   in     1            record word accepted
+``jet_tdata_o``    out    64           record word
+``jet_tlast_o``    out    1            word 46 of a record
+``dec_valid_o``    out    1            one-clock decision pulse per event
+``dec_accept_o``   out    1            event accepted
+``dec_bcid_o``     out    12           crossing ID of the event
+``dec_items_o``    out    32           fired items of the event
+``daq_busy_i``     in     1            DAQ busy, asynchronous, synchronized inside
+``psel_i``         in     1            APB select
+``penable_i``      in     1            APB enable
+``pwrite_i``       in     1            APB write
+``paddr_i``        in     16           APB byte address
+``pwdata_i``       in     32           APB write data
+``pstrb_i``        in     4            APB write byte strobes
+``pprot_i``        in     3            APB protection, ignored
+``pready_o``       out    1            APB ready
+``prdata_o``       out    32           APB read data
+``pslverr_o``      out    1            APB error
+=================  =====  ===========  ==============================================
+
+Lane ``l`` of ``lane_tdata_i`` is bits ``32l+31:32l``.
+
+Lanes
+-----
+
+The frame, header and tower word formats, the CRC, and the receiver rules for
+length and header errors are those of *Veery-L1T functional specification*,
+section *Lanes and frames*. The timing that a lane must meet to be on time is
+in its section *Event timebase*. Every receiver holds ``tready`` high outside
+reset, so a lane never sees backpressure.
+
+Decision
+--------
+
+``dec_valid_o`` is high for one clock per event, at phase 175 of the event
+(118 clocks after its nominal trailer, see *Veery-L1T functional
+specification*, section *Outputs*). ``dec_accept_o``, ``dec_bcid_o`` and
+``dec_items_o`` are valid only in that clock. ``dec_items_o`` carries the
+fired items, after prescale and ``ITEM_MASK``, whether or not the event was
+accepted. ``daq_busy_i`` passes a two-flop synchronizer before the throttle
+uses it.
+
+Jet record stream
+-----------------
+
+Every event gives one record of 47 words of 64 bits in the layout of
+*Veery-L1T functional specification*, section *Outputs*. Word 0 goes first
+and ``jet_tlast_o`` is set on word 46 only. The stream follows AXI4-Stream:
+once ``jet_tvalid_o`` is high it stays high, with ``jet_tdata_o`` and
+``jet_tlast_o`` stable, until ``jet_tready_i`` is high. Records leave in event
+order, and the words of two records never interleave.
+
+The output buffer holds two whole records. The record of an event is written
+into the buffer in the clock after its decision pulse, and its word 0 is
+presented 3 clocks after the decision pulse at the earliest. A slot becomes
+free in the clock after the handshake of its word 46. A record that finds neither slot free when it is written is
+dropped whole, the ``RECORDS_DROPPED`` counter counts it, and the next record
+that is written has the drop bit (word 0 bit 27) set. The decision output never
+waits for the record stream. With ``jet_tready_i`` held high a record takes 47
+clocks, so the stream keeps up with one event every 81 clocks.
+
+APB registers
+-------------
+
+Transfers
+~~~~~~~~~
+
+The registers sit on a 16-bit byte address (``paddr_i[15:0]``). Every register
+is 32 bits and word aligned. The block takes the transfer in its setup phase
+and holds ``pready_o`` low for the first 2 clocks of the access phase of a
+write and the first 3 of a read, because decode and the read multiplexer are
+pipelined. Waits for a commit or a table add to that. ``pprot_i`` is ignored.
+The rules are:
+
+* Bits not listed in a register read as zero and ignore writes.
+* ``pstrb_i`` selects the bytes written in an ordinary register. A write with
+  ``pstrb_i`` zero changes nothing and completes without error.
+* A register marked W1P acts when its byte 0 strobe is set and bit 0 of the
+  written data is 1. It reads as zero.
+* ``pslverr_o`` is set, and nothing is changed, for an unmapped or unaligned
+  address (holes inside a block included), a write to a read-only register or
+  to the hot-tower window, and a write to a table window with ``pstrb_i`` other
+  than ``0xF``. An error is answered without waiting.
+* While a commit is pending (``STATUS.COMMIT_PENDING``), a write to a staging
+  register or to ``COMMIT`` waits with ``pready_o`` low until the copy is
+  made. Reads never wait for a commit.
+* Until ``STATUS.INIT_DONE`` is set, every access to a table window waits with
+  ``pready_o`` low.
+* While ``rst_ni`` is asserted ``pready_o`` is low and no transfer is taken.
+
+Address map
+~~~~~~~~~~~
+
+=================  ====================================================
+range              content
+=================  ====================================================
+0x0000 to 0x0033   control and status, not banked
+0x0400 to 0x0AFF   counters, read-only
+0x1000 to 0x17FF   staging settings, banked by ``COMMIT``
+0x2000 to 0x237F   manual mask window
+0x4000 to 0x4FFF   calibration LUT window
+0x8000 to 0xEF1F   hot-tower window, read-only
+=================  ====================================================
+
+Every address not listed in the tables below is unmapped.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+These registers act directly and are not banked.
+
+======  ==================  ======  ============  ===============================================
+offset  name                access  reset         fields
+======  ==================  ======  ============  ===============================================
+0x0000  ``ID``              RO      0x56590100    31:0 block identifier and version
+0x0004  ``CONTROL``         RW      0x00000000    0 ``RUN``
+0x0008  ``RESYNC``          W1P     0x00000000    0 write 1 to resynchronize (one-clock pulse)
+0x000C  ``COMMIT``          RW1     0x00000000    0 write 1 to commit, reads 1 while pending
+0x0010  ``STATUS``          RO      see fields    0 ``INIT_DONE``, 1 ``LOCKED``, 2 ``SEARCHING``,
+                                                  3 ``COMMIT_PENDING``, 4 ``ACTIVE_BANK``
+0x0014  ``LANE_ENABLE_LO``  RW      0xFFFFFFFF    31:0 enable of lanes 0 to 31
+0x0018  ``LANE_ENABLE_HI``  RW      0x0000000F    3:0 enable of lanes 32 to 35
+0x001C  ``SLOT``            RW      0x00000000    3:0 expected header slot
+0x0020  ``ORBIT``           RW      0x00000DEC    11:0 crossing IDs per orbit (3,564)
+0x0024  ``CFG_ERROR_LO``    RO      0x00000000    31:0 depth error of item bucket ``n``
+0x0028  ``CFG_ERROR_HI``    RO      0x00000000    0 depth error of the global bucket
+0x002C  ``COUNTER_CLEAR``   W1P     0x00000000    0 write 1 to clear every counter
+0x0030  ``HOT_CLEAR``       W1P     0x00000000    0 write 1 to clear the hot-tower memory
+======  ==================  ======  ============  ===============================================
+
+``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units
+(0 after reset), ``COMMIT_PENDING`` as ``COMMIT`` reads, and ``ACTIVE_BANK``
+as the bank that the next event to start its release will carry (0 after
+reset).
+
+``RUN``, ``LANE_ENABLE``, ``SLOT`` and ``ORBIT`` are live. Their outputs
+change in the clock in which ``pready_o`` completes the write, and the aligner
+applies them as the specification's section *Lock* describes. ``ORBIT`` must
+be at least 9. The ``RESYNC`` and ``HOT_CLEAR`` pulses are high in that same
+clock.
+
+Bit ``n`` of ``CFG_ERROR`` (``n`` = 32 for the global bucket, in
+``CFG_ERROR_HI``) is set when the bucket's depth in the active bank breaks the
+rule ``DEPTH >= COST_BASE + COST_PER_TOWER * 4032 - 1 + CREDIT``, evaluated
+without overflow. It follows a commit within 4 clocks. With the reset values
+every term is zero and no bit is set.
+
+Counters
+~~~~~~~~
+
+Counters are read-only and saturate at their largest value. Lane counters are
+16 bits and read zero-extended, the others are 32 bits. All clear at reset and
+on a ``COUNTER_CLEAR`` write.
+
+=======================================  ===========================  ===============================================
+offset                                   name                         counts
+=======================================  ===========================  ===============================================
+0x0400 + 0x20 * lane + 4 * kind          ``LANE_ERR[lane][kind]``     events with that lane verdict, kind 0 length,
+                                                                      1 header, 2 crc, 3 overflow, 4 late
+0x0900                                   ``PARITY_ERRORS``            towers with a parity error
+0x0904                                   ``SATURATED_TOWERS``         saturated towers
+0x0908                                   ``MASKS_SET``                auto-mask bits set
+0x090C                                   ``MASKS_RELEASED``           auto-mask bits cleared
+0x0910                                   ``EVENTS_DECIDED``           decisions
+0x0914                                   ``EVENTS_ACCEPTED``          accepted decisions
+0x0918                                   ``RECORDS_DROPPED``          records dropped at the output buffer
+0x0920 + 4 * cause                       ``VETO[cause]``              vetoes, cause 0 busy, 1 rule, 2 global bucket,
+                                                                      3 no eligible item
+0x0A00 + 4 * item                        ``ITEM_FIRED[item]``         decisions with the item fired
+0x0A80 + 4 * item                        ``ITEM_ACCEPTED[item]``      accepted decisions with the item eligible
+=======================================  ===========================  ===============================================
+
+Lane is 0 to 35 and kind 0 to 4, and offsets with kind 5 to 7 are unmapped.
+The tower counters add the per-event figures of the conditioner. A veto
+counter counts a decision that has at least one fired item and no accept,
+once in every cause bit that is set in it.
+
+Staging settings
+~~~~~~~~~~~~~~~~
+
+Every setting of the units has a staging register. A read returns the staging
+value, not the value in use. ``COMMIT`` copies the whole staging set into a
+bank (see *Settings banks* below). The reset value of every staging register
+and of both banks is the default of the specification.
+
+=======================================  ===========================  ============  ============================
+offset                                   name                         reset         fields
+=======================================  ===========================  ============  ============================
+0x1000 + 4 * row                         ``ETA_SCALE[row]``           0x00000100    9:0 scale, 2.8 fixed point
+0x1100 + 4 * row                         ``CALIB_BIN[row]``           see below     3:0 eta bin of the row
+0x1200                                   ``ZS_THRESHOLD``             0x00000000    9:0
+0x1204                                   ``HOT_ENABLE``               0x00000000    0
+0x1208                                   ``HOT_THRESHOLD``            0x000003E8    9:0
+0x120C                                   ``HOT_RISE``                 0x00000010    7:0
+0x1210                                   ``HOT_FALL``                 0x00000001    7:0
+0x1214                                   ``HOT_MASK_LEVEL``           0x00000080    7:0
+0x1218                                   ``HOT_RELEASE_LEVEL``        0x00000040    7:0
+0x121C                                   ``SEED_THRESHOLD``           0x00000000    9:0
+0x1220                                   ``HT_JET_THRESHOLD``         0x00000000    15:0
+0x1224                                   ``HT_ETA_MIN``               0x00000000    5:0
+0x1228                                   ``HT_ETA_MAX``               0x00000037    5:0
+0x122C                                   ``ITEM_MASK``                0x00000000    31:0 bit per item
+0x1230                                   ``COST_BASE``                0x00000000    15:0 bytes
+0x1234                                   ``COST_PER_TOWER``           0x00000000    7:0 bytes
+0x1240 + 4 * n                           ``HT_THRESHOLD[n]``          0x000FFFFF    19:0
+0x1260 + 8 * n                           ``MHT2_THRESHOLD_LO[n]``     0xFFFFFFFF    31:0 threshold bits 31:0
+0x1264 + 8 * n                           ``MHT2_THRESHOLD_HI[n]``     0x000001FF    8:0 threshold bits 40:32
+0x1300 + 0x10 * w                        ``WIN_M2_LOW[w]``            0x00000000    23:0 m² code
+0x1304 + 0x10 * w                        ``WIN_M2_HIGH[w]``           0x00FFFFFF    23:0 m² code
+0x1308 + 0x10 * w                        ``WIN_DETA_LOW[w]``          0x00000000    5:0
+0x130C + 0x10 * w                        ``WIN_DETA_HIGH[w]``         0x00000037    5:0
+0x1380 + 0x10 * c                        ``JET_ET[c]``                0x00000000    15:0
+0x1384 + 0x10 * c                        ``JET_ETA_MIN[c]``           0x00000000    5:0
+0x1388 + 0x10 * c                        ``JET_ETA_MAX[c]``           0x00000037    5:0
+0x1400 + 0x10 * i                        ``ITEM_TERMS[i]``            0x00000000    see below
+0x1404 + 0x10 * i                        ``ITEM_VETO_MASK[i]``        0x00000000    15:0 quality flags
+0x1408 + 0x10 * i                        ``ITEM_PRESCALE[i]``         0x00000100    23:0 ratio, 16.8 fixed point
+0x1600 + 8 * b                           ``BUCKET_CREDIT[b]``         0x00000000    15:0 bytes per event
+0x1604 + 8 * b                           ``BUCKET_DEPTH[b]``          0x00000000    23:0 bytes
+0x1780 + 4 * n                           ``RULE[n]``                  0x00010100    see below
+=======================================  ===========================  ============  ============================
+
+Row is 0 to 55, ``n`` 0 to 3, ``w`` and ``c`` 0 to 7, ``i`` 0 to 31 and ``b``
+0 to 32 (bucket 32 is the global bucket). Offsets 0x138C + 0x10 * c in the jet
+condition block and 0x140C + 0x10 * i in the item block are unmapped. The
+reset value of ``CALIB_BIN[row]`` is ``floor(16 * row / 56)``.
+
+``ITEM_TERMS[i]`` fields:
+
+=====  ============  =====================================
+bits   name          meaning
+=====  ============  =====================================
+0      ``USE_JET``   jet term enabled
+1      ``USE_HT``    HT term enabled
+2      ``USE_MHT``   MHT term enabled
+3      ``USE_MASS``  mass term enabled
+4      ``USE_VETO``  veto term enabled
+10:8   ``JET_SEL``   jet condition 0 to 7
+15:12  ``JET_MIN``   minimum jet count
+17:16  ``HT_SEL``    HT threshold 0 to 3
+19:18  ``MHT_SEL``   MHT threshold 0 to 3
+22:20  ``WIN_SEL``   mass window 0 to 7
+30:24  ``WIN_MIN``   minimum pair count
+=====  ============  =====================================
+
+``RULE[n]`` fields:
+
+=====  ================  ====================================
+bits   name              meaning
+=====  ================  ====================================
+0      ``ENABLE``        rule enabled
+12:8   ``MAX_ACCEPTS``   N, 1 to 16
+27:16  ``WINDOW``        W in events, 1 to 4,095
+=====  ================  ====================================
+
+Table windows
+~~~~~~~~~~~~~
+
+The manual mask array, the calibration LUT and the hot-tower memory are not
+banked. An access to a window is passed to the unit that holds the table and
+waits until that unit answers. A write takes effect between rows or between
+events, so an event in flight can see the old or the new content of the
+entries touched.
+
+==========  ===================================  ======  ====================================================
+window      offset of entry                      access  data
+==========  ===================================  ======  ====================================================
+mask        0x2000 + 16 * row + 4 * w            RW      mask bits ``32w`` to ``32w + 31`` of the row, w 0 to 2
+                                                         (word 2 holds phi 64 to 71 in bits 7:0)
+LUT         0x4000 + 256 * bin + 8 * etbin + 4k  RW      k = 0 multiplier in 17:0, k = 1 offset in 15:0
+hot tower   0x8000 + 512 * row + 4 * phi         RO      count in 7:0, auto-mask bit in 8
+==========  ===================================  ======  ====================================================
+
+Row is 0 to 55, phi 0 to 71, bin 0 to 15 and etbin 0 to 31. Mask word 3 of a
+row, phi 72 to 127 of a hot-tower row and rows above 55 are unmapped. The
+manual mask array is zero after reset. The LUT is identity (multiplier 1,024,
+offset 0) and the hot-tower memory is zero once ``INIT_DONE`` is set.
+
+Settings banks
+--------------
+
+The units read their settings from two banks. Every event carries the index of
+its bank in its tag, and every unit reads the bank its event names, so one
+event sees one settings set in every unit. An event is in flight from the
+clock in which the aligner releases its row 0 until its decision pulse.
+
+Writing 1 to ``COMMIT`` requests a copy of the whole staging set into the bank
+that is not active. The copy is made in the clock after the first clock in
+which the commit is pending, no event in flight names that bank and no event
+starts its release naming it. In the copy clock the bank also becomes active,
+so the next event that starts its release carries it. Until the copy is made
+the commit is pending, ``COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1, and
+writes to staging registers and to ``COMMIT`` wait. When the target bank is
+free, the copy is made in the clock after the one in which ``pready_o``
+completes the ``COMMIT`` write, so the next transfer already sees the commit
+done.
+
+The copy and the switch of ``ACTIVE_BANK`` take effect at the end of the copy
+clock. An event whose release starts in that same clock keeps the old bank,
+and the first event whose release starts after it carries the new one. The
+aligner takes the bank of an event from the active bank in the clock of its
+row 0 release or the clock before it, never earlier.
+
+Since an event is released 81 clocks after the one before and decided 102
+clocks after its own release, at most two events are in flight, and a commit
+waits at most about 100 clocks under steady traffic.
+
+Resets
+------
+
+``rst_ni`` is released through a two-flop synchronizer inside the block.
+While it is asserted, ``lane_tready_o``, ``jet_tvalid_o``, ``dec_valid_o`` and
+``pready_o`` are low and no transfer is taken on any port. After release:
+
+* every register, staging register and both banks hold their reset values,
+  ``ACTIVE_BANK`` is 0 and no commit is pending,
+* every counter is zero,
+* the output buffer is empty and no drop is pending,
+* the block is idle and unlocked, and the units initialize the LUT and the
+  hot-tower memory before ``INIT_DONE`` is set,
+* events in flight at the reset are lost, without decision or record.
+
+An APB access to an ordinary register in the first clock after release works.
+An access to a table window waits for ``INIT_DONE``.
+
+Concurrent requests
+-------------------
+
+=============================================  ===================================================================
+requests that meet                             outcome
+=============================================  ===================================================================
+staging write and commit copy                  cannot meet: the write waits while the commit is pending. A staging
+                                               write that completed before the ``COMMIT`` write is in the copy,
+                                               one that completes after it is not.
+``COMMIT`` write while a commit is pending     waits until the pending copy is made, then starts a new commit
+event release start and commit copy            the event keeps the old bank (see *Settings banks*)
+decision freeing a bank and commit copy        the copy is made no earlier than 2 clocks after the decision
+read of a staging register while pending       returns the staging value, without waiting
+counter increment and ``COUNTER_CLEAR``        the clear wins. Statistics that reach the counter ports before the
+                                               clock in which ``pready_o`` completes the clear are cleared, those
+                                               of that clock and later are counted.
+counter increment at the largest value         the counter holds its largest value
+table write and an event reading that entry    order free: the event sees the old or the new content
+table read and an event updating that entry    order free: the read returns the content before or after the update
+``HOT_CLEAR`` and an event in flight           ``hot_clear`` is a one-clock pulse with ``pready_o``. The first
+                                               event that starts its conditioning after the pulse writes zero to
+                                               every count and mask bit, and an event already being conditioned
+                                               updates as usual.
+``HOT_CLEAR`` twice before an event            the clears merge into one
+``RESYNC`` or ``RUN`` clear and an event       every event already started is released and decided (see the
+                                               specification's section *Lock*)
+live register write and an event in flight     the new value is out from the clock in which the write completes.
+                                               Units take it where the specification says.
+two decisions and one free slot                the first record written takes the slot, the second is dropped
+record write and a slot being emptied          a slot is free from the clock after its word 46 handshake, so a
+                                               record written in the clock of the handshake sees it occupied
+a dropped record and the next record           the drop bit is carried by the next record written. Further
+                                               dropped records leave it set, and one record carries it.
+decision and a full output buffer              the decision is never delayed
+APB access and reset                           the transfer in progress is lost. ``pready_o`` stays low in reset.
+=============================================  ===================================================================

@@ -1,0 +1,182 @@
+Register block and record output
+================================
+
+The register block (``vy_ctrl``) holds the APB4 slave, the live control
+registers, the staging copy of the settings with its two banks, and the
+counters. The record output (``vy_jet_out``) assembles one 47-word record per
+event and sends it on the jet stream. Both run on ``clk_i`` and reset
+asynchronously on ``rst_ni``. The register map and the outcome of every
+collision seen at the ports are in *Veery-L1T interface*.
+
+Register block
+--------------
+
+========================  =========================================================
+module                    content
+========================  =========================================================
+``vy_ctrl``               control and status registers, pulses, wiring
+``vy_ctrl_apb``           APB state machine, address decode, table requests
+``vy_ctrl_stage``         staging words, two banks, commit, bucket depth check
+``vy_ctrl_counters``      statistics input registers, saturating counters
+========================  =========================================================
+
+APB sequencing
+~~~~~~~~~~~~~~
+
+We take a transfer in its setup phase and walk it through a short state
+machine, one transfer at a time as APB allows:
+
+* ``APB_DECODE`` registers the region, word index, mapped and read-only flags
+  and the table address from the captured address.
+* ``APB_EXEC`` answers an error at once, raises a table request once
+  ``init_done_i`` is high, performs a register write unless a commit is
+  pending, or strobes the read of the addressed region.
+* ``APB_READ`` selects among the registered words of the three register
+  regions.
+* ``APB_TABLE`` holds the table request until the unit acknowledges it.
+* ``APB_DONE`` drives ``pready_o`` for one clock.
+
+The read multiplexers are split across ``APB_EXEC`` and ``APB_READ``. At the
+read strobe the staging copy registers one word from each group of 64, and the
+counters one word from each counter group (lane errors, item fired, item
+accepted, the rest). In ``APB_READ`` the still stable index picks the group
+and the region, and ``prdata`` is registered. A write completes with 2 wait
+states and a read with 3.
+
+The table request is one ``tbl_req_t`` register whose ``req`` bit is gated
+onto the port of the addressed table. It is dropped in the clock after the
+acknowledge, so a unit never sees one access twice.
+
+Staging words and banks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging copy is held as an array of 512 words indexed by address, and
+``vy_reg_pkg`` packs and unpacks ``settings_t`` to and from it
+(``stage_from_settings`` and ``settings_from_stage``). The reset values and
+the implemented bits of every word are constants built from
+``settings_default()`` and from an all-ones ``settings_t``, so the register
+layout is written once. Only words with implemented bits get flops, and their
+outputs are masked with the implemented bits, so unused bits have no load
+and are removed in synthesis. The staging copy is 5,383 flops, the same as one
+bank.
+
+Each bank is a ``settings_t`` register of 5,383 flops that loads the unpacked
+staging copy when it is the copy target. Together the register block holds
+about 16,000 settings flops.
+
+Commit
+~~~~~~
+
+We count the events in flight per bank with a 2-bit counter. The count rises
+when ``release_ctl_i`` shows row 0 of an event naming that bank and falls at
+the decision of an event naming it. At most two events are in flight, and an
+assertion checks that bound and that no count underflows.
+
+A ``COMMIT`` write sets ``pending``. The copy is decided in a clock in which
+``pending`` is set, the inactive bank has no event in flight and no event
+starts its release on it, and is made in the next clock from the registered
+decision (``copy_q``), so the load enable of the 5,383 bank flops starts at a
+flop. In the copy clock the inactive bank loads the staging copy,
+``active_bank`` toggles and ``pending`` clears. The aligner puts
+``active_bank_o`` of the row 0 clock into the tag, so an event released in
+the copy clock keeps the old bank, and no event can start on the target in
+that clock. Assertions check that every event starts with the active bank of
+its row 0 clock or the clock before, and that the copy never meets an event
+on its target.
+
+While ``pending`` is set, ``vy_ctrl_apb`` holds a staging write or a
+``COMMIT`` write in ``APB_EXEC``, so the staging copy never changes under a
+pending commit and a staging write never meets the copy.
+
+Bucket depth check
+~~~~~~~~~~~~~~~~~~
+
+``CFG_ERROR`` is computed for both banks side by side over three register
+stages, and the active bank selects one result at the output, so the bank
+select is not in front of the adders. The first stage forms
+``COST_PER_TOWER * 4032`` as a shift and subtract, the second adds
+``COST_BASE``, and the third compares ``DEPTH + 1`` with
+``max_cost + CREDIT`` for all 33 buckets in parallel at 25 bits, which avoids
+the ``- 1`` going negative. The result follows a commit within 4 clocks.
+
+Counters
+~~~~~~~~
+
+All statistics inputs (``link_stats_i``, ``cond_stats_i``, the decision and
+``dropped_i``) pass one register before the counters, so a counter update is
+one add from a flop. Lane counters are 16 bits (180 of them), the rest 32 bits.
+The clear pulse is registered from the ``COUNTER_CLEAR`` write and has priority
+over every increment in its clock.
+
+The increments are written byte by byte, each byte taking the AND of the bytes
+below as its carry in. Written as a plain ``+ 1``, an area-driven synthesis
+built a single ripple chain of 32 gates that missed the clock by 340 ps. The
+tower counters add their 13-bit amount to the low half and pass the carry to
+the high half, and saturate on the carry out of the high half.
+
+The lane counters are read through a view padded to 64 lanes by 8 kinds, so a
+read index never runs past the array.
+
+Record output
+-------------
+
+``vy_jet_out`` captures the jet list at ``list_valid_i``, the sums at
+``sums_valid_i``, the masses at ``masses_valid_i`` and the tag and quality
+word of ``cond_event_i`` at its valid pulse. At the decision it registers the
+decision fields and the quality word. A quality word whose tag differs from
+the decision's is replaced by zero, and an assertion flags it. The next
+event's list arrives 81 clocks after this one's, long after the decision, so
+one capture register per field is enough.
+
+In the clock after the decision the 47 words are formed from the capture
+registers, which is wiring only, and written whole into the free slot of a
+two-slot buffer (2 x 47 x 64 flops without reset). The slots are used as a
+ring with one write and one read pointer bit. With both slots full the record
+is dropped, ``dropped_o`` pulses once and the drop bit is held until the next
+record is written.
+
+The stream is driven from an output register. It loads the next word of the
+read slot when it is empty or its word is taken, so a held ``m_tready_i``
+gives one word per clock. The read pointer moves to the other slot once word
+46 is loaded, but the slot stays full until word 46 is handshaken, so the
+output register never adds a third record of room.
+
+About 8,700 flops sit in this unit, 6,016 of them in the buffer.
+
+Timing
+------
+
+We ran synthesis of each unit alone on the ASAP7 RVT slow-corner libraries at
+2.772 ns, with a third of the period on every port, at low and medium effort.
+These are unit runs without layout, not sign-off.
+
+==============  ============  =========================  ================================
+unit            registers     worst slack (low/medium)   latest path by layout estimate
+==============  ============  =========================  ================================
+``vy_ctrl``     22,386        404 ps / 230 ps            staging write enable, clear fan-out
+``vy_jet_out``  8,240         714 ps / 612 ps            record multiplexer into the stream
+==============  ============  =========================  ================================
+
+The synthesis layout estimate leaves 83 ps (low) and 226 ps (medium) for
+``vy_ctrl`` and 177 ps and 288 ps for ``vy_jet_out``. Its latest paths are the staging write enable, decoded from the
+registered index, and the ``COUNTER_CLEAR`` pulse, which fans out to about
+5,300 counter flops.
+
+Assertions
+----------
+
+============================  ==================================================
+assertion                     checks
+============================  ==================================================
+``a_tbl_req_held``            a table request is held unchanged until acknowledged
+``a_tbl_one_hot``             at most one table port is requested
+``a_no_write_while_pending``  no staging write under a pending commit
+``a_no_underflow``            an event decision matches an event in flight
+``a_no_overflow``             no more events in flight than the counter holds
+``a_copy_only_free_bank``     the copy target has no event in flight
+``a_start_uses_active``       an event starts with the active bank
+``a_stream_held``             AXI4-Stream payload stable while not accepted
+``a_cond_tag``                the conditioner result belongs to the decided event
+``a_list_tag``                the captured jet list belongs to the decided event
+``a_no_overwrite``            no record is written into a full slot
+============================  ==================================================

@@ -1,0 +1,264 @@
+// Register block: APB4 slave, control and status, settings banks and counters.
+`include "vy_assert.svh"
+
+module vy_ctrl
+  import vy_pkg::*;
+  import vy_reg_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample the reset in their disable condition, no logic does.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // APB4
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [15:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic        pready_o,
+    output logic [31:0] prdata_o,
+    output logic        pslverr_o,
+
+    // Settings
+    output settings_t [1:0] settings_o,
+    output logic            active_bank_o,
+
+    // Aligner control
+    output logic                run_o,
+    output logic                resync_o,
+    output logic  [N_LANES-1:0] lane_enable_o,
+    output logic  [ SLOT_W-1:0] slot_o,
+    output bcid_t               orbit_o,
+    input  logic                locked_i,
+    input  logic                searching_i,
+    input  logic                init_done_i,
+
+    // Events and statistics
+    input row_ctl_t    release_ctl_i,
+    input decision_t   decision_i,
+    input link_stats_t link_stats_i,
+    input cond_stats_t cond_stats_i,
+    input logic        dropped_i,
+
+    // Tables
+    output tbl_req_t mask_req_o,
+    input  tbl_rsp_t mask_rsp_i,
+    output tbl_req_t hot_req_o,
+    input  tbl_rsp_t hot_rsp_i,
+    output logic     hot_clear_o,
+    output tbl_req_t lut_req_o,
+    input  tbl_rsp_t lut_rsp_i
+);
+
+  // The protection attributes carry nothing this block checks, and only the
+  // boundary and bank fields of the release row mark an event in flight.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] unused_pprot;
+  row_ctl_t unused_release_ctl;
+  assign unused_pprot = pprot_i;
+  assign unused_release_ctl = release_ctl_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // APB SLAVE
+  logic ctrl_write;
+  logic stage_write;
+  logic ctrl_read;
+  logic stage_read;
+  logic counter_read;
+  logic [COUNTER_IDX_W-1:0] index;
+  logic [31:0] wdata;
+  logic [31:0] wmask;
+  logic [31:0] ctrl_rdata;
+  logic [31:0] stage_rdata;
+  logic [31:0] counter_rdata;
+  logic commit_pending;
+
+  vy_ctrl_apb u_apb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pready_o        (pready_o),
+      .prdata_o        (prdata_o),
+      .pslverr_o       (pslverr_o),
+      .init_done_i     (init_done_i),
+      .commit_pending_i(commit_pending),
+      .ctrl_write_o    (ctrl_write),
+      .stage_write_o   (stage_write),
+      .ctrl_read_o     (ctrl_read),
+      .stage_read_o    (stage_read),
+      .counter_read_o  (counter_read),
+      .index_o         (index),
+      .wdata_o         (wdata),
+      .wmask_o         (wmask),
+      .ctrl_rdata_i    (ctrl_rdata),
+      .stage_rdata_i   (stage_rdata),
+      .counter_rdata_i (counter_rdata),
+      .mask_req_o      (mask_req_o),
+      .mask_rsp_i      (mask_rsp_i),
+      .hot_req_o       (hot_req_o),
+      .hot_rsp_i       (hot_rsp_i),
+      .lut_req_o       (lut_req_o),
+      .lut_rsp_i       (lut_rsp_i)
+  );
+
+  // CONTROL REGISTERS
+  logic [15:0] ctrl_addr;
+  logic pulse_write;
+  logic run_q;
+  logic resync_q;
+  logic commit;
+  logic [N_LANES-1:0] lane_enable_q;
+  logic [SLOT_W-1:0] slot_q;
+  bcid_t orbit_q;
+  logic counter_clear_q;
+  logic hot_clear_q;
+
+  assign ctrl_addr = 16'({index[CTRL_IDX_W-1:0], 2'b00});
+  assign pulse_write = ctrl_write && wmask[0] && wdata[0];
+  assign commit = pulse_write && (ctrl_addr == REG_COMMIT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      lane_enable_q <= '1;
+      slot_q <= '0;
+      orbit_q <= ORBIT_DEFAULT;
+    end else if (ctrl_write) begin
+      unique case (ctrl_addr)
+        REG_CONTROL: begin
+          run_q <= (run_q & ~wmask[CONTROL_RUN]) | (wdata[CONTROL_RUN] & wmask[CONTROL_RUN]);
+        end
+        REG_LANE_ENABLE_LO: begin
+          lane_enable_q[31:0] <= (lane_enable_q[31:0] & ~wmask) | (wdata & wmask);
+        end
+        REG_LANE_ENABLE_HI: begin
+          lane_enable_q[N_LANES-1:32] <= (lane_enable_q[N_LANES-1:32] & ~wmask[N_LANES-33:0]) |
+              (wdata[N_LANES-33:0] & wmask[N_LANES-33:0]);
+        end
+        REG_SLOT: begin
+          slot_q <= (slot_q & ~wmask[SLOT_W-1:0]) | (wdata[SLOT_W-1:0] & wmask[SLOT_W-1:0]);
+        end
+        REG_ORBIT: begin
+          orbit_q <= (orbit_q & ~wmask[BCID_W-1:0]) | (wdata[BCID_W-1:0] & wmask[BCID_W-1:0]);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_q <= 1'b0;
+      counter_clear_q <= 1'b0;
+      hot_clear_q <= 1'b0;
+    end else begin
+      resync_q <= pulse_write && (ctrl_addr == REG_RESYNC);
+      counter_clear_q <= pulse_write && (ctrl_addr == REG_COUNTER_CLEAR);
+      hot_clear_q <= pulse_write && (ctrl_addr == REG_HOT_CLEAR);
+    end
+  end
+
+  assign run_o = run_q;
+  assign resync_o = resync_q;
+  assign lane_enable_o = lane_enable_q;
+  assign slot_o = slot_q;
+  assign orbit_o = orbit_q;
+  assign hot_clear_o = hot_clear_q;
+
+  // STATUS AND READ
+  logic active_bank;
+  logic [N_BUCKETS-1:0] cfg_error;
+  logic [31:0] status;
+  logic [31:0] ctrl_rdata_d;
+  logic [31:0] ctrl_rdata_q;
+
+  always_comb begin
+    status = '0;
+    status[STATUS_INIT_DONE] = init_done_i;
+    status[STATUS_LOCKED] = locked_i;
+    status[STATUS_SEARCHING] = searching_i;
+    status[STATUS_COMMIT_PENDING] = commit_pending;
+    status[STATUS_ACTIVE_BANK] = active_bank;
+  end
+
+  always_comb begin
+    unique case (ctrl_addr)
+      REG_ID: ctrl_rdata_d = ID_VALUE;
+      REG_CONTROL: ctrl_rdata_d = 32'(run_q);
+      REG_COMMIT: ctrl_rdata_d = 32'(commit_pending);
+      REG_STATUS: ctrl_rdata_d = status;
+      REG_LANE_ENABLE_LO: ctrl_rdata_d = lane_enable_q[31:0];
+      REG_LANE_ENABLE_HI: ctrl_rdata_d = 32'(lane_enable_q[N_LANES-1:32]);
+      REG_SLOT: ctrl_rdata_d = 32'(slot_q);
+      REG_ORBIT: ctrl_rdata_d = 32'(orbit_q);
+      REG_CFG_ERROR_LO: ctrl_rdata_d = cfg_error[31:0];
+      REG_CFG_ERROR_HI: ctrl_rdata_d = 32'(cfg_error[N_BUCKETS-1:32]);
+      default: ctrl_rdata_d = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_rdata_q <= '0;
+    end else if (ctrl_read) begin
+      ctrl_rdata_q <= ctrl_rdata_d;
+    end
+  end
+
+  assign ctrl_rdata = ctrl_rdata_q;
+
+  // SETTINGS
+  vy_ctrl_stage u_stage (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .write_i         (stage_write),
+      .read_i          (stage_read),
+      .index_i         (index[STAGE_IDX_W-1:0]),
+      .wdata_i         (wdata),
+      .wmask_i         (wmask),
+      .rdata_o         (stage_rdata),
+      .commit_i        (commit),
+      .commit_pending_o(commit_pending),
+      .active_bank_o   (active_bank),
+      .settings_o      (settings_o),
+      .cfg_error_o     (cfg_error),
+      .release_start_i (release_ctl_i.valid && release_ctl_i.first),
+      .release_bank_i  (release_ctl_i.tag.bank),
+      .decision_valid_i(decision_i.valid),
+      .decision_bank_i (decision_i.tag.bank)
+  );
+
+  assign active_bank_o = active_bank;
+
+  // COUNTERS
+  vy_ctrl_counters u_counters (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (counter_clear_q),
+      .read_i      (counter_read),
+      .index_i     (index),
+      .rdata_o     (counter_rdata),
+      .link_stats_i(link_stats_i),
+      .cond_stats_i(cond_stats_i),
+      .decision_i  (decision_i),
+      .dropped_i   (dropped_i)
+  );
+
+  // ASSERTIONS
+  `VY_ASSERT(a_resync_one_clock, resync_o |=> !resync_o)
+  `VY_ASSERT(a_hot_clear_one_clock, hot_clear_o |=> !hot_clear_o)
+  `VY_ASSERT(a_commit_not_pending, commit |-> !commit_pending)
+  `VY_ASSERT_KNOWN(a_outputs_known, {run_o, resync_o, lane_enable_o, slot_o, orbit_o, active_bank_o
+                   })
+
+endmodule

@@ -1,0 +1,311 @@
+// APB4 slave of the register block: decode, access sequencing and table windows.
+`include "vy_assert.svh"
+
+module vy_ctrl_apb
+  import vy_pkg::*;
+  import vy_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [15:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    output logic        pready_o,
+    output logic [31:0] prdata_o,
+    output logic        pslverr_o,
+
+    // Register targets
+    input  logic                     init_done_i,
+    input  logic                     commit_pending_i,
+    output logic                     ctrl_write_o,
+    output logic                     stage_write_o,
+    output logic                     ctrl_read_o,
+    output logic                     stage_read_o,
+    output logic                     counter_read_o,
+    output logic [COUNTER_IDX_W-1:0] index_o,
+    output logic [             31:0] wdata_o,
+    output logic [             31:0] wmask_o,
+    input  logic [             31:0] ctrl_rdata_i,
+    input  logic [             31:0] stage_rdata_i,
+    input  logic [             31:0] counter_rdata_i,
+
+    // Table windows
+    output tbl_req_t mask_req_o,
+    input  tbl_rsp_t mask_rsp_i,
+    output tbl_req_t hot_req_o,
+    input  tbl_rsp_t hot_rsp_i,
+    output tbl_req_t lut_req_o,
+    input  tbl_rsp_t lut_rsp_i
+);
+
+  apb_state_e state_q;
+  apb_state_e state_d;
+
+  // TRANSFER CAPTURE
+  logic [15:0] addr_q;
+  logic [31:0] wdata_q;
+  logic [3:0] strb_q;
+  logic write_q;
+  logic capture;
+
+  assign capture = (state_q == APB_IDLE) && psel_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q  <= '0;
+      wdata_q <= '0;
+      strb_q  <= '0;
+      write_q <= 1'b0;
+    end else if (capture) begin
+      addr_q  <= paddr_i;
+      wdata_q <= pwdata_i;
+      strb_q  <= pwrite_i ? pstrb_i : 4'h0;
+      write_q <= pwrite_i;
+    end
+  end
+
+  // DECODE
+  region_e region_d;
+  logic mapped_d;
+  logic read_only_d;
+  logic commit_wait_d;
+  logic [COUNTER_IDX_W-1:0] index_d;
+  logic [TBL_ADDR_W-1:0] tbl_addr_d;
+
+  always_comb begin
+    region_d = REGION_NONE;
+    mapped_d = 1'b0;
+    read_only_d = 1'b0;
+    commit_wait_d = 1'b0;
+    index_d = '0;
+    tbl_addr_d = '0;
+
+    if (addr_q < 16'(4 * CTRL_WORDS)) begin
+      region_d = REGION_CTRL;
+      index_d = COUNTER_IDX_W'(addr_q[2+:CTRL_IDX_W]);
+      mapped_d = 1'b1;
+      read_only_d = (addr_q == REG_ID) || (addr_q == REG_STATUS) ||
+          (addr_q == REG_CFG_ERROR_LO) || (addr_q == REG_CFG_ERROR_HI);
+      commit_wait_d = (addr_q == REG_COMMIT);
+    end else if (addr_q >= REG_LANE_ERR_BASE && addr_q < COUNTER_END) begin
+      region_d = REGION_COUNTER;
+      index_d = counter_index(addr_q);
+      mapped_d = counter_mapped(index_d);
+      read_only_d = 1'b1;
+    end else if (addr_q >= STAGE_BASE && addr_q < STAGE_END) begin
+      region_d = REGION_STAGE;
+      index_d = COUNTER_IDX_W'(addr_q[2+:STAGE_IDX_W]);
+      mapped_d = (STAGE_IMPL[addr_q[2+:STAGE_IDX_W]] != '0);
+      commit_wait_d = 1'b1;
+    end else if (addr_q >= MASK_WINDOW_BASE && addr_q < MASK_WINDOW_END) begin
+      // row in 9:4, word in 3:2
+      region_d   = REGION_MASK;
+      tbl_addr_d = TBL_ADDR_W'(addr_q[9:2]);
+      mapped_d   = (addr_q[9:4] < 6'(N_ROWS)) && (addr_q[3:2] < 2'(MASK_WORDS_PER_ROW));
+    end else if (addr_q >= LUT_WINDOW_BASE && addr_q < LUT_WINDOW_END) begin
+      region_d   = REGION_LUT;
+      tbl_addr_d = TBL_ADDR_W'(addr_q[11:2]);
+      mapped_d   = 1'b1;
+    end else if (addr_q >= HOT_WINDOW_BASE && addr_q < HOT_WINDOW_END) begin
+      // row in 14:9, phi in 8:2
+      region_d = REGION_HOT;
+      tbl_addr_d = TBL_ADDR_W'(addr_q[14:2]);
+      mapped_d = (addr_q[14:9] < 6'(N_ROWS)) && (addr_q[8:2] < 7'(N_PHI));
+      read_only_d = 1'b1;
+    end
+
+    if (addr_q[1:0] != 2'b00) begin
+      mapped_d = 1'b0;
+    end
+  end
+
+  region_e region_q;
+  logic mapped_q;
+  logic read_only_q;
+  logic commit_wait_q;
+  logic [COUNTER_IDX_W-1:0] index_q;
+  logic [TBL_ADDR_W-1:0] tbl_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_q <= REGION_NONE;
+      mapped_q <= 1'b0;
+      read_only_q <= 1'b0;
+      commit_wait_q <= 1'b0;
+      index_q <= '0;
+      tbl_addr_q <= '0;
+    end else if (state_q == APB_DECODE) begin
+      region_q <= region_d;
+      mapped_q <= mapped_d;
+      read_only_q <= read_only_d;
+      commit_wait_q <= commit_wait_d;
+      index_q <= index_d;
+      tbl_addr_q <= tbl_addr_d;
+    end
+  end
+
+  // ACCESS
+  logic is_table;
+  logic access_error;
+  logic write_blocked;
+  logic tbl_ack;
+  logic [31:0] tbl_rdata;
+
+  assign is_table = (region_q == REGION_MASK) || (region_q == REGION_LUT) ||
+      (region_q == REGION_HOT);
+  assign access_error = !mapped_q || (write_q && read_only_q) ||
+      (write_q && is_table && strb_q != 4'hF);
+  assign write_blocked = commit_wait_q && commit_pending_i;
+
+  always_comb begin
+    unique case (region_q)
+      REGION_MASK: begin
+        tbl_ack   = mask_rsp_i.ack;
+        tbl_rdata = mask_rsp_i.rdata;
+      end
+      REGION_HOT: begin
+        tbl_ack   = hot_rsp_i.ack;
+        tbl_rdata = hot_rsp_i.rdata;
+      end
+      default: begin
+        tbl_ack   = lut_rsp_i.ack;
+        tbl_rdata = lut_rsp_i.rdata;
+      end
+    endcase
+  end
+
+  logic exec_ok;
+  assign exec_ok = (state_q == APB_EXEC) && !access_error && !is_table;
+
+  assign ctrl_write_o = exec_ok && write_q && (region_q == REGION_CTRL) && !write_blocked;
+  assign stage_write_o = exec_ok && write_q && (region_q == REGION_STAGE) && !write_blocked;
+  assign ctrl_read_o = exec_ok && !write_q && (region_q == REGION_CTRL);
+  assign stage_read_o = exec_ok && !write_q && (region_q == REGION_STAGE);
+  assign counter_read_o = exec_ok && !write_q && (region_q == REGION_COUNTER);
+  assign index_o = index_q;
+  assign wdata_o = wdata_q;
+  assign wmask_o = {{8{strb_q[3]}}, {8{strb_q[2]}}, {8{strb_q[1]}}, {8{strb_q[0]}}};
+
+  // STATE
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      APB_IDLE: begin
+        if (capture) state_d = APB_DECODE;
+      end
+      APB_DECODE: begin
+        state_d = APB_EXEC;
+      end
+      APB_EXEC: begin
+        if (access_error) begin
+          state_d = APB_DONE;
+        end else if (is_table) begin
+          if (init_done_i) state_d = APB_TABLE;
+        end else if (write_q) begin
+          if (!write_blocked) state_d = APB_DONE;
+        end else begin
+          state_d = APB_READ;
+        end
+      end
+      APB_TABLE: begin
+        if (tbl_ack) state_d = APB_DONE;
+      end
+      APB_READ: begin
+        state_d = APB_DONE;
+      end
+      APB_DONE: begin
+        state_d = APB_IDLE;
+      end
+      default: begin
+        state_d = APB_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= APB_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // TABLE REQUEST
+  tbl_req_t tbl_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_req_q <= '0;
+    end else if (state_q == APB_EXEC && state_d == APB_TABLE) begin
+      tbl_req_q.req   <= 1'b1;
+      tbl_req_q.write <= write_q;
+      tbl_req_q.addr  <= tbl_addr_q;
+      tbl_req_q.wdata <= wdata_q;
+    end else if (state_q == APB_TABLE && tbl_ack) begin
+      tbl_req_q.req <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    mask_req_o = tbl_req_q;
+    hot_req_o = tbl_req_q;
+    lut_req_o = tbl_req_q;
+    mask_req_o.req = tbl_req_q.req && (region_q == REGION_MASK);
+    hot_req_o.req = tbl_req_q.req && (region_q == REGION_HOT);
+    lut_req_o.req = tbl_req_q.req && (region_q == REGION_LUT);
+  end
+
+  // RESPONSE
+  logic [31:0] prdata_q;
+  logic pslverr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        APB_DECODE: begin
+          prdata_q  <= '0;
+          pslverr_q <= 1'b0;
+        end
+        APB_EXEC: begin
+          pslverr_q <= access_error;
+        end
+        APB_TABLE: begin
+          if (tbl_ack && !write_q) prdata_q <= tbl_rdata;
+        end
+        APB_READ: begin
+          unique case (region_q)
+            REGION_CTRL: prdata_q <= ctrl_rdata_i;
+            REGION_STAGE: prdata_q <= stage_rdata_i;
+            default: prdata_q <= counter_rdata_i;
+          endcase
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign pready_o  = (state_q == APB_DONE);
+  assign prdata_o  = prdata_q;
+  assign pslverr_o = pready_o && pslverr_q;
+
+  // ASSERTIONS
+  `VY_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
+  `VY_ASSERT(a_addr_stable, psel_i && (state_q != APB_IDLE) |-> paddr_i == addr_q)
+  `VY_ASSERT(a_tbl_req_held, tbl_req_q.req && !tbl_ack |=> tbl_req_q.req && $stable(tbl_req_q))
+  `VY_ASSERT(a_tbl_one_hot, $onehot0({mask_req_o.req, hot_req_o.req, lut_req_o.req}))
+  `VY_ASSERT(a_tbl_after_init, tbl_req_q.req |-> init_done_i)
+  `VY_ASSERT(a_no_write_while_pending, stage_write_o |-> !commit_pending_i)
+  `VY_ASSERT_KNOWN(a_pready_known, pready_o)
+  `VY_COVER(c_write_waits, state_q == APB_EXEC && write_q && write_blocked)
+  `VY_COVER(c_table_waits_init, state_q == APB_EXEC && is_table && !access_error && !init_done_i)
+
+endmodule

@@ -1,0 +1,1 @@
+vy_jet_out.sv

@@ -1,0 +1,122 @@
+#ifndef VY_L1T_REGS_H
+#define VY_L1T_REGS_H
+
+/* Byte offsets on the APB bus. Every register is 32 bits. */
+
+/* CONTROL AND STATUS */
+#define VY_ID                      0x0000u
+#define VY_CONTROL                 0x0004u
+#define VY_RESYNC                  0x0008u
+#define VY_COMMIT                  0x000Cu
+#define VY_STATUS                  0x0010u
+#define VY_LANE_ENABLE_LO          0x0014u
+#define VY_LANE_ENABLE_HI          0x0018u
+#define VY_SLOT                    0x001Cu
+#define VY_ORBIT                   0x0020u
+#define VY_CFG_ERROR_LO            0x0024u
+#define VY_CFG_ERROR_HI            0x0028u
+#define VY_COUNTER_CLEAR           0x002Cu
+#define VY_HOT_CLEAR               0x0030u
+
+#define VY_ID_VALUE                0x56590100u
+
+#define VY_CONTROL_RUN             (1u << 0)
+#define VY_STATUS_INIT_DONE        (1u << 0)
+#define VY_STATUS_LOCKED           (1u << 1)
+#define VY_STATUS_SEARCHING        (1u << 2)
+#define VY_STATUS_COMMIT_PENDING   (1u << 3)
+#define VY_STATUS_ACTIVE_BANK      (1u << 4)
+
+#define VY_LANE_ENABLE_LO_RESET    0xFFFFFFFFu
+#define VY_LANE_ENABLE_HI_RESET    0x0000000Fu
+#define VY_ORBIT_RESET             3564u
+
+/* COUNTERS */
+#define VY_ERR_LENGTH              0u
+#define VY_ERR_HEADER              1u
+#define VY_ERR_CRC                 2u
+#define VY_ERR_OVERFLOW            3u
+#define VY_ERR_LATE                4u
+#define VY_LANE_ERR(lane, kind)    (0x0400u + 0x20u * (lane) + 4u * (kind))
+
+#define VY_PARITY_ERRORS           0x0900u
+#define VY_SATURATED_TOWERS        0x0904u
+#define VY_MASKS_SET               0x0908u
+#define VY_MASKS_RELEASED          0x090Cu
+#define VY_EVENTS_DECIDED          0x0910u
+#define VY_EVENTS_ACCEPTED         0x0914u
+#define VY_RECORDS_DROPPED         0x0918u
+
+#define VY_VETO_BUSY               0u
+#define VY_VETO_RULE               1u
+#define VY_VETO_GLOBAL             2u
+#define VY_VETO_NO_ITEM            3u
+#define VY_VETO(cause)             (0x0920u + 4u * (cause))
+
+#define VY_ITEM_FIRED(item)        (0x0A00u + 4u * (item))
+#define VY_ITEM_ACCEPTED(item)     (0x0A80u + 4u * (item))
+
+/* STAGING SETTINGS */
+#define VY_ETA_SCALE(row)          (0x1000u + 4u * (row))
+#define VY_CALIB_BIN(row)          (0x1100u + 4u * (row))
+#define VY_ZS_THRESHOLD            0x1200u
+#define VY_HOT_ENABLE              0x1204u
+#define VY_HOT_THRESHOLD           0x1208u
+#define VY_HOT_RISE                0x120Cu
+#define VY_HOT_FALL                0x1210u
+#define VY_HOT_MASK_LEVEL          0x1214u
+#define VY_HOT_RELEASE_LEVEL       0x1218u
+#define VY_SEED_THRESHOLD          0x121Cu
+#define VY_HT_JET_THRESHOLD        0x1220u
+#define VY_HT_ETA_MIN              0x1224u
+#define VY_HT_ETA_MAX              0x1228u
+#define VY_ITEM_MASK               0x122Cu
+#define VY_COST_BASE               0x1230u
+#define VY_COST_PER_TOWER          0x1234u
+#define VY_HT_THRESHOLD(n)         (0x1240u + 4u * (n))
+#define VY_MHT2_THRESHOLD_LO(n)    (0x1260u + 8u * (n))
+#define VY_MHT2_THRESHOLD_HI(n)    (0x1264u + 8u * (n))
+#define VY_WIN_M2_LOW(w)           (0x1300u + 0x10u * (w))
+#define VY_WIN_M2_HIGH(w)          (0x1304u + 0x10u * (w))
+#define VY_WIN_DETA_LOW(w)         (0x1308u + 0x10u * (w))
+#define VY_WIN_DETA_HIGH(w)        (0x130Cu + 0x10u * (w))
+#define VY_JET_ET(c)               (0x1380u + 0x10u * (c))
+#define VY_JET_ETA_MIN(c)          (0x1384u + 0x10u * (c))
+#define VY_JET_ETA_MAX(c)          (0x1388u + 0x10u * (c))
+#define VY_ITEM_TERMS(i)           (0x1400u + 0x10u * (i))
+#define VY_ITEM_VETO_MASK(i)       (0x1404u + 0x10u * (i))
+#define VY_ITEM_PRESCALE(i)        (0x1408u + 0x10u * (i))
+#define VY_BUCKET_CREDIT(b)        (0x1600u + 8u * (b))
+#define VY_BUCKET_DEPTH(b)         (0x1604u + 8u * (b))
+#define VY_RULE(n)                 (0x1780u + 4u * (n))
+
+#define VY_GLOBAL_BUCKET           32u
+
+/* ITEM_TERMS fields */
+#define VY_TERMS_USE_JET           (1u << 0)
+#define VY_TERMS_USE_HT            (1u << 1)
+#define VY_TERMS_USE_MHT           (1u << 2)
+#define VY_TERMS_USE_MASS          (1u << 3)
+#define VY_TERMS_USE_VETO          (1u << 4)
+#define VY_TERMS_JET_SEL(x)        (((x) & 0x7u) << 8)
+#define VY_TERMS_JET_MIN(x)        (((x) & 0xFu) << 12)
+#define VY_TERMS_HT_SEL(x)         (((x) & 0x3u) << 16)
+#define VY_TERMS_MHT_SEL(x)        (((x) & 0x3u) << 18)
+#define VY_TERMS_WIN_SEL(x)        (((x) & 0x7u) << 20)
+#define VY_TERMS_WIN_MIN(x)        (((x) & 0x7Fu) << 24)
+
+/* RULE fields */
+#define VY_RULE_ENABLE             (1u << 0)
+#define VY_RULE_MAX_ACCEPTS(x)     (((x) & 0x1Fu) << 8)
+#define VY_RULE_WINDOW(x)          (((x) & 0xFFFu) << 16)
+
+/* TABLE WINDOWS */
+#define VY_MASK_WORD(row, w)       (0x2000u + 16u * (row) + 4u * (w))
+#define VY_LUT_MULT(bin, etbin)    (0x4000u + 256u * (bin) + 8u * (etbin))
+#define VY_LUT_OFFSET(bin, etbin)  (0x4004u + 256u * (bin) + 8u * (etbin))
+#define VY_HOT_TOWER(row, phi)     (0x8000u + 512u * (row) + 4u * (phi))
+
+#define VY_HOT_COUNT_MASK          0xFFu
+#define VY_HOT_AUTO_MASK           (1u << 8)
+
+#endif
