@@ -7,7 +7,10 @@ module vy_rst_sync #(
     output logic rst_no
 );
 
+  // The chain is the synchronizer itself, so its input is async by design.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] chain_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,4 +1,6 @@
 // Shared widths, records and settings of the Veery-L1T trigger.
+// Not every build uses every constant of the package.
+/* verilator lint_off UNUSEDPARAM */
 package vy_pkg;
 
   // GEOMETRY
@@ -415,3 +417,4 @@ package vy_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

@@ -320,12 +320,35 @@ module vy_l1t_top
   // INVARIANTS
   localparam int unsigned RELEASE_TO_DECISION = PHASE_DECISION - PHASE_RELEASE;
 
+  `VY_ASSERT_INIT(a_latency_within_target, LATENCY_L <= 120)
   `VY_ASSERT(a_no_tready_in_reset, !rst_n |-> lane_tready_o == '0, clk_i, 1'b1)
-  `VY_ASSERT(a_one_decision_per_event,
-             aligned_ctl.valid && aligned_ctl.first |-> ##RELEASE_TO_DECISION decision.valid)
-  `VY_ASSERT(a_no_decision_without_event,
-             decision.valid |-> $past(aligned_ctl.valid && aligned_ctl.first, RELEASE_TO_DECISION))
-  `VY_ASSERT(a_decision_keeps_tag,
-             decision.valid |-> decision.tag == $past(aligned_ctl.tag, RELEASE_TO_DECISION))
+
+`ifdef VY_ASSERTIONS_ON
+  // Events between release and decision. Two events overlap at most, so a
+  // decision with none in flight or a third event is a lost or extra decision.
+  logic [1:0] in_flight_q;
+  logic release_start;
+
+  assign release_start = aligned_ctl.valid && aligned_ctl.first;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 2'(release_start) - 2'(decision.valid);
+    end
+  end
+
+  property p_decision_at_latency;
+    event_tag_t tag;
+    (release_start, tag = aligned_ctl.tag) |-> ##RELEASE_TO_DECISION (decision.valid && decision.tag == tag);
+  endproperty
+
+  a_decision_at_latency : assert property (@(posedge clk_i) disable iff (!rst_n) p_decision_at_latency)
+    else $error("%m: assertion a_decision_at_latency failed");
+
+  `VY_ASSERT(a_no_decision_without_event, decision.valid |-> in_flight_q != '0, clk_i, rst_n)
+  `VY_ASSERT(a_at_most_two_in_flight, in_flight_q <= 2'd2, clk_i, rst_n)
+`endif
 
 endmodule
