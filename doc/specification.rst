@@ -95,7 +95,15 @@ altogether. A header with a wrong marker also makes the receiver discard up
 to the next ``tlast``.
 
 Row words enter a 16-word skew FIFO two clocks after they reach the lane
-input. A push into a full FIFO is an overflow, and the frame is zeroed.
+input. A push into a full FIFO is an overflow, and the frame is zeroed. A push
+in the same clock as a pop is not an overflow. Under the frame assignment rule
+below a lane holds at most 15 rows, so the overflow verdict guards the logic
+and no legal lane traffic reaches it.
+
+A header with a wrong marker still has its frame length checked, so such a
+frame gets the length verdict when its length is wrong and the header verdict
+otherwise. A crossing ID at or above ``ORBIT`` never matches. ``ORBIT`` must be
+at least 9.
 
 Lock
 ~~~~
@@ -125,6 +133,10 @@ enabled lanes, so that no single lane can stop or misplace it.
    expected crossing ID at such a clock is ``b + 9 * floor(q / 81)`` of the
    winner (mod ``ORBIT``). The first event starts at the first such clock
    with ``q`` at least 405.
+
+The search counter ``q`` is 0 at the lane input in the first clock in which
+``searching`` is high. ``locked`` rises in the clock after phase 0 of the
+first event, and ``searching`` stays high until then.
 
 With no lane enabled, the lock is taken at ``q`` = 405 with phase 0 there and
 an expected crossing ID of 0. Once locked, the counter runs free, and the
@@ -162,7 +174,8 @@ code   verdict     condition
                    complete by phase 72
 =====  ==========  ================================================================
 
-The event's frame of a lane is the first frame whose header arrives from phase
+A frame is complete when its trailer reaches the lane input by phase 69. The
+event's frame of a lane is the first frame whose header arrives from phase
 -2 on. A frame whose header arrives more than 2 clocks early belongs to the
 previous event, so it is discarded as excess and the lane is late for the
 event.
@@ -189,7 +202,9 @@ bit    name             set when
 5      overflow         a lane verdict is overflow
 6      parity           a tower had a parity error
 7      saturated        a tower was saturated after conditioning
-8      auto_masked      a tower of the event had its auto-mask bit set
+8      auto_masked      a tower of the event had its auto-mask bit set with
+                        ``HOT_ENABLE`` set (towers of zeroed lanes and with
+                        parity errors included)
 15:9   reserved         zero
 =====  ===============  ===================================================
 
@@ -224,14 +239,19 @@ raw saturation bit is set. For every tower of an event:
 * the mask bit is set when the new count is at least ``HOT_MASK_LEVEL`` and
   cleared when it is at most ``HOT_RELEASE_LEVEL``, and kept otherwise.
 
-The mask bits used to condition event ``k`` are those left by event ``k-1``.
+When the new count reaches ``HOT_MASK_LEVEL`` and is also at most
+``HOT_RELEASE_LEVEL`` (a level pair that should not be programmed), the mask
+bit is set. The mask bits used to condition event ``k`` are those left by
+event ``k-1``.
 With ``HOT_ENABLE`` clear, counts and mask bits are held and no tower is
 auto-masked. A tower firing in every event is masked from event
 ``ceil(HOT_MASK_LEVEL / HOT_RISE) + 1`` after it starts firing, the second
 event after the programmed window.
 
-A clear request makes the next event write zero to every count and mask bit
-while it is still conditioned with the old mask bits.
+A clear request makes the next event that starts its conditioning after the
+request write zero to every count and mask bit, even with ``HOT_ENABLE``
+clear, while it is still conditioned with the old mask bits. Mask bits cleared
+so count as released.
 
 Jet finding
 -----------
@@ -293,7 +313,7 @@ selects one of 32 ET bins:
 
 Each LUT entry holds an 18-bit unsigned multiplier ``M`` (1,024 is 1.0) and a
 16-bit two's complement offset ``O``. The calibrated ET is
-``floor(raw * M / 1024) + O``. A result below zero becomes zero. A result
+``floor(raw * M / 1024) + O``. A result below zero becomes zero, and the jet stays valid with ET 0. A result
 above 65,535 becomes 65,535 and sets the jet's saturation flag. A saturated
 candidate bypasses the LUT and takes ET 65,535 with its flag. After reset
 every entry is identity (``M`` = 1,024, ``O`` = 0), so a raw ET above 65,535
@@ -361,7 +381,7 @@ of table values are ``floor(x + 0.5)``.
 
 Codes order as the values do, so thresholds are programmed as codes and
 compared as unsigned integers. The engine reports every pair's code and dEta,
-the maximum code over the valid pairs, and for each of 8 windows the number
+the maximum code over the valid pairs (0 when no pair is valid), and for each of 8 windows the number
 of valid pairs with ``M2_LOW <= code <= M2_HIGH`` and
 ``DETA_LOW <= dEta <= DETA_HIGH``.
 
@@ -397,7 +417,8 @@ A true item passes its prescaler. Each item has a 24-bit accumulator and a
 24-bit ratio ``P`` with 8 fraction bits (256 is 1.0). On every event in which
 the item is true, ``a = acc + 256``; if ``a >= P`` the item passes and
 ``acc = a - P``, otherwise it does not and ``acc = a``. A ratio below 256
-acts as 256. Accumulators clear at reset only. A passed item then fires
+acts as 256. The sum ``acc + 256`` is formed in 25 bits, without wrap.
+Accumulators clear at reset only. A passed item then fires
 unless its bit in ``ITEM_MASK`` is set.
 
 Throttle
@@ -416,7 +437,9 @@ when
 * at least one item is eligible,
 * the global level is at least the cost,
 * every enabled trigger rule allows it, and
-* ``daq_busy_i``, after its two-flop synchronizer, is low at the decision.
+* ``daq_busy_i`` is low at the decision. The level used is the one sampled
+  at the rising edge that ends phase 172, three clocks before the decision
+  pulse, taken through the two-flop synchronizer.
 
 On accept the cost is taken from the global bucket and from every eligible
 item's bucket. Nothing is taken otherwise.
@@ -424,7 +447,8 @@ item's bucket. Nothing is taken otherwise.
 A trigger rule ``n`` with ``RULE_MAX`` = N and ``RULE_WINDOW`` = W allows an
 accept when fewer than N accepts fell in the W - 1 events before this one, so
 that no W consecutive events hold more than N accepts. N is 1 to 16 and W is
-1 to 4,095.
+1 to 4,095. An enabled rule with N = 0 blocks every accept, N above 16 acts as
+16, and W = 0 acts as 1.
 
 A bucket's depth must be at least ``COST_BASE + COST_PER_TOWER * 4032 - 1 +
 CREDIT``. Every bucket below that sets its bit in ``CFG_ERROR``. The bucket
@@ -432,7 +456,8 @@ still runs.
 
 An event that had at least one fired item but was not accepted counts once in
 each veto counter whose cause held: busy, rule, global bucket, no eligible
-item.
+item. The veto bits of the decision and of the record are set for such events
+only, and are zero otherwise.
 
 With a cost of 1,500, a credit of 12 and a depth of 1,511, a stream of events
 that fire one item is accepted exactly every 125 events once the level has
