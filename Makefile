@@ -1,0 +1,46 @@
+# Veery-L1T build and test entry points.
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TOP := vy_l1t_top
+TOP_F := rtl/vy_l1t.f
+MACRO_MODELS := rtl/common/macro_models/fakeram7_64x256.sv \
+                rtl/common/macro_models/fakeram7_256x256.sv
+
+include tools/flow.mk
+
+.PHONY: all lint lint-verilator lint-slang test test-long model-check elab clean
+
+all: lint test elab
+
+# LINT
+# Each shipped build is linted twice: with storage in flops and with the
+# PDK macro wrappers selected.
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl/common -F $(TOP_F) --top-module $(TOP)
+	verilator --lint-only -Wall -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) \
+	  -F $(TOP_F) --top-module $(TOP)
+
+lint-slang:
+	slang --quiet -Irtl/common -F $(TOP_F) --top $(TOP)
+	slang --quiet -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) -F $(TOP_F) --top $(TOP)
+
+# TESTS
+test: model-check
+	python3 dv/sim/run_suite.py --suite ci --jobs $(JOBS) --build $(BUILD)/sim
+
+test-long:
+	python3 dv/sim/run_suite.py --suite long --jobs $(JOBS) --build $(BUILD)/sim-long
+
+model-check:
+	python3 -m pytest -q dv/model
+
+# ELABORATION CHECK
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call elab_cmd,$(TOP),$(TOP_F))
+
+clean:
+	rm -rf $(BUILD)

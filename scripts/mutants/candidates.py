@@ -1,0 +1,31 @@
+#!/usr/bin/env python3
+"""List the lines of RTL files that an operator applies to.
+
+Output: one line per candidate, 'control|data<TAB>file<TAB>line'. Only
+statements inside modules are taken: no declarations, comments, ports,
+assertions or includes.
+"""
+import re
+import sys
+
+from operators import CONTROL_WORDS, mutate
+
+SKIP = re.compile(
+    r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|"
+    r"logic|typedef|genvar|function|endfunction|package|endpackage|\)|\.)")
+
+
+def main(files):
+    for path in files:
+        with open(path) as handle:
+            for number, text in enumerate(handle, start=1):
+                if SKIP.match(text) or "VY_ASSERT" in text or "VY_COVER" in text:
+                    continue
+                if not text.strip() or mutate(text.rstrip("\n")) is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+                print(f"{kind}\t{path}\t{number}")
+
+
+if __name__ == "__main__":
+    main(sys.argv[1:])

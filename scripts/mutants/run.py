@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+These are deliberate test bugs, applied only to copies under the build folder.
+A mutant is killed when its test fails (a failed check, an assertion or the
+testbench's cycle watchdog). A build error or a wall-clock time-out is not a
+kill.
+"""
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+COPY_DIRS = ["rtl", "dv", "tools", "scripts"]
+
+
+def prepare(row, work):
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for name in COPY_DIRS:
+        shutil.copytree(ROOT / name, work / name, ignore=shutil.ignore_patterns("__pycache__"))
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line-gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return None
+
+
+def classify(work, test, timeout):
+    build = work / "build" / "sim"
+    try:
+        proc = subprocess.run(
+            ["python3", "dv/sim/run_suite.py", "--suite", "ci", "--jobs", "1",
+             "--build", str(build), test],
+            cwd=work, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    if proc.returncode == 0:
+        return "survived"
+    failed = False
+    found = False
+    for results in build.rglob("results.xml"):
+        found = True
+        for case in ET.parse(results).getroot().iter("testcase"):
+            if case.find("failure") is not None or case.find("error") is not None:
+                failed = True
+    logs = "".join(p.read_text(errors="replace") for p in build.rglob("sim.log"))
+    if failed or "assertion" in logs:
+        return "killed"
+    if not found:
+        return "no-build"
+    return "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.csv"))
+    parser.add_argument("--units", nargs="*")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--report", default=str(ROOT / "build" / "mutants" / "report.csv"))
+    args = parser.parse_args()
+
+    with open(args.table) as handle:
+        rows = [r for r in csv.DictReader(handle) if not args.units or r["unit"] in args.units]
+    if not rows:
+        print("FAIL: no mutant selected")
+        return 1
+    results = []
+    for row in rows:
+        work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
+        outcome = prepare(row, work) or classify(work, row["test"], args.timeout)
+        results.append((row, outcome))
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome}", flush=True)
+    Path(args.report).parent.mkdir(parents=True, exist_ok=True)
+    with open(args.report, "w", newline="") as handle:
+        writer = csv.writer(handle)
+        writer.writerow(["id", "unit", "outcome"])
+        for row, outcome in results:
+            writer.writerow([row["id"], row["unit"], outcome])
+    killed = sum(1 for _, o in results if o == "killed")
+    bad = [r["id"] for r, o in results if o != "killed"]
+    print(f"{killed} passed, {len(results) - killed} failed")
+    if bad:
+        print("not killed: " + ", ".join(bad))
+    return 0 if not bad else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

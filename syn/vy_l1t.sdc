@@ -1,0 +1,21 @@
+# Timing constraints of vy_l1t_top (ASAP7 times in picoseconds).
+
+set clock_period 2772
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Lanes, APB and the jet stream are registered on both sides, so a third of
+# the period is left to the neighbour for the maximum and none for the minimum.
+set io_max [expr {$clock_period / 3.0}]
+set io_min 20
+
+set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni daq_busy_i}]]
+set_input_delay -clock clk -max $io_max $data_inputs
+set_input_delay -clock clk -min $io_min $data_inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $io_min [all_outputs]
+
+# The busy level and the reset come from other domains through synchronizers.
+set_input_delay -clock clk -max $io_max [get_ports {daq_busy_i rst_ni}]
+set_input_delay -clock clk -min $io_min [get_ports {daq_busy_i rst_ni}]
+set_false_path -from [get_ports {daq_busy_i rst_ni}]
