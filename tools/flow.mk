@@ -16,3 +16,13 @@ endef
 tool-versions:
 	@$(ELAB_TOOL) --version
 	@$(SIM_TOOL) --version 2>&1 | head -n 1
+
+# Synthesis at the ASAP7 slow corner, with the per-instance slack summary.
+SYNTH_DIR = $(BUILD)/synth
+define synth_cmd
+	@mkdir -p $(SYNTH_DIR)
+	$(ELAB_TOOL) tools/synth.tcl $(SYNTH_DIR) > $(SYNTH_DIR)/run.log 2>&1 \
+	  || { tail -n 40 $(SYNTH_DIR)/run.log; exit 1; }
+	@grep -h "FLOW-04[0-2]" $(SYNTH_DIR)/run.log | cut -c 1-200
+	python3 tools/synth_summary.py $(SYNTH_DIR) | tee $(SYNTH_DIR)/summary.txt
+endef
