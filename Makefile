@@ -9,7 +9,7 @@ MACRO_MODELS := rtl/common/macro_models/fakeram7_64x256.sv \
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-long model-check elab clean
+.PHONY: all lint lint-verilator lint-slang test test-long model-check elab synth clean
 
 all: lint test elab
 
@@ -41,6 +41,10 @@ model-check:
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call elab_cmd,$(TOP),$(TOP_F))
+
+# SYNTHESIS (outside CI)
+synth:
+	$(call synth_cmd)
 
 clean:
 	rm -rf $(BUILD)

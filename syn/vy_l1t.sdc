@@ -9,7 +9,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 set io_max [expr {$clock_period / 3.0}]
 set io_min 20
 
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni daq_busy_i}]]
+set data_inputs [get_ports {lane_tvalid_i* lane_tdata_i* lane_tlast_i* jet_tready_i
+  psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]
 set_input_delay -clock clk -max $io_max $data_inputs
 set_input_delay -clock clk -min $io_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]

@@ -71,8 +71,10 @@ module vy_ram_1p #(
       if (en_i) begin
         if (we_i) begin
           mem_q[addr_i] <= wdata_i;
-        end else begin
+        end else if (32'(addr_i) < DEPTH) begin
           rdata_q <= mem_q[addr_i];
+        end else begin
+          rdata_q <= '0;
         end
       end
     end
