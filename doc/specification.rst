@@ -507,6 +507,39 @@ The output buffer holds two records. When a new record finds no room for all
 of its 47 words, it is dropped whole, counted, and the next record that is
 written carries the drop bit. The decision is never delayed.
 
+Spy buffer
+----------
+
+The spy buffer captures one event as the aligner released it: the 56 rows of
+72 tower words (with the towers of lanes that are not good forced to zero),
+every lane's verdict and the event tag. Writing ``ARM`` in ``SPY_CONTROL``
+clears ``CAPTURED`` and arms the buffer. With ``MODE`` clear the next event to
+start its release after the arming is captured. With ``MODE`` set the first
+such event whose crossing ID equals ``SPY_BCID`` is captured. When the last
+row is stored, ``ARMED`` clears and ``CAPTURED`` sets, and ``SPY_STATUS`` and
+``SPY_EVENT`` give the crossing ID and event number of the captured event.
+An arming that arrives while an event is being released waits for the next
+event.
+
+Software reads the buffer through ``SPY_ADDR`` and ``SPY_DATA``. A read of
+``SPY_DATA`` returns the word at ``SPY_ADDR`` and then advances ``SPY_ADDR``
+by one. The word addresses are:
+
+=================  ===========================================================
+address            content
+=================  ===========================================================
+64r + w            row ``r`` (0 to 55), word ``w`` (0 to 35): the tower words
+                   of lane ``w``, phi ``2w`` in bits 15:0 and ``2w+1`` in 31:16
+3584 + k           verdict codes, lane ``10k + i`` in bits ``3i+2:3i``
+                   (k 0 to 3, i 0 to 9)
+3588               crossing ID in bits 11:0, event number in bits 31:16
+=================  ===========================================================
+
+Other addresses read zero. Reads are served between the rows of events, so a
+read can wait up to one event. Reading while the buffer is armed returns the
+old capture or parts of the new one, so software reads after ``CAPTURED``
+sets and before it arms again.
+
 Settings
 --------
 
