@@ -9,7 +9,7 @@ MACRO_MODELS := rtl/common/macro_models/fakeram7_64x256.sv \
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-long model-check elab synth clean
+.PHONY: all lint lint-verilator lint-slang test test-long model-check elab mutants synth clean
 
 all: lint test elab
 
@@ -36,6 +36,11 @@ test-long:
 
 model-check:
 	python3 -m pytest -q dv/model
+
+# MUTANTS
+# Every row of the table, each on a copy of the tree against its own test.
+mutants:
+	python3 scripts/mutants/run.py --jobs $(JOBS)
 
 # ELABORATION CHECK
 elab:

@@ -3,7 +3,7 @@
 
 Output: one line per candidate, 'control|data<TAB>file<TAB>line'. Only
 statements inside modules are taken: no declarations, comments, ports,
-assertions or includes.
+assertions, resets, loop headers or includes.
 """
 import re
 import sys
@@ -19,7 +19,9 @@ def main(files):
     for path in files:
         with open(path) as handle:
             for number, text in enumerate(handle, start=1):
-                if SKIP.match(text) or "VY_ASSERT" in text or "VY_COVER" in text:
+                if SKIP.match(text) or re.search(
+                        r"VY_ASSERT|VY_COVER|assert|cover|\|->|\|=>|\$past|\$stable|"
+                        r"\$isunknown|rst_n|posedge|^\s*for\s*\(", text):
                     continue
                 if not text.strip() or mutate(text.rstrip("\n")) is None:
                     continue

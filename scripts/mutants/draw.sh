@@ -14,7 +14,8 @@ shift 3
 table=dv/mutants/mutants.csv
 seed_file=$(mktemp)
 trap 'rm -f "$seed_file"' EXIT
-yes "veery-mutants-$unit" | head -c 65536 >"$seed_file"
+python3 -c "import sys; sys.stdout.write(('veery-mutants-$unit' * 4096)[:65536])" >"$seed_file"
+mkdir -p "$(dirname "$table")"
 
 candidates=$(mktemp)
 python3 scripts/mutants/candidates.py "$@" >"$candidates"

@@ -7,6 +7,7 @@ testbench's cycle watchdog). A build error or a wall-clock time-out is not a
 kill.
 """
 import argparse
+import concurrent.futures
 import csv
 import shutil
 import subprocess
@@ -28,7 +29,12 @@ def prepare(row, work):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line-gone"
+        # The line may have moved with later edits; take it where it is now
+        # when its text is still unique in the file.
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line-gone"
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -66,6 +72,7 @@ def main():
     parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.csv"))
     parser.add_argument("--units", nargs="*")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--report", default=str(ROOT / "build" / "mutants" / "report.csv"))
     args = parser.parse_args()
 
@@ -74,12 +81,15 @@ def main():
     if not rows:
         print("FAIL: no mutant selected")
         return 1
-    results = []
-    for row in rows:
+    def one(row):
         work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
-        outcome = prepare(row, work) or classify(work, row["test"], args.timeout)
-        results.append((row, outcome))
-        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome}", flush=True)
+        return row, prepare(row, work) or classify(work, row["test"], args.timeout)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(one, rows):
+            results.append((row, outcome))
+            print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome}", flush=True)
     Path(args.report).parent.mkdir(parents=True, exist_ok=True)
     with open(args.report, "w", newline="") as handle:
         writer = csv.writer(handle)
