@@ -18,8 +18,14 @@ SKIP = re.compile(
 def main(files):
     for path in files:
         with open(path) as handle:
+            checks_only = False
             for number, text in enumerate(handle, start=1):
-                if SKIP.match(text) or re.search(
+                # Assertion-only code is not built, so it takes no mutant.
+                if text.startswith("`ifdef VY_ASSERTIONS_ON"):
+                    checks_only = True
+                elif checks_only and text.startswith("`endif"):
+                    checks_only = False
+                if checks_only or SKIP.match(text) or re.search(
                         r"VY_ASSERT|VY_COVER|assert|cover|\|->|\|=>|\$past|\$stable|"
                         r"\$isunknown|rst_n|posedge|^\s*for\s*\(", text):
                     continue

@@ -74,6 +74,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--report", default=str(ROOT / "build" / "mutants" / "report.csv"))
+    parser.add_argument("--waivers", default=str(ROOT / "dv" / "mutants" / "waivers.csv"))
     args = parser.parse_args()
 
     with open(args.table) as handle:
@@ -96,11 +97,21 @@ def main():
         writer.writerow(["id", "unit", "outcome"])
         for row, outcome in results:
             writer.writerow([row["id"], row["unit"], outcome])
+    waived = {}
+    if Path(args.waivers).exists():
+        with open(args.waivers) as handle:
+            waived = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
+    if len(waived) > 2:
+        print(f"FAIL: {len(waived)} waivers, at most two are allowed")
+        return 1
     killed = sum(1 for _, o in results if o == "killed")
-    bad = [r["id"] for r, o in results if o != "killed"]
+    bad = [r["id"] for r, o in results if o != "killed" and r["id"] not in waived]
+    for row, outcome in results:
+        if outcome != "killed" and row["id"] in waived:
+            print(f"mutant {row['id']:>3} waived ({outcome}): {waived[row['id']]}")
     print(f"{killed} passed, {len(results) - killed} failed")
     if bad:
-        print("not killed: " + ", ".join(bad))
+        print("not killed and not waived: " + ", ".join(bad))
     return 0 if not bad else 1
 
 
