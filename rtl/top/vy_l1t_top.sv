@@ -70,6 +70,14 @@ module vy_l1t_top
   tbl_req_t lut_req;
   tbl_rsp_t lut_rsp;
   logic record_dropped;
+  logic spy_arm;
+  logic spy_match_bcid;
+  bcid_t spy_bcid;
+  logic spy_armed;
+  logic spy_captured;
+  event_tag_t spy_tag;
+  tbl_req_t spy_req;
+  tbl_rsp_t spy_rsp;
 
   assign init_done = cond_init_done && calib_init_done;
 
@@ -137,6 +145,23 @@ module vy_l1t_top
       .hot_rsp_o   (hot_rsp),
       .hot_clear_i (hot_clear),
       .init_done_o (cond_init_done)
+  );
+
+  // SPY BUFFER
+  vy_spy u_spy (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .row_ctl_i     (aligned_ctl),
+      .row_towers_i  (aligned_towers),
+      .link_stats_i  (link_stats),
+      .arm_i         (spy_arm),
+      .match_bcid_i  (spy_match_bcid),
+      .bcid_i        (spy_bcid),
+      .spy_req_i     (spy_req),
+      .spy_rsp_o     (spy_rsp),
+      .armed_o       (spy_armed),
+      .captured_o    (spy_captured),
+      .captured_tag_o(spy_tag)
   );
 
   // WINDOW SUMS AND LOCAL MAXIMUM
@@ -314,7 +339,15 @@ module vy_l1t_top
       .hot_rsp_i     (hot_rsp),
       .hot_clear_o   (hot_clear),
       .lut_req_o     (lut_req),
-      .lut_rsp_i     (lut_rsp)
+      .lut_rsp_i     (lut_rsp),
+      .spy_arm_o       (spy_arm),
+      .spy_match_bcid_o(spy_match_bcid),
+      .spy_bcid_o      (spy_bcid),
+      .spy_armed_i     (spy_armed),
+      .spy_captured_i  (spy_captured),
+      .spy_tag_i       (spy_tag),
+      .spy_req_o       (spy_req),
+      .spy_rsp_i       (spy_rsp)
   );
 
   // INVARIANTS

@@ -1,0 +1,143 @@
+Design review
+=============
+
+The plan of the block was reviewed twice before design work, by reviewers who
+had only the requirements and the plan. Each finding below is a concrete case
+that broke the plan, worked through step by step. The specification carries
+every fix, and the last column names the test that covers it (test directory
+under ``dv/tests`` and test name).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - RUN set between the headers of one event locks on a late lane. The
+       earlier lanes then overflow their skew FIFOs in every event, and a
+       locking header with a flipped crossing-ID bit fails the other 35 lanes
+       for good.
+     - high
+     - Superseded by the majority lock of the second review (R2, R3): phase 0
+       is the earliest arrival among the agreeing lanes over two observation
+       windows, wherever the search starts.
+     - ``top/link`` test_run_at_every_phase, test_bad_crc_while_searching
+   * - DR2
+     - A resync while event k releases row 27 restarts the phases, so rows go
+       downstream twice or row 55 never comes and event k has no decision.
+     - high
+     - RUN clear and RESYNC act at the next phase 0. Every started event is
+       released and decided, and a new search waits for the last release.
+     - ``top/run_control`` test_resync_at_release_rows,
+       test_run_clear_at_release_rows
+   * - DR3
+     - A stale row in the line buffer, from the previous run or from power-up,
+       is subtracted nine rows later and leaves a column sum wrong for good.
+     - high
+     - Every running sum starts at zero at row 0 of each event, and rows before
+       row 0 subtract zero.
+     - ``unit/jet_finder`` test_reset_mid_traffic (random start state),
+       ``top/run_control`` test_reset_mid_traffic
+   * - DR4
+     - A lane at exactly skew 12 presents row 0 at the clock it is due, but the
+       receiver needs a registered stage, so an on-time lane is zeroed.
+     - medium
+     - Row ``r`` is due at phase ``1 + r + 12 + 2``, release still at 73.
+     - ``top/link`` test_skew_limits
+   * - DR5
+     - A LUT write in the first cycles after reset is overwritten by the
+       identity sweep.
+     - medium
+     - Table accesses wait until ``INIT_DONE``.
+     - ``unit/jet_calib`` write_right_after_reset
+   * - DR6
+     - With one decision per nine crossings, cost 1,500 and credit 12 give
+       gaps of 126 or 117 ticks, never 125.
+     - high
+     - The tick is the crossing the chip processes, one per event.
+     - ``unit/throttle`` steady_125, depth_and_credit_edges,
+       ``unit/ctrl`` cfg_error_depth_rule
+   * - DR7
+     - A window of 81 towers at 1,022 has raw ET 82,782, which wraps to 17,246
+       in 16 bits under identity calibration.
+     - medium
+     - A calibrated ET above full scale clamps and flags the jet saturated.
+     - ``unit/jet_calib`` clamp_and_bypass, ``unit/jet_finder`` test_directed
+   * - DR8
+     - Jets of ET 40 and 30 at dEta 0 and dPhi 5 have m² of 224.86, which an
+       integer m² cannot hold within 2^-11.
+     - medium
+     - m² is a 24-bit floating code that orders like its value.
+     - ``unit/pair_mass`` directed_pairs, random_lists
+   * - DR9
+     - One corrupt-lane event inside the masking window reads as quiet, so a
+       hot tower is masked after the window plus two events.
+     - medium
+     - Towers of zeroed lanes and with parity errors keep their count.
+     - ``unit/tower_cond`` test_hot_window_with_corrupt_lane
+   * - DR10
+     - A commit taken at event k's release is loaded by units as event k-1
+       passes them, mixing two settings sets in one event.
+     - high
+     - Two settings banks. An event carries its bank in its tag and every unit
+       reads that bank.
+     - ``top/e2e`` test_thresholds_under_traffic
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A lone tower of ET 200 gives a plateau of equal 9x9 sums. Comparing sums
+       leaves only the plateau's corner as a maximum, whose centre tower is 0,
+       so the seed cut loses the jet.
+     - high
+     - The 80-neighbour test compares centre tower ET. The 9x9 sum is only the
+       jet energy.
+     - ``unit/jet_finder`` test_directed (lone tower, plateau)
+   * - R2
+     - One enabled lane 40 clocks late leaves no common gap, so the lock never
+       arms. An earliest lane with a CRC error in every frame makes every lock
+       attempt fail on it.
+     - high
+     - The lock counts agreeing CRC-good records over two windows and needs a
+       majority of enabled lanes, whichever lane arrives first.
+     - ``top/link`` test_lock_one_lane_far_late,
+       test_lock_earliest_lane_bad_crc
+   * - R3
+     - The first lane has a wrong crossing ID with a good CRC and becomes the
+       reference, so 35 lanes fail every header check. A lane missing once
+       during the lock becomes 5 clocks early for good and overflows.
+     - high
+     - The crossing ID comes from the majority, and phase 0 from the earliest
+       agreeing arrival over both windows.
+     - ``top/link`` test_lock_first_lane_wrong_crossing_id,
+       test_lock_first_lane_misses_search_frame
+   * - R4
+     - A channel stuck at saturation with ET 0 makes a full-scale jet in every
+       event, but never reaches the hot threshold, so it is never masked.
+     - medium
+     - A tower also fires for the monitor when its raw saturation bit is set.
+     - ``unit/tower_cond`` test_stuck_saturation
+   * - R5
+     - Staging writes made while a commit is pending are copied with it, so
+       the next event sees a mixture of two sets.
+     - medium
+     - Staging writes and ``COMMIT`` wait (``PREADY`` low) while a commit is
+       pending.
+     - ``unit/ctrl`` commit_while_pending
