@@ -77,23 +77,24 @@ it.
 The parse has three states:
 
 * header: the word is a header. With ``tlast`` it is a one-word frame and a
-  length error. Otherwise the body follows with word index 1.
+  length error. With a wrong marker the parse hunts. Otherwise the body
+  follows with word index 1.
 * body: words 1 to 56 are rows and word 57 is the trailer. ``tlast`` on a row
   ends the frame with a length error. Word 57 with ``tlast`` ends it, and its
   value is compared with the CRC. Word 57 without ``tlast`` ends it with a
   length error, and the parse hunts.
 * hunt: words are dropped up to and including the next ``tlast``.
 
-Every header gives exactly one frame-end event, so the aligner can pair them.
+Every header gives at most one frame-end event, and only a header with a
+wrong marker gives none. The aligner pairs an end with the latest header.
 The CRC register starts at ``0xFFFFFFFF`` with the header and takes one word
 per clock, bit 0 first, which is zlib's reflected CRC-32 over the words taken
 little-endian. The trailer must equal the inverted register.
 
-A header with a wrong marker keeps its rows out of the FIFO. We still count
-its words, so it ends at ``tlast`` or word 57 like any other frame and its
-length is checked. Its discarding up to the next ``tlast`` is therefore
-exactly what the specification asks. A wrong lane number, slot or crossing ID
-does not stop the rows from entering the FIFO, and the verdict zeroes them.
+A header with a wrong marker is reported like any other header, and the words
+after it are dropped up to the next ``tlast`` without a length check, so its
+verdict is header. A wrong lane number, slot or crossing ID does not stop the
+rows from entering the FIFO, and the verdict zeroes them.
 
 Rows enter the FIFO only while the frame is taken. ``take`` comes from the
 aligner in the clock in which the header event is reported, which is the clock
@@ -162,7 +163,8 @@ it directly.
 * Decision. At ``q`` = 400 the best count (the first of equal counts) is
   compared with the number of enabled lanes. The lock is taken when twice the
   count is above that number, and always when no lane is enabled (then
-  ``h`` = 0 and the crossing ID 0). Otherwise the search starts again.
+  ``h`` = 0 and the crossing ID 0). Otherwise the search starts again, with
+  ``q`` = 0 in the next clock, which is ``q`` = 403 of the failed search.
 
 On a lock the phase counter is set so that phase 0 falls where ``q mod 81``
 equals the winner's ``h``, and the first event starts at the first phase 0
@@ -227,12 +229,15 @@ Choices where the specification is open
 
 * The trailer must reach the lane input by phase 69 for the frame to count as
   complete at phase 72.
-* ``q`` = 0 is the lane input in the first clock of ``searching_o``.
+* ``q`` = 0 is the lane input in the first clock of ``searching_o``, and a
+  failed search starts again at its own ``q`` = 403.
 * ``locked_o`` rises in the clock after phase 0 of the first event and falls
   in the clock after the phase 0 at which RUN clear or RESYNC takes effect.
   ``searching_o`` covers the search and the wait for the first event.
-* A header with a wrong marker still has its length checked, so its verdict
-  is length if its ``tlast`` is misplaced.
+* The frame after a header with a wrong marker is not checked for length,
+  so its verdict is header (length only for a header that carries ``tlast``).
+* A header that reaches the lane input at phase 70 or later is seen after
+  the verdicts are formed, so such a lane is late whatever its header holds.
 * A push into a full FIFO with a pop in the same clock is not an overflow.
 * Disabled lanes are received and aligned like the others and zeroed by their
   verdict. Their headers make no lock records.
@@ -265,10 +270,26 @@ Verification status
 -------------------
 
 Lint with Verilator ``-Wall`` and slang is clean for ``vy_aligner`` and
-``vy_link_rx`` apart from unused parameters of the shared package. A
-throwaway smoke test fed frames from a Python model (zlib CRC) into 36
-receivers and the aligner. It checked the lock, the release phases, the data
-of good lanes, the verdicts of CRC, header, slot, lane number, length,
-missing ``tlast``, late, excess and disabled lanes, a gap within the skew
-limit, and RESYNC and RUN clear in mid-traffic. Nothing else has been run on
-this unit yet, no synthesis or timing in particular.
+``vy_link_rx`` apart from unused parameters of the shared package. The
+design-rule lint of synthesis finds no latch, loop or undriven net.
+
+Two throwaway cocotb tests fed frames built in Python (zlib CRC) into 36
+receivers and the aligner, from random initial register state and with the
+assertions on:
+
+* a directed test of the lock, the release phases, the data of good lanes,
+  the verdicts of CRC, header, slot, lane number, length, missing ``tlast``,
+  late, excess and disabled lanes, a gap within the skew limit, RESYNC and RUN
+  clear in mid-traffic, crossing IDs wrapping at ``ORBIT`` (3,564 and 100) and
+  the lock without enabled lanes,
+* a random test of the lock against a Python model of the Lock section, with
+  random skews, offset crossing IDs, silent lanes, bad CRCs, crossing IDs
+  above ``ORBIT`` and late starts that need a second search (96 scenarios on
+  four seeds, all equal to the model).
+
+A synthesis of the 36 receivers and the aligner at the slow corner (RVT
+cells, frame store on the 64 x 256 macros) gave about 122,000 cells, 29,500
+of them flops, and met 2.772 ns with about 220 ps to spare by the layout
+estimate, the worst paths being a lane enable input (500 ps input delay)
+into the lock records and the take decision into the FIFO write enables. No
+layout has been run.

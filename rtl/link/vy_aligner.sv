@@ -66,7 +66,7 @@ module vy_aligner
   bcid_t lock_bcid;
   logic searching;
   logic timebase_on;
-  logic phase_zero;
+  logic phase_zero_q;  // registered copy of phase_q == 0, it gates every FIFO push
   logic stop_request;
   logic lock_now;
   logic event_start;
@@ -78,17 +78,16 @@ module vy_aligner
 
   assign searching = state_q == ALIGN_SEARCH || state_q == ALIGN_ARMED;
   assign timebase_on = state_q == ALIGN_ARMED || state_q == ALIGN_RUN || state_q == ALIGN_DRAIN;
-  assign phase_zero = phase_q == '0;
   assign stop_request = !run_i || resync_i || resync_pending_q;
   assign lock_now = state_q == ALIGN_SEARCH && run_i && !resync_i && decide && lock_taken;
-  assign event_start = phase_zero && ((state_q == ALIGN_RUN && !stop_request)
+  assign event_start = phase_zero_q && ((state_q == ALIGN_RUN && !stop_request)
       || (state_q == ALIGN_ARMED && run_i && !resync_i && search_q >= Q_W'(LOCK_FIRST_Q)));
-  assign open = phase_zero ? event_start : arrival_q;
+  assign open = phase_zero_q ? event_start : arrival_q;
   assign due = arrival_q && phase_q >= phase_t'(PHASE_ROW0_DUE)
       && phase_q <= phase_t'(PHASE_ROW_LAST_DUE);
   assign due_row = row_t'(phase_q - phase_t'(PHASE_ROW0_DUE));
   assign verdict_load = arrival_q && phase_q == phase_t'(PHASE_VERDICT_LOAD);
-  assign expected = phase_zero ? expected_next_q : expected_q;
+  assign expected = phase_zero_q ? expected_next_q : expected_q;
   assign phase_after_lock = (phase_t'(lock_h) <= phase_t'(PHASE_AT_DECISION))
       ? phase_t'(PHASE_AT_DECISION) - phase_t'(lock_h)
       : phase_t'(PHASE_AT_DECISION + EVENT_CLKS) - phase_t'(lock_h);
@@ -113,7 +112,7 @@ module vy_aligner
         end
       end
       ALIGN_RUN: begin
-        if (phase_zero && stop_request) begin
+        if (phase_zero_q && stop_request) begin
           state_d = ALIGN_DRAIN;
         end
       end
@@ -130,6 +129,7 @@ module vy_aligner
     if (!rst_ni) begin
       state_q <= ALIGN_IDLE;
       phase_q <= '0;
+      phase_zero_q <= 1'b1;
       arrival_q <= 1'b0;
       resync_pending_q <= 1'b0;
       expected_q <= '0;
@@ -140,17 +140,19 @@ module vy_aligner
 
       if (lock_now) begin
         phase_q <= phase_after_lock;
+        phase_zero_q <= phase_after_lock == '0;
       end else if (timebase_on) begin
         phase_q <= (phase_q == phase_t'(PHASE_LAST)) ? '0 : phase_q + 1'b1;
+        phase_zero_q <= phase_q == phase_t'(PHASE_LAST);
       end
 
       if (!timebase_on) begin
         arrival_q <= 1'b0;
-      end else if (phase_zero) begin
+      end else if (phase_zero_q) begin
         arrival_q <= event_start;
       end
 
-      if (state_q != ALIGN_RUN || phase_zero) begin
+      if (state_q != ALIGN_RUN || phase_zero_q) begin
         resync_pending_q <= 1'b0;
       end else if (resync_i) begin
         resync_pending_q <= 1'b1;
@@ -199,7 +201,7 @@ module vy_aligner
     vy_link_lane u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .period_start_i (phase_zero),
+        .period_start_i (phase_zero_q),
         .open_i         (open),
         .due_i          (due),
         .due_row_i      (due_row),
@@ -383,6 +385,7 @@ module vy_aligner
   assign release_phase = phase_t'((release_sum >= (PHASE_W + 1)'(EVENT_CLKS))
       ? release_sum - (PHASE_W + 1)'(EVENT_CLKS) : release_sum);
 
+  `VY_ASSERT(a_phase_zero_copy, phase_zero_q == (phase_q == '0))
   `VY_ASSERT(a_release_phase, row_ctl_o.valid |-> phase_q == release_phase)
   `VY_ASSERT(a_release_after_start, event_start |-> ##PHASE_RELEASE row_ctl_o.first)
   `VY_ASSERT(a_release_only_after_read, row_ctl_o.first |-> $past(read_start, 2))
@@ -390,8 +393,8 @@ module vy_aligner
   `VY_ASSERT(a_rows_in_order, out_valid_q && out_row_q != '0 |-> $past(out_row_q) == row_before)
   `VY_ASSERT(a_one_stats_per_event, link_stats_o.valid == row_ctl_o.first)
   `VY_ASSERT(a_quality_stable, row_ctl_o.valid && !row_ctl_o.first |-> $stable(quality_o))
-  `VY_ASSERT(a_locked_until_stop, locked_o && !(phase_zero && stop_request) |=> locked_o)
-  `VY_ASSERT(a_fifos_empty_at_period_start, phase_zero |-> head_valid == '0)
+  `VY_ASSERT(a_locked_until_stop, locked_o && !(phase_zero_q && stop_request) |=> locked_o)
+  `VY_ASSERT(a_fifos_empty_at_period_start, phase_zero_q |-> head_valid == '0)
   `VY_ASSERT(a_no_event_while_searching, searching |-> !arrival_q && !release_busy)
   `VY_ASSERT_KNOWN(a_outputs_known, {row_ctl_o.valid, link_stats_o.valid, locked_o, searching_o})
   `VY_COVER(c_lock, lock_now)
