@@ -80,22 +80,32 @@ module vy_energy_sums
   assign ht_eta_min = settings_i[list_tag_i.bank].ht_eta_min;
   assign ht_eta_max = settings_i[list_tag_i.bank].ht_eta_max;
 
-  logic [N_JETS-1:0] take;
-  logic [N_JETS-1:0] phi_ok;
+  logic  [N_JETS-1:0] take;
+  trig_t [N_JETS-1:0] cos_d;
+  trig_t [N_JETS-1:0] sin_d;
 
+  // Table reads by compare, so a phi above 71 selects zero and never reads
+  // past the table.
   always_comb begin
     for (int k = 0; k < N_JETS; k++) begin
       take[k] = list_i[k].valid && (list_i[k].et >= ht_jet_threshold)
           && (list_i[k].row >= ht_eta_min) && (list_i[k].row <= ht_eta_max);
-      phi_ok[k] = list_i[k].phi < PHI_W'(N_PHI);
+      cos_d[k] = '0;
+      sin_d[k] = '0;
+      for (int p = 0; p < N_PHI; p++) begin
+        if (list_i[k].phi == PHI_W'(p)) begin
+          cos_d[k] = MHT_COS[p];
+          sin_d[k] = MHT_SIN[p];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < N_JETS; k++) begin
       et1_q[k]  <= take[k] ? list_i[k].et : '0;
-      cos1_q[k] <= phi_ok[k] ? MHT_COS[list_i[k].phi] : '0;
-      sin1_q[k] <= phi_ok[k] ? MHT_SIN[list_i[k].phi] : '0;
+      cos1_q[k] <= cos_d[k];
+      sin1_q[k] <= sin_d[k];
     end
   end
 
