@@ -18,6 +18,7 @@ file                   content
 ``vy_tower_cond.sv``   conditioning pipeline, event counts, ``event_o``, ``stats_o``
 ``vy_tower_mask.sv``   manual mask array and its table port
 ``vy_hot_tower.sv``    occupancy counts, auto-mask bits, clear, table port, init
+``vy_spy.sv``          spy buffer, own file list ``vy_spy.f``
 =====================  ==========================================================
 
 Ports
@@ -212,6 +213,71 @@ and assertions check both.
 Control state (stage valid bits, the clear request, sums, ``event_o`` and
 ``stats_o``) is reset. The datapath registers are loaded only with a valid
 row and carry no reset.
+
+Spy buffer
+----------
+
+``vy_spy`` stores one released event for software: the 56 rows of raw tower
+words as the aligner releases them, the 36 lane verdicts and the event tag.
+It sits beside the conditioner on the aligner's row stream and has no effect
+on it. The rows go into one one-port RAM of 56 words of 1,152 bits behind
+``vy_ram_1p`` (five ``fakeram7_64x256`` macros in the macro build). The
+verdicts and the tag are held in flops.
+
+==================  ===  ================  ==============================================
+port                dir  type              use
+==================  ===  ================  ==============================================
+``row_ctl_i``       in   ``row_ctl_t``     released row control
+``row_towers_i``    in   ``tower_row_t``   released tower words, bad lanes already zero
+``link_stats_i``    in   ``link_stats_t``  lane verdicts, valid with row 0
+``arm_i``           in   ``logic``         one-clock ``ARM`` pulse
+``match_bcid_i``    in   ``logic``         ``MODE``, capture by crossing ID
+``bcid_i``          in   ``bcid_t``        ``SPY_BCID``
+``spy_req_i``       in   ``tbl_req_t``     word read, writes are acknowledged and ignored
+``spy_rsp_o``       out  ``tbl_rsp_t``     read response
+``armed_o``         out  ``logic``         ``ARMED``
+``captured_o``      out  ``logic``         ``CAPTURED``
+``captured_tag_o``  out  ``event_tag_t``   tag of the captured event
+==================  ===  ================  ==============================================
+
+Capture
+~~~~~~~
+
+An ``arm_i`` pulse sets ``armed_o``, clears ``captured_o`` and stops a
+capture in progress. The armed flag is tested as registered, so an arming in
+the clock of row 0, or later during the rows, waits for the next event. At
+row 0 of an event, an armed buffer starts the capture when ``MODE`` is clear
+or the event's crossing ID equals ``SPY_BCID``. It then stores the verdicts
+and the tag at once and writes row ``r`` to RAM word ``r`` as it arrives. In
+the clock after row 55 is written, ``armed_o`` clears and ``captured_o``
+sets. ``captured_tag_o`` and the tag word change at row 0 of a capture, so
+they are only meaningful once ``captured_o`` is set. A non-matching event
+leaves the buffer armed.
+
+Reads
+~~~~~
+
+A read takes the RAM in any clock in which no captured row is written, and
+the response follows two clocks later (RAM read, then word select into the
+response register). Outside a capture the acknowledgement comes 2 clocks
+after the request. A request raised with row 0 of a captured event waits for
+the 56 rows and is acknowledged 58 clocks after it was raised. Words outside
+the map of the specification read zero, and so do address bits 13:12.
+
+After reset the RAM is cleared in 56 clocks, so the buffer reads zero before
+the first capture, and ``armed_o``, ``captured_o``, the verdicts and the tag
+are zero. No row can arrive during the clear because the aligner waits for
+``INIT_DONE``. Assertions check that the RAM sees one access per clock, that
+``link_stats_i.valid`` comes with row 0, that captured rows are consecutive,
+and that ``captured_o`` rises and ``armed_o`` falls only at the end of a
+capture.
+
+We linted ``vy_spy`` like the conditioner and ran a throwaway smoke test
+(``build/tower/spy``) with and without the macro models. It checked every
+word of two captures against the word map, capture by crossing ID, the
+arming rules above, zero content after reset and the read wait during a
+capture. Synthesis of the unit alone at the slow corner met the clock by its
+layout estimate.
 
 Assertions
 ----------

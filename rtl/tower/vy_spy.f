@@ -1,0 +1,1 @@
+vy_spy.sv
