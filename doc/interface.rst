@@ -91,8 +91,9 @@ Transfers
 The registers sit on a 16-bit byte address (``paddr_i[15:0]``). Every register
 is 32 bits and word aligned. The block takes the transfer in its setup phase
 and holds ``pready_o`` low for the first 2 clocks of the access phase of a
-write and the first 3 of a read, because decode and the read multiplexer are
-pipelined. Waits for a commit or a table add to that. ``pprot_i`` is ignored.
+write or of a transfer answered with an error, and the first 3 of a register
+read, because decode and the read multiplexer are pipelined. Waits for a
+commit or a table add to that. ``pprot_i`` is ignored.
 The rules are:
 
 * Bits not listed in a register read as zero and ignore writes.
@@ -117,7 +118,7 @@ Address map
 =================  ====================================================
 range              content
 =================  ====================================================
-0x0000 to 0x0033   control and status, not banked
+0x0000 to 0x004B   control, status and spy buffer, not banked
 0x0400 to 0x0AFF   counters, read-only
 0x1000 to 0x17FF   staging settings, banked by ``COMMIT``
 0x2000 to 0x237F   manual mask window
@@ -149,6 +150,13 @@ offset  name                access  reset         fields
 0x0028  ``CFG_ERROR_HI``    RO      0x00000000    0 depth error of the global bucket
 0x002C  ``COUNTER_CLEAR``   W1P     0x00000000    0 write 1 to clear every counter
 0x0030  ``HOT_CLEAR``       W1P     0x00000000    0 write 1 to clear the hot-tower memory
+0x0034  ``SPY_CONTROL``     RW      0x00000000    0 ``ARM`` (W1P, reads 0), 1 ``MODE``
+0x0038  ``SPY_BCID``        RW      0x00000000    11:0 crossing ID to capture with ``MODE`` set
+0x003C  ``SPY_STATUS``      RO      see fields    0 ``ARMED``, 1 ``CAPTURED``,
+                                                  27:16 crossing ID of the captured event
+0x0040  ``SPY_EVENT``       RO      see fields    15:0 event number of the captured event
+0x0044  ``SPY_ADDR``        RW      0x00000000    11:0 spy buffer word address
+0x0048  ``SPY_DATA``        RO      none          31:0 spy buffer word at ``SPY_ADDR``
 ======  ==================  ======  ============  ===============================================
 
 ``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units
@@ -161,6 +169,17 @@ change in the clock in which ``pready_o`` completes the write, and the aligner
 applies them as the specification's section *Lock* describes. ``ORBIT`` must
 be at least 9. The ``RESYNC`` and ``HOT_CLEAR`` pulses are high in that same
 clock.
+
+The spy registers follow *Veery-L1T functional specification*, section *Spy
+buffer*, which also gives the word addresses behind ``SPY_ADDR``. ``ARM`` and
+``MODE`` can be written together. The ``ARM`` pulse reaches the spy buffer in
+the clock in which ``pready_o`` completes the write. ``SPY_STATUS`` and
+``SPY_EVENT`` read the spy buffer live and are 0 after reset. A read of
+``SPY_DATA`` is passed to the spy buffer like a table access and waits until
+it answers (up to one event). It does not wait for ``INIT_DONE``. After the
+answer ``SPY_ADDR`` advances by one, wrapping from 4,095 to 0, so a block is
+read by one ``SPY_ADDR`` write and repeated ``SPY_DATA`` reads. A write to
+``SPY_DATA`` is an error and leaves ``SPY_ADDR`` unchanged.
 
 Bit ``n`` of ``CFG_ERROR`` (``n`` = 32 for the global bucket, in
 ``CFG_ERROR_HI``) is set when the bucket's depth in the active bank breaks the
@@ -370,6 +389,8 @@ table read and an event updating that entry    order free: the read returns the 
                                                every count and mask bit, and an event already being conditioned
                                                updates as usual.
 ``HOT_CLEAR`` twice before an event            the clears merge into one
+``SPY_DATA`` read and a capture in progress    order free: the word is old or new content (see the specification)
+``SPY_ADDR`` write and its advance             cannot meet: both come from APB transfers, which are serial
 ``RESYNC`` or ``RUN`` clear and an event       every event already started is released and decided (see the
                                                specification's section *Lock*)
 live register write and an event in flight     the new value is out from the clock in which the write completes.

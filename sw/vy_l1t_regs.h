@@ -17,6 +17,12 @@
 #define VY_CFG_ERROR_HI            0x0028u
 #define VY_COUNTER_CLEAR           0x002Cu
 #define VY_HOT_CLEAR               0x0030u
+#define VY_SPY_CONTROL             0x0034u
+#define VY_SPY_BCID                0x0038u
+#define VY_SPY_STATUS              0x003Cu
+#define VY_SPY_EVENT               0x0040u
+#define VY_SPY_ADDR                0x0044u
+#define VY_SPY_DATA                0x0048u
 
 #define VY_ID_VALUE                0x56590100u
 
@@ -26,6 +32,12 @@
 #define VY_STATUS_SEARCHING        (1u << 2)
 #define VY_STATUS_COMMIT_PENDING   (1u << 3)
 #define VY_STATUS_ACTIVE_BANK      (1u << 4)
+
+#define VY_SPY_CONTROL_ARM         (1u << 0)
+#define VY_SPY_CONTROL_MODE        (1u << 1)
+#define VY_SPY_STATUS_ARMED        (1u << 0)
+#define VY_SPY_STATUS_CAPTURED     (1u << 1)
+#define VY_SPY_STATUS_BCID(x)      (((x) >> 16) & 0xFFFu)
 
 #define VY_LANE_ENABLE_LO_RESET    0xFFFFFFFFu
 #define VY_LANE_ENABLE_HI_RESET    0x0000000Fu

@@ -14,7 +14,7 @@ Register block
 ========================  =========================================================
 module                    content
 ========================  =========================================================
-``vy_ctrl``               control and status registers, pulses, wiring
+``vy_ctrl``               control, status and spy registers, pulses, wiring
 ``vy_ctrl_apb``           APB state machine, address decode, table requests
 ``vy_ctrl_stage``         staging words, two banks, commit, bucket depth check
 ``vy_ctrl_counters``      statistics input registers, saturating counters
@@ -33,7 +33,9 @@ machine, one transfer at a time as APB allows:
   pending, or strobes the read of the addressed region.
 * ``APB_READ`` selects among the registered words of the three register
   regions.
-* ``APB_TABLE`` holds the table request until the unit acknowledges it.
+* ``APB_TABLE`` holds the table request until the unit acknowledges it. A
+  ``SPY_DATA`` read takes the same path to the spy buffer, with ``SPY_ADDR``
+  as the table address, and advances ``SPY_ADDR`` on the acknowledge.
 * ``APB_DONE`` drives ``pready_o`` for one clock.
 
 The read multiplexers are split across ``APB_EXEC`` and ``APB_READ``. At the
@@ -153,14 +155,16 @@ These are unit runs without layout, not sign-off.
 ==============  ============  =========================  ================================
 unit            registers     worst slack (low/medium)   latest path by layout estimate
 ==============  ============  =========================  ================================
-``vy_ctrl``     22,386        404 ps / 230 ps            staging write enable, clear fan-out
+``vy_ctrl``     22,413        397 ps / 279 ps            staging write enable
 ``vy_jet_out``  8,240         714 ps / 612 ps            record multiplexer into the stream
 ==============  ============  =========================  ================================
 
-The synthesis layout estimate leaves 83 ps (low) and 226 ps (medium) for
-``vy_ctrl`` and 177 ps and 288 ps for ``vy_jet_out``. Its latest paths are the staging write enable, decoded from the
-registered index, and the ``COUNTER_CLEAR`` pulse, which fans out to about
-5,300 counter flops.
+The synthesis layout estimate leaves 178 ps (low) and 128 ps (medium) for
+``vy_ctrl`` and 177 ps and 288 ps for ``vy_jet_out``. The ``vy_ctrl`` result
+moves with small RTL changes. One medium run during the spy register work
+left only 9 ps, on the ``COUNTER_CLEAR`` pulse, which fans out to about 5,300
+counter flops. If that path shows up in the full build, the clear should be
+registered once more per counter group.
 
 Assertions
 ----------

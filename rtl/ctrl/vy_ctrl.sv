@@ -51,16 +51,29 @@ module vy_ctrl
     input  tbl_rsp_t hot_rsp_i,
     output logic     hot_clear_o,
     output tbl_req_t lut_req_o,
-    input  tbl_rsp_t lut_rsp_i
+    input  tbl_rsp_t lut_rsp_i,
+
+    // Spy buffer
+    output logic       spy_arm_o,
+    output logic       spy_match_bcid_o,
+    output bcid_t      spy_bcid_o,
+    input  logic       spy_armed_i,
+    input  logic       spy_captured_i,
+    input  event_tag_t spy_tag_i,
+    output tbl_req_t   spy_req_o,
+    input  tbl_rsp_t   spy_rsp_i
 );
 
-  // The protection attributes carry nothing this block checks, and only the
-  // boundary and bank fields of the release row mark an event in flight.
+  // The protection attributes carry nothing this block checks, only the
+  // boundary and bank fields of the release row mark an event in flight, and
+  // the bank of the captured spy event is not reported.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] unused_pprot;
   row_ctl_t unused_release_ctl;
+  logic unused_spy_bank;
   assign unused_pprot = pprot_i;
   assign unused_release_ctl = release_ctl_i;
+  assign unused_spy_bank = spy_tag_i.bank;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // APB SLAVE
@@ -76,6 +89,8 @@ module vy_ctrl
   logic [31:0] stage_rdata;
   logic [31:0] counter_rdata;
   logic commit_pending;
+  logic [SPY_ADDR_W-1:0] spy_addr_q;
+  logic spy_advance;
 
   vy_ctrl_apb u_apb (
       .clk_i           (clk_i),
@@ -107,7 +122,11 @@ module vy_ctrl
       .hot_req_o       (hot_req_o),
       .hot_rsp_i       (hot_rsp_i),
       .lut_req_o       (lut_req_o),
-      .lut_rsp_i       (lut_rsp_i)
+      .lut_rsp_i       (lut_rsp_i),
+      .spy_addr_i      (spy_addr_q),
+      .spy_advance_o   (spy_advance),
+      .spy_req_o       (spy_req_o),
+      .spy_rsp_i       (spy_rsp_i)
   );
 
   // CONTROL REGISTERS
@@ -175,10 +194,44 @@ module vy_ctrl
   assign orbit_o = orbit_q;
   assign hot_clear_o = hot_clear_q;
 
+  // SPY BUFFER
+  logic  spy_arm_q;
+  logic  spy_mode_q;
+  bcid_t spy_bcid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_arm_q  <= 1'b0;
+      spy_mode_q <= 1'b0;
+      spy_bcid_q <= '0;
+      spy_addr_q <= '0;
+    end else begin
+      spy_arm_q <= ctrl_write && (ctrl_addr == REG_SPY_CONTROL) && wmask[SPY_CONTROL_ARM] &&
+          wdata[SPY_CONTROL_ARM];
+      if (ctrl_write && ctrl_addr == REG_SPY_CONTROL && wmask[SPY_CONTROL_MODE]) begin
+        spy_mode_q <= wdata[SPY_CONTROL_MODE];
+      end
+      if (ctrl_write && ctrl_addr == REG_SPY_BCID) begin
+        spy_bcid_q <= (spy_bcid_q & ~wmask[BCID_W-1:0]) | (wdata[BCID_W-1:0] & wmask[BCID_W-1:0]);
+      end
+      if (ctrl_write && ctrl_addr == REG_SPY_ADDR) begin
+        spy_addr_q <= (spy_addr_q & ~wmask[SPY_ADDR_W-1:0]) |
+            (wdata[SPY_ADDR_W-1:0] & wmask[SPY_ADDR_W-1:0]);
+      end else if (spy_advance) begin
+        spy_addr_q <= spy_addr_q + 1'b1;
+      end
+    end
+  end
+
+  assign spy_arm_o = spy_arm_q;
+  assign spy_match_bcid_o = spy_mode_q;
+  assign spy_bcid_o = spy_bcid_q;
+
   // STATUS AND READ
   logic active_bank;
   logic [N_BUCKETS-1:0] cfg_error;
   logic [31:0] status;
+  logic [31:0] spy_status;
   logic [31:0] ctrl_rdata_d;
   logic [31:0] ctrl_rdata_q;
 
@@ -189,6 +242,11 @@ module vy_ctrl
     status[STATUS_SEARCHING] = searching_i;
     status[STATUS_COMMIT_PENDING] = commit_pending;
     status[STATUS_ACTIVE_BANK] = active_bank;
+
+    spy_status = '0;
+    spy_status[SPY_STATUS_ARMED] = spy_armed_i;
+    spy_status[SPY_STATUS_CAPTURED] = spy_captured_i;
+    spy_status[SPY_STATUS_BCID+:BCID_W] = spy_tag_i.bcid;
   end
 
   always_comb begin
@@ -203,6 +261,11 @@ module vy_ctrl
       REG_ORBIT: ctrl_rdata_d = 32'(orbit_q);
       REG_CFG_ERROR_LO: ctrl_rdata_d = cfg_error[31:0];
       REG_CFG_ERROR_HI: ctrl_rdata_d = 32'(cfg_error[N_BUCKETS-1:32]);
+      REG_SPY_CONTROL: ctrl_rdata_d = 32'(spy_mode_q) << SPY_CONTROL_MODE;
+      REG_SPY_BCID: ctrl_rdata_d = 32'(spy_bcid_q);
+      REG_SPY_STATUS: ctrl_rdata_d = spy_status;
+      REG_SPY_EVENT: ctrl_rdata_d = 32'(spy_tag_i.event_num);
+      REG_SPY_ADDR: ctrl_rdata_d = 32'(spy_addr_q);
       default: ctrl_rdata_d = '0;
     endcase
   end
@@ -257,6 +320,7 @@ module vy_ctrl
   // ASSERTIONS
   `VY_ASSERT(a_resync_one_clock, resync_o |=> !resync_o)
   `VY_ASSERT(a_hot_clear_one_clock, hot_clear_o |=> !hot_clear_o)
+  `VY_ASSERT(a_spy_arm_one_clock, spy_arm_o |=> !spy_arm_o)
   `VY_ASSERT(a_commit_not_pending, commit |-> !commit_pending)
   `VY_ASSERT_KNOWN(a_outputs_known, {run_o, resync_o, lane_enable_o, slot_o, orbit_o, active_bank_o
                    })

@@ -40,7 +40,13 @@ module vy_ctrl_apb
     output tbl_req_t hot_req_o,
     input  tbl_rsp_t hot_rsp_i,
     output tbl_req_t lut_req_o,
-    input  tbl_rsp_t lut_rsp_i
+    input  tbl_rsp_t lut_rsp_i,
+
+    // Spy buffer read port
+    input  logic     [SPY_ADDR_W-1:0] spy_addr_i,
+    output logic                      spy_advance_o,
+    output tbl_req_t                  spy_req_o,
+    input  tbl_rsp_t                  spy_rsp_i
 );
 
   apb_state_e state_q;
@@ -90,8 +96,16 @@ module vy_ctrl_apb
       index_d = COUNTER_IDX_W'(addr_q[2+:CTRL_IDX_W]);
       mapped_d = 1'b1;
       read_only_d = (addr_q == REG_ID) || (addr_q == REG_STATUS) ||
-          (addr_q == REG_CFG_ERROR_LO) || (addr_q == REG_CFG_ERROR_HI);
+          (addr_q == REG_CFG_ERROR_LO) || (addr_q == REG_CFG_ERROR_HI) ||
+          (addr_q == REG_SPY_STATUS) || (addr_q == REG_SPY_EVENT);
       commit_wait_d = (addr_q == REG_COMMIT);
+
+      // A spy data read goes out as a table request at the current address.
+      if (addr_q == REG_SPY_DATA) begin
+        region_d = REGION_SPY;
+        tbl_addr_d = TBL_ADDR_W'(spy_addr_i);
+        read_only_d = 1'b1;
+      end
     end else if (addr_q >= REG_LANE_ERR_BASE && addr_q < COUNTER_END) begin
       region_d = REGION_COUNTER;
       index_d = counter_index(addr_q);
@@ -157,7 +171,7 @@ module vy_ctrl_apb
   logic [31:0] tbl_rdata;
 
   assign is_table = (region_q == REGION_MASK) || (region_q == REGION_LUT) ||
-      (region_q == REGION_HOT);
+      (region_q == REGION_HOT) || (region_q == REGION_SPY);
   assign access_error = !mapped_q || (write_q && read_only_q) ||
       (write_q && is_table && strb_q != 4'hF);
   assign write_blocked = commit_wait_q && commit_pending_i;
@@ -171,6 +185,10 @@ module vy_ctrl_apb
       REGION_HOT: begin
         tbl_ack   = hot_rsp_i.ack;
         tbl_rdata = hot_rsp_i.rdata;
+      end
+      REGION_SPY: begin
+        tbl_ack   = spy_rsp_i.ack;
+        tbl_rdata = spy_rsp_i.rdata;
       end
       default: begin
         tbl_ack   = lut_rsp_i.ack;
@@ -205,7 +223,8 @@ module vy_ctrl_apb
         if (access_error) begin
           state_d = APB_DONE;
         end else if (is_table) begin
-          if (init_done_i) state_d = APB_TABLE;
+          // The spy buffer has no initialization, so its reads never wait for it.
+          if (init_done_i || region_q == REGION_SPY) state_d = APB_TABLE;
         end else if (write_q) begin
           if (!write_blocked) state_d = APB_DONE;
         end else begin
@@ -258,7 +277,23 @@ module vy_ctrl_apb
     mask_req_o.req = tbl_req_q.req && (region_q == REGION_MASK);
     hot_req_o.req = tbl_req_q.req && (region_q == REGION_HOT);
     lut_req_o.req = tbl_req_q.req && (region_q == REGION_LUT);
+    spy_req_o = tbl_req_q;
+    spy_req_o.req = tbl_req_q.req && (region_q == REGION_SPY);
   end
+
+  // The address advance is registered, so it lands in the clock of pready_o
+  // and keeps the acknowledge off the increment.
+  logic spy_advance_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_advance_q <= 1'b0;
+    end else begin
+      spy_advance_q <= (state_q == APB_TABLE) && tbl_ack && (region_q == REGION_SPY);
+    end
+  end
+
+  assign spy_advance_o = spy_advance_q;
 
   // RESPONSE
   logic [31:0] prdata_q;
@@ -301,8 +336,8 @@ module vy_ctrl_apb
   `VY_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
   `VY_ASSERT(a_addr_stable, psel_i && (state_q != APB_IDLE) |-> paddr_i == addr_q)
   `VY_ASSERT(a_tbl_req_held, tbl_req_q.req && !tbl_ack |=> tbl_req_q.req && $stable(tbl_req_q))
-  `VY_ASSERT(a_tbl_one_hot, $onehot0({mask_req_o.req, hot_req_o.req, lut_req_o.req}))
-  `VY_ASSERT(a_tbl_after_init, tbl_req_q.req |-> init_done_i)
+  `VY_ASSERT(a_tbl_one_hot, $onehot0({mask_req_o.req, hot_req_o.req, lut_req_o.req, spy_req_o.req}))
+  `VY_ASSERT(a_tbl_after_init, mask_req_o.req || hot_req_o.req || lut_req_o.req |-> init_done_i)
   `VY_ASSERT(a_no_write_while_pending, stage_write_o |-> !commit_pending_i)
   `VY_ASSERT_KNOWN(a_pready_known, pready_o)
   `VY_COVER(c_write_waits, state_q == APB_EXEC && write_q && write_blocked)

@@ -19,6 +19,12 @@ package vy_reg_pkg;
   localparam logic [15:0] REG_CFG_ERROR_HI = 16'h0028;
   localparam logic [15:0] REG_COUNTER_CLEAR = 16'h002C;
   localparam logic [15:0] REG_HOT_CLEAR = 16'h0030;
+  localparam logic [15:0] REG_SPY_CONTROL = 16'h0034;
+  localparam logic [15:0] REG_SPY_BCID = 16'h0038;
+  localparam logic [15:0] REG_SPY_STATUS = 16'h003C;
+  localparam logic [15:0] REG_SPY_EVENT = 16'h0040;
+  localparam logic [15:0] REG_SPY_ADDR = 16'h0044;
+  localparam logic [15:0] REG_SPY_DATA = 16'h0048;
 
   localparam int unsigned CONTROL_RUN = 0;
   localparam int unsigned STATUS_INIT_DONE = 0;
@@ -26,6 +32,12 @@ package vy_reg_pkg;
   localparam int unsigned STATUS_SEARCHING = 2;
   localparam int unsigned STATUS_COMMIT_PENDING = 3;
   localparam int unsigned STATUS_ACTIVE_BANK = 4;
+  localparam int unsigned SPY_CONTROL_ARM = 0;
+  localparam int unsigned SPY_CONTROL_MODE = 1;
+  localparam int unsigned SPY_STATUS_ARMED = 0;
+  localparam int unsigned SPY_STATUS_CAPTURED = 1;
+  localparam int unsigned SPY_STATUS_BCID = 16;  // 27:16
+  localparam int unsigned SPY_ADDR_W = 12;
 
   // COUNTERS
   localparam logic [15:0] REG_LANE_ERR_BASE = 16'h0400;  // + 0x20 * lane + 4 * kind
@@ -118,8 +130,8 @@ package vy_reg_pkg;
   localparam int unsigned MASK_WORDS_PER_ROW = 3;
 
   // DECODE
-  localparam int unsigned CTRL_IDX_W = 4;
-  localparam int unsigned CTRL_WORDS = 13;
+  localparam int unsigned CTRL_IDX_W = 5;
+  localparam int unsigned CTRL_WORDS = 19;
   localparam int unsigned COUNTER_IDX_W = 10;
   localparam logic [15:0] COUNTER_END = 16'h0B00;
   localparam logic [15:0] STAGE_END = 16'h1800;
@@ -134,7 +146,8 @@ package vy_reg_pkg;
     REGION_STAGE   = 3'd3,
     REGION_MASK    = 3'd4,
     REGION_LUT     = 3'd5,
-    REGION_HOT     = 3'd6
+    REGION_HOT     = 3'd6,
+    REGION_SPY     = 3'd7
   } region_e;
 
   typedef enum logic [2:0] {
