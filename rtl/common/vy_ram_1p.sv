@@ -4,6 +4,7 @@
 module vy_ram_1p #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    parameter bit FORCE_MACRO = 1'b0,  // macros even at 4,096 bits or less
     parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -16,9 +17,10 @@ module vy_ram_1p #(
 );
 
 `ifdef VY_ASAP7_MACROS
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+  localparam bit USE_MACRO = FORCE_MACRO || (DEPTH * WIDTH > 4096);
 `else
-  localparam bit USE_MACRO = 1'b0;
+  // The flop build ignores the macro choice.
+  localparam bit USE_MACRO = FORCE_MACRO && 1'b0;
 `endif
 
   if (USE_MACRO) begin : g_macro

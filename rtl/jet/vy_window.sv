@@ -107,9 +107,12 @@ module vy_window
   // LINE BUFFER
   et_row_t old_et;  // row k-9, zero before row 0
 
+  // The line buffer is one of the memories placed as SRAM macros, although
+  // each parity bank holds less than the wrapper's flop limit.
   vy_window_rowdelay #(
-      .WIDTH   ($bits(et_row_t)),
-      .DISTANCE(WIN_ROWS)
+      .WIDTH      ($bits(et_row_t)),
+      .DISTANCE   (WIN_ROWS),
+      .FORCE_MACRO(1'b1)
   ) u_line_buffer (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),

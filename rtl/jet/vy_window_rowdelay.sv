@@ -4,8 +4,9 @@
 module vy_window_rowdelay
   import vy_pkg::*;
 #(
-    parameter int unsigned WIDTH    = 720,
-    parameter int unsigned DISTANCE = 9
+    parameter int unsigned WIDTH       = 720,
+    parameter int unsigned DISTANCE    = 9,
+    parameter bit          FORCE_MACRO = 1'b0
 ) (
     input logic clk_i,
     // The reset also disables the assertions, which Verilator counts as a
@@ -64,8 +65,9 @@ module vy_window_rowdelay
     assign bank_addr[bank] = write_here ? SLOT_OF_ROW[wr_row_i] : SLOT_OF_ROW[rd_row];
 
     vy_ram_1p #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH      (BANK_DEPTH),
+        .WIDTH      (WIDTH),
+        .FORCE_MACRO(FORCE_MACRO)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

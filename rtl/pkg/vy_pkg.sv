@@ -193,7 +193,7 @@ package vy_pkg;
   typedef jet_t [N_JETS-1:0] jet_list_t;
 
   typedef struct packed {
-    logic [CALIB_MULT_W-1:0] mult;
+    logic [CALIB_MULT_W-1:0]   mult;
     logic [CALIB_OFFSET_W-1:0] offset;
   } calib_entry_t;
 
@@ -300,7 +300,7 @@ package vy_pkg;
 
   typedef struct packed {
     logic [CREDIT_W-1:0] credit;
-    logic [DEPTH_W-1:0] depth;
+    logic [DEPTH_W-1:0]  depth;
   } bucket_cfg_t;
 
   typedef struct packed {
@@ -394,7 +394,7 @@ package vy_pkg;
     for (int n = 0; n < N_HT_THR; n++) s.ht_threshold[n] = '1;
     for (int n = 0; n < N_MHT_THR; n++) s.mht2_threshold[n] = '1;
     for (int w = 0; w < N_WINDOWS; w++) begin
-      s.window[w].m2_high = '1;
+      s.window[w].m2_high   = '1;
       s.window[w].deta_high = DETA_W'(N_ROWS - 1);
     end
     for (int c = 0; c < N_JET_CONDS; c++) s.jet_cond[c].eta_max = row_t'(N_ROWS - 1);
@@ -407,9 +407,8 @@ package vy_pkg;
   endfunction
 
   // HELPERS
-  function automatic logic [BCID_W-1:0] bcid_add(input logic [BCID_W-1:0] bcid,
-                                                 input logic [BCID_W:0] step,
-                                                 input logic [BCID_W-1:0] orbit);
+  function automatic logic [BCID_W-1:0] bcid_add(
+      input logic [BCID_W-1:0] bcid, input logic [BCID_W:0] step, input logic [BCID_W-1:0] orbit);
     logic [BCID_W+1:0] sum;
     sum = {2'b00, bcid} + {1'b0, step};
     if (sum >= {2'b00, orbit}) sum = sum - {2'b00, orbit};

@@ -14,17 +14,17 @@ module vy_l1t_top
     input  logic [N_LANES-1:0]       lane_tlast_i,
 
     // Jet record stream
-    output logic              jet_tvalid_o,
-    input  logic              jet_tready_i,
-    output logic [REC_W-1:0]  jet_tdata_o,
-    output logic              jet_tlast_o,
+    output logic             jet_tvalid_o,
+    input  logic             jet_tready_i,
+    output logic [REC_W-1:0] jet_tdata_o,
+    output logic             jet_tlast_o,
 
     // Decision
-    output logic               dec_valid_o,
-    output logic               dec_accept_o,
-    output bcid_t              dec_bcid_o,
-    output logic [N_ITEMS-1:0] dec_items_o,
-    input  logic               daq_busy_i,
+    output logic                dec_valid_o,
+    output logic                dec_accept_o,
+    output bcid_t               dec_bcid_o,
+    output logic  [N_ITEMS-1:0] dec_items_o,
+    input  logic                daq_busy_i,
 
     // APB4 registers
     input  logic        psel_i,
@@ -165,7 +165,7 @@ module vy_l1t_top
   );
 
   // WINDOW SUMS AND LOCAL MAXIMUM
-  row_ctl_t cand_ctl;
+  row_ctl_t  cand_ctl;
   cand_row_t cands;
 
   vy_jet_finder u_jet_finder (
@@ -179,7 +179,7 @@ module vy_l1t_top
   );
 
   // CALIBRATION
-  row_ctl_t calib_ctl;
+  row_ctl_t  calib_ctl;
   cjet_row_t calib_jets;
 
   vy_jet_calib u_jet_calib (
@@ -306,40 +306,40 @@ module vy_l1t_top
 
   // REGISTERS
   vy_ctrl u_ctrl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
-      .pwrite_i      (pwrite_i),
-      .paddr_i       (paddr_i),
-      .pwdata_i      (pwdata_i),
-      .pstrb_i       (pstrb_i),
-      .pprot_i       (pprot_i),
-      .pready_o      (pready_o),
-      .prdata_o      (prdata_o),
-      .pslverr_o     (pslverr_o),
-      .settings_o    (settings),
-      .active_bank_o (active_bank),
-      .run_o         (run),
-      .resync_o      (resync),
-      .lane_enable_o (lane_enable),
-      .slot_o        (slot),
-      .orbit_o       (orbit),
-      .locked_i      (locked),
-      .searching_i   (searching),
-      .init_done_i   (init_done),
-      .release_ctl_i (aligned_ctl),
-      .decision_i    (decision),
-      .link_stats_i  (link_stats),
-      .cond_stats_i  (cond_stats),
-      .dropped_i     (record_dropped),
-      .mask_req_o    (mask_req),
-      .mask_rsp_i    (mask_rsp),
-      .hot_req_o     (hot_req),
-      .hot_rsp_i     (hot_rsp),
-      .hot_clear_o   (hot_clear),
-      .lut_req_o     (lut_req),
-      .lut_rsp_i     (lut_rsp),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .pready_o        (pready_o),
+      .prdata_o        (prdata_o),
+      .pslverr_o       (pslverr_o),
+      .settings_o      (settings),
+      .active_bank_o   (active_bank),
+      .run_o           (run),
+      .resync_o        (resync),
+      .lane_enable_o   (lane_enable),
+      .slot_o          (slot),
+      .orbit_o         (orbit),
+      .locked_i        (locked),
+      .searching_i     (searching),
+      .init_done_i     (init_done),
+      .release_ctl_i   (aligned_ctl),
+      .decision_i      (decision),
+      .link_stats_i    (link_stats),
+      .cond_stats_i    (cond_stats),
+      .dropped_i       (record_dropped),
+      .mask_req_o      (mask_req),
+      .mask_rsp_i      (mask_rsp),
+      .hot_req_o       (hot_req),
+      .hot_rsp_i       (hot_rsp),
+      .hot_clear_o     (hot_clear),
+      .lut_req_o       (lut_req),
+      .lut_rsp_i       (lut_rsp),
       .spy_arm_o       (spy_arm),
       .spy_match_bcid_o(spy_match_bcid),
       .spy_bcid_o      (spy_bcid),
@@ -374,11 +374,14 @@ module vy_l1t_top
 
   property p_decision_at_latency;
     event_tag_t tag;
-    (release_start, tag = aligned_ctl.tag) |-> ##RELEASE_TO_DECISION (decision.valid && decision.tag == tag);
+    (release_start,
+    tag = aligned_ctl.tag
+    ) |-> ##RELEASE_TO_DECISION(decision.valid && decision.tag == tag);
   endproperty
 
-  a_decision_at_latency : assert property (@(posedge clk_i) disable iff (!rst_n) p_decision_at_latency)
-    else $error("%m: assertion a_decision_at_latency failed");
+  a_decision_at_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_n) p_decision_at_latency)
+  else $error("%m: assertion a_decision_at_latency failed");
 
   `VY_ASSERT(a_no_decision_without_event, decision.valid |-> in_flight_q != '0, clk_i, rst_n)
   `VY_ASSERT(a_at_most_two_in_flight, in_flight_q <= 2'd2, clk_i, rst_n)

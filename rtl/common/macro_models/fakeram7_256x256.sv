@@ -1,7 +1,7 @@
 // Simulation model of the 256-word by 256-bit one-port PDK macro.
 module fakeram7_256x256 (
     output logic [255:0] rd_out,
-    input  logic [7:0] addr_in,
+    input  logic [  7:0] addr_in,
     input  logic         we_in,
     input  logic [255:0] wd_in,
     input  logic         clk,

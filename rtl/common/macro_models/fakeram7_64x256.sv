@@ -1,7 +1,7 @@
 // Simulation model of the 64-word by 256-bit one-port PDK macro.
 module fakeram7_64x256 (
     output logic [255:0] rd_out,
-    input  logic [5:0] addr_in,
+    input  logic [  5:0] addr_in,
     input  logic         we_in,
     input  logic [255:0] wd_in,
     input  logic         clk,
