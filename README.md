@@ -1,0 +1,108 @@
+# Veery-L1T
+
+Veery-L1T is a calorimeter jet and dijet-mass trigger processor for a
+hadron-collider Level-1 trigger, written in SystemVerilog for the ASAP7 PDK
+at 360.72 MHz. It sees one bunch crossing in nine, so a new event of 4,032
+towers arrives every 81 clocks over 36 AXI4-Stream lanes. For every event it
+finds 9x9 jets with pile-up subtraction, keeps the 12 hardest, evaluates all
+66 pair masses, forms 32 trigger items and throttles accepts with byte-based
+leaky buckets, at one fixed latency whatever the input.
+
+## Block diagram
+
+```
+ 36 lanes, AXI4-Stream 32 bit
+   |
+   v
+ +----------------+   +-------------+   +----------------+   +---------------+
+ | vy_link_rx x36 |-->| vy_aligner  |-->| vy_tower_cond  |-->| vy_jet_finder |
+ | CRC-32, header |   | lock, frame |   | parity, mask,  |   | 9x9 sums,     |
+ | length, skew   |   | store,      |   | scale, sat,    |   | strips, local |
+ | FIFO           |   | verdicts    |   | vy_hot_tower   |   | max, pile-up  |
+ +----------------+   +------+------+   +----------------+   +-------+-------+
+                             |                                       |
+                             v                                       v
+                       +-----------+     +---------------+   +---------------+
+                       | vy_spy    |     | vy_jet_sort   |<--| vy_jet_calib  |
+                       +-----------+     | top 12        |   | LUT, clamp    |
+                                         +-------+-------+   +---------------+
+                                                 |
+                          +----------------------+---------------------+
+                          v                      v                     v
+                  +----------------+    +----------------+     +--------------+
+                  | vy_energy_sums |    | vy_pair_mass   |     | vy_jet_out   |--> jet records
+                  | HT, MHT        |    | 66 pairs       |     | AXI4-Stream  |    (AXI4-Stream 64 bit)
+                  +-------+--------+    +-------+--------+     +------^-------+
+                          +---------+-----------+                     |
+                                    v                                 |
+                            +---------------+    +---------------+    |
+                            | vy_menu       |--->| vy_throttle   |----+--> decision
+                            | 32 items      |    | buckets,rules |<------- daq_busy_i
+                            +---------------+    +---------------+
+
+ vy_ctrl: APB4 registers, two settings banks, counters, tables
+```
+
+## Features
+
+- 36 lane receivers with CRC-32, header, length and skew checks, and a
+  majority lock over two observation windows that no single bad lane can stop
+  or misplace.
+- Alignment to a common row index at fixed latency. A late, missing or
+  corrupt frame zeroes its lane for that event and is flagged in the quality
+  word.
+- Tower conditioning with parity, saturation, a 4,032-bit manual mask, per-eta
+  scale and the zero-suppressed tower count. Hot-tower auto-masking with
+  hysteresis, which also catches a stuck saturation bit.
+- 9x9 sliding-window jets for all 72 phi positions per clock with phi wrap,
+  an 80-neighbour local maximum on the centre tower with an asymmetric tie
+  rule, chunky-donut pile-up and a seed threshold.
+- Calibration LUT (16 eta by 32 ET bins), top-12 sort, HT and MHT.
+- All 66 pair masses in parallel as a 24-bit floating code, the maximum and
+  8 mass windows with dEta cuts.
+- 32 trigger items with fractional prescalers and masks, 33 byte-based leaky
+  buckets, 4 sliding-window trigger rules and DAQ busy.
+- APB4 register block with two settings banks committed at event
+  boundaries, error and event counters, and a spy buffer for one event.
+
+The ports, registers and C header are in `doc/interface.rst` and
+`sw/vy_l1t_regs.h`. The rules of operation are in `doc/specification.rst`.
+
+## Measured results
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks on every event, clean, corrupt and saturated | `make test` (top/e2e) |
+| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and record present | `make test` (top/e2e) |
+| m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.14 of 2^-11) over the random lists of the pair-mass test | `make test` (unit/pair_mass) |
+| hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
+| accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
+| synthesis at the ASAP7 slow corner | 2,772 ps | see `doc/synthesis.rst` | `make synth` |
+
+## Layout of the repository
+
+| folder | content |
+| --- | --- |
+| `rtl/` | RTL, one module per file, with `.f` file lists (`rtl/vy_l1t.f` is the whole design) |
+| `dv/` | reference model (`dv/model`), cocotb tests (`dv/tests`), mutant table (`dv/mutants`) |
+| `doc/` | specification, interface, microarchitecture, verification, review, known issues |
+| `syn/` | timing constraints |
+| `sw/` | C register header |
+| `scripts/` | table generators and the mutant scripts |
+| `tools/` | everything that names a particular simulator or synthesis tool (see `tools/README.rst`) |
+
+## Running
+
+```
+make lint     # Verilator -Wall and slang, flop and macro builds
+make test     # reference-model checks and the cocotb suite on fixed seeds
+make elab     # synthesis elaboration: no latch, loop, undriven or multiply driven net
+make mutants  # one-line faults against the unit tests
+make synth    # synthesis at the ASAP7 slow corner (outside CI)
+```
+
+CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt`
+and runs lint, test, elab and mutants. The longer random suites run with
+`make test-long`.
+
+Open items and failing checks are listed in `doc/known_issues.rst`.
