@@ -56,7 +56,8 @@ First review
        identity sweep.
      - medium
      - Table accesses wait until ``INIT_DONE``.
-     - ``unit/jet_calib`` write_right_after_reset
+     - ``unit/jet_calib`` write_right_after_reset, ``top/run_control``
+       test_reset_mid_traffic
    * - DR6
      - With one decision per nine crossings, cost 1,500 and credit 12 give
        gaps of 126 or 117 ticks, never 125.
@@ -69,7 +70,8 @@ First review
        in 16 bits under identity calibration.
      - medium
      - A calibrated ET above full scale clamps and flags the jet saturated.
-     - ``unit/jet_calib`` clamp_and_bypass, ``unit/jet_finder`` test_directed
+     - ``unit/jet_calib`` clamp_and_bypass, ``top/e2e``
+       test_latency_every_event
    * - DR8
      - Jets of ET 40 and 30 at dEta 0 and dPhi 5 have m² of 224.86, which an
        integer m² cannot hold within 2^-11.
@@ -81,7 +83,8 @@ First review
        hot tower is masked after the window plus two events.
      - medium
      - Towers of zeroed lanes and with parity errors keep their count.
-     - ``unit/tower_cond`` test_hot_window_with_corrupt_lane
+     - ``unit/tower_cond`` test_hot_window_with_corrupt_lane, ``top/e2e``
+       test_hot_tower_and_manual_mask
    * - DR10
      - A commit taken at event k's release is loaded by units as event k-1
        passes them, mixing two settings sets in one event.

@@ -127,8 +127,8 @@ enabled lanes, so that no single lane can stop or misplace it.
 #. The candidate with the highest count wins, and on equal counts the one
    found first, in the order lane 0 window A, lane 0 window B, lane 1 window
    A and so on. The lock is taken when the winning count is more than half
-   the number of enabled lanes. Otherwise the search starts again from step 2
-   with ``q`` reset.
+   the number of enabled lanes. Otherwise the search starts again from step 2,
+   with ``q`` at 0 in the clock after the decision.
 #. Phase 0 is then every clock with ``q mod 81 = h`` of the winner, and the
    expected crossing ID at such a clock is ``b + 9 * floor(q / 81)`` of the
    winner (mod ``ORBIT``). The first event starts at the first such clock
@@ -535,7 +535,8 @@ address            content
 3588               crossing ID in bits 11:0, event number in bits 31:16
 =================  ===========================================================
 
-Other addresses read zero. Reads are served between the rows of events, so a
+Other addresses read zero. ``SPY_ADDR`` wraps from 4,095 to 0, and reads of
+the buffer do not wait for ``INIT_DONE``. Reads are served between the rows of events, so a
 read can wait up to one event. Reading while the buffer is armed returns the
 old capture or parts of the new one, so software reads after ``CAPTURED``
 sets and before it arms again.
@@ -547,7 +548,7 @@ Software writes settings into a staging copy. Writing 1 to ``COMMIT`` copies
 the staging copy into the bank that the events in flight do not use, and the
 next event to start its release carries that bank's index and reads every
 setting from it in every unit. An event is in flight from the release of its
-row 0 to its decision. While another event still names the other bank, the
+row 0 to its decision, the clock of the decision pulse included. While another event still names the other bank, the
 commit is pending, ``COMMIT`` reads 1, and every write to a staging register
 or to ``COMMIT`` waits (``PREADY`` low) until the copy is made.
 
