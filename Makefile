@@ -9,7 +9,7 @@ MACRO_MODELS := rtl/common/macro_models/fakeram7_64x256.sv \
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-long model-check elab mutants synth clean
+.PHONY: all lint lint-verilator lint-slang test test-long model-check elab formal mutants synth clean
 
 all: lint test elab
 
@@ -36,6 +36,19 @@ test-long:
 
 model-check:
 	python3 -m pytest -q dv/model
+
+# FORMAL
+# Every proof and cover task of every configuration; a failed or undecided
+# task fails the target.
+FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
+
+formal:
+	@test -n "$(FORMAL_SBY)" || { echo "no formal configuration"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	set -e; for config in $(FORMAL_SBY); do \
+	  name=$$(basename $$config .sby); \
+	  (cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby); \
+	done
 
 # MUTANTS
 # Every row of the table, each on a copy of the tree against its own test.

@@ -44,25 +44,25 @@ port            dir  type               use
 
 ``vy_aligner``:
 
-=================  ===  ======================  =============================================
-port               dir  type                    use
-=================  ===  ======================  =============================================
-``rx_i``           in   ``rx_to_align_t [35:0]`` one bundle per lane
-``rx_o``           out  ``align_to_rx_t [35:0]`` one bundle per lane
-``run_i``          in   ``logic``               level
-``resync_i``       in   ``logic``               pulse, kept until the next phase 0
-``lane_enable_i``  in   ``logic [35:0]``        level
-``slot_i``         in   ``logic [3:0]``         compared at every header
-``orbit_i``        in   ``bcid_t``              at least 9
-``init_done_i``    in   ``logic``               the search waits for it
-``active_bank_i``  in   ``logic``               taken in the clock of row 0
-``locked_o``       out  ``logic``               events are starting
-``searching_o``    out  ``logic``               lock search in progress
-``row_ctl_o``      out  ``row_ctl_t``           rows 0 to 55 at phases 73 to 128
-``row_towers_o``   out  ``tower_row_t``         released towers
-``quality_o``      out  ``quality_t``           lane bits and flags 0 to 5
-``link_stats_o``   out  ``link_stats_t``        verdicts, pulse with row 0
-=================  ===  ======================  =============================================
+=================  ===  ========================  ==================================
+port               dir  type                      use
+=================  ===  ========================  ==================================
+``rx_i``           in   ``rx_to_align_t [35:0]``  one bundle per lane
+``rx_o``           out  ``align_to_rx_t [35:0]``  one bundle per lane
+``run_i``          in   ``logic``                 level
+``resync_i``       in   ``logic``                 pulse, kept until the next phase 0
+``lane_enable_i``  in   ``logic [35:0]``          level
+``slot_i``         in   ``logic [3:0]``           compared at every header
+``orbit_i``        in   ``bcid_t``                at least 9
+``init_done_i``    in   ``logic``                 the search waits for it
+``active_bank_i``  in   ``logic``                 taken in the clock of row 0
+``locked_o``       out  ``logic``                 events are starting
+``searching_o``    out  ``logic``                 lock search in progress
+``row_ctl_o``      out  ``row_ctl_t``             rows 0 to 55 at phases 73 to 128
+``row_towers_o``   out  ``tower_row_t``           released towers
+``quality_o``      out  ``quality_t``             lane bits and flags 0 to 5
+``link_stats_o``   out  ``link_stats_t``          verdicts, pulse with row 0
+=================  ===  ========================  ==================================
 
 Receiver
 --------
@@ -77,24 +77,25 @@ it.
 The parse has three states:
 
 * header: the word is a header. With ``tlast`` it is a one-word frame and a
-  length error. With a wrong marker the parse hunts. Otherwise the body
-  follows with word index 1.
+  length error. Otherwise the body follows with word index 1.
 * body: words 1 to 56 are rows and word 57 is the trailer. ``tlast`` on a row
   ends the frame with a length error. Word 57 with ``tlast`` ends it, and its
   value is compared with the CRC. Word 57 without ``tlast`` ends it with a
   length error, and the parse hunts.
 * hunt: words are dropped up to and including the next ``tlast``.
 
-Every header gives at most one frame-end event, and only a header with a
-wrong marker gives none. The aligner pairs an end with the latest header.
+Every header gives exactly one frame-end event, and the aligner pairs an end
+with the latest header.
 The CRC register starts at ``0xFFFFFFFF`` with the header and takes one word
 per clock, bit 0 first, which is zlib's reflected CRC-32 over the words taken
 little-endian. The trailer must equal the inverted register.
 
-A header with a wrong marker is reported like any other header, and the words
-after it are dropped up to the next ``tlast`` without a length check, so its
-verdict is header. A wrong lane number, slot or crossing ID does not stop the
-rows from entering the FIFO, and the verdict zeroes them.
+The rows of a frame with a wrong marker never enter the FIFO, but its words
+are still counted, so it ends at ``tlast`` or at word 57 like any other frame
+and its length is checked. The words up to the next ``tlast`` are dropped
+either way, as the specification asks. A wrong lane number, slot or crossing
+ID does not stop the rows from entering the FIFO, and the verdict zeroes
+them.
 
 Rows enter the FIFO only while the frame is taken. ``take`` comes from the
 aligner in the clock in which the header event is reported, which is the clock
@@ -160,11 +161,11 @@ it directly.
   A and so on. A four-stage pipeline selects it, forms ``e - 9`` modulo
   ``ORBIT``, compares it with all 72 records at once and counts the enabled
   lanes with a matching record.
-* Decision. At ``q`` = 400 the best count (the first of equal counts) is
-  compared with the number of enabled lanes. The lock is taken when twice the
-  count is above that number, and always when no lane is enabled (then
-  ``h`` = 0 and the crossing ID 0). Otherwise the search starts again, with
-  ``q`` = 0 in the next clock, which is ``q`` = 403 of the failed search.
+* Decision. When the counter reaches 400 (``q`` = 402 at the lane input) the
+  best count (the first of equal counts) is compared with the number of
+  enabled lanes. The lock is taken when twice the count is above that number,
+  and always when no lane is enabled (then ``h`` = 0 and the crossing ID 0).
+  Otherwise the search starts again with ``q`` = 0 in the next clock.
 
 On a lock the phase counter is set so that phase 0 falls where ``q mod 81``
 equals the winner's ``h``, and the first event starts at the first phase 0
@@ -224,25 +225,15 @@ through combinationally for row 0 and held for rows 1 to 55. ``quality_o`` is
 loaded with row 0 and holds until the next row 0. Its flags 6 to 15 are zero
 here and are set by the conditioner. ``link_stats_o.valid`` pulses with row 0.
 
-Choices where the specification is open
----------------------------------------
+Choices left to the design
+--------------------------
 
-* The trailer must reach the lane input by phase 69 for the frame to count as
-  complete at phase 72.
-* ``q`` = 0 is the lane input in the first clock of ``searching_o``, and a
-  failed search starts again at its own ``q`` = 403.
-* ``locked_o`` rises in the clock after phase 0 of the first event and falls
-  in the clock after the phase 0 at which RUN clear or RESYNC takes effect.
-  ``searching_o`` covers the search and the wait for the first event.
-* The frame after a header with a wrong marker is not checked for length,
-  so its verdict is header (length only for a header that carries ``tlast``).
+* The lock decision is taken in the clock with ``q`` = 402 at the lane input,
+  so a failed search starts again at its own ``q`` = 403.
 * A header that reaches the lane input at phase 70 or later is seen after
   the verdicts are formed, so such a lane is late whatever its header holds.
-* A push into a full FIFO with a pop in the same clock is not an overflow.
 * Disabled lanes are received and aligned like the others and zeroed by their
   verdict. Their headers make no lock records.
-* ``ORBIT`` must be at least 9. A crossing ID at or above ``ORBIT`` never
-  equals the expected one.
 * ``lane_enable_i`` is sampled at phase 71 for the verdict, at the header for
   lock records and during the candidate loop for the counts.
 
@@ -266,6 +257,38 @@ assertion                          checks
 ``a_one_access_per_bank``          no read and write of one bank in one clock
 =================================  =================================================
 
+Formal proof
+------------
+
+The proof in ``formal/aligner`` checks the event timing of ``vy_aligner`` for
+every sequence of ``run_i``, ``resync_i``, ``init_done_i``, lane enables and
+receiver bundles, which are all free inputs. The lock search is replaced by a
+stand-in whose outputs (decision, lock, ``h``, ``q``) are free in every clock,
+so the result holds for any lock outcome at any time. The frame store is
+replaced by a stand-in because the data is not checked. The 36 lane trackers
+are the real ones, but none of the properties depends on them.
+
+The harness counts the clocks since the last two event starts. From these
+ages it states:
+
+* row ``r`` of an event leaves exactly at age ``73 + r``, with ``first`` and
+  ``last`` on rows 0 and 55, and no row leaves at any other time, so every
+  started event is released once and whole, across RUN clear and RESYNC,
+* a released row leaves at phase ``(73 + r) mod 81``,
+* ``link_stats_o.valid`` pulses exactly with row 0,
+* two event starts are at least 81 clocks apart,
+* ``locked_o`` stays high until a stop takes effect at phase 0.
+
+Further assertions tie the phase counter, the arrival flag, the state and
+the read pipeline to the ages, which makes the properties inductive. The
+``prove`` task passes by k-induction with k = 4, which is a proof for every
+depth (about 2 s). The ``cover`` task reaches the release of row 0 (step 76)
+and a release during the drain after a stop (step 85) within a depth of 90
+(about 80 s), which shows that the assumptions leave the properties work to
+do. The proof is run from its folder with ``sby -f aligner.sby``. It reads
+internal names of ``vy_aligner`` (``event_start``, ``state_q``, ``phase_q``,
+``arrival_q`` and the read registers), which must be kept in step with it.
+
 Verification status
 -------------------
 
@@ -282,12 +305,17 @@ assertions on:
   late, excess and disabled lanes, a gap within the skew limit, RESYNC and RUN
   clear in mid-traffic, crossing IDs wrapping at ``ORBIT`` (3,564 and 100) and
   the lock without enabled lanes,
+* a random traffic test over 40 events per run, with skews from -4 to 16,
+  gaps, missing, short and unterminated frames, bad CRC, crossing ID, marker
+  and slot, against a verdict model of its own (5 seeds, about 6,000 lane
+  verdicts and the released data, all equal),
 * a random test of the lock against a Python model of the Lock section, with
   random skews, offset crossing IDs, silent lanes, bad CRCs, crossing IDs
   above ``ORBIT`` and late starts that need a second search (96 scenarios on
   four seeds, all equal to the model).
 
-A synthesis of the 36 receivers and the aligner at the slow corner (RVT
+The project's top-level link, run-control and end-to-end tests pass on
+seed 1. The formal proof above passes. A synthesis of the 36 receivers and the aligner at the slow corner (RVT
 cells, frame store on the 64 x 256 macros) gave about 122,000 cells, 29,500
 of them flops, and met 2.772 ns with about 220 ps to spare by the layout
 estimate, the worst paths being a lane enable input (500 ps input delay)

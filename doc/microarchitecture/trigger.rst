@@ -26,7 +26,7 @@ The list and its tag are captured on ``list_valid_i``. The captured list feeds
 66 copies of ``vy_pair_mass_pair``, one per pair, followed by
 ``vy_pair_mass_windows`` for the window counts and the maximum. The
 arithmetic follows the specification bit for bit. We split it so that no
-stage holds more than one wide adder or one multiplier half.
+stage holds more than one wide carry-propagate adder.
 
 =====  ======================  ==============================================
 clock  unit                    work
@@ -38,13 +38,14 @@ clock  unit                    work
 4      pair                    cosh mantissa shifted by its exponent, plus
                                ``B16 << 10`` (33 bits)
 5      pair                    factor normalized to 18 bits, code exponent
-6      pair                    product mantissa times factor bits 8:0 and
-                               17:9, two 24x9 partial products
-7      pair                    partial products added (42 bits)
+6      pair                    18 partial products of the 24x18 mantissa
+                               product, reduced to a sum and a carry row
+7      pair                    carry-propagate add (42 bits)
 8      pair                    code, with saturation and clamping
-9      windows                 window hits, maximum over 66 to 17 codes
-10     windows                 window counts, maximum over 17 to 3 codes
-11     ``vy_pair_mass``        maximum of 3, output register
+9      windows                 window hits, maximum over groups of 4 (66 to
+                               17 codes)
+10     windows                 window counts, maximum of 17 to 5 codes
+11     ``vy_pair_mass``        maximum of 5, output register
 =====  ======================  ==============================================
 
 The code exponent is formed early. With ``zp`` and ``zf`` the leading-zero
@@ -62,9 +63,18 @@ indexes to zero. The generator was checked against 200-bit arithmetic. No
 entry lies within 8e-4 of a rounding or exponent boundary, so float64 and
 exact evaluation agree.
 
+The 24x18 multiply has its two stages as carry-save reduction and final
+add. The reduction is written as explicit 3:2 compressors (six levels from 18
+rows to 2). A first version with two 24x9 multipliers in one stage and their
+sum in the next missed the clock by 341 ps in full-chip synthesis, because
+each multiplier carried its own ripple adder. The true product is below
+2^42, so adding the two rows modulo 2^42 is exact.
+
 Window hits need a valid pair, ``M2_LOW <= code <= M2_HIGH`` and
 ``DETA_LOW <= dEta <= DETA_HIGH``. The counts are an adder tree over groups
-of six hits. The maximum is taken over all 66 codes. Invalid pairs carry code
+of six hits. The maximum is taken over all 66 codes in levels of four, each
+by six compares in parallel and a one-hot select. A tree of two-input
+maxima needed three levels in one stage and missed the clock by 89 ps. Invalid pairs carry code
 0, so it equals the maximum over the valid pairs, and it is 0 when no pair is
 valid.
 
@@ -180,22 +190,48 @@ Registers without reset (pair pipeline, window hits) hold X after power-up
 until the first list has passed, so the checks on them are qualified by a
 valid pulse or by a known value.
 
+Formal proof of the bucket
+--------------------------
+
+``formal/bucket`` proves ``vy_bucket`` at 8-bit levels and depth, a 4-bit
+credit and a 6-bit cost with SymbiYosys (``sby -f bucket.sby prove``). The
+harness drives the bucket as the throttle does. Credit and depth are fixed,
+the cost is free, ticks come at any time, and a charge comes at most once per
+event, in the clock after its tick, and only when the bucket holds the cost.
+It proves, for every reachable state:
+
+* the level is at most the depth at all times, and after every tick,
+* a charge never raises the level, so the level cannot wrap below zero,
+* the bytes charged in any 4 consecutive events are at most
+  ``4 * CREDIT + DEPTH``.
+
+The byte bound alone is not inductive. The harness therefore also proves it
+for the newest 1, 2 and 3 events with the level added
+(``level + charged <= (j + 1) * CREDIT + DEPTH``), and with those the proof
+closes by k-induction at depth 2 in about 30 seconds. The ``cover`` task
+shows a charge that empties a full bucket and a window that takes more bytes
+than the depth. A clamp that lets the level pass the depth by one, and a
+charge that leaves one byte behind, each make the proof fail. The depth rule
+of the specification is not needed for these bounds, so the harness does not
+assume it.
+
 Implementation results
 ----------------------
 
-Each unit was synthesized alone at the ASAP7 slow corner (RVT, 2,772 ps,
-inputs and outputs at zero external delay) from the current RTL. Synthesis
-traded spare time for area, so small positive slack is expected.
+Each unit was synthesized alone with the project synthesis script (ASAP7
+slow corner, RVT, 2,772 ps, ideal clocks) from the current RTL. Synthesis
+traded spare time for area. The slack column is the worst endpoint.
 
 ===============================  ========  =========  ==========
 unit                             cells     registers  slack (ps)
 ===============================  ========  =========  ==========
-``vy_pair_mass_pair`` (one)      2,683     393        68
-``vy_pair_mass_windows``         41,805    1,064      16
-``vy_pair_mass`` (whole)         227,039   29,635     3
-``vy_menu``                      15,029    986        1
-``vy_throttle``                  13,924    1,761      22
+``vy_pair_mass``                 234,456   30,541     70
+``vy_menu``                      15,146    986        293
+``vy_throttle``                  14,290    1,761      103
 ===============================  ========  =========  ==========
+
+The worst paths are the 16x16 ET products of the first pair stage, the
+prescaler update and the bucket charge.
 
 Verilator ``-Wall`` and slang report nothing in these files. The warnings
 left in a unit-level Verilator run are unused parameters of ``vy_pkg``. We
@@ -203,5 +239,6 @@ checked the three units in throwaway simulations against a small model written
 from the specification: 300 random pair-mass events with random windows, 600
 random menu events with random settings, the 1,500-byte, 12-per-tick
 throttle case (accepts every 125 events after the first at event 124) and
-1,600 random throttle events. The project testbenches, coverage and the
-formal bucket proof have not been run on these units yet.
+1,600 random throttle events. We have not run the project testbenches or
+coverage on these units, and the full-chip synthesis has not been repeated
+since the timing changes.

@@ -1,0 +1,185 @@
+// Proof harness for the aligner's event timing and release.
+module vy_aligner_formal
+  import vy_pkg::*;
+  import vy_link_pkg::*;
+(
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input rx_to_align_t [N_LANES-1:0] rx_i,
+    input logic                       run_i,
+    input logic                       resync_i,
+    input logic         [N_LANES-1:0] lane_enable_i,
+    input logic         [ SLOT_W-1:0] slot_i,
+    input bcid_t                      orbit_i,
+    input logic                       init_done_i,
+    input logic                       active_bank_i
+);
+
+  localparam logic [7:0] AGE_NONE = 8'hFF;
+  localparam int unsigned ROW_LAST = N_ROWS - 1;
+  localparam int unsigned RELEASE_LAST = PHASE_RELEASE + ROW_LAST;  // 128
+  localparam int unsigned DRAIN_LAST = RELEASE_LAST + 1;  // 129
+
+  align_to_rx_t [N_LANES-1:0] rx_o;
+  logic locked;
+  logic searching;
+  row_ctl_t row_ctl;
+  tower_row_t row_towers;
+  quality_t quality;
+  link_stats_t link_stats;
+
+  vy_aligner u_aligner (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rx_i         (rx_i),
+      .rx_o         (rx_o),
+      .run_i        (run_i),
+      .resync_i     (resync_i),
+      .lane_enable_i(lane_enable_i),
+      .slot_i       (slot_i),
+      .orbit_i      (orbit_i),
+      .init_done_i  (init_done_i),
+      .active_bank_i(active_bank_i),
+      .locked_o     (locked),
+      .searching_o  (searching),
+      .row_ctl_o    (row_ctl),
+      .row_towers_o (row_towers),
+      .quality_o    (quality),
+      .link_stats_o (link_stats)
+  );
+
+  // RESET AT THE START
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // EVENT AGES
+  // Clocks since the last event start and since the one before, saturating.
+  // Row r of an event must leave exactly when its age is 73 + r.
+  logic event_start;
+  align_state_e state;
+  phase_t phase;
+  logic [7:0] age0_q;
+  logic [7:0] age1_q;
+
+  assign event_start = u_aligner.event_start;
+  assign state = u_aligner.state_q;
+  assign phase = u_aligner.phase_q;
+
+  function automatic logic [7:0] age_step(input logic [7:0] age);
+    return (age == AGE_NONE) ? AGE_NONE : age + 1'b1;
+  endfunction
+
+  function automatic logic age_in(input logic [7:0] age, input int unsigned low,
+                                  input int unsigned high);
+    return age >= 8'(low) && age <= 8'(high);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age0_q <= AGE_NONE;
+      age1_q <= AGE_NONE;
+    end else if (event_start) begin
+      age0_q <= 8'd1;
+      age1_q <= age_step(age0_q);
+    end else begin
+      age0_q <= age_step(age0_q);
+      age1_q <= age_step(age1_q);
+    end
+  end
+
+  // EXPECTED RELEASE
+  logic release0;
+  logic release1;
+  logic [7:0] release_age;
+  logic read0;
+  logic read1;
+  logic [7:0] read_age;
+  logic fetch0;
+  logic fetch1;
+  logic [7:0] fetch_age;
+  logic [7:0] age1_floor;
+  logic [8:0] release_sum;
+  phase_t release_phase;
+
+  assign release0 = age_in(age0_q, PHASE_RELEASE, RELEASE_LAST);
+  assign release1 = age_in(age1_q, PHASE_RELEASE, RELEASE_LAST);
+  assign release_age = release0 ? age0_q : age1_q;
+  assign read0 = age_in(age0_q, PHASE_READ0 + 1, PHASE_READ0 + ROW_LAST);
+  assign read1 = age_in(age1_q, PHASE_READ0 + 1, PHASE_READ0 + ROW_LAST);
+  assign read_age = read0 ? age0_q : age1_q;
+  assign fetch0 = age_in(age0_q, PHASE_READ0 + 1, PHASE_READ0 + ROW_LAST + 1);
+  assign fetch1 = age_in(age1_q, PHASE_READ0 + 1, PHASE_READ0 + ROW_LAST + 1);
+  assign fetch_age = fetch0 ? age0_q : age1_q;
+  assign age1_floor = (age0_q >= AGE_NONE - 8'(EVENT_CLKS)) ? AGE_NONE : age0_q + 8'(EVENT_CLKS);
+  assign release_sum = 9'(PHASE_RELEASE) + 9'(row_ctl.row);
+  assign release_phase = phase_t'((release_sum >= 9'(EVENT_CLKS)) ? release_sum - 9'(EVENT_CLKS)
+                                                                  : release_sum);
+
+  // LOCKED HISTORY
+  logic keep_locked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_locked_q <= 1'b0;
+    end else begin
+      keep_locked_q <= locked && !(u_aligner.phase_zero_q && u_aligner.stop_request);
+    end
+  end
+
+  // PROPERTIES
+  logic row_index_ok;
+  logic run_ages_ok;
+  logic drain_ages_ok;
+  logic read_row_ok;
+  logic fetch_row_ok;
+
+  assign row_index_ok = row_ctl.row == row_t'(release_age - 8'(PHASE_RELEASE));
+  assign run_ages_ok = age0_q >= 8'd1 && age0_q <= 8'(EVENT_CLKS)
+      && phase == phase_t'((age0_q == 8'(EVENT_CLKS)) ? 8'd0 : age0_q);
+  assign drain_ages_ok = age0_q > 8'(EVENT_CLKS) && age0_q <= 8'(DRAIN_LAST)
+      && phase == phase_t'(age0_q - 8'(EVENT_CLKS));
+  assign read_row_ok = u_aligner.read_row_q == row_t'(read_age - 8'(PHASE_READ0));
+  assign fetch_row_ok = u_aligner.read_valid_row_q == row_t'(fetch_age - 8'(PHASE_READ0 + 1));
+
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      // Release
+      a_rows_when_due : assert (row_ctl.valid == (release0 || release1));
+      a_row_index : assert (!row_ctl.valid || row_index_ok);
+      a_row_phase : assert (!row_ctl.valid || phase == release_phase);
+      a_first_row : assert (row_ctl.first == (row_ctl.valid && row_ctl.row == '0));
+      a_last_row : assert (row_ctl.last == (row_ctl.valid && row_ctl.row == row_t'(ROW_LAST)));
+      a_one_stats : assert (link_stats.valid == row_ctl.first);
+      a_starts_apart : assert (!event_start || age0_q >= 8'(EVENT_CLKS));
+      a_locked_stable : assert (!keep_locked_q || locked);
+
+      // Invariants that make the proof inductive
+      a_phase_range : assert (phase <= phase_t'(PHASE_LAST));
+      a_phase_zero : assert (u_aligner.phase_zero_q == (phase == '0));
+      a_arrival : assert (u_aligner.arrival_q == (age0_q <= 8'(EVENT_CLKS)));
+      a_ages_apart : assert (age1_q == AGE_NONE || age1_q >= age1_floor);
+      a_run_ages : assert (state != ALIGN_RUN || run_ages_ok);
+      a_drain_ages : assert (state != ALIGN_DRAIN || drain_ages_ok);
+      a_idle_ages : assert (state inside {ALIGN_RUN, ALIGN_DRAIN} || age0_q > 8'(DRAIN_LAST));
+      a_state_valid : assert (state <= ALIGN_DRAIN);
+      a_read_busy : assert (u_aligner.read_busy_q == (read0 || read1));
+      a_read_row : assert (!u_aligner.read_busy_q || read_row_ok);
+      a_read_valid : assert (u_aligner.read_valid_q == (fetch0 || fetch1));
+      a_read_valid_row : assert (!u_aligner.read_valid_q || fetch_row_ok);
+
+      // Reachability
+      c_release_starts : cover (row_ctl.first);
+      c_drain : cover (state == ALIGN_DRAIN && row_ctl.valid);
+    end
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 12
+
+[engines]
+# yices had not finished the induction step after six minutes
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_bucket.sv vy_bucket_formal.sv --top vy_bucket_formal
+hierarchy -top vy_bucket_formal
+proc
+flatten
+prep -top vy_bucket_formal
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/trig/vy_bucket.sv
+vy_bucket_formal.sv
