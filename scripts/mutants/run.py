@@ -4,7 +4,8 @@
 These are deliberate test bugs, applied only to copies under the build folder.
 A mutant is killed when its test fails (a failed check, an assertion or the
 testbench's cycle watchdog). A build error or a wall-clock time-out is not a
-kill.
+kill. A survivor listed in equivalence.csv is proved equivalent with eqy on
+the synthesis view of its unit, and at most two others may be waived.
 """
 import argparse
 import concurrent.futures
@@ -41,6 +42,26 @@ def prepare(row, work):
     return None
 
 
+def prove(row, work, spec, jobs):
+    """Prove a surviving mutant equivalent to the design with eqy."""
+    files_gold = " ".join(str(ROOT / f) for f in spec["files"].split())
+    files_gate = " ".join(str(work / f) for f in spec["files"].split())
+    include = ROOT / "rtl" / "common"
+    config = work / "equivalence.eqy"
+    config.write_text(
+        "[gold]\n"
+        f"read_slang -D SYNTHESIS -I {include} {files_gold} --top {spec['top']}\n"
+        f"prep -top {spec['top']}\n\n"
+        "[gate]\n"
+        f"read_slang -D SYNTHESIS -I {include} {files_gate} --top {spec['top']}\n"
+        f"prep -top {spec['top']}\n\n"
+        "[strategy simple]\nuse sat\n")
+    proc = subprocess.run(["eqy", "-f", "-j", str(jobs), str(config)], cwd=work,
+                          capture_output=True, text=True)
+    (work / "equivalence.log").write_text(proc.stdout + proc.stderr)
+    return "proved-equivalent" if proc.returncode == 0 else "survived"
+
+
 def classify(work, test, timeout):
     build = work / "build" / "sim"
     try:
@@ -75,6 +96,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--report", default=str(ROOT / "build" / "mutants" / "report.csv"))
     parser.add_argument("--waivers", default=str(ROOT / "dv" / "mutants" / "waivers.csv"))
+    parser.add_argument("--equivalence", default=str(ROOT / "dv" / "mutants" / "equivalence.csv"))
     args = parser.parse_args()
 
     with open(args.table) as handle:
@@ -82,9 +104,37 @@ def main():
     if not rows:
         print("FAIL: no mutant selected")
         return 1
+    proofs = {}
+    if Path(args.equivalence).exists():
+        with open(args.equivalence) as handle:
+            proofs = {row["id"]: row for row in csv.DictReader(handle)}
+
+    # A mutant can only be killed by a test that passes on the design itself.
+    def baseline(test):
+        work = ROOT / "build" / "mutants" / ("base_" + test.replace("/", "_"))
+        if work.exists():
+            shutil.rmtree(work)
+        work.mkdir(parents=True)
+        for name in COPY_DIRS:
+            shutil.copytree(ROOT / name, work / name, ignore=shutil.ignore_patterns("__pycache__"))
+        return test, classify(work, test, args.timeout)
+
+    tests = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        bases = dict(pool.map(baseline, tests))
+    broken = [test for test, outcome in bases.items() if outcome != "survived"]
+    for test in tests:
+        print(f"baseline {test:<18} {'passes' if test not in broken else 'FAILS: ' + bases[test]}")
+    if broken:
+        print("FAIL: mutants need tests that pass on the design: " + ", ".join(broken))
+        return 1
+
     def one(row):
         work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
-        return row, prepare(row, work) or classify(work, row["test"], args.timeout)
+        outcome = prepare(row, work) or classify(work, row["test"], args.timeout)
+        if outcome == "survived" and row["id"] in proofs:
+            outcome = prove(row, work, proofs[row["id"]], args.jobs)
+        return row, outcome
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -104,10 +154,11 @@ def main():
     if len(waived) > 2:
         print(f"FAIL: {len(waived)} waivers, at most two are allowed")
         return 1
-    killed = sum(1 for _, o in results if o == "killed")
-    bad = [r["id"] for r, o in results if o != "killed" and r["id"] not in waived]
+    done = ("killed", "proved-equivalent")
+    killed = sum(1 for _, o in results if o in done)
+    bad = [r["id"] for r, o in results if o not in done and r["id"] not in waived]
     for row, outcome in results:
-        if outcome != "killed" and row["id"] in waived:
+        if outcome not in done and row["id"] in waived:
             print(f"mutant {row['id']:>3} waived ({outcome}): {waived[row['id']]}")
     print(f"{killed} passed, {len(results) - killed} failed")
     if bad:
