@@ -86,8 +86,8 @@ module vy_link_rx
   assign lane_ok = header.lane == lane_t'(LANE);
 
   // A frame ends at tlast, or at word 57 without it, after which the parse
-  // hunts for the next tlast. A wrong marker hunts at once, and that frame
-  // reports no end.
+  // hunts for the next tlast. A frame with a wrong marker is parsed for its
+  // length like any other, and its rows stay out of the FIFO.
   assign frame_end = (is_header || is_body) && (word_last_q || is_trailer);
   assign length_error = !(is_trailer && word_last_q);
   assign crc_error = is_trailer && (word_q != ~crc_q);
@@ -101,7 +101,7 @@ module vy_link_rx
         PARSE_HEADER: begin
           index_d = INDEX_W'(1);
           if (!word_last_q) begin
-            parse_d = marker_ok ? PARSE_BODY : PARSE_HUNT;
+            parse_d = PARSE_BODY;
           end
         end
         PARSE_BODY: begin
@@ -147,6 +147,7 @@ module vy_link_rx
   // EVENTS TO THE ALIGNER
   logic header_q;
   logic header_ok_q;
+  logic marker_ok_q;
   logic [SLOT_W-1:0] slot_q;
   bcid_t bcid_q;
   logic frame_end_q;
@@ -174,10 +175,12 @@ module vy_link_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       header_ok_q <= 1'b0;
+      marker_ok_q <= 1'b0;
       slot_q      <= '0;
       bcid_q      <= '0;
     end else if (is_header) begin
       header_ok_q <= marker_ok && lane_ok;
+      marker_ok_q <= marker_ok;
       slot_q      <= header.slot;
       bcid_q      <= header.bcid;
     end
@@ -193,7 +196,7 @@ module vy_link_rx
   logic fifo_full;
   logic [FIFO_ENTRY_W-1:0] fifo_head;
 
-  assign keep = (header_q ? align_i.take : keep_q) && !align_i.drop;
+  assign keep = (header_q ? align_i.take && marker_ok_q : keep_q) && !align_i.drop;
   assign push_request = is_row && !word_last_q && keep;
   assign fifo_push = push_request && (!fifo_full || align_i.pop);
   assign overflow = push_request && fifo_full && !align_i.pop;
