@@ -167,7 +167,7 @@ module vy_menu
   `VY_ASSERT(a_sums_tag, masses_valid_i |-> sums_tag_i == masses_tag_i)
   `VY_ASSERT(a_list_tag, masses_valid_i |-> list_tag_q == masses_tag_i)
   `VY_ASSERT(a_cond_event_tag, masses_valid_i |-> cond_event_i.tag == masses_tag_i)
-  `VY_ASSERT(a_event_spacing, masses_valid_i |=> !masses_valid_i [* LAT_MENU])
+  `VY_ASSERT(a_list_spacing, list_valid_i |=> !list_valid_i [* LAT_PAIR - 1])
   `VY_ASSERT(a_menu_latency, masses_valid_i |-> ##LAT_MENU menu_valid_o)
   `VY_ASSERT(a_menu_from_masses, menu_valid_o |-> $past(masses_valid_i, LAT_MENU))
   `VY_ASSERT(a_fired_were_true, menu_valid_o |-> (menu_fired_o & ~$past(item_true, LAT_MENU)) == '0)

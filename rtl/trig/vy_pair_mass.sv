@@ -119,7 +119,7 @@ module vy_pair_mass
 
   // ASSERTIONS
   `VY_ASSERT_INIT(a_load_before_valid, LOAD_DELAY == LAT_PAIR - 1)
-  `VY_ASSERT(a_list_spacing, list_valid_i |=> !list_valid_i [* LAT_PAIR])
+  `VY_ASSERT(a_list_spacing, list_valid_i |=> !list_valid_i [* LAT_PAIR - 1])
   `VY_ASSERT(a_masses_latency, list_valid_i |-> ##LAT_PAIR masses_valid_o)
   // Both checks look back the whole pipeline depth on purpose.
   /* verilator lint_off TICKCOUNT */

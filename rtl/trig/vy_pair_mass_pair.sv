@@ -25,8 +25,6 @@ module vy_pair_mass_pair
   localparam int unsigned FACTOR_MANT_W = M2_MANT_W;
   localparam int unsigned FACTOR_ZEROS_W = $clog2(FACTOR_W + 1);
   localparam int unsigned COS_SHIFT = ALIGN_FRACTION_BITS - COS_FRACTION_BITS;
-  localparam int unsigned SPLIT_W = FACTOR_MANT_W / 2;
-  localparam int unsigned PARTIAL_W = PRODUCT_MANT_W + SPLIT_W;
   localparam int unsigned FULL_W = PRODUCT_MANT_W + FACTOR_MANT_W;
   localparam int unsigned CODE_EXP_W = 8;  // signed, -9 to 55
   localparam int unsigned CODE_EXP_MAX = (1 << M2_EXP_W) - 2;
@@ -153,33 +151,74 @@ module vy_pair_mass_pair
                          code_exp_t'(factor_zeros);
   end
 
-  // STAGES 5 AND 6: MANTISSA PRODUCT IN TWO HALVES
-  logic      [PARTIAL_W-1:0] s5_partial_low_q;
-  logic      [PARTIAL_W-1:0] s5_partial_high_q;
+  // STAGES 5 AND 6: MANTISSA PRODUCT
+  // The 18 partial products are reduced to a sum and a carry row with
+  // explicit 3:2 compressors, and the carry-propagate add waits for the next
+  // stage. A multiplier with its own final adder in one stage missed the clock.
+  typedef logic [FULL_W-1:0] product_row_t;
+
+  function automatic logic [1:0][FULL_W-1:0] compress(input product_row_t a, input product_row_t b,
+                                                      input product_row_t c);
+    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
+  endfunction
+
+  product_row_t [FACTOR_MANT_W-1:0] partial;
+  product_row_t [             11:0] level1;
+  product_row_t [              7:0] level2;
+  product_row_t [              5:0] level3;
+  product_row_t [              3:0] level4;
+  product_row_t [              2:0] level5;
+  product_row_t [              1:0] level6;
+
+  always_comb begin
+    for (int i = 0; i < FACTOR_MANT_W; i++) begin
+      partial[i] = s4_factor_mant_q[i] ? product_row_t'(s4_product_mant_q) << i : '0;
+    end
+    for (int g = 0; g < 6; g++) begin
+      level1[2*g+:2] = compress(partial[3*g], partial[3*g+1], partial[3*g+2]);
+    end
+    for (int g = 0; g < 4; g++) begin
+      level2[2*g+:2] = compress(level1[3*g], level1[3*g+1], level1[3*g+2]);
+    end
+    for (int g = 0; g < 2; g++) begin
+      level3[2*g+:2] = compress(level2[3*g], level2[3*g+1], level2[3*g+2]);
+    end
+    level3[5:4] = level2[7:6];
+    for (int g = 0; g < 2; g++) begin
+      level4[2*g+:2] = compress(level3[3*g], level3[3*g+1], level3[3*g+2]);
+    end
+    level5[1:0] = compress(level4[0], level4[1], level4[2]);
+    level5[2]   = level4[3];
+    level6      = compress(level5[0], level5[1], level5[2]);
+  end
+
+  product_row_t              s5_sum_q;
+  product_row_t              s5_carry_q;
   logic                      s5_valid_q;
   logic                      s5_force_zero_q;
   logic                      s5_force_ones_q;
-  logic      [   DETA_W-1:0] s5_deta_q;
+  logic         [DETA_W-1:0] s5_deta_q;
   code_exp_t                 s5_exp_q;
-  logic      [   FULL_W-1:0] s6_full_q;
+  product_row_t              s6_full_q;
   logic                      s6_valid_q;
   logic                      s6_force_zero_q;
   logic                      s6_force_ones_q;
-  logic      [   DETA_W-1:0] s6_deta_q;
+  logic         [DETA_W-1:0] s6_deta_q;
   code_exp_t                 s6_exp_q;
 
   always_ff @(posedge clk_i) begin
-    s5_partial_low_q  <= s4_product_mant_q * s4_factor_mant_q[SPLIT_W-1:0];
-    s5_partial_high_q <= s4_product_mant_q * s4_factor_mant_q[FACTOR_MANT_W-1:SPLIT_W];
-    s5_valid_q        <= s4_valid_q;
-    s5_force_zero_q   <= s4_force_zero_q;
-    s5_force_ones_q   <= s4_force_ones_q;
-    s5_deta_q         <= s4_deta_q;
-    s5_exp_q          <= s4_exp_q;
+    s5_sum_q        <= level6[0];
+    s5_carry_q      <= level6[1];
+    s5_valid_q      <= s4_valid_q;
+    s5_force_zero_q <= s4_force_zero_q;
+    s5_force_ones_q <= s4_force_ones_q;
+    s5_deta_q       <= s4_deta_q;
+    s5_exp_q        <= s4_exp_q;
   end
 
+  // The true product is below 2^42, so the sum of the two rows modulo 2^42 is exact.
   always_ff @(posedge clk_i) begin
-    s6_full_q       <= FULL_W'(s5_partial_low_q) + (FULL_W'(s5_partial_high_q) << SPLIT_W);
+    s6_full_q       <= s5_sum_q + s5_carry_q;
     s6_valid_q      <= s5_valid_q;
     s6_force_zero_q <= s5_force_zero_q;
     s6_force_ones_q <= s5_force_ones_q;

@@ -20,16 +20,43 @@ module vy_pair_mass_windows
   localparam int unsigned GROUP_SIZE = 6;
   localparam int unsigned N_GROUPS = N_PAIRS / GROUP_SIZE;  // 11, padded to 12
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_SIZE + 1);
-  localparam int unsigned MAX_L1 = N_PAIRS / 2;  // 33
-  localparam int unsigned MAX_L2 = (MAX_L1 + 1) / 2;  // 17
-  localparam int unsigned MAX_L3 = (MAX_L2 + 1) / 2;  // 9
-  localparam int unsigned MAX_L4 = (MAX_L3 + 1) / 2;  // 5
-  localparam int unsigned MAX_L5 = (MAX_L4 + 1) / 2;  // 3
+  localparam int unsigned MAX_L1 = (N_PAIRS + 3) / 4;  // 17
+  localparam int unsigned MAX_L2 = (MAX_L1 + 3) / 4;  // 5
+  localparam int unsigned PAD_L1 = 4 * MAX_L1 - N_PAIRS;
+  localparam int unsigned PAD_L2 = 4 * MAX_L2 - MAX_L1;
 
   typedef logic [N_GROUPS:0][GROUP_COUNT_W-1:0] group_counts_t;
 
   function automatic m2_code_t max2(input m2_code_t a, input m2_code_t b);
     return (a > b) ? a : b;
+  endfunction
+
+  // Maximum of four by six compares in parallel and a one-hot select, about
+  // half the delay of two levels of max2.
+  function automatic m2_code_t max4(input m2_code_t [3:0] codes);
+    logic ab;
+    logic ac;
+    logic ad;
+    logic bc;
+    logic bd;
+    logic cd;
+    logic [3:0] pick;
+    m2_code_t result;
+    ab = codes[0] >= codes[1];
+    ac = codes[0] >= codes[2];
+    ad = codes[0] >= codes[3];
+    bc = codes[1] >= codes[2];
+    bd = codes[1] >= codes[3];
+    cd = codes[2] >= codes[3];
+    pick[0] = ab && ac && ad;
+    pick[1] = !ab && bc && bd;
+    pick[2] = !ac && !bc && cd;
+    pick[3] = !ad && !bd && !cd;
+    result = '0;
+    for (int k = 0; k < 4; k++) begin
+      result = result | (codes[k] & {M2_W{pick[k]}});
+    end
+    return result;
   endfunction
 
   function automatic logic [WIN_COUNT_W-1:0] sum_groups(input group_counts_t counts);
@@ -44,12 +71,12 @@ module vy_pair_mass_windows
     return WIN_COUNT_W'(level2[0]) + WIN_COUNT_W'(level2[1]) + WIN_COUNT_W'(level2[2]);
   endfunction
 
-  // STAGE 1: WINDOW HITS AND FIRST MAXIMUM LEVELS
+  // STAGE 1: WINDOW HITS AND FIRST MAXIMUM LEVEL
   logic     [N_WINDOWS-1:0][N_PAIRS-1:0] hit;
-  m2_code_t [     MAX_L1:0]              max_level1;  // zero pad on top
-  m2_code_t [   MAX_L2-1:0]              max_level2;
+  m2_code_t [ 4*MAX_L1-1:0]              codes_padded;
+  m2_code_t [   MAX_L1-1:0]              max_level1;
   logic     [N_WINDOWS-1:0][N_PAIRS-1:0] hit_q;
-  m2_code_t [   MAX_L2-1:0]              max_level2_q;
+  m2_code_t [   MAX_L1-1:0]              max_level1_q;
 
   always_comb begin
     for (int w = 0; w < N_WINDOWS; w++) begin
@@ -61,30 +88,26 @@ module vy_pair_mass_windows
     end
   end
 
+  assign codes_padded = {(PAD_L1 * M2_W)'(0), code_i};
+
   always_comb begin
-    max_level1[MAX_L1] = '0;
     for (int i = 0; i < MAX_L1; i++) begin
-      max_level1[i] = max2(code_i[2*i], code_i[2*i+1]);
-    end
-    for (int i = 0; i < MAX_L2; i++) begin
-      max_level2[i] = max2(max_level1[2*i], max_level1[2*i+1]);
+      max_level1[i] = max4(codes_padded[4*i+:4]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     hit_q        <= hit;
-    max_level2_q <= max_level2;
+    max_level1_q <= max_level1;
   end
 
-  // STAGE 2: COUNTS AND MORE MAXIMUM LEVELS
+  // STAGE 2: COUNTS AND SECOND MAXIMUM LEVEL
   group_counts_t [N_WINDOWS-1:0]                  group_count;
   logic          [N_WINDOWS-1:0][WIN_COUNT_W-1:0] count;
-  m2_code_t      [     MAX_L2:0]                  max_level2_padded;
-  m2_code_t      [     MAX_L3:0]                  max_level3;  // zero pad on top
-  m2_code_t      [     MAX_L4:0]                  max_level4;  // zero pad on top
-  m2_code_t      [   MAX_L5-1:0]                  max_level5;
+  m2_code_t      [ 4*MAX_L2-1:0]                  level1_padded;
+  m2_code_t      [   MAX_L2-1:0]                  max_level2;
   logic          [N_WINDOWS-1:0][WIN_COUNT_W-1:0] count_q;
-  m2_code_t      [   MAX_L5-1:0]                  max_level5_q;
+  m2_code_t      [   MAX_L2-1:0]                  max_level2_q;
 
   always_comb begin
     for (int w = 0; w < N_WINDOWS; w++) begin
@@ -98,30 +121,22 @@ module vy_pair_mass_windows
     end
   end
 
-  assign max_level2_padded = {M2_W'(0), max_level2_q};
+  assign level1_padded = {(PAD_L2 * M2_W)'(0), max_level1_q};
 
   always_comb begin
-    max_level3[MAX_L3] = '0;
-    for (int i = 0; i < MAX_L3; i++) begin
-      max_level3[i] = max2(max_level2_padded[2*i], max_level2_padded[2*i+1]);
-    end
-    max_level4[MAX_L4] = '0;
-    for (int i = 0; i < MAX_L4; i++) begin
-      max_level4[i] = max2(max_level3[2*i], max_level3[2*i+1]);
-    end
-    for (int i = 0; i < MAX_L5; i++) begin
-      max_level5[i] = max2(max_level4[2*i], max_level4[2*i+1]);
+    for (int i = 0; i < MAX_L2; i++) begin
+      max_level2[i] = max4(level1_padded[4*i+:4]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     count_q      <= count;
-    max_level5_q <= max_level5;
+    max_level2_q <= max_level2;
   end
 
-  // STAGE 3: LAST MAXIMUM LEVELS
+  // STAGE 3: LAST MAXIMUM LEVEL
   assign win_count_o = count_q;
-  assign max_code_o  = max2(max2(max_level5_q[0], max_level5_q[1]), max_level5_q[2]);
+  assign max_code_o  = max2(max4(max_level2_q[3:0]), max_level2_q[4]);
 
   // ASSERTIONS
   // The hit registers have no reset and hold X until the first codes arrive.

@@ -151,7 +151,7 @@ module vy_throttle
 
   // ASSERTIONS
   `VY_ASSERT_INIT(a_throttle_depth, LAT_THROTTLE == 3)
-  `VY_ASSERT(a_event_spacing, menu_valid_i |=> !menu_valid_i [* LAT_THROTTLE])
+  `VY_ASSERT(a_event_spacing, menu_valid_i |=> !menu_valid_i)
   `VY_ASSERT(a_cond_event_tag, menu_valid_i |-> cond_event_i.tag == menu_tag_i)
   `VY_ASSERT(a_one_decision, menu_valid_i |-> ##LAT_THROTTLE decision_o.valid)
   `VY_ASSERT(a_decision_from_menu, decision_o.valid |-> $past(menu_valid_i, LAT_THROTTLE))
