@@ -29,15 +29,11 @@ module vy_window_rowdelay
   typedef logic [ADDR_W-1:0] addr_t;
 
   // Rows of one parity fill their bank in turn, slot (row / 2) mod depth.
-  function automatic addr_t [N_ROW_CODES-1:0] slot_table();
-    addr_t [N_ROW_CODES-1:0] table_out;
-    for (int unsigned row = 0; row < N_ROW_CODES; row++) begin
-      table_out[row] = addr_t'((row / 2) % BANK_DEPTH);
-    end
-    return table_out;
-  endfunction
+  addr_t [N_ROW_CODES-1:0] slot_of_row;
 
-  localparam addr_t [N_ROW_CODES-1:0] SLOT_OF_ROW = slot_table();
+  for (genvar row = 0; row < N_ROW_CODES; row++) begin : g_slot
+    assign slot_of_row[row] = addr_t'((row / 2) % BANK_DEPTH);
+  end
 
   // REQUESTS
   // The row DISTANCE back has the other parity, so it is read from the bank
@@ -62,7 +58,7 @@ module vy_window_rowdelay
     assign read_here       = rd_en && (rd_row[0] == 1'(bank));
     assign bank_en[bank]   = write_here || read_here;
     assign bank_we[bank]   = write_here;
-    assign bank_addr[bank] = write_here ? SLOT_OF_ROW[wr_row_i] : SLOT_OF_ROW[rd_row];
+    assign bank_addr[bank] = write_here ? slot_of_row[wr_row_i] : slot_of_row[rd_row];
 
     vy_ram_1p #(
         .DEPTH      (BANK_DEPTH),
