@@ -148,9 +148,9 @@ About 8,700 flops sit in this unit, 6,016 of them in the buffer.
 Timing
 ------
 
-We ran synthesis of each unit alone on the ASAP7 RVT slow-corner libraries at
+Each unit was synthesized alone on the ASAP7 RVT slow-corner libraries at
 2.772 ns, with a third of the period on every port, at low and medium effort.
-These are unit runs without layout, not sign-off.
+These are unit results without layout, not sign-off.
 
 ==============  ============  =========================  ================================
 unit            registers     worst slack (low/medium)   latest path by layout estimate
@@ -160,11 +160,20 @@ unit            registers     worst slack (low/medium)   latest path by layout e
 ==============  ============  =========================  ================================
 
 The synthesis layout estimate leaves 178 ps (low) and 128 ps (medium) for
-``vy_ctrl`` and 177 ps and 288 ps for ``vy_jet_out``. The ``vy_ctrl`` result
-moves with small RTL changes. One medium run during the spy register work
-left only 9 ps, on the ``COUNTER_CLEAR`` pulse, which fans out to about 5,300
-counter flops. If that path shows up in the full build, the clear should be
-registered once more per counter group.
+``vy_ctrl`` and 177 ps and 288 ps for ``vy_jet_out``. The ``vy_ctrl`` margin
+moves with small RTL changes, and one earlier medium build left only 9 ps on
+the ``COUNTER_CLEAR`` pulse, which fans out to about 5,300 counter flops. If
+that path shows up in the full build, the clear should be registered once
+more per counter group.
+
+Checks
+------
+
+Both units pass Verilator ``-Wall`` and slang alone and in the top level, and
+the structural check of synthesis finds no latch, loop or undriven net. The
+unit tests in ``dv/tests/unit/ctrl`` and ``dv/tests/unit/jet_out`` cover them,
+and the top-level tests in ``dv/tests/top`` run them with every assertion
+below enabled.
 
 Assertions
 ----------

@@ -15,11 +15,11 @@ units, fed with the same tower rows:
   row into 18 slots. Its last four stages follow the window unit, so it adds
   4 clocks.
 
-We moved one clock of the planned 11 plus 5 into the window unit, which
-registers its input before the line buffer. Nothing stalls. The rows of an
-event must arrive back to back from row 0 to row 55, and the next event may
-start once the 7 flush rows of the window unit are in (it starts 25 clocks
-later in the chip).
+The window unit registers its input before the line buffer, so the split
+is 12 plus 4 rather than the 11 plus 5 of the latency budget. Nothing
+stalls. The rows of an event must arrive back to back from row 0 to row 55,
+and the next event may start once the 7 flush rows of the window unit are in
+(in the chip it starts 25 clocks later).
 
 Files:
 
@@ -192,22 +192,31 @@ assertion                             checks
 ``a_candidates_in_rows``              candidates appear only on valid rows 0 to 55
 ====================================  ========================================================
 
-Storage and timing
-------------------
+Storage
+-------
 
 ====================  ===============  =============================================
 storage               bits             held in
 ====================  ===============  =============================================
-line buffer           2 x 5 x 720      RAM wrapper (flops at this size)
+line buffer           2 x 5 x 720      RAM wrapper (3 macros of 64 x 256 per bank)
 strip delay line      2 x 6 x 1,080    RAM wrapper (5 macros of 64 x 256 per bank)
 window pipeline       about 15,600     flops
 tower test            about 8,400      flops
 pile-up and output    about 8,300      flops
 ====================  ===============  =============================================
 
-We synthesized the unit alone at the slow corner with the macros of the
-strip delay line as black boxes with their timing models. It has about
-142,000 cells, 39,000 of them registers, and meets the 2,772 ps clock with
-84 ps to spare by the estimate of the layout, in a build traded for area.
-The longest path is the row maximum of the tower test. The unit has not yet
-been placed and routed.
+Checks
+------
+
+* Lint with Verilator (``-Wall``) and slang reports no warning, for the flop
+  build and for the build on PDK macros.
+* Synthesis of the unit alone at the slow corner, with the line buffer and
+  strip delay macros as black boxes carrying their timing models, gives about
+  115,000 cells, 30,000 of them registers. It meets the 2,772 ps clock with
+  about 100 ps to spare by the estimate of the layout, in a build traded for
+  area. The longest path is the 9-row column sum. The unit has not yet been
+  placed and routed.
+* The unit testbench in ``dv/tests/unit/jet_finder`` compares every candidate
+  row with the reference model, and the top-level tests in ``dv/tests/top``
+  run the unit inside the chip. Under Verilator these tests reach every line
+  and branch coverage point of the five files of the unit.

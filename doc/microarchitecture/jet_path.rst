@@ -266,22 +266,10 @@ Each unit passes Verilator ``-Wall`` and slang with the file lists above,
 apart from Verilator's unused-parameter warnings on the shared package. The
 waivers in the RTL are inline with their reasons.
 
-We ran throwaway simulations of each unit on the simulator, from random
-register state and with the assertions on, against a separate Python
-evaluation of the specification:
-
-* calibration: identity after reset, a write in the first clocks after reset,
-  all 1,024 LUT fields written and read back, random events in both banks with
-  random entries (negative results, overflow, saturated candidates), and
-  reads and writes started at every clock of an event (longest time from
-  request to ack 59 clocks for a read and 60 for a write);
-* sorting: 40 random events with ET ties, empty rows and rows of 14 jets,
-  dense events, all jets in row 55 or in rows 0 and 1, and events back to back
-  with 1 to 56 rows;
-* sums: 300 random lists, both banks, some lists 1 to 12 clocks apart.
-
-These runs are not the project tests, which are written separately from the
-specification.
+The unit testbenches ``dv/tests/unit/jet_calib``, ``dv/tests/unit/jet_sort``
+and ``dv/tests/unit/energy_sums`` cover the three units, and the top-level
+tests in ``dv/tests/top`` run them end to end. The verification documents
+list what each test covers.
 
 Synthesis of each unit alone at the ASAP7 slow corner (RVT cells, 2.772 ns,
 LUT macros from their Liberty model) met the clock by the layout estimate:
@@ -291,7 +279,7 @@ unit                 cells   registers  latest path
 ===================  ======  =========  =============================================
 ``vy_jet_calib``     32,700  3,490      table request to the LUT write data
 ``vy_jet_sort``      36,200  4,440      final merge, accumulator select to place count
-``vy_energy_sums``   23,500  4,470      cos table register to the 9x18 product
+``vy_energy_sums``   23,700  4,470      selected ET register to the 9x18 product
 ===================  ======  =========  =============================================
 
 The builds trade spare time for area. The estimate gives about 1.4 ns of

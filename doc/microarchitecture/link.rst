@@ -86,6 +86,7 @@ The parse has three states:
 
 Every header gives exactly one frame-end event, and the aligner pairs an end
 with the latest header.
+
 The CRC register starts at ``0xFFFFFFFF`` with the header and takes one word
 per clock, bit 0 first, which is zlib's reflected CRC-32 over the words taken
 little-endian. The trailer must equal the inverted register.
@@ -133,7 +134,8 @@ the search with ``q`` = 0.
 
 The expected crossing ID of each event is loaded at its phase 0 from a
 register that is then advanced by 9 modulo ``ORBIT``. The advance subtracts
-``ORBIT`` at most once, so ``ORBIT`` must be at least 9.
+``ORBIT`` at most once, which is why the specification asks for ``ORBIT`` of
+at least 9.
 
 Lock search
 -----------
@@ -289,33 +291,27 @@ do. The proof is run from its folder with ``sby -f aligner.sby``. It reads
 internal names of ``vy_aligner`` (``event_start``, ``state_q``, ``phase_q``,
 ``arrival_q`` and the read registers), which must be kept in step with it.
 
-Verification status
--------------------
+Checks
+------
 
 Lint with Verilator ``-Wall`` and slang is clean for ``vy_aligner`` and
 ``vy_link_rx`` apart from unused parameters of the shared package. The
 design-rule lint of synthesis finds no latch, loop or undriven net.
 
-Two throwaway cocotb tests fed frames built in Python (zlib CRC) into 36
-receivers and the aligner, from random initial register state and with the
-assertions on:
+The unit has no testbench of its own. The top-level tests cover it:
 
-* a directed test of the lock, the release phases, the data of good lanes,
-  the verdicts of CRC, header, slot, lane number, length, missing ``tlast``,
-  late, excess and disabled lanes, a gap within the skew limit, RESYNC and RUN
-  clear in mid-traffic, crossing IDs wrapping at ``ORBIT`` (3,564 and 100) and
-  the lock without enabled lanes,
-* a random traffic test over 40 events per run, with skews from -4 to 16,
-  gaps, missing, short and unterminated frames, bad CRC, crossing ID, marker
-  and slot, against a verdict model of its own (5 seeds, about 6,000 lane
-  verdicts and the released data, all equal),
-* a random test of the lock against a Python model of the Lock section, with
-  random skews, offset crossing IDs, silent lanes, bad CRCs, crossing IDs
-  above ``ORBIT`` and late starts that need a second search (96 scenarios on
-  four seeds, all equal to the model).
+* ``dv/tests/top/link``: skew limits, the trailer deadline, missing frames,
+  a wrong crossing ID in mid-run, frame errors, RUN set at every phase, the
+  lock with jitter, late, bad-CRC and wrong-ID lanes, disabled lanes, ORBIT,
+  and the lock without enabled lanes,
+* ``dv/tests/top/run_control``: RESYNC and RUN clear at each release row, and
+  a reset in mid-traffic,
+* ``dv/tests/top/e2e``: latency of every event, back-to-back throughput and
+  random traffic through the whole chain.
 
-The project's top-level link, run-control and end-to-end tests pass on
-seed 1. The formal proof above passes. A synthesis of the 36 receivers and the aligner at the slow corner (RVT
+The formal proof above completes with both tasks passing.
+
+A synthesis of the 36 receivers and the aligner at the slow corner (RVT
 cells, frame store on the 64 x 256 macros) gave about 122,000 cells, 29,500
 of them flops, and met 2.772 ns with about 220 ps to spare by the layout
 estimate, the worst paths being a lane enable input (500 ps input delay)

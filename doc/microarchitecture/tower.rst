@@ -68,13 +68,6 @@ The conditioning rules and their order are those of the specification. A
 tower that is zeroed (bad lane, parity error, manual or auto-mask) carries
 ET 0 and no saturation flag.
 
-Synthesis of the unit alone at the ASAP7 slow corner (RVT cells, macros from
-their Liberty models) met the 2.772 ns clock by its layout estimate, with
-48,700 cells of which 9,100 are registers. The latest path runs from the
-eta scale register through the 72 scale multipliers at t+1. The estimate
-suggests about 1.2 ns of slack for a build aimed at speed. No layout has
-been run.
-
 Event result
 ------------
 
@@ -265,19 +258,13 @@ the 56 rows and is acknowledged 58 clocks after it was raised. Words outside
 the map of the specification read zero, and so do address bits 13:12.
 
 After reset the RAM is cleared in 56 clocks, so the buffer reads zero before
-the first capture, and ``armed_o``, ``captured_o``, the verdicts and the tag
-are zero. No row can arrive during the clear because the aligner waits for
-``INIT_DONE``. Assertions check that the RAM sees one access per clock, that
-``link_stats_i.valid`` comes with row 0, that captured rows are consecutive,
-and that ``captured_o`` rises and ``armed_o`` falls only at the end of a
-capture.
-
-We linted ``vy_spy`` like the conditioner and ran a throwaway smoke test
-(``build/tower/spy``) with and without the macro models. It checked every
-word of two captures against the word map, capture by crossing ID, the
-arming rules above, zero content after reset and the read wait during a
-capture. Synthesis of the unit alone at the slow corner met the clock by its
-layout estimate.
+the first capture. A read raised during the clear waits for its end, which is
+within the one-event bound on read waits. ``armed_o``, ``captured_o``, the
+verdicts and the tag are zero after reset. No row can arrive during the
+clear because the aligner waits for ``INIT_DONE``. Assertions check that the
+RAM sees one access per clock, that ``link_stats_i.valid`` comes with row 0,
+that captured rows are consecutive, and that ``captured_o`` rises and
+``armed_o`` falls only at the end of a capture.
 
 Assertions
 ----------
@@ -300,17 +287,29 @@ assertion                       checks
 ``a_ack_one_clock``             acknowledgements last one clock and only answer a request
 ==============================  ================================================================
 
-Verification status
--------------------
+Checks
+------
 
-We linted the unit with Verilator ``-Wall`` and slang, with and without the
-ASAP7 macro models, and ran the structural check of synthesis and the
-synthesis above on it. A
-throwaway cocotb smoke test (``build/tower/smoke``, not part of the project)
-ran 24 events from random initial register state with assertions on. It
-compared every conditioned tower, ``event_o`` and ``stats_o`` with a small
-model of the specification, with random scale factors, lane errors, parity
-errors, saturated towers, a hot tower, a bank with ``HOT_ENABLE`` clear, a
-clear request, manual mask writes and hot-tower reads, and measured the
-longest table waits above. The project's own tests and reference model are
-the verifiers' work.
+Verilator ``-Wall`` and slang report no warnings on ``vy_tower.f`` (top
+``vy_tower_cond``) and on ``vy_spy.f`` (top ``vy_spy``), in the flop build and
+with the ASAP7 macro models. The structural check of synthesis finds no latch,
+loop, or undriven or multiply driven net in either unit.
+
+Synthesis of each unit alone at the ASAP7 slow corner (RVT cells, macros from
+their Liberty models) meets the 2.772 ns clock by its layout estimate:
+
+=================  =======  =========  ==================================================
+unit               cells    registers  latest path
+=================  =======  =========  ==================================================
+``vy_tower_cond``  48,700   9,100      eta scale register through the scale multipliers
+``vy_spy``         2,600    194        armed flag to the macro address
+=================  =======  =========  ==================================================
+
+For ``vy_tower_cond`` the estimate suggests about 1.2 ns of slack in a build
+aimed at speed. No layout has been run.
+
+The unit tests in ``dv/tests/unit/tower_cond`` cover the conditioner and the
+monitor (random events, a corrupt lane inside the hot-tower window, a stuck
+saturation bit, ``HOT_ENABLE`` clear and the clear request, and a reset in
+mid-traffic). The spy buffer is covered at the top level by
+``dv/tests/top/spy``.

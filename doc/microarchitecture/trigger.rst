@@ -4,9 +4,10 @@ Pair masses, menu and throttle
 The back end of the event path is three fixed pipelines. The pair-mass engine
 takes the sorted jet list, the menu combines the masses with the sums and the
 quality flags into 32 item bits, and the throttle turns those bits into the
-decision. None of them stalls. Each reads the settings bank named in its
-event tag, and each expects events at least its own depth apart, which the
-81-clock event spacing always gives.
+decision. None of them stalls, and each reads the settings bank named in its
+event tag. The pair-mass engine and the menu need list pulses at least 11
+clocks apart and the throttle needs menu results at least 2 clocks apart.
+The 81-clock event spacing always gives both.
 
 =================  =========================  =============  ===================
 unit               starts on                  clocks         result
@@ -59,9 +60,9 @@ The tables live in ``vy_mass_tables_pkg``, which
 ``scripts/gen_mass_tables.py`` writes with the rounding rules of the
 specification. Each table is padded to 64 entries with zeros so that every
 6-bit index reads a defined value. The invalid-pair path also forces both
-indexes to zero. The generator was checked against 200-bit arithmetic. No
-entry lies within 8e-4 of a rounding or exponent boundary, so float64 and
-exact evaluation agree.
+indexes to zero. The generator stops if any entry lies within 1e-6 of a
+rounding or exponent boundary, where float64 and exact evaluation could
+disagree. The closest entry is 8e-4 away.
 
 The 24x18 multiply has its two stages as carry-save reduction and final
 add. The reduction is written as explicit 3:2 compressors (six levels from 18
@@ -149,8 +150,8 @@ eligible item), and several can be set together.
 Choices where the specification is open
 ---------------------------------------
 
-We made these choices. Each also stands as a question to the specification
-owner.
+We made these choices. Each is also raised as an open question on the
+specification.
 
 * ``RULE_MAX`` of 0 on an enabled rule blocks every accept. A value above 16
   acts as 16, so a rule never lets more through than programmed.
@@ -210,17 +211,19 @@ for the newest 1, 2 and 3 events with the level added
 (``level + charged <= (j + 1) * CREDIT + DEPTH``), and with those the proof
 closes by k-induction at depth 2 in about 30 seconds. The ``cover`` task
 shows a charge that empties a full bucket and a window that takes more bytes
-than the depth. A clamp that lets the level pass the depth by one, and a
-charge that leaves one byte behind, each make the proof fail. The depth rule
+than the depth. The depth rule
 of the specification is not needed for these bounds, so the harness does not
 assume it.
 
-Implementation results
-----------------------
+Checks
+------
+
+Verilator ``-Wall`` and slang report nothing in these files. The warnings
+left in a unit-level Verilator run are unused parameters of ``vy_pkg``.
 
 Each unit was synthesized alone with the project synthesis script (ASAP7
-slow corner, RVT, 2,772 ps, ideal clocks) from the current RTL. Synthesis
-traded spare time for area. The slack column is the worst endpoint.
+slow corner, RVT, 2,772 ps, ideal clocks). Synthesis traded spare time for
+area. The slack column is the worst endpoint.
 
 ===============================  ========  =========  ==========
 unit                             cells     registers  slack (ps)
@@ -231,14 +234,12 @@ unit                             cells     registers  slack (ps)
 ===============================  ========  =========  ==========
 
 The worst paths are the 16x16 ET products of the first pair stage, the
-prescaler update and the bucket charge.
+prescaler update and the bucket charge. The full-chip synthesis has not been
+repeated since the multiply and maximum trees took their present form.
 
-Verilator ``-Wall`` and slang report nothing in these files. The warnings
-left in a unit-level Verilator run are unused parameters of ``vy_pkg``. We
-checked the three units in throwaway simulations against a small model written
-from the specification: 300 random pair-mass events with random windows, 600
-random menu events with random settings, the 1,500-byte, 12-per-tick
-throttle case (accepts every 125 events after the first at event 124) and
-1,600 random throttle events. We have not run the project testbenches or
-coverage on these units, and the full-chip synthesis has not been repeated
-since the timing changes.
+The unit testbenches in ``dv/tests/unit/pair_mass``, ``dv/tests/unit/menu``
+and ``dv/tests/unit/throttle`` pass in the ci suite (seed 1) and the long
+suite (seeds 2 and 3). They cover the smallest mass pair, the saturated pair
+at dEta 55, lists 11 clocks apart, prescaler ratio changes, the 125-event
+steady state, depth and credit edges, trigger rules, busy and the veto causes,
+and a reset in mid-event for each unit. Coverage has not been measured.
