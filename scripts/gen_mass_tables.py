@@ -14,17 +14,30 @@ MANT_W = 18
 MANT_MAX = (1 << MANT_W) - 1
 ALIGN_BITS = 26
 COS_FRACTION_BITS = 16
+# Entries this close to a rounding or exponent boundary could differ between
+# float64 and exact evaluation, so the script refuses them.
+BOUNDARY_MARGIN = 1e-6
 
 
 def round_half_up(value):
+    fraction = value - math.floor(value)
+    if abs(fraction - 0.5) < BOUNDARY_MARGIN:
+        raise SystemExit(f"table value {value!r} is too close to a rounding boundary")
     return math.floor(value + 0.5)
+
+
+def floor_log2(value):
+    exact = math.log2(value)
+    if abs(exact - round(exact)) < BOUNDARY_MARGIN:
+        raise SystemExit(f"table value {value!r} is too close to a power of two")
+    return math.floor(exact)
 
 
 def cosh_entry(deta):
     if deta == 0:
         return 0, 0
     term = math.cosh(ETA_STEP * deta) - 1.0
-    exponent = math.floor(math.log2(term * 2.0**ALIGN_BITS)) - (MANT_W - 1)
+    exponent = floor_log2(term * 2.0**ALIGN_BITS) - (MANT_W - 1)
     mantissa = min(round_half_up(term * 2.0 ** (ALIGN_BITS - exponent)), MANT_MAX)
     return mantissa, exponent
 
