@@ -1,0 +1,266 @@
+from dataclasses import dataclass, field
+
+from vymodel.frames import (BCID_STEP, FRAME_WORDS, HEADER_MARKER, N_LANES, N_ROWS,
+                            ORBIT_DEFAULT, frame_crc, header_fields)
+from vymodel.towers import CRC, DISABLED, GOOD, HEADER, LATE, LENGTH, OVERFLOW
+
+# EVENT TIMEBASE
+EVENT_CLKS = 81
+SKEW_MAX = 12
+JITTER_MAX = 2
+RX_DELAY = 2
+FIFO_DEPTH = 16
+PHASE_ROW0_DUE = 1 + SKEW_MAX + RX_DELAY
+PHASE_VERDICT = 72
+PHASE_RELEASE = 73
+PHASE_DECISION = 175
+LATENCY_L = 118
+WINDOW_A = 81
+WINDOW_B = 162
+RECORD_END = 324
+START_MIN = 405
+
+# A frame is complete when its trailer arrives by phase 69. A length error found
+# between phases 70 and 72 may or may not reach the verdict, so stimulus keeps out.
+COMPLETE_BY = 69
+LENGTH_SURE = 73
+
+
+class Ambiguous(Exception):
+    """The stimulus falls where the specification leaves the verdict open."""
+
+
+@dataclass
+class RxFrame:
+    lane: int
+    header_clock: int
+    header: int
+    words: list = field(default_factory=list)       # data of words 0 to 57 as taken
+    clocks: list = field(default_factory=list)      # their clocks
+    end_clock: int = None         # clock of the word that ended the frame
+    length_error: bool = False
+    marker_error: bool = False
+    complete: bool = False        # ended on word 57 with tlast
+
+    @property
+    def crc_ok(self):
+        return self.complete and frame_crc(self.words[:FRAME_WORDS - 1]) == self.words[-1]
+
+    def row_clock(self, row):
+        index = 1 + row
+        return self.clocks[index] if index < len(self.clocks) and index < FRAME_WORDS - 1 else None
+
+
+def parse_lane(lane, beats):
+    """Split the beats (clock, data, last) taken on one lane into receiver frames.
+
+    A frame with a wrong marker is still counted for its length. After a word
+    57 without tlast the receiver discards up to the next tlast.
+    """
+    frames = []
+    state = "header"
+    frame = None
+    for clock, data, last in beats:
+        if state == "header":
+            frame = RxFrame(lane=lane, header_clock=clock, header=data, words=[data], clocks=[clock])
+            frame.marker_error = (data >> 24) != HEADER_MARKER
+            frames.append(frame)
+            if last:
+                frame.length_error = True
+                frame.end_clock = clock
+            else:
+                state = "body"
+        elif state == "body":
+            index = len(frame.words)
+            frame.words.append(data)
+            frame.clocks.append(clock)
+            if index < FRAME_WORDS - 1:
+                if last:
+                    frame.length_error = True
+                    frame.end_clock = clock
+                    state = "header"
+            elif last:
+                frame.complete = True
+                frame.end_clock = clock
+                state = "header"
+            else:
+                frame.length_error = True
+                frame.end_clock = clock
+                state = "discard"
+        elif last:
+            state = "header"
+    return frames
+
+
+def parse_lanes(beats_per_lane):
+    return [parse_lane(lane, beats) for lane, beats in enumerate(beats_per_lane)]
+
+
+def header_ok(frame, bcid, slot):
+    h = header_fields(frame.header)
+    return (h["marker"] == HEADER_MARKER and h["lane"] == frame.lane and h["slot"] == slot
+            and h["bcid"] == bcid)
+
+
+def frame_valid_for_lock(frame, slot):
+    h = header_fields(frame.header)
+    return (frame.complete and not frame.length_error and frame.crc_ok
+            and h["marker"] == HEADER_MARKER and h["lane"] == frame.lane and h["slot"] == slot)
+
+
+def _after(clock, start, first, last):
+    """Phase of clock relative to start, classified against a sure/ambiguous boundary."""
+    if clock is None:
+        return "never"
+    phase = clock - start
+    if phase <= first:
+        return "in"
+    if phase >= last:
+        return "out"
+    return "open"
+
+
+def event_frame(frames, phase0):
+    for frame in frames:
+        if phase0 - JITTER_MAX <= frame.header_clock <= phase0 + EVENT_CLKS - JITTER_MAX - 1:
+            return frame
+    return None
+
+
+def fifo_overflow(frame, phase0):
+    """True when a row push would find the 16-word skew FIFO full.
+
+    Row j leaves at phase 15 + j, and a push in the clock of a pop is not an
+    overflow, so the rows held at the push of row r are those below r not yet
+    popped by then.
+    """
+    first_pop = phase0 + PHASE_ROW0_DUE
+    for row in range(N_ROWS):
+        clock = frame.row_clock(row)
+        if clock is None:
+            break
+        push = clock + RX_DELAY
+        popped = min(max(push - first_pop + 1, 0), row)
+        if row - popped >= FIFO_DEPTH:
+            return True
+    return False
+
+
+def lane_verdict(frames, phase0, bcid, slot, enabled):
+    """Verdict of one lane for the event with phase 0 at clock phase0."""
+    if not enabled:
+        return DISABLED
+    frame = event_frame(frames, phase0)
+    if frame is None:
+        return LATE
+    header_seen = _after(frame.header_clock, phase0, PHASE_VERDICT - 1, PHASE_VERDICT + 1)
+    if header_seen == "open":
+        raise Ambiguous(f"lane {frame.lane}: header at phase {frame.header_clock - phase0}")
+    if header_seen == "out":
+        return LATE
+    if frame.length_error:
+        found = _after(frame.end_clock, phase0, COMPLETE_BY, LENGTH_SURE)
+        if found == "open":
+            raise Ambiguous(f"lane {frame.lane}: length error at phase {frame.end_clock - phase0}")
+        if found == "in":
+            return LENGTH
+    ended = _after(frame.end_clock, phase0, COMPLETE_BY, COMPLETE_BY + 1)
+    if not header_ok(frame, bcid, slot):
+        return HEADER
+    if frame.complete and not frame.crc_ok and ended == "in":
+        return CRC
+    if fifo_overflow(frame, phase0):
+        return OVERFLOW
+    for row in range(N_ROWS):
+        clock = frame.row_clock(row)
+        if clock is None or clock + RX_DELAY > phase0 + PHASE_ROW0_DUE + row:
+            return LATE
+    return GOOD if ended == "in" and frame.complete else LATE
+
+
+def event_verdicts(lane_frames, phase0, bcid, slot, enable_mask):
+    return [lane_verdict(lane_frames[lane], phase0, bcid, slot, bool(enable_mask >> lane & 1))
+            for lane in range(N_LANES)]
+
+
+def event_towers(lane_frames, phase0, verdicts):
+    """Raw tower words (56, 72) of the event as released, zero for lanes not good."""
+    import numpy as np
+    towers = np.zeros((N_ROWS, 72), dtype=np.uint16)
+    for lane, frames in enumerate(lane_frames):
+        if verdicts[lane] != GOOD:
+            continue
+        frame = event_frame(frames, phase0)
+        for row in range(N_ROWS):
+            word = frame.words[1 + row]
+            towers[row, 2 * lane] = word & 0xFFFF
+            towers[row, 2 * lane + 1] = word >> 16
+    return towers
+
+
+# LOCK
+@dataclass
+class LockRecord:
+    lane: int
+    window: int   # 0 for A, 1 for B
+    h: int
+    b: int
+
+
+@dataclass
+class Lock:
+    locked: bool
+    q0: int                 # clock at which q was 0
+    h: int = 0
+    b: int = 0
+    count: int = 0
+    first_event: int = None  # clock of phase 0 of the first event
+    first_bcid: int = 0
+
+    def bcid_at(self, clock, orbit=ORBIT_DEFAULT):
+        q = clock - self.q0
+        assert q % EVENT_CLKS == self.h
+        return (self.b + BCID_STEP * (q // EVENT_CLKS)) % orbit
+
+
+def lock_records(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
+    records = []
+    for lane in range(N_LANES):
+        if not enable_mask >> lane & 1:
+            continue
+        for window, start in ((0, WINDOW_A), (1, WINDOW_B)):
+            for frame in lane_frames[lane]:
+                q = frame.header_clock - q0
+                if start <= q < start + EVENT_CLKS:
+                    ended = frame.end_clock is not None and frame.end_clock - q0 < RECORD_END
+                    if ended and frame_valid_for_lock(frame, slot):
+                        bcid = header_fields(frame.header)["bcid"]
+                        records.append(LockRecord(lane, window, q % EVENT_CLKS,
+                                                  (bcid - BCID_STEP * (q // EVENT_CLKS)) % orbit))
+                    break
+    return records
+
+
+def predict_lock(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
+    """One search that started with q = 0 at clock q0."""
+    n_enabled = bin(enable_mask & ((1 << N_LANES) - 1)).count("1")
+    if n_enabled == 0:
+        return Lock(True, q0, 0, 0, 0, q0 + START_MIN, 0)
+    records = lock_records(lane_frames, q0, slot, enable_mask, orbit)
+    best = None
+    for cand in records:
+        lanes = set()
+        for rec in records:
+            d = (rec.h - cand.h) % EVENT_CLKS
+            expect_b = (cand.b - BCID_STEP * (rec.h < cand.h)) % orbit
+            if d <= SKEW_MAX and rec.b == expect_b:
+                lanes.add(rec.lane)
+        if best is None or len(lanes) > best[0]:
+            best = (len(lanes), cand)
+    if best is None or 2 * best[0] <= n_enabled:
+        return Lock(False, q0, count=0 if best is None else best[0])
+    count, win = best
+    q = START_MIN + (win.h - START_MIN) % EVENT_CLKS
+    lock = Lock(True, q0, win.h, win.b, count, q0 + q)
+    lock.first_bcid = lock.bcid_at(lock.first_event, orbit)
+    return lock

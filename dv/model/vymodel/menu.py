@@ -1,0 +1,67 @@
+from dataclasses import dataclass, field
+
+N_ITEMS = 32
+N_JET_CONDS = 8
+PRESCALE_ONE = 256
+ACC_W = 24
+
+
+def jet_counts(jets, settings):
+    return [sum(1 for j in jets if j.valid and j.et >= c.et and c.eta_min <= j.row <= c.eta_max)
+            for c in settings.jet_cond]
+
+
+def item_true(item, counts, sums, masses, quality_flags):
+    terms = []
+    if item.use_jet:
+        terms.append(counts[item.jet_sel] >= item.jet_min)
+    if item.use_ht:
+        terms.append(bool((sums.ht_pass >> item.ht_sel) & 1))
+    if item.use_mht:
+        terms.append(bool((sums.mht_pass >> item.mht_sel) & 1))
+    if item.use_mass:
+        terms.append(masses.win_count[item.win_sel] >= item.win_min)
+    if item.use_veto:
+        terms.append((quality_flags & item.veto_mask) == 0)
+    return bool(terms) and all(terms)
+
+
+@dataclass
+class MenuResult:
+    counts: list
+    true: int = 0
+    passed: int = 0
+    fired: int = 0
+
+
+@dataclass
+class Menu:
+    acc: list = field(default_factory=lambda: [0] * N_ITEMS)
+
+    def reset(self):
+        self.acc = [0] * N_ITEMS
+
+    def prescale(self, index, ratio):
+        """One true event of an item through its prescaler; True when it passes."""
+        ratio = max(ratio, PRESCALE_ONE)
+        a = self.acc[index] + PRESCALE_ONE
+        if a >= ratio:
+            self.acc[index] = a - ratio
+            passed = True
+        else:
+            self.acc[index] = a
+            passed = False
+        assert self.acc[index] < (1 << ACC_W)
+        return passed
+
+    def event(self, jets, sums, masses, quality_flags, settings):
+        counts = jet_counts(jets, settings)
+        result = MenuResult(counts)
+        for i, item in enumerate(settings.item):
+            if not item_true(item, counts, sums, masses, quality_flags):
+                continue
+            result.true |= 1 << i
+            if self.prescale(i, item.prescale):
+                result.passed |= 1 << i
+        result.fired = result.passed & ~settings.item_mask & ((1 << N_ITEMS) - 1)
+        return result

@@ -1,0 +1,330 @@
+from .settings import Settings, N_ROWS, N_HT_THR, N_MHT_THR, N_WINDOWS, N_JET_CONDS, N_ITEMS, \
+    N_BUCKETS, N_RULES
+
+# CONTROL AND STATUS
+ID = 0x0000
+CONTROL = 0x0004
+RESYNC = 0x0008
+COMMIT = 0x000C
+STATUS = 0x0010
+LANE_ENABLE_LO = 0x0014
+LANE_ENABLE_HI = 0x0018
+SLOT = 0x001C
+ORBIT = 0x0020
+CFG_ERROR_LO = 0x0024
+CFG_ERROR_HI = 0x0028
+COUNTER_CLEAR = 0x002C
+HOT_CLEAR = 0x0030
+SPY_CONTROL = 0x0034
+SPY_BCID = 0x0038
+SPY_STATUS = 0x003C
+SPY_EVENT = 0x0040
+SPY_ADDR = 0x0044
+SPY_DATA = 0x0048
+SPY_CONTROL_ARM = 1 << 0
+SPY_CONTROL_MODE = 1 << 1
+SPY_WORDS = 4096
+
+ID_VALUE = 0x56590100
+STATUS_INIT_DONE = 1 << 0
+STATUS_LOCKED = 1 << 1
+STATUS_SEARCHING = 1 << 2
+STATUS_COMMIT_PENDING = 1 << 3
+STATUS_ACTIVE_BANK = 1 << 4
+
+# COUNTERS
+N_LANES = 36
+N_ERR_KINDS = 5
+PARITY_ERRORS = 0x0900
+SATURATED_TOWERS = 0x0904
+MASKS_SET = 0x0908
+MASKS_RELEASED = 0x090C
+EVENTS_DECIDED = 0x0910
+EVENTS_ACCEPTED = 0x0914
+RECORDS_DROPPED = 0x0918
+
+
+def lane_err(lane, kind):
+    return 0x0400 + 0x20 * lane + 4 * kind
+
+
+def veto(cause):
+    return 0x0920 + 4 * cause
+
+
+def item_fired(item):
+    return 0x0A00 + 4 * item
+
+
+def item_accepted(item):
+    return 0x0A80 + 4 * item
+
+
+# STAGING SETTINGS
+def eta_scale(row):
+    return 0x1000 + 4 * row
+
+
+def calib_bin(row):
+    return 0x1100 + 4 * row
+
+
+ZS_THRESHOLD = 0x1200
+HOT_ENABLE = 0x1204
+HOT_THRESHOLD = 0x1208
+HOT_RISE = 0x120C
+HOT_FALL = 0x1210
+HOT_MASK_LEVEL = 0x1214
+HOT_RELEASE_LEVEL = 0x1218
+SEED_THRESHOLD = 0x121C
+HT_JET_THRESHOLD = 0x1220
+HT_ETA_MIN = 0x1224
+HT_ETA_MAX = 0x1228
+ITEM_MASK = 0x122C
+COST_BASE = 0x1230
+COST_PER_TOWER = 0x1234
+
+
+def ht_threshold(n):
+    return 0x1240 + 4 * n
+
+
+def mht2_threshold_lo(n):
+    return 0x1260 + 8 * n
+
+
+def mht2_threshold_hi(n):
+    return 0x1264 + 8 * n
+
+
+def window(w, field_index):
+    """field 0 m2_low, 1 m2_high, 2 deta_low, 3 deta_high"""
+    return 0x1300 + 0x10 * w + 4 * field_index
+
+
+def jet_cond(c, field_index):
+    """field 0 et, 1 eta_min, 2 eta_max"""
+    return 0x1380 + 0x10 * c + 4 * field_index
+
+
+def item_reg(i, field_index):
+    """field 0 terms, 1 veto mask, 2 prescale"""
+    return 0x1400 + 0x10 * i + 4 * field_index
+
+
+def bucket_reg(b, field_index):
+    """field 0 credit, 1 depth"""
+    return 0x1600 + 8 * b + 4 * field_index
+
+
+def rule_reg(n):
+    return 0x1780 + 4 * n
+
+
+def item_terms(item):
+    return (item.use_jet | (item.use_ht << 1) | (item.use_mht << 2) | (item.use_mass << 3)
+            | (item.use_veto << 4) | (item.jet_sel << 8) | (item.jet_min << 12) | (item.ht_sel << 16)
+            | (item.mht_sel << 18) | (item.win_sel << 20) | (item.win_min << 24))
+
+
+def rule_word(rule):
+    return rule.enable | (rule.max_accepts << 8) | (rule.window << 16)
+
+
+def staging_words(s):
+    """Every staging register as {address: value} for one settings set."""
+    w = {}
+    for r in range(N_ROWS):
+        w[eta_scale(r)] = s.eta_scale[r]
+        w[calib_bin(r)] = s.calib_bin[r]
+    for addr, value in [(ZS_THRESHOLD, s.zs_threshold), (HOT_ENABLE, s.hot_enable),
+                        (HOT_THRESHOLD, s.hot_threshold), (HOT_RISE, s.hot_rise),
+                        (HOT_FALL, s.hot_fall), (HOT_MASK_LEVEL, s.hot_mask_level),
+                        (HOT_RELEASE_LEVEL, s.hot_release_level),
+                        (SEED_THRESHOLD, s.seed_threshold), (HT_JET_THRESHOLD, s.ht_jet_threshold),
+                        (HT_ETA_MIN, s.ht_eta_min), (HT_ETA_MAX, s.ht_eta_max),
+                        (ITEM_MASK, s.item_mask), (COST_BASE, s.cost_base),
+                        (COST_PER_TOWER, s.cost_per_tower)]:
+        w[addr] = value
+    for n in range(N_HT_THR):
+        w[ht_threshold(n)] = s.ht_threshold[n]
+    for n in range(N_MHT_THR):
+        w[mht2_threshold_lo(n)] = s.mht2_threshold[n] & 0xFFFFFFFF
+        w[mht2_threshold_hi(n)] = s.mht2_threshold[n] >> 32
+    for n, win in enumerate(s.window):
+        for k, value in enumerate([win.m2_low, win.m2_high, win.deta_low, win.deta_high]):
+            w[window(n, k)] = value
+    for n, cond in enumerate(s.jet_cond):
+        for k, value in enumerate([cond.et, cond.eta_min, cond.eta_max]):
+            w[jet_cond(n, k)] = value
+    for n, item in enumerate(s.item):
+        w[item_reg(n, 0)] = item_terms(item)
+        w[item_reg(n, 1)] = item.veto_mask
+        w[item_reg(n, 2)] = item.prescale
+    for n, bucket in enumerate(s.bucket):
+        w[bucket_reg(n, 0)] = bucket.credit
+        w[bucket_reg(n, 1)] = bucket.depth
+    for n, rule in enumerate(s.rule):
+        w[rule_reg(n)] = rule_word(rule)
+    return w
+
+
+def settings_writes(new, old=None):
+    """APB writes that turn the staging copy from old (or the reset values) into new."""
+    old_words = staging_words(old if old is not None else Settings())
+    return [(addr, value) for addr, value in sorted(staging_words(new).items())
+            if old_words.get(addr) != value]
+
+
+# IMPLEMENTED BITS
+# Writable bit mask of every staging register, from the field widths of the
+# interface note. Any address not here (and not in the other blocks) is unmapped.
+def staging_masks():
+    m = {}
+    for r in range(N_ROWS):
+        m[eta_scale(r)] = 0x3FF
+        m[calib_bin(r)] = 0xF
+    for addr, width in [(ZS_THRESHOLD, 10), (HOT_ENABLE, 1), (HOT_THRESHOLD, 10), (HOT_RISE, 8),
+                        (HOT_FALL, 8), (HOT_MASK_LEVEL, 8), (HOT_RELEASE_LEVEL, 8),
+                        (SEED_THRESHOLD, 10), (HT_JET_THRESHOLD, 16), (HT_ETA_MIN, 6),
+                        (HT_ETA_MAX, 6), (ITEM_MASK, 32), (COST_BASE, 16), (COST_PER_TOWER, 8)]:
+        m[addr] = (1 << width) - 1
+    for n in range(N_HT_THR):
+        m[ht_threshold(n)] = 0xFFFFF
+    for n in range(N_MHT_THR):
+        m[mht2_threshold_lo(n)] = 0xFFFFFFFF
+        m[mht2_threshold_hi(n)] = 0x1FF
+    for n in range(N_WINDOWS):
+        for k, width in enumerate([24, 24, 6, 6]):
+            m[window(n, k)] = (1 << width) - 1
+    for n in range(N_JET_CONDS):
+        for k, width in enumerate([16, 6, 6]):
+            m[jet_cond(n, k)] = (1 << width) - 1
+    terms = 0x1F | (0x7 << 8) | (0xF << 12) | (0x3 << 16) | (0x3 << 18) | (0x7 << 20) | (0x7F << 24)
+    for n in range(N_ITEMS):
+        m[item_reg(n, 0)] = terms
+        m[item_reg(n, 1)] = 0xFFFF
+        m[item_reg(n, 2)] = 0xFFFFFF
+    for n in range(N_BUCKETS):
+        m[bucket_reg(n, 0)] = 0xFFFF
+        m[bucket_reg(n, 1)] = 0xFFFFFF
+    for n in range(N_RULES):
+        m[rule_reg(n)] = 0x1 | (0x1F << 8) | (0xFFF << 16)
+    return m
+
+
+CONTROL_REGS = {
+    # address: (access, reset, implemented bits)
+    ID: ("RO", ID_VALUE, 0xFFFFFFFF),
+    CONTROL: ("RW", 0, 0x1),
+    RESYNC: ("W1P", 0, 0x1),
+    COMMIT: ("RW1", 0, 0x1),
+    STATUS: ("RO", None, 0x1F),
+    LANE_ENABLE_LO: ("RW", 0xFFFFFFFF, 0xFFFFFFFF),
+    LANE_ENABLE_HI: ("RW", 0xF, 0xF),
+    SLOT: ("RW", 0, 0xF),
+    ORBIT: ("RW", 0xDEC, 0xFFF),
+    CFG_ERROR_LO: ("RO", 0, 0xFFFFFFFF),
+    CFG_ERROR_HI: ("RO", 0, 0x1),
+    COUNTER_CLEAR: ("W1P", 0, 0x1),
+    HOT_CLEAR: ("W1P", 0, 0x1),
+    SPY_CONTROL: ("RW", 0, SPY_CONTROL_MODE),  # ARM is a pulse and reads 0
+    SPY_BCID: ("RW", 0, 0xFFF),
+    SPY_STATUS: ("RO", None, 0x0FFF0003),
+    SPY_EVENT: ("RO", None, 0xFFFF),
+    SPY_ADDR: ("RW", 0, 0xFFF),
+    SPY_DATA: ("RO", None, 0xFFFFFFFF),
+}
+
+
+def counter_addresses():
+    out = [lane_err(lane, kind) for lane in range(N_LANES) for kind in range(N_ERR_KINDS)]
+    out += [PARITY_ERRORS, SATURATED_TOWERS, MASKS_SET, MASKS_RELEASED, EVENTS_DECIDED,
+            EVENTS_ACCEPTED, RECORDS_DROPPED]
+    out += [veto(c) for c in range(4)]
+    out += [item_fired(i) for i in range(N_ITEMS)] + [item_accepted(i) for i in range(N_ITEMS)]
+    return out
+
+
+def region(addr):
+    """Name of the block an address falls in, or None where unmapped."""
+    if addr & 3:
+        return None
+    if addr in CONTROL_REGS:
+        return "control"
+    if addr in set(counter_addresses()):
+        return "counter"
+    if addr in staging_masks():
+        return "staging"
+    if 0x2000 <= addr < 0x2380 and (addr & 0xF) < 12:
+        return "mask"
+    if 0x4000 <= addr < 0x5000:
+        return "lut"
+    if 0x8000 <= addr < 0x8000 + 512 * N_ROWS and (addr & 0x1FF) < 4 * 72:
+        return "hot"
+    return None
+
+
+# TABLE WINDOWS
+def lut_addr(eta_bin, et_bin_index, k):
+    return 0x4000 + 256 * eta_bin + 8 * et_bin_index + 4 * k
+
+
+def mask_addr(row, word):
+    return 0x2000 + 16 * row + 4 * word
+
+
+def hot_addr(row, phi):
+    return 0x8000 + 512 * row + 4 * phi
+
+
+def lut_table_addr(eta_bin, et_bin_index, k):
+    """Entry address on a unit table port (word address of the LUT window)."""
+    return eta_bin * 64 + et_bin_index * 2 + k
+
+
+def settings_from_staging(words):
+    """Settings set held by a staging copy given as {address: value}."""
+    s = Settings()
+    for r in range(N_ROWS):
+        s.eta_scale[r] = words[eta_scale(r)]
+        s.calib_bin[r] = words[calib_bin(r)]
+    s.zs_threshold = words[ZS_THRESHOLD]
+    s.hot_enable = words[HOT_ENABLE]
+    s.hot_threshold = words[HOT_THRESHOLD]
+    s.hot_rise = words[HOT_RISE]
+    s.hot_fall = words[HOT_FALL]
+    s.hot_mask_level = words[HOT_MASK_LEVEL]
+    s.hot_release_level = words[HOT_RELEASE_LEVEL]
+    s.seed_threshold = words[SEED_THRESHOLD]
+    s.ht_jet_threshold = words[HT_JET_THRESHOLD]
+    s.ht_eta_min = words[HT_ETA_MIN]
+    s.ht_eta_max = words[HT_ETA_MAX]
+    s.item_mask = words[ITEM_MASK]
+    s.cost_base = words[COST_BASE]
+    s.cost_per_tower = words[COST_PER_TOWER]
+    for n in range(N_HT_THR):
+        s.ht_threshold[n] = words[ht_threshold(n)]
+    for n in range(N_MHT_THR):
+        s.mht2_threshold[n] = words[mht2_threshold_lo(n)] | (words[mht2_threshold_hi(n)] << 32)
+    for n, win in enumerate(s.window):
+        win.m2_low, win.m2_high, win.deta_low, win.deta_high = (words[window(n, k)] for k in range(4))
+    for n, cond in enumerate(s.jet_cond):
+        cond.et, cond.eta_min, cond.eta_max = (words[jet_cond(n, k)] for k in range(3))
+    for n, item in enumerate(s.item):
+        terms = words[item_reg(n, 0)]
+        item.use_jet, item.use_ht, item.use_mht, item.use_mass, item.use_veto = ((terms >> b) & 1 for b in range(5))
+        item.jet_sel = (terms >> 8) & 0x7
+        item.jet_min = (terms >> 12) & 0xF
+        item.ht_sel = (terms >> 16) & 0x3
+        item.mht_sel = (terms >> 18) & 0x3
+        item.win_sel = (terms >> 20) & 0x7
+        item.win_min = (terms >> 24) & 0x7F
+        item.veto_mask = words[item_reg(n, 1)]
+        item.prescale = words[item_reg(n, 2)]
+    for n, bucket in enumerate(s.bucket):
+        bucket.credit, bucket.depth = words[bucket_reg(n, 0)], words[bucket_reg(n, 1)]
+    for n, rule in enumerate(s.rule):
+        word = words[rule_reg(n)]
+        rule.enable, rule.max_accepts, rule.window = word & 1, (word >> 8) & 0x1F, (word >> 16) & 0xFFF
+    return s

@@ -1,0 +1,71 @@
+from dataclasses import dataclass
+
+from .settings import N_BUCKETS, N_ITEMS, GLOBAL_BUCKET
+
+VETO_BUSY = 0
+VETO_RULE = 1
+VETO_GLOBAL = 2
+VETO_NO_ITEM = 3
+
+
+@dataclass
+class Decision:
+    accept: bool
+    eligible: int
+    veto: int
+    cost: int
+    levels_before: list
+    levels_after: list
+
+
+class Throttle:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.level = [0] * N_BUCKETS
+        self.accepts = [0]  # running count of accepts, one entry per event
+        self.veto_count = [0] * 4
+
+    def accepts_before(self, events):
+        """Accepts in the given number of events before this one."""
+        events = min(events, len(self.accepts) - 1)
+        return self.accepts[-1] - self.accepts[-1 - events]
+
+    def rules_allow(self, settings):
+        for rule in settings.rule:
+            if rule.enable and self.accepts_before(rule.window - 1) >= rule.max_accepts:
+                return False
+        return True
+
+    def event(self, fired, zs_count, busy, settings):
+        cost = settings.cost(zs_count)
+        for b in range(N_BUCKETS):
+            self.level[b] = min(self.level[b] + settings.bucket[b].credit, settings.bucket[b].depth)
+        before = list(self.level)
+
+        eligible = 0
+        for i in range(N_ITEMS):
+            if (fired >> i) & 1 and self.level[i] >= cost:
+                eligible |= 1 << i
+        global_ok = self.level[GLOBAL_BUCKET] >= cost
+        rule_ok = self.rules_allow(settings)
+        accept = bool(eligible) and global_ok and rule_ok and not busy
+
+        veto = 0
+        if fired and not accept:
+            causes = [(VETO_BUSY, busy), (VETO_RULE, not rule_ok), (VETO_GLOBAL, not global_ok),
+                      (VETO_NO_ITEM, not eligible)]
+            for bit, held in causes:
+                if held:
+                    veto |= 1 << bit
+                    self.veto_count[bit] += 1
+
+        if accept:
+            self.level[GLOBAL_BUCKET] -= cost
+            for i in range(N_ITEMS):
+                if (eligible >> i) & 1:
+                    self.level[i] -= cost
+        assert all(0 <= lv for lv in self.level)
+        self.accepts.append(self.accepts[-1] + int(accept))
+        return Decision(accept, eligible, veto, cost, before, list(self.level))
