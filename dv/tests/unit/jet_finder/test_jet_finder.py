@@ -1,0 +1,266 @@
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+
+import vytb  # noqa: F401  (puts the model on the path)
+from vymodel import jets
+from vymodel.settings import Settings, pack_banks
+from vytb import svpack
+from vytb.clock import start_clock, watchdog
+from vytb.rowstream import EVENT_CLKS, N_ROWS, RowBench, row_ctl, tag
+
+N_PHI = 72
+PKG = svpack.package()
+LATENCY = PKG.params["LAT_WINLM"]
+CTOWER_ROW = PKG["ctower_row_t"]
+CAND_ROW = PKG["cand_row_t"]
+LONG = vytb.long_run()
+
+
+def seed_rng():
+    return np.random.default_rng(int(os.environ.get("SEED", "1")) * 7919 + 17)
+
+
+# EVENT SHAPES
+def empty():
+    return np.zeros((N_ROWS, N_PHI), dtype=np.int64)
+
+
+def from_et(et):
+    """Conditioned towers obey the conditioner: flag set exactly at 1,023."""
+    et = np.asarray(et, dtype=np.int64)
+    return et, et == 1023
+
+
+def lone_towers():
+    et = empty()
+    for (r, p, e) in ((0, 0, 17), (20, 71, 1022), (55, 35, 1), (30, 10, 1023)):
+        et[r, p] = e
+    return et
+
+
+def straddle_phi0():
+    et = empty()
+    for dr in range(-3, 4):
+        for dp in range(-3, 4):
+            et[25 + dr, dp % N_PHI] = 200 - 20 * (abs(dr) + abs(dp)) + (dp == 0) * 3
+    return et
+
+
+def equal_pairs(offsets):
+    """Pairs of equal towers at the given offsets, far enough apart not to meet."""
+    et = empty()
+    spots = [(r, p) for r in (8, 28, 48) for p in (6, 24, 42, 60)]
+    for (dr, dp), (r, p) in zip(offsets, spots):
+        et[r, p] = 300
+        et[r + dr, (p + dp) % N_PHI] = 300
+    return et
+
+
+def plateau():
+    et = empty()
+    et[10:16, 20:30] = 150
+    et[30:33, 70:72] = 90
+    et[30:33, 0:2] = 90
+    et[45:56, 40:43] = 400
+    return et
+
+
+def eta_edges():
+    et = empty()
+    for r, p in ((0, 5), (1, 20), (2, 35), (3, 50), (52, 5), (53, 20), (54, 35), (55, 50)):
+        for dr in range(-2, 3):
+            for dp in range(-2, 3):
+                if 0 <= r + dr < N_ROWS:
+                    et[r + dr, (p + dp) % N_PHI] = 120 - 10 * (abs(dr) + abs(dp))
+        et[r, p] += 5
+    return et
+
+
+def full_window(value, row=27, phi=0):
+    et = empty()
+    for dr in range(-4, 5):
+        for dp in range(-4, 5):
+            if 0 <= row + dr < N_ROWS:
+                et[row + dr, (phi + dp) % N_PHI] = value
+    return et
+
+
+def random_full(rng):
+    return rng.integers(0, 1023, size=(N_ROWS, N_PHI), endpoint=True)
+
+
+def random_physics(rng):
+    et = rng.integers(0, 12, size=(N_ROWS, N_PHI))
+    for _ in range(rng.integers(1, 16)):
+        r, p = rng.integers(0, N_ROWS), rng.integers(0, N_PHI)
+        peak = rng.integers(20, 1024)
+        width = rng.uniform(0.6, 2.5)
+        for dr in range(-5, 6):
+            for dp in range(-5, 6):
+                if 0 <= r + dr < N_ROWS:
+                    et[r + dr, (p + dp) % N_PHI] += int(peak * np.exp(-(dr * dr + dp * dp) / (2 * width ** 2)))
+    if rng.random() < 0.3:
+        et[rng.integers(0, N_ROWS, 3), rng.integers(0, N_PHI, 3)] = 1023
+    return np.minimum(et, 1023)
+
+
+def random_sparse_ties(rng):
+    """Few distinct values, so that equal neighbours are common."""
+    et = rng.choice([0, 0, 0, 5, 5, 9], size=(N_ROWS, N_PHI))
+    return et
+
+
+# BENCH
+class JetBench:
+    def __init__(self, dut, seeds=(1, 1)):
+        self.dut = dut
+        start_clock(dut.clk_i)
+        self.bench = RowBench(dut, dut.clk_i, {"row_towers_i": CTOWER_ROW},
+                              {"cands_o": CAND_ROW}, LATENCY, dut._log)
+        self.banks = [Settings.default(), Settings.default()]
+        self.set_seeds(*seeds)
+        self.event_num = 0
+        self.bcid = 100
+        self.next_start = None
+        self.slots_seen = 0
+
+    def set_seeds(self, seed0, seed1):
+        self.banks[0].seed_threshold = seed0
+        self.banks[1].seed_threshold = seed1
+        self.dut.settings_i.value = pack_banks(*self.banks)
+
+    async def reset(self, cycles=5):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        self.bench.clear()
+        dut.row_ctl_i.value = 0
+        dut.row_towers_i.value = 0
+        self.bench.in_reset = True
+        await Timer(1, unit="ns")
+        await ClockCycles(dut.clk_i, cycles)
+        dut.rst_ni.value = 1
+        self.bench.in_reset = False
+
+    def add_event(self, et, bank=0, start=None):
+        et, sat = from_et(et)
+        seed = self.banks[bank].seed_threshold
+        model = jets.find_jets(et, sat, seed)
+        if start is None:
+            start = self.next_start if self.next_start is not None else self.bench.cycle + 4
+        event_tag = tag(self.bcid, self.event_num & 0xFFFF, bank)
+        for row in range(N_ROWS):
+            towers = [{"sat": int(sat[row, p]), "et": int(et[row, p])} for p in range(N_PHI)]
+            self.bench.add_row(start + row, row_ctl(row, event_tag),
+                               {"row_towers_i": CTOWER_ROW.pack(towers)},
+                               model.slots[row], self.compare)
+        self.slots_seen += sum(1 for row in model.slots for s in row if s is not None)
+        self.event_num += 1
+        self.bcid = (self.bcid + 9) % 3564
+        self.next_start = start + EVENT_CLKS
+        return start
+
+    @staticmethod
+    def compare(ctl, outputs, expected_slots):
+        errors = []
+        for slot, (got, exp) in enumerate(zip(outputs["cands_o"], expected_slots)):
+            if exp is None:
+                if got["valid"]:
+                    errors.append(f"slot {slot}: candidate {got}, none expected")
+            elif not got["valid"] or (got["phi"], got["et"], bool(got["sat"])) != exp:
+                errors.append(f"slot {slot}: {got}, expected phi/et/sat {exp}")
+        return errors
+
+    async def drain(self):
+        last = max(self.bench.expected) if self.bench.expected else self.bench.cycle
+        while self.bench.cycle <= last + 2:
+            await RisingEdge(self.dut.clk_i)
+
+    def finish(self):
+        self.bench.running = False
+        log = self.dut._log
+        log.info(f"{self.bench.rows_checked} rows checked, {self.slots_seen} candidates expected")
+        assert not self.bench.expected or min(self.bench.expected) > self.bench.cycle, "rows not seen"
+        assert self.bench.errors == 0, f"{self.bench.errors} mismatches"
+
+
+async def start_bench(dut, seeds=(1, 1), budget=200000):
+    jb = JetBench(dut, seeds)
+    cocotb.start_soon(watchdog(dut.clk_i, budget, "jet finder test"))
+    cocotb.start_soon(jb.bench.run())
+    await jb.reset()
+    await ClockCycles(dut.clk_i, 3)
+    return jb
+
+
+@cocotb.test()
+async def test_directed(dut):
+    """Lone towers, phi wrap, ties in every direction, plateaus, eta edges, full windows."""
+    jb = await start_bench(dut, seeds=(1, 6))
+    offsets = [(dr, dp) for dr in range(-4, 5) for dp in range(-4, 5) if (dr, dp) != (0, 0)]
+    events = [lone_towers(), straddle_phi0(), plateau(), eta_edges()]
+    events += [equal_pairs(offsets[i:i + 12]) for i in range(0, len(offsets), 12)]
+    events += [full_window(1022), full_window(1023), full_window(1022, 0, 71), full_window(1023, 55, 36)]
+    for i, et in enumerate(events):
+        jb.add_event(et, bank=i % 2)
+    await jb.drain()
+    jb.finish()
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random events back to back at full occupancy and with physics-like jets."""
+    rng = seed_rng()
+    jb = await start_bench(dut, seeds=(int(rng.integers(1, 40)), int(rng.integers(0, 400))), budget=2000000)
+    n_events = 200 if LONG else 16
+    kinds = [random_full, random_physics, random_sparse_ties]
+    junk = rng.integers(0, 1 << 62)
+    jb.bench.idle_payload["row_towers_i"] = int(junk)
+    for i in range(n_events):
+        bank = int(rng.integers(0, 2))
+        start = None
+        if rng.random() < 0.2 and jb.next_start is not None:
+            start = jb.next_start + int(rng.integers(1, 40))
+        jb.add_event(kinds[i % 3](rng), bank=bank, start=start)
+    await jb.drain()
+    jb.finish()
+
+
+@cocotb.test()
+async def test_bank_isolation(dut):
+    """An event reads only the seed of its own bank while the other bank changes."""
+    rng = seed_rng()
+    jb = await start_bench(dut, seeds=(2, 2))
+    for i in range(6):
+        bank = i % 2
+        start = jb.add_event(random_physics(rng), bank=bank)
+        while jb.bench.cycle < start + 20:
+            await RisingEdge(dut.clk_i)
+        other = 1 - bank
+        jb.banks[other].seed_threshold = int(rng.integers(0, 1024))
+        jb.dut.settings_i.value = pack_banks(*jb.banks)
+        while jb.bench.cycle < start + 56 + LATENCY + 2:
+            await RisingEdge(dut.clk_i)
+        jb.next_start = jb.bench.cycle + 3
+    await jb.drain()
+    jb.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in the middle of an event, then events that must match the model (DR3)."""
+    rng = seed_rng()
+    jb = await start_bench(dut, seeds=(3, 3))
+    for _ in range(2):
+        jb.add_event(np.full((N_ROWS, N_PHI), 700), bank=0)
+    start = jb.add_event(random_full(rng), bank=1)
+    while jb.bench.cycle < start + 30:
+        await RisingEdge(dut.clk_i)
+    await jb.reset(cycles=3)
+    jb.next_start = jb.bench.cycle + 1
+    for i in range(4):
+        jb.add_event(random_physics(rng) if i % 2 else lone_towers(), bank=i % 2)
+    await jb.drain()
+    jb.finish()

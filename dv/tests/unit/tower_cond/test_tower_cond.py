@@ -1,0 +1,378 @@
+import math
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+
+import vytb  # noqa: F401  (puts the model on the path)
+from vymodel import frames, hotmon, towers
+from vymodel.settings import Settings, pack_banks
+from vytb import svpack
+from vytb.clock import start_clock, watchdog
+from vytb.rowstream import EVENT_CLKS, N_ROWS, RowBench, TableMaster, row_ctl, tag
+
+N_PHI = 72
+N_LANES = 36
+PKG = svpack.package()
+LATENCY = PKG.params["LAT_COND"]
+TOWER_ROW = PKG["tower_row_t"]
+CTOWER_ROW = PKG["ctower_row_t"]
+QUALITY = PKG["quality_t"]
+COND_EVENT = PKG["cond_event_t"]
+COND_STATS = PKG["cond_stats_t"]
+LONG = vytb.long_run()
+HOT_FIELDS = ("hot_enable", "hot_threshold", "hot_rise", "hot_fall", "hot_mask_level", "hot_release_level")
+
+
+def seed_rng():
+    return np.random.default_rng(int(os.environ.get("SEED", "1")) * 104729 + 3)
+
+
+def mask_addr(row, word):
+    return 4 * row + word
+
+
+def hot_addr(row, phi):
+    return 128 * row + phi
+
+
+def hot_settings(bank):
+    return {name: getattr(bank, name) for name in HOT_FIELDS}
+
+
+class CondBench:
+    def __init__(self, dut):
+        self.dut = dut
+        start_clock(dut.clk_i)
+        self.bench = RowBench(dut, dut.clk_i, {"row_towers_i": TOWER_ROW},
+                              {"row_towers_o": CTOWER_ROW}, LATENCY, dut._log)
+        self.bench.hooks.append(self.drive_quality)
+        self.bench.observers.append(self.observe)
+        self.mask_port = TableMaster(dut.clk_i, dut.mask_req_i, dut.mask_rsp_o)
+        self.hot_port = TableMaster(dut.clk_i, dut.hot_req_i, dut.hot_rsp_o)
+        self.banks = [Settings.default(), Settings.default()]
+        self.manual = np.zeros((N_ROWS, N_PHI), dtype=bool)
+        self.hot = hotmon.HotMonitor()
+        self.event_num = 0
+        self.bcid = 200
+        self.next_start = None
+        self.quality_at = {}      # cycle -> packed quality to drive from then on
+        self.pending_events = []  # expected event_o contents in order
+        self.pending_stats = []
+        self.event_checks = 0
+        self.stats_checks = 0
+        self.last_event_tag = None
+        self.results = []         # per event: model CondEvent
+        dut.hot_clear_i.value = 0
+        self.apply_settings()
+
+    def apply_settings(self):
+        self.dut.settings_i.value = pack_banks(*self.banks)
+
+    def drive_quality(self, cycle):
+        if cycle in self.quality_at:
+            self.dut.quality_i.value = self.quality_at.pop(cycle)
+
+    def observe(self, cycle):
+        if self.bench.in_reset:
+            return
+        dut = self.dut
+        value = dut.event_o.value
+        if value.is_resolvable:
+            event = COND_EVENT.unpack(int(value))
+            if event["valid"] and event["tag"] != self.last_event_tag:
+                self.last_event_tag = event["tag"]
+                if not self.pending_events:
+                    self.bench.error(f"cycle {cycle}: event_o {event} with no event pending")
+                else:
+                    exp = self.pending_events.pop(0)
+                    if event != exp:
+                        self.bench.error(f"cycle {cycle}: event_o {event}, expected {exp}")
+                    self.event_checks += 1
+        else:
+            self.bench.error(f"cycle {cycle}: event_o not known")
+        value = dut.stats_o.value
+        if value.is_resolvable:
+            stats = COND_STATS.unpack(int(value))
+            if stats["valid"]:
+                if not self.pending_stats:
+                    self.bench.error(f"cycle {cycle}: stats_o {stats} with no event pending")
+                else:
+                    exp = self.pending_stats.pop(0)
+                    if stats != exp:
+                        self.bench.error(f"cycle {cycle}: stats_o {stats}, expected {exp}")
+                    self.stats_checks += 1
+        else:
+            self.bench.error(f"cycle {cycle}: stats_o not known")
+
+    async def reset(self, cycles=5):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        self.bench.clear()
+        self.pending_events.clear()
+        self.pending_stats.clear()
+        self.quality_at.clear()
+        self.last_event_tag = None
+        dut.row_ctl_i.value = 0
+        dut.row_towers_i.value = 0
+        dut.quality_i.value = 0
+        dut.mask_req_i.value = 0
+        dut.hot_req_i.value = 0
+        dut.hot_clear_i.value = 0
+        self.bench.in_reset = True
+        await Timer(1, unit="ns")
+        await ClockCycles(dut.clk_i, cycles)
+        dut.rst_ni.value = 1
+        self.bench.in_reset = False
+        # the manual mask array is zero and the hot memory is cleared after reset
+        self.manual[:] = False
+        self.hot = hotmon.HotMonitor()
+        for _ in range(20000):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if dut.init_done_o.value.is_resolvable and int(dut.init_done_o.value):
+                break
+        else:
+            raise AssertionError("init_done_o not set within 20,000 cycles of reset")
+        await RisingEdge(dut.clk_i)
+
+    async def write_manual_mask(self, mask):
+        for row in range(N_ROWS):
+            for word in range(3):
+                bits = 0
+                for k in range(32):
+                    phi = 32 * word + k
+                    if phi < N_PHI and mask[row, phi]:
+                        bits |= 1 << k
+                await self.mask_port.write(mask_addr(row, word), bits)
+        self.manual = mask.copy()
+
+    async def check_manual_mask(self):
+        errors = 0
+        for row in range(N_ROWS):
+            for word in range(3):
+                got = await self.mask_port.read(mask_addr(row, word))
+                exp = sum(1 << k for k in range(32) if 32 * word + k < N_PHI and self.manual[row, 32 * word + k])
+                if got != exp:
+                    errors += 1
+                    self.bench.error(f"mask row {row} word {word}: read {got:#x}, expected {exp:#x}")
+        return errors
+
+    async def check_hot_memory(self, rows):
+        for row in rows:
+            for phi in range(N_PHI):
+                got = await self.hot_port.read(hot_addr(row, phi))
+                exp = int(self.hot.count[row, phi]) | (int(self.hot.mask[row, phi]) << 8)
+                if got & 0x1FF != exp:
+                    self.bench.error(f"hot memory ({row}, {phi}): {got:#x}, expected {exp:#x}")
+
+    def add_event(self, raw, verdicts, bank=0, start=None):
+        """raw holds the towers as sent, bad lanes are zeroed here as the aligner does."""
+        raw = np.array(raw, dtype=np.int64)
+        for lane, verdict in enumerate(verdicts):
+            if verdict != towers.GOOD:
+                raw[:, 2 * lane:2 * lane + 2] = 0
+        settings = self.banks[bank]
+        cond = towers.condition(raw, verdicts, self.manual, self.hot.mask_for_event(),
+                                settings.hot_enable, settings.eta_scale, settings.zs_threshold)
+        masks_set, masks_released = self.hot.update(raw, verdicts, hot_settings(settings))
+        if start is None:
+            start = self.next_start if self.next_start is not None else self.bench.cycle + 4
+        event_tag = tag(self.bcid, self.event_num & 0xFFFF, bank)
+        flags, lanes = towers.link_quality(verdicts)
+        self.quality_at[start - 1] = QUALITY.pack({"flags": flags, "lanes": lanes})
+        for row in range(N_ROWS):
+            words = [int(w) for w in raw[row]]
+            exp = [(int(cond.et[row, p]), int(cond.sat[row, p])) for p in range(N_PHI)]
+            self.bench.add_row(start + row, row_ctl(row, event_tag), {"row_towers_i": TOWER_ROW.pack(words)},
+                               exp, self.compare)
+        self.pending_events.append({"valid": 1, "tag": event_tag,
+                                    "quality": {"flags": cond.quality_flags, "lanes": cond.quality_lanes},
+                                    "zs_count": cond.zs_count})
+        self.pending_stats.append({"valid": 1, "parity_errors": cond.parity_errors, "saturated": cond.saturated,
+                                   "masks_set": masks_set, "masks_released": masks_released})
+        self.results.append(cond)
+        self.event_num += 1
+        self.bcid = (self.bcid + 9) % 3564
+        self.next_start = start + EVENT_CLKS
+        return start
+
+    @staticmethod
+    def compare(ctl, outputs, expected):
+        errors = []
+        for phi, (got, exp) in enumerate(zip(outputs["row_towers_o"], expected)):
+            if (got["et"], got["sat"]) != exp:
+                errors.append(f"phi {phi}: et {got['et']} sat {got['sat']}, expected {exp}")
+        return errors
+
+    async def drain(self, extra=20):
+        last = max(self.bench.expected) if self.bench.expected else self.bench.cycle
+        while self.bench.cycle <= last + extra:
+            await RisingEdge(self.dut.clk_i)
+
+    async def wait_until(self, cycle):
+        while self.bench.cycle < cycle:
+            await RisingEdge(self.dut.clk_i)
+
+    def finish(self):
+        self.bench.running = False
+        log = self.dut._log
+        log.info(f"{self.bench.rows_checked} rows, {self.event_checks} event results and "
+                 f"{self.stats_checks} statistics checked")
+        assert not self.pending_events, f"{len(self.pending_events)} events without event_o"
+        assert not self.pending_stats, f"{len(self.pending_stats)} events without stats_o"
+        assert self.bench.errors == 0, f"{self.bench.errors} mismatches"
+
+
+async def start_bench(dut, budget=400000):
+    cb = CondBench(dut)
+    cocotb.start_soon(watchdog(dut.clk_i, budget, "tower conditioner test"))
+    cocotb.start_soon(cb.bench.run())
+    await cb.reset()
+    return cb
+
+
+def random_verdicts(rng, bad_rate):
+    verdicts = [towers.GOOD] * N_LANES
+    for lane in range(N_LANES):
+        if rng.random() < bad_rate:
+            verdicts[lane] = int(rng.integers(1, 7))
+    return verdicts
+
+
+def quiet_event():
+    return np.zeros((N_ROWS, N_PHI), dtype=np.int64)
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random towers, verdicts, parity errors, saturation, masks, scales and hot counts."""
+    rng = seed_rng()
+    cb = await start_bench(dut, budget=3000000)
+    for bank in cb.banks:
+        bank.eta_scale = [int(x) for x in rng.integers(0, 1024, size=N_ROWS)]
+        bank.eta_scale[0] = 256
+        bank.zs_threshold = int(rng.integers(0, 300))
+        bank.hot_enable = 1
+        bank.hot_threshold = int(rng.integers(600, 1000))
+        bank.hot_rise = int(rng.integers(16, 100))
+        bank.hot_fall = int(rng.integers(1, 40))
+        bank.hot_mask_level = int(rng.integers(100, 256))
+        bank.hot_release_level = int(rng.integers(0, bank.hot_mask_level))
+    cb.apply_settings()
+    await cb.write_manual_mask(rng.random((N_ROWS, N_PHI)) < 0.05)
+    n_events = 120 if LONG else 10
+    hot_spots = rng.integers(0, N_ROWS * N_PHI, size=40)
+    for i in range(n_events):
+        raw = frames.random_towers(rng, occupancy=float(rng.choice([0.1, 1.0])),
+                                   sat_rate=0.005, parity_rate=0.003, et_1023_rate=0.003)
+        raw = raw.astype(np.int64)
+        for spot in hot_spots[: 20 + (i % 20)]:
+            raw[spot // N_PHI, spot % N_PHI] = frames.make_tower(int(rng.integers(900, 1024)))
+        cb.add_event(raw, random_verdicts(rng, 0.1), bank=int(rng.integers(0, 2)))
+    await cb.drain()
+    await cb.check_hot_memory(range(0, N_ROWS, 11))
+    await cb.check_manual_mask()
+    cb.finish()
+
+
+@cocotb.test()
+async def test_hot_window_with_corrupt_lane(dut):
+    """A tower firing in every event is masked within the window plus two, a CRC event inside (DR9)."""
+    cb = await start_bench(dut)
+    for bank in cb.banks:
+        bank.hot_enable = 1
+        bank.hot_rise = 32
+        bank.hot_mask_level = 128
+        bank.hot_release_level = 64
+        bank.hot_fall = 16
+    cb.apply_settings()
+    row, phi = 17, 9
+    lane = phi // 2
+    window = math.ceil(128 / 32)
+    masked_event = None
+    for event in range(window + 6):
+        raw = quiet_event()
+        raw[row, phi] = frames.make_tower(1000)
+        verdicts = [towers.GOOD] * N_LANES
+        if event == 2:
+            verdicts[lane] = towers.CRC
+        cb.add_event(raw, verdicts)
+        if masked_event is None and cb.results[-1].et[row, phi] == 0 and verdicts[lane] == towers.GOOD:
+            masked_event = event
+    dut._log.info(f"model masks the tower from event {masked_event}, window {window}")
+    assert masked_event is not None and masked_event + 1 <= window + 2, "model breaks the hot-tower bound"
+    # quiet until released
+    for _ in range(16):
+        cb.add_event(quiet_event(), [towers.GOOD] * N_LANES)
+    assert not cb.hot.mask[row, phi], "model did not release the quiet tower"
+    await cb.drain()
+    await cb.check_hot_memory([row])
+    cb.finish()
+
+
+@cocotb.test()
+async def test_stuck_saturation(dut):
+    """A stuck saturation bit with ET 0 fires and is auto-masked, then the event flag shows it."""
+    cb = await start_bench(dut)
+    for bank in cb.banks:
+        bank.hot_enable = 1
+        bank.hot_rise = 64
+        bank.hot_mask_level = 200
+    cb.apply_settings()
+    for _ in range(7):
+        raw = quiet_event()
+        raw[40, 70] = frames.make_tower(0, sat=True)
+        raw[3, 3] = frames.make_tower(5, bad_parity=True)
+        cb.add_event(raw, [towers.GOOD] * N_LANES)
+    assert cb.results[0].et[40, 70] == 1023 and cb.results[-1].et[40, 70] == 0
+    await cb.drain()
+    cb.finish()
+
+
+@cocotb.test()
+async def test_hot_disable_and_clear(dut):
+    """HOT_ENABLE clear holds counts and unmasks, a clear request zeroes the memory."""
+    cb = await start_bench(dut)
+    for bank in cb.banks:
+        bank.hot_enable = 1
+        bank.hot_rise = 128
+        bank.hot_mask_level = 128
+    cb.banks[1].hot_enable = 0
+    cb.apply_settings()
+    raw = quiet_event()
+    raw[5, 50] = frames.make_tower(1010)
+    for bank in (0, 0, 1, 1, 0):
+        cb.add_event(raw, [towers.GOOD] * N_LANES, bank=bank)
+    await cb.drain()
+    await cb.check_hot_memory([5])
+    # the clear pulse falls between events, so the next event writes zeros
+    await RisingEdge(dut.clk_i)
+    dut.hot_clear_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.hot_clear_i.value = 0
+    cb.hot.request_clear()
+    cb.next_start = cb.bench.cycle + 10
+    for bank in (0, 0):
+        cb.add_event(raw, [towers.GOOD] * N_LANES, bank=bank)
+    await cb.drain()
+    await cb.check_hot_memory([5])
+    cb.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in the middle of an event, then clean events and a table access right after init."""
+    rng = seed_rng()
+    cb = await start_bench(dut)
+    for _ in range(2):
+        cb.add_event(frames.random_towers(rng).astype(np.int64), [towers.GOOD] * N_LANES)
+    await cb.wait_until(cb.next_start - EVENT_CLKS + 30)
+    await cb.reset(cycles=2)
+    await cb.write_manual_mask(rng.random((N_ROWS, N_PHI)) < 0.02)
+    cb.next_start = cb.bench.cycle + 3
+    for _ in range(3):
+        cb.add_event(frames.random_towers(rng, parity_rate=0.01).astype(np.int64), random_verdicts(rng, 0.1))
+    await cb.drain()
+    cb.finish()
