@@ -1,0 +1,823 @@
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, ReadOnly
+
+from backtb import (CLOCK_NS, start, rng, cycle_now, skip, resolved, pack_fields, unpack_fields, pack_array,
+                    pack_row_ctl, pack_tag, DECISION_SPEC, Settings, SETTINGS_W, Failures, long_run)
+from vymodel import regs
+from vymodel.settings import GLOBAL_BUCKET
+
+EVENT_CLKS = 81
+DECISION_AFTER_RELEASE = 102
+N_ROWS = 56
+N_LANES = 36
+TBL_REQ_SPEC = [("req", 1), ("write", 1), ("addr", 14), ("wdata", 32)]
+TBL_RSP_SPEC = [("ack", 1), ("rdata", 32)]
+COND_STATS_SPEC = [("valid", 1), ("parity_errors", 13), ("saturated", 13), ("masks_set", 13),
+                   ("masks_released", 13)]
+VERDICT_KIND = {2: 0, 3: 1, 4: 2, 5: 3, 6: 4}  # verdict code to counter kind
+APB_LIMIT = 400
+WRITE_WAITS = 2  # also for a transfer answered with PSLVERR
+READ_WAITS = 3
+TAG_SPEC_W = 29
+
+
+# APB MASTER
+class Apb:
+    def __init__(self, dut):
+        self.dut = dut
+        self.r = rng("apb")
+        self.log = []
+
+    async def transfer(self, addr, write, data=0, strb=0xF, limit=APB_LIMIT):
+        """One transfer from the next clock; returns (rdata, pslverr, wait states, completion cycle)."""
+        dut = self.dut
+        dut.psel_i.value = 1
+        dut.penable_i.value = 0
+        dut.pwrite_i.value = int(write)
+        dut.paddr_i.value = addr
+        dut.pwdata_i.value = data if write else self.r.getrandbits(32)
+        dut.pstrb_i.value = strb if write else 0
+        dut.pprot_i.value = self.r.getrandbits(3)
+        await RisingEdge(dut.clk_i)
+        dut.penable_i.value = 1
+        waits = 0
+        while True:
+            await ReadOnly()
+            if resolved(dut.pready_o):
+                break
+            waits += 1
+            if waits > limit:
+                raise AssertionError(f"no PREADY {limit} clocks into the access to {addr:#06x}")
+            await RisingEdge(dut.clk_i)
+        rdata = resolved(dut.prdata_o)
+        err = resolved(dut.pslverr_o)
+        done = cycle_now()
+        await RisingEdge(dut.clk_i)
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        self.log.append((addr, write, data, strb, rdata, err, waits, done))
+        return rdata, err, waits, done
+
+    async def read(self, addr, **kw):
+        rdata, err, _, _ = await self.transfer(addr, False, **kw)
+        return rdata, err
+
+    async def write(self, addr, data, strb=0xF, **kw):
+        _, err, _, done = await self.transfer(addr, True, data, strb, **kw)
+        return err, done
+
+
+# TABLE UNITS
+class TableUnit:
+    """Answers one table port after a random delay and keeps its own memory."""
+
+    def __init__(self, dut, name, fail):
+        self.dut = dut
+        self.req = getattr(dut, f"{name}_req_o")
+        self.rsp = getattr(dut, f"{name}_rsp_i")
+        self.name = name
+        self.fail = fail
+        self.memory = {}
+        self.accesses = []
+        self.r = rng(name)
+        self.delay = (0, 6)
+        self.rsp.value = 0
+        self.task = cocotb.start_soon(self.serve())
+
+    async def serve(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            req = unpack_fields(TBL_REQ_SPEC, resolved(self.req))
+            if not req["req"]:
+                continue
+            for _ in range(self.r.randint(*self.delay)):
+                await RisingEdge(dut.clk_i)
+                await ReadOnly()
+                again = unpack_fields(TBL_REQ_SPEC, resolved(self.req))
+                self.fail.check(again == req, f"{self.name} request changed before its ack")
+            await RisingEdge(dut.clk_i)
+            rdata = self.memory.get(req["addr"], 0) if not req["write"] else 0
+            if req["write"]:
+                self.memory[req["addr"]] = req["wdata"]
+            self.accesses.append((req["write"], req["addr"], req["wdata"] if req["write"] else None))
+            self.rsp.value = pack_fields(TBL_RSP_SPEC, dict(ack=1, rdata=rdata))
+            await RisingEdge(dut.clk_i)
+            self.rsp.value = pack_fields(TBL_RSP_SPEC, dict(ack=0, rdata=self.r.getrandbits(32)))
+            await ReadOnly()
+            again = unpack_fields(TBL_REQ_SPEC, resolved(self.req))
+            self.fail.check(not again["req"], f"{self.name} request still high in the clock after its ack")
+
+
+# MODEL OF THE REGISTER BLOCK
+class Model:
+    def __init__(self):
+        self.staging = regs.staging_words(Settings())
+        self.banks = [Settings(), Settings()]
+        self.active = 0
+        self.pending = False
+        self.live = {regs.CONTROL: 0, regs.LANE_ENABLE_LO: 0xFFFFFFFF, regs.LANE_ENABLE_HI: 0xF,
+                     regs.SLOT: 0, regs.ORBIT: 3564, regs.SPY_CONTROL: 0, regs.SPY_BCID: 0, regs.SPY_ADDR: 0}
+        self.spy_inputs = (0, 0, 0, 0)  # armed, captured, bcid, event number
+        self.counters = {addr: 0 for addr in regs.counter_addresses()}
+
+    def write(self, addr, data, strb):
+        """Effect of an ordinary register write; returns the expected PSLVERR."""
+        region = regs.region(addr)
+        if region is None or region in ("counter", "hot"):
+            return 1
+        if region in ("lut", "mask"):
+            return int(strb != 0xF)
+        byte_mask = sum(0xFF << (8 * b) for b in range(4) if (strb >> b) & 1)
+        if region == "staging":
+            mask = regs.staging_masks()[addr]
+            self.staging[addr] = (self.staging[addr] & ~byte_mask | data & byte_mask) & mask
+            return 0
+        access, _, mask = regs.CONTROL_REGS[addr]
+        if access == "RO":
+            return 1
+        if addr in self.live:
+            self.live[addr] = (self.live[addr] & ~byte_mask | data & byte_mask) & mask
+        return 0
+
+    def read(self, addr, status_bits=0):
+        region = regs.region(addr)
+        if region == "staging":
+            return self.staging[addr]
+        if region == "counter":
+            return self.counters[addr]
+        if addr in self.live:
+            return self.live[addr]
+        if addr == regs.ID:
+            return regs.ID_VALUE
+        if addr in (regs.RESYNC, regs.COUNTER_CLEAR, regs.HOT_CLEAR):
+            return 0
+        if addr == regs.COMMIT:
+            return int(self.pending)
+        if addr == regs.STATUS:
+            return status_bits | (regs.STATUS_COMMIT_PENDING if self.pending else 0) | (
+                regs.STATUS_ACTIVE_BANK if self.active else 0)
+        if addr == regs.CFG_ERROR_LO:
+            return self.banks[self.active].cfg_error() & 0xFFFFFFFF
+        if addr == regs.CFG_ERROR_HI:
+            return self.banks[self.active].cfg_error() >> 32
+        if addr == regs.SPY_STATUS:
+            armed, captured, bcid, _ = self.spy_inputs
+            return armed | (captured << 1) | (bcid << 16)
+        if addr == regs.SPY_EVENT:
+            return self.spy_inputs[3]
+        raise KeyError(hex(addr))
+
+    def count(self, addr, amount=1):
+        limit = 0xFFFF if addr < 0x0900 else 0xFFFFFFFF
+        self.counters[addr] = min(self.counters[addr] + amount, limit)
+
+    def decision(self, d):
+        self.count(regs.EVENTS_DECIDED)
+        if d["accept"]:
+            self.count(regs.EVENTS_ACCEPTED)
+        for i in range(32):
+            if (d["fired"] >> i) & 1:
+                self.count(regs.item_fired(i))
+            if d["accept"] and (d["eligible"] >> i) & 1:
+                self.count(regs.item_accepted(i))
+        if d["fired"] and not d["accept"]:
+            for cause in range(4):
+                if (d["veto"] >> cause) & 1:
+                    self.count(regs.veto(cause))
+
+    def clear_counters(self):
+        for addr in self.counters:
+            self.counters[addr] = 0
+
+
+# BENCH
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.fail = Failures(dut._log)
+        self.apb = Apb(dut)
+        self.model = Model()
+        self.r = rng("bench")
+        self.units = {name: TableUnit(dut, name, self.fail) for name in ("lut", "mask", "hot", "spy")}
+        self.inflight = []  # (bank, decision cycle)
+        self.traffic = False
+        self.bank_watch = cocotb.start_soon(self.watch_banks())
+        self.copies = []
+        self.copy_delays = []
+        self.decided = []
+        self.commit_requests = []
+        self.events = 0
+
+    async def watch_banks(self):
+        """Sees every change of active_bank_o and checks the copy that comes with it."""
+        dut = self.dut
+        await ReadOnly()
+        last = resolved(dut.active_bank_o)
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            now = resolved(dut.active_bank_o)
+            if now == last:
+                continue
+            cycle = cycle_now()
+            target = now
+            m = self.model
+            self.fail.check(m.pending, f"cycle {cycle}: active bank changed with no commit pending")
+            busy = [c for bank, c in self.inflight if bank == target and c >= cycle - 1]
+            self.fail.check(not busy, f"cycle {cycle}: copy into bank {target} with an event in flight on it "
+                                      f"(decision at {busy})")
+            banks = unpack_settings(resolved(dut.settings_o))
+            copy = regs.settings_from_staging(m.staging)
+            self.fail.check(banks[target] == copy, f"cycle {cycle}: bank {target} after the copy differs from staging")
+            self.fail.check(banks[1 - target] == m.banks[1 - target], f"cycle {cycle}: other bank changed at the copy")
+            # The copy clock follows the first clock with the commit pending and the bank free. A free
+            # bank gives the clock after PREADY of the COMMIT write. An event stays in flight in the
+            # clock of its decision pulse, so a decision gives the second clock after it.
+            frees = [c + 1 for bank, c in self.decided if bank == target and c < cycle]
+            free_from = max(frees + [self.commit_requests[-1] if self.commit_requests else 0])
+            self.fail.check(cycle == free_from + 2, f"cycle {cycle}: active bank switched, expected at "
+                                                    f"{free_from + 2} (commit done or bank free at {free_from})")
+            self.copy_delays.append(cycle - free_from)
+            m.banks[target] = copy
+            m.active = target
+            m.pending = False
+            self.copies.append(cycle)
+            last = now
+
+    def set_spy_inputs(self, armed, captured, bcid, event_num):
+        dut = self.dut
+        dut.spy_armed_i.value = armed
+        dut.spy_captured_i.value = captured
+        dut.spy_tag_i.value = pack_tag(bcid, event_num, self.r.randint(0, 1))
+        self.model.spy_inputs = (armed, captured, bcid, event_num)
+
+    def check_wait_states(self):
+        """Ordinary transfers: 2 wait clocks for a write or an error, 3 for a register read."""
+        for addr, write, data, strb, rdata, err, waits, done in self.apb.log:
+            region = regs.region(addr)
+            if region in ("lut", "mask", "hot") and not err or addr == regs.SPY_DATA and not write:
+                continue
+            want = WRITE_WAITS if write or err else READ_WAITS
+            self.fail.check(waits == want, f"{'write' if write else 'read'} {addr:#06x}: {waits} wait clocks, "
+                                           f"expected {want}")
+
+    async def write(self, addr, data, strb=0xF, expect_wait=False):
+        err, done = await self.apb.write(addr, data, strb)
+        want = self.model.write(addr, data, strb)
+        self.fail.check(err == want, f"write {addr:#06x}: PSLVERR {err}, expected {want}")
+        return err, done
+
+    async def read_check(self, addr, status_bits=None):
+        rdata, err = await self.apb.read(addr)
+        region = regs.region(addr)
+        if addr == regs.SPY_DATA:
+            unit = self.units["spy"]
+            want = unit.memory.get(self.model.live[regs.SPY_ADDR], 0)
+            self.fail.check(err == 0 and rdata == want, f"SPY_DATA at {self.model.live[regs.SPY_ADDR]}: {rdata:#x}, "
+                                                        f"spy buffer holds {want:#x}")
+            self.model.live[regs.SPY_ADDR] = (self.model.live[regs.SPY_ADDR] + 1) % regs.SPY_WORDS
+            return rdata
+        if region is None:
+            self.fail.check(err == 1, f"read of unmapped {addr:#06x}: no PSLVERR")
+            return rdata
+        self.fail.check(err == 0, f"read {addr:#06x}: PSLVERR")
+        if region in ("lut", "mask", "hot"):
+            return rdata
+        if status_bits is None:
+            status_bits = self.status_inputs()
+        want = self.model.read(addr, status_bits)
+        self.fail.check(rdata == want, f"read {addr:#06x}: {rdata:#010x}, model {want:#010x}")
+        return rdata
+
+    def status_inputs(self):
+        dut = self.dut
+        return (int(dut.init_done_i.value) * regs.STATUS_INIT_DONE | int(dut.locked_i.value) * regs.STATUS_LOCKED
+                | int(dut.searching_i.value) * regs.STATUS_SEARCHING)
+
+    async def commit(self):
+        err, done = await self.write(regs.COMMIT, 1)
+        self.model.pending = True
+        self.commit_requests.append(done)
+        return done
+
+    def check_banks(self, where):
+        banks = unpack_settings(resolved(self.dut.settings_o))
+        for b in range(2):
+            self.fail.check(banks[b] == self.model.banks[b], f"{where}: settings_o bank {b} differs from the model")
+
+    # EVENTS
+    async def event(self, stats=True):
+        """Release of one event (56 rows) and its decision 102 clocks after row 0."""
+        dut = self.dut
+        r = self.r
+        await ReadOnly()
+        bank = resolved(dut.active_bank_o)
+        await RisingEdge(dut.clk_i)
+        start_cycle = cycle_now()
+        self.inflight.append((bank, start_cycle + DECISION_AFTER_RELEASE))
+        tag = pack_tag(r.getrandbits(12), self.events & 0xFFFF, bank)
+        self.events += 1
+        banks_now = unpack_settings(resolved(dut.settings_o))
+        self.fail.check(banks_now[bank] == self.model.banks[bank], f"event {self.events}: bank {bank} at row 0 "
+                                                                   "differs from the model")
+        for row in range(N_ROWS):
+            dut.release_ctl_i.value = pack_row_ctl(1, int(row == 0), int(row == N_ROWS - 1), row, tag)
+            if row == 10 and stats:
+                verdicts = [r.choice([0, 0, 0, 1, 2, 3, 4, 5, 6]) for _ in range(N_LANES)]
+                dut.link_stats_i.value = (1 << (3 * N_LANES)) | pack_array(verdicts, 3)
+                for lane, v in enumerate(verdicts):
+                    if v in VERDICT_KIND:
+                        self.model.count(regs.lane_err(lane, VERDICT_KIND[v]))
+            elif row == 40 and stats:
+                amounts = dict(valid=1, parity_errors=r.randint(0, 20), saturated=r.choice([0, 1, 4032]),
+                               masks_set=r.randint(0, 3), masks_released=r.randint(0, 3))
+                dut.cond_stats_i.value = pack_fields(COND_STATS_SPEC, amounts)
+                self.model.count(regs.PARITY_ERRORS, amounts["parity_errors"])
+                self.model.count(regs.SATURATED_TOWERS, amounts["saturated"])
+                self.model.count(regs.MASKS_SET, amounts["masks_set"])
+                self.model.count(regs.MASKS_RELEASED, amounts["masks_released"])
+            else:
+                dut.link_stats_i.value = 0
+                dut.cond_stats_i.value = 0
+            await RisingEdge(dut.clk_i)
+        dut.release_ctl_i.value = 0
+        dut.link_stats_i.value = 0
+        dut.cond_stats_i.value = 0
+        cocotb.start_soon(self.decide(tag, bank, start_cycle + DECISION_AFTER_RELEASE, stats))
+
+    async def decide(self, tag, bank, at, stats):
+        dut = self.dut
+        r = self.r
+        await skip(dut, at - cycle_now())
+        banks_now = unpack_settings(resolved(dut.settings_o))
+        self.fail.check(banks_now[bank] == self.model.banks[bank], f"decision at {at}: bank {bank} changed "
+                                                                   "while its event was in flight")
+        accept = r.randint(0, 1)
+        d = dict(valid=1, tag=tag, accept=accept, fired=r.getrandbits(32) if r.random() < 0.7 else 0,
+                 eligible=r.getrandbits(32), veto=0 if accept else r.getrandbits(4))
+        dut.decision_i.value = pack_fields(DECISION_SPEC, d)
+        if stats:
+            self.model.decision(d)
+        dropped = stats and r.random() < 0.2
+        dut.dropped_i.value = int(dropped)
+        if dropped:
+            self.model.count(regs.RECORDS_DROPPED)
+        await RisingEdge(dut.clk_i)
+        d["valid"] = 0
+        dut.decision_i.value = pack_fields(DECISION_SPEC, d)
+        dut.dropped_i.value = 0
+        self.inflight = [e for e in self.inflight if e[1] != at]
+        self.decided.append((bank, at))
+
+    async def traffic_loop(self, count, stats=True):
+        for _ in range(count):
+            await self.event(stats)
+            await skip(self.dut, EVENT_CLKS - N_ROWS)
+        await skip(self.dut, DECISION_AFTER_RELEASE - EVENT_CLKS + N_ROWS + 4)
+
+    async def quiet(self):
+        while self.inflight:
+            await skip(self.dut, 5)
+        await skip(self.dut, 4)
+
+
+def unpack_settings(value):
+    mask = (1 << SETTINGS_W) - 1
+    return [Settings.unpack(value & mask), Settings.unpack(value >> SETTINGS_W)]
+
+
+def drive_idle(dut):
+    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i", "locked_i",
+                 "searching_i", "release_ctl_i", "decision_i", "link_stats_i", "cond_stats_i", "dropped_i",
+                 "mask_rsp_i", "hot_rsp_i", "lut_rsp_i", "spy_rsp_i", "spy_armed_i", "spy_captured_i",
+                 "spy_tag_i"):
+        getattr(dut, name).value = 0
+    dut.init_done_i.value = 1
+
+
+async def setup(dut):
+    drive_idle(dut)
+    await start(dut)
+    return Bench(dut)
+
+
+def random_settings(r):
+    return Settings.unpack(r.getrandbits(SETTINGS_W))
+
+
+# TESTS
+@cocotb.test()
+async def reset_values(dut):
+    """Access in the first clock after reset, then every control, staging and counter register."""
+    drive_idle(dut)
+    cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+    dut.rst_ni.value = 0
+    await skip(dut, 3)
+    await ReadOnly()
+    ok = not resolved(dut.pready_o)
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    bench = Bench(dut)
+    bench.fail.check(ok, "PREADY high in reset")
+    await bench.read_check(regs.ID)
+    bench.check_banks("after reset")
+    bench.fail.check(resolved(dut.active_bank_o) == 0, "active bank after reset")
+    bench.fail.check(resolved(dut.run_o) == 0 and resolved(dut.lane_enable_o) == (1 << N_LANES) - 1
+                     and resolved(dut.orbit_o) == 3564 and resolved(dut.slot_o) == 0, "live outputs after reset")
+    for addr in regs.CONTROL_REGS:
+        await bench.read_check(addr)
+    for addr in sorted(regs.staging_masks()):
+        await bench.read_check(addr)
+    for addr in regs.counter_addresses():
+        await bench.read_check(addr)
+    bench.check_wait_states()
+    bench.fail.done()
+
+
+@cocotb.test()
+async def staging_read_write(dut):
+    """Every staging register written with random data and byte strobes, then read back."""
+    bench = await setup(dut)
+    r = rng()
+    addrs = sorted(regs.staging_masks())
+    for addr in addrs:
+        await bench.write(addr, r.getrandbits(32), r.choice([0xF, 0xF, 0x1, 0x2, 0x4, 0x8, 0x5, 0x0]))
+    for addr in addrs:
+        await bench.read_check(addr)
+    for addr in r.sample(addrs, 40):
+        await bench.write(addr, r.getrandbits(32), 0)
+        await bench.read_check(addr)
+    bench.check_wait_states()
+    bench.check_banks("staging writes without commit")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def slave_errors(dut):
+    """PSLVERR for holes, unaligned addresses, read-only registers and table rules, with nothing changed."""
+    bench = await setup(dut)
+    r = rng()
+    holes = [0x004C, 0x03FC, 0x0400 + 0x20 * 3 + 4 * 5, 0x0400 + 0x20 * 35 + 4 * 7, 0x0400 + 0x20 * 36,
+             0x0930, 0x0B00, 0x0FFC, 0x1238, 0x123C, 0x1250, 0x1280, 0x138C, 0x140C + 0x10 * 5, 0x1708, 0x1790,
+             0x17FC, 0x1800, 0x200C, 0x2380, 0x3FFC, 0x5000, 0x8120, 0x8000 + 512 * 56, 0xF000, 0xFFFC]
+    holes += [r.randrange(0, 1 << 16) | 1 for _ in range(5)] + [0x1002, 0x0013, 0x4001]
+    for addr in holes:
+        bench.fail.check(regs.region(addr) is None, f"test list: {addr:#06x} is mapped")
+        err, _ = await bench.apb.write(addr, r.getrandbits(32))
+        bench.fail.check(err == 1, f"write to unmapped {addr:#06x} without PSLVERR")
+        await bench.read_check(addr)
+    read_only = [regs.ID, regs.STATUS, regs.CFG_ERROR_LO, regs.CFG_ERROR_HI, regs.EVENTS_DECIDED,
+                 regs.lane_err(7, 2), regs.item_accepted(31), regs.hot_addr(3, 5)]
+    for addr in read_only:
+        await bench.write(addr, r.getrandbits(32))
+        await bench.read_check(addr)
+    for strb in (0x0, 0x1, 0x7, 0xE):
+        await bench.write(regs.lut_addr(2, 3, 0), r.getrandbits(32), strb)
+        await bench.write(regs.mask_addr(9, 1), r.getrandbits(32), strb)
+    reached = {name: [a for a in unit.accesses if a[0]] for name, unit in bench.units.items()}
+    reached = {name: writes for name, writes in reached.items() if writes}
+    bench.fail.check(not reached, f"refused writes reached a table: {reached}")
+    bench.check_banks("after refused writes")
+    for addr in sorted(regs.staging_masks())[::7]:
+        await bench.read_check(addr)
+    bench.check_wait_states()
+    bench.fail.done()
+
+
+LIVE_OUTPUTS = ("run_o", "lane_enable_o", "slot_o", "orbit_o", "spy_match_bcid_o", "spy_bcid_o")
+PULSES = {regs.RESYNC: "resync_o", regs.HOT_CLEAR: "hot_clear_o", regs.SPY_CONTROL: "spy_arm_o"}
+
+
+def live_expected(live):
+    return dict(run_o=live[regs.CONTROL] & 1,
+                lane_enable_o=live[regs.LANE_ENABLE_LO] | (live[regs.LANE_ENABLE_HI] << 32),
+                slot_o=live[regs.SLOT], orbit_o=live[regs.ORBIT],
+                spy_match_bcid_o=(live[regs.SPY_CONTROL] >> 1) & 1, spy_bcid_o=live[regs.SPY_BCID])
+
+
+@cocotb.test()
+async def live_registers_and_pulses(dut):
+    """Live outputs change, and the W1P pulses are high, in the clock in which PREADY completes the write."""
+    bench = await setup(dut)
+    r = rng()
+    history = {}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            history[cycle_now()] = {name: resolved(getattr(dut, name)) for name in LIVE_OUTPUTS + tuple(PULSES.values())}
+
+    watcher = cocotb.start_soon(watch())
+    for _ in range(6):
+        for addr in (regs.CONTROL, regs.LANE_ENABLE_LO, regs.LANE_ENABLE_HI, regs.SLOT, regs.ORBIT, regs.SPY_BCID,
+                     regs.SPY_CONTROL):
+            before = live_expected(bench.model.live)
+            data = r.getrandbits(32) & (~regs.SPY_CONTROL_ARM if addr == regs.SPY_CONTROL else 0xFFFFFFFF)
+            err, done = await bench.write(addr, data, r.choice([0xF, 0xF, 0x1, 0x3]))
+            after = live_expected(bench.model.live)
+            await skip(dut, 1)
+            for name in LIVE_OUTPUTS:
+                bench.fail.check(history[done - 1][name] == before[name] and history[done][name] == after[name],
+                                 f"{name} around the write of {addr:#06x} done at {done}: "
+                                 f"{history[done - 1][name]:#x} then {history[done][name]:#x}, "
+                                 f"expected {before[name]:#x} then {after[name]:#x}")
+            await bench.read_check(addr)
+    for addr, name in PULSES.items():
+        first = cycle_now()
+        keep = bench.model.live.get(regs.SPY_CONTROL, 0) & regs.SPY_CONTROL_MODE if addr == regs.SPY_CONTROL else 0
+        await bench.write(addr, keep)
+        await bench.write(addr, 0xFFFFFFFE & ~regs.SPY_CONTROL_MODE | keep)
+        await bench.write(addr, 1 | keep, strb=0xE)
+        await skip(dut, 3)
+        seen = [c for c in range(first, cycle_now() + 1) if history.get(c, {}).get(name)]
+        bench.fail.check(not seen, f"{name} pulsed at {seen} for writes without bit 0 in byte 0")
+        err, done = await bench.write(addr, 1 | keep)
+        await skip(dut, 4)
+        seen = [c for c in range(done - 4, cycle_now() + 1) if history.get(c, {}).get(name)]
+        bench.fail.check(seen == [done], f"{name} high at {seen}, write completed at {done}")
+        await bench.read_check(addr)
+    watcher.cancel()
+    bench.check_wait_states()
+    bench.fail.done()
+
+
+@cocotb.test()
+async def spy_registers(dut):
+    """Spy status and event read live, SPY_DATA reads advance SPY_ADDR and wrap, a SPY_DATA write is refused."""
+    bench = await setup(dut)
+    r = rng()
+    await bench.read_check(regs.SPY_STATUS)
+    await bench.read_check(regs.SPY_EVENT)
+    for _ in range(4):
+        bench.set_spy_inputs(r.randint(0, 1), r.randint(0, 1), r.getrandbits(12), r.getrandbits(16))
+        await skip(dut, 2)
+        await bench.read_check(regs.SPY_STATUS)
+        await bench.read_check(regs.SPY_EVENT)
+    spy = bench.units["spy"]
+    for address in range(regs.SPY_WORDS):
+        spy.memory[address] = r.getrandbits(32)
+    for start_addr in (0, 63, 3584, 3588, 4094):
+        await bench.write(regs.SPY_ADDR, start_addr)
+        for _ in range(4):
+            await bench.read_check(regs.SPY_DATA)
+        await bench.read_check(regs.SPY_ADDR)
+    await bench.write(regs.SPY_DATA, r.getrandbits(32))
+    await bench.read_check(regs.SPY_ADDR)
+    reads = [a for a in spy.accesses if not a[0]]
+    bench.fail.check(all(not a[0] for a in spy.accesses), "a write reached the spy buffer")
+    want = [a % regs.SPY_WORDS for s in (0, 63, 3584, 3588, 4094) for a in range(s, s + 4)]
+    bench.fail.check([a[1] for a in reads] == want, f"spy reads at {[a[1] for a in reads]}, expected {want}")
+    bench.check_wait_states()
+    bench.fail.done()
+
+
+@cocotb.test()
+async def commit_idle(dut):
+    """Commits with no event in flight: copy within 2 clocks, banks alternate, staging unchanged."""
+    bench = await setup(dut)
+    r = rng()
+    await bench.write(regs.COMMIT, 0)
+    await bench.write(regs.COMMIT, 1, strb=0xE)
+    await skip(dut, 4)
+    bench.fail.check(not bench.copies, "COMMIT write without bit 0 in byte 0 made a copy")
+    for k in range(4):
+        s = random_settings(r)
+        for addr, value in regs.settings_writes(s, regs.settings_from_staging(bench.model.staging)):
+            await bench.write(addr, value)
+        copies_before = len(bench.copies)
+        done = await bench.commit()
+        rdata, err = await bench.apb.read(regs.COMMIT)
+        bench.fail.check(rdata == 0, f"COMMIT reads {rdata} in the transfer after the COMMIT write to a free bank")
+        await skip(dut, 4)
+        bench.fail.check(len(bench.copies) == copies_before + 1, "no copy for the commit")
+        bench.check_banks(f"commit {k}")
+        await bench.read_check(regs.STATUS)
+        await bench.read_check(regs.COMMIT)
+        await bench.read_check(regs.CFG_ERROR_LO)
+        await bench.read_check(regs.CFG_ERROR_HI)
+    bench.fail.done()
+
+
+@cocotb.test()
+async def commit_under_traffic(dut):
+    """Two commits back to back under traffic: the second pends, staging writes wait and miss the copy."""
+    bench = await setup(dut)
+    r = rng()
+    traffic = cocotb.start_soon(bench.traffic_loop(70 if long_run() else 30, stats=False))
+    waited = []
+    pended = 0
+    for k in range(12 if long_run() else 5):
+        await skip(dut, r.randint(0, 160))
+        for addr, value in regs.settings_writes(random_settings(r), regs.settings_from_staging(bench.model.staging))[:40]:
+            await bench.write(addr, value)
+        await bench.commit()
+        while bench.model.pending:
+            await skip(dut, 1)
+        # the bank just left still has events in flight, so this commit pends
+        for addr, value in regs.settings_writes(random_settings(r), regs.settings_from_staging(bench.model.staging))[:5]:
+            await bench.write(addr, value)
+        copies_before = len(bench.copies)
+        await bench.commit()
+        rdata, err, waits, _ = await bench.apb.transfer(regs.COMMIT, False)
+        bench.fail.check(waits == READ_WAITS, f"read waited {waits} clocks under a pending commit")
+        if len(bench.copies) == copies_before:
+            _, err, waits, _ = await bench.apb.transfer(regs.ID, True, 1)
+            bench.fail.check(err == 1 and waits == WRITE_WAITS, f"error under a pending commit: PSLVERR {err} "
+                                                                f"after {waits} wait clocks")
+        if len(bench.copies) == copies_before:
+            pended += 1
+            bench.fail.check(rdata == 1, "COMMIT reads 0 while the copy is still pending")
+        addr = regs.bucket_reg(r.randint(0, 32), 1)
+        value = r.getrandbits(24)
+        _, err, waits, wdone = await bench.apb.transfer(addr, True, value)
+        bench.fail.check(len(bench.copies) > copies_before, "staging write completed before the commit copy")
+        if len(bench.copies) > copies_before:
+            bench.fail.check(wdone >= bench.copies[copies_before], f"staging write done at {wdone}, copy at "
+                                                                   f"{bench.copies[copies_before]}")
+        bench.model.write(addr, value, 0xF)
+        waited.append(waits)
+        await bench.read_check(addr)
+    await traffic
+    await bench.quiet()
+    bench.check_banks("end of traffic")
+    dut._log.info(f"{pended} commits pended, staging writes behind them waited {waited} clocks, "
+                  f"copies seen {bench.copy_delays} clocks after their bank was free")
+    bench.fail.check(pended > 0, "no commit pended")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def commit_while_pending(dut):
+    """A second COMMIT waits for the first copy and then starts a commit of its own."""
+    bench = await setup(dut)
+    r = rng()
+    traffic = cocotb.start_soon(bench.traffic_loop(8, stats=False))
+    await skip(dut, 60)
+    for addr, value in regs.settings_writes(random_settings(r))[:30]:
+        await bench.write(addr, value)
+    await bench.commit()
+    _, err, waits, done = await bench.apb.transfer(regs.COMMIT, True, 1)
+    bench.fail.check(len(bench.copies) >= 1 and done >= bench.copies[0], "second COMMIT completed before the copy")
+    bench.model.pending = True
+    bench.commit_requests.append(done)
+    await traffic
+    await bench.quiet()
+    await skip(dut, 200)
+    bench.fail.check(len(bench.copies) == 2, f"{len(bench.copies)} copies for two commits")
+    bench.check_banks("after two commits")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def cfg_error_depth_rule(dut):
+    """Depth 1,510 and 1,511 with cost 1,500 and credit 12, and larger costs per tower."""
+    bench = await setup(dut)
+    r = rng()
+    cases = []
+    s = Settings()
+    s.cost_base = 1500
+    for b in s.bucket:
+        b.credit, b.depth = 12, 1511
+    cases.append(s.copy())
+    s.bucket[GLOBAL_BUCKET].depth = 1510
+    s.bucket[0].depth = 1510
+    s.bucket[31].depth = 1510
+    cases.append(s.copy())
+    s.cost_per_tower = 255
+    s.cost_base = 65535
+    for b in s.bucket:
+        b.credit, b.depth = 65535, 65535 + 255 * 4032 - 1 + 65535
+    s.bucket[7].depth -= 1
+    cases.append(s.copy())
+    for _ in range(5):
+        t = random_settings(r)
+        for b in t.bucket:
+            b.depth = max(0, min(t.max_cost() - 1 + b.credit + r.randint(-2, 1), (1 << 24) - 1))
+        cases.append(t)
+    for case in cases:
+        for addr, value in regs.settings_writes(case, regs.settings_from_staging(bench.model.staging)):
+            await bench.write(addr, value)
+        await bench.commit()
+        await skip(dut, 6)
+        got_lo = await bench.read_check(regs.CFG_ERROR_LO)
+        got_hi = await bench.read_check(regs.CFG_ERROR_HI)
+        dut._log.info(f"CFG_ERROR {got_hi:01x}_{got_lo:08x}, model {case.cfg_error():09x}")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def counters(dut):
+    """Counters from random events, read when quiet, then COUNTER_CLEAR against increments in its clock."""
+    bench = await setup(dut)
+    r = rng()
+    await bench.traffic_loop(40 if long_run() else 12)
+    await bench.quiet()
+    for addr in regs.counter_addresses():
+        await bench.read_check(addr)
+
+    # drops on every clock across the clear: those before its completion clock are cleared
+    pulses = []
+
+    async def drops():
+        for _ in range(40):
+            await RisingEdge(dut.clk_i)
+            dut.dropped_i.value = 1
+            pulses.append(cycle_now())
+        await RisingEdge(dut.clk_i)
+        dut.dropped_i.value = 0
+
+    task = cocotb.start_soon(drops())
+    await skip(dut, 8)
+    err, done = await bench.write(regs.COUNTER_CLEAR, 1)
+    await task
+    await skip(dut, 4)
+    bench.model.clear_counters()
+    bench.model.count(regs.RECORDS_DROPPED, sum(1 for c in pulses if c >= done))
+    dut._log.info(f"clear completed at {done}, drops from {pulses[0]} to {pulses[-1]}")
+    for addr in regs.counter_addresses():
+        await bench.read_check(addr)
+    bench.fail.done()
+
+
+@cocotb.test()
+async def lane_counter_saturates(dut):
+    """A 16-bit lane counter holds at 65,535."""
+    if not long_run():
+        dut._log.info("runs in the long suite only")
+        await setup(dut)
+        return
+    bench = await setup(dut)
+    verdicts = [6] * N_LANES
+    dut.link_stats_i.value = (1 << (3 * N_LANES)) | pack_array(verdicts, 3)
+    await skip(dut, 65540)
+    dut.link_stats_i.value = 0
+    await skip(dut, 4)
+    for lane in range(N_LANES):
+        bench.model.count(regs.lane_err(lane, 4), 65540)
+        await bench.read_check(regs.lane_err(lane, 4))
+    bench.fail.done()
+
+
+@cocotb.test()
+async def table_windows(dut):
+    """LUT, mask and hot windows: unit addresses, data, waits for INIT_DONE and refusals."""
+    bench = await setup(dut)
+    r = rng()
+    # accesses wait while INIT_DONE is low
+    dut.init_done_i.value = 0
+    for addr, strb in ((regs.lut_addr(1, 2, 0), 0x3), (regs.hot_addr(4, 4), 0xF), (regs.mask_addr(0, 3), 0xF)):
+        await bench.write(addr, 0x1234, strb)
+    bench.check_wait_states()
+    task = cocotb.start_soon(bench.apb.transfer(regs.lut_addr(5, 7, 1), True, 0xBEEF))
+    await skip(dut, 30)
+    bench.fail.check(not task.done() and not bench.units["lut"].accesses, "table access before INIT_DONE")
+    dut.init_done_i.value = 1
+    await task
+    bench.fail.check(bench.units["lut"].accesses[-1:] == [(1, regs.lut_table_addr(5, 7, 1), 0xBEEF)],
+                     f"LUT write seen as {bench.units['lut'].accesses}")
+    expected = {"lut": [], "mask": [], "hot": []}
+    expected["lut"].append((1, regs.lut_table_addr(5, 7, 1), 0xBEEF))
+    for _ in range(60):
+        kind = r.choice(["lut", "mask", "hot"])
+        if kind == "lut":
+            bin_, etbin, k = r.randint(0, 15), r.randint(0, 31), r.randint(0, 1)
+            addr, unit_addr = regs.lut_addr(bin_, etbin, k), regs.lut_table_addr(bin_, etbin, k)
+        elif kind == "mask":
+            row, w = r.randint(0, 55), r.randint(0, 2)
+            addr, unit_addr = regs.mask_addr(row, w), 4 * row + w
+        else:
+            row, phi = r.randint(0, 55), r.randint(0, 71)
+            addr, unit_addr = regs.hot_addr(row, phi), 128 * row + phi
+        unit = bench.units[kind]
+        if kind != "hot" and r.random() < 0.5:
+            value = r.getrandbits(32)
+            err, _ = await bench.apb.write(addr, value)
+            bench.fail.check(err == 0, f"write {addr:#06x} refused")
+            expected[kind].append((1, unit_addr, value))
+        else:
+            unit.memory[unit_addr] = unit.memory.get(unit_addr, r.getrandbits(32))
+            rdata, err = await bench.apb.read(addr)
+            bench.fail.check(err == 0 and rdata == unit.memory[unit_addr],
+                             f"read {addr:#06x}: {rdata:#x} err {err}, unit holds {unit.memory[unit_addr]:#x}")
+            expected[kind].append((0, unit_addr, None))
+    for kind in expected:
+        bench.fail.check(bench.units[kind].accesses == expected[kind], f"{kind} accesses differ from the APB ones")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def status_inputs(dut):
+    """STATUS follows INIT_DONE, LOCKED and SEARCHING from the units."""
+    bench = await setup(dut)
+    for init_done, locked, searching in ((0, 0, 0), (1, 0, 1), (1, 1, 0), (0, 1, 1), (1, 1, 1)):
+        dut.init_done_i.value = init_done
+        dut.locked_i.value = locked
+        dut.searching_i.value = searching
+        await skip(dut, 2)
+        await bench.read_check(regs.STATUS)
+    dut.init_done_i.value = 1
+    bench.fail.done()

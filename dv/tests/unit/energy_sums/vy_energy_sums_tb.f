@@ -1,0 +1,2 @@
+-F ../../../../rtl/vy_common.f
+-F ../../../../rtl/trig/vy_energy_sums.f

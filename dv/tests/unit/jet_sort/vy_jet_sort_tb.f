@@ -1,0 +1,2 @@
+-F ../../../../rtl/vy_common.f
+-F ../../../../rtl/jet/vy_jet_sort.f

@@ -1,0 +1,310 @@
+import cocotb
+from cocotb.triggers import RisingEdge, ReadOnly, ClockCycles
+
+from backtb import (start, reset, cycle_now, skip, rng, resolved, pack_jet_list, pack_tag, unpack_tag, unpack_masses,
+                    Settings, pack_banks, Jet, EMPTY, Failures, long_run)
+from vymodel import mass
+
+LAT_PAIR = 11
+EVENT_CLKS = 81
+LIST_SPACING_MIN = 11  # the engine's own limit, below the event spacing
+ACCURACY = 2.0**-11
+ET_MAX = 0xFFFF
+
+
+# STIMULUS
+def separated(a, b):
+    return abs(a[0] - b[0]) >= 5 or mass.delta_phi(a[1], b[1]) >= 5
+
+
+def random_et(r):
+    kind = r.random()
+    if kind < 0.25:
+        return r.randint(0, 60)
+    if kind < 0.5:
+        return r.randint(0, 2000)
+    if kind < 0.9:
+        return r.randint(0, ET_MAX)
+    return r.choice([1, 2, 255, 256, 4095, 4096, ET_MAX - 1, ET_MAX])
+
+
+def random_list(r, real=True):
+    """A list of up to 12 jets. Real lists are sorted, separated and packed to the front."""
+    count = r.choice([0, 1, 2, 3, 5, 8, 11, 12, 12, 12])
+    places = []
+    while len(places) < count:
+        p = (r.randint(0, 55), r.randint(0, 71))
+        if real and not all(separated(p, q) for q in places):
+            continue
+        if p in places:
+            continue
+        places.append(p)
+    jets = []
+    for row, phi in places:
+        if r.random() < 0.05:
+            jets.append(Jet(1, 1, row, phi, ET_MAX))
+        else:
+            jets.append(Jet(1, 0, row, phi, random_et(r)))
+    if real:
+        jets.sort(key=Jet.key)
+        return jets + [EMPTY] * (12 - count)
+    slots = [EMPTY] * 12
+    free = list(range(12))
+    r.shuffle(free)
+    for jet, slot in zip(jets, free):
+        slots[slot] = jet
+    for slot in free[count:]:
+        if r.random() < 0.5:
+            slots[slot] = Jet(0, r.randint(0, 1), r.randint(0, 55), r.randint(0, 71), r.randint(0, ET_MAX))
+    return slots
+
+
+def directed_lists():
+    out = []
+    # smallest ET at the minimum separation
+    out.append([Jet(1, 0, 20, 10, 40), Jet(1, 0, 20, 15, 30)] + [EMPTY] * 10)
+    out.append([Jet(1, 0, 20, 10, 40), Jet(1, 0, 25, 10, 30)] + [EMPTY] * 10)
+    out.append([Jet(1, 0, 3, 0, 1), Jet(1, 0, 8, 0, 1)] + [EMPTY] * 10)
+    # saturated pair at the largest dEta, and the largest unsaturated value
+    out.append([Jet(1, 1, 0, 5, ET_MAX), Jet(1, 1, 55, 41, ET_MAX)] + [EMPTY] * 10)
+    out.append([Jet(1, 0, 0, 5, ET_MAX), Jet(1, 0, 55, 41, ET_MAX), Jet(1, 1, 30, 23, ET_MAX)] + [EMPTY] * 9)
+    # phi wrap
+    out.append([Jet(1, 0, 10, 0, 500), Jet(1, 0, 10, 71, 400), Jet(1, 0, 30, 36, 300),
+                Jet(1, 0, 40, 1, 200)] + [EMPTY] * 8)
+    # zero ET on a valid jet
+    out.append([Jet(1, 0, 10, 10, 900), Jet(1, 0, 30, 40, 0)] + [EMPTY] * 10)
+    # full list, every dEta and dPhi class
+    out.append([Jet(1, 0, 5 * k, (17 * k) % 72, 6000 - 400 * k) for k in range(11)]
+               + [Jet(1, 0, 55, 70, 1)])
+    # no jets
+    out.append([EMPTY] * 12)
+    return out
+
+
+def window_settings(r, pool):
+    """Windows with edges on codes that occur, so the inclusive limits are exercised."""
+    s = Settings()
+    for w in s.window:
+        kind = r.random()
+        if kind < 0.15:
+            continue
+        a, b = sorted([r.choice(pool), r.choice(pool)])
+        if kind < 0.3:
+            a = b
+        elif kind < 0.4:
+            a, b = b, a
+        w.m2_low, w.m2_high = a, b
+        lo, hi = sorted([r.randint(0, 55), r.randint(0, 55)])
+        w.deta_low, w.deta_high = (lo, hi) if r.random() < 0.9 else (hi, lo)
+    return s
+
+
+def code_pool(lists):
+    pool = {0, mass.CODE_SATURATED}
+    for jets in lists:
+        for i, j in mass.PAIRS:
+            code, _ = mass.pair_code(jets[i], jets[j])
+            pool.add(code)
+            pool.add(min(code + 1, mass.CODE_SATURATED))
+            pool.add(max(code - 1, 0))
+    return sorted(pool)
+
+
+# CHECKS
+class Scoreboard:
+    def __init__(self, log):
+        self.log = log
+        self.fail = Failures(log)
+        self.expected = {}  # cycle -> (tag, jets, settings)
+        self.events = 0
+        self.pairs = 0
+        self.worst = 0.0
+        self.worst_case = None
+        self.worst_close = 0.0
+
+    def expect(self, cycle, tag, jets, settings):
+        self.expected[cycle + LAT_PAIR] = (tag, jets, settings)
+
+    def observe(self, cycle, valid, tag, masses):
+        want = self.expected.pop(cycle, None)
+        if want is None:
+            self.fail.check(not valid, f"cycle {cycle}: masses_valid_o without a list {LAT_PAIR} clocks before")
+            return
+        if not self.fail.check(valid, f"cycle {cycle}: no masses_valid_o {LAT_PAIR} clocks after the list"):
+            return
+        tag_in, jets, settings = want
+        self.events += 1
+        ref = mass.pair_masses(jets, settings)
+        got = masses
+        self.fail.check(unpack_tag(tag) == unpack_tag(tag_in), f"cycle {cycle}: tag {unpack_tag(tag)} != {unpack_tag(tag_in)}")
+        for p, (i, j) in enumerate(mass.PAIRS):
+            ok = got.code[p] == ref.code[p] and got.deta[p] == ref.deta[p]
+            self.fail.check(ok, f"cycle {cycle} pair {p} ({i},{j}) {jets[i]} {jets[j]}: "
+                                f"code {got.code[p]:06x} dEta {got.deta[p]}, model {ref.code[p]:06x} dEta {ref.deta[p]}")
+            self.accuracy(jets[i], jets[j], got.code[p])
+        self.fail.check(got.max_code == ref.max_code, f"cycle {cycle}: max {got.max_code:06x}, model {ref.max_code:06x}")
+        self.fail.check(got.win_count == ref.win_count, f"cycle {cycle}: windows {got.win_count}, model {ref.win_count}")
+
+    def accuracy(self, a, b, code):
+        if not (a.valid and b.valid) or a.sat or b.sat:
+            return
+        self.pairs += 1
+        deta = mass.delta_eta(a.row, b.row)
+        dphi = mass.delta_phi(a.phi, b.phi)
+        ref = mass.m2_float(a.et, b.et, deta, dphi)
+        got = mass.decode(code)
+        if ref == 0.0:
+            self.fail.check(code == 0, f"zero mass {a} {b} gave code {code:06x}")
+            return
+        err = abs(got - ref) / ref
+        if deta >= 5 or dphi >= 5:
+            if err > self.worst:
+                self.worst, self.worst_case = err, (a.et, b.et, deta, dphi)
+            self.fail.check(err <= ACCURACY, f"accuracy {err:.3e} > 2^-11 for ET {a.et},{b.et} dEta {deta} dPhi {dphi}")
+        else:
+            self.worst_close = max(self.worst_close, err)
+
+    def report(self):
+        self.log.info(f"{self.events} lists, {self.pairs} valid unsaturated pairs checked against float64")
+        if self.pairs:
+            self.log.info(f"worst relative error at >= 5 rows or phi apart: {self.worst:.3e} "
+                          f"({self.worst / ACCURACY:.3f} of 2^-11) at ET, ET, dEta, dPhi = {self.worst_case}")
+            self.log.info(f"worst relative error closer than 5 (no target): {self.worst_close:.3e}")
+        self.fail.check(not self.expected, f"{len(self.expected)} lists got no masses")
+        self.fail.done()
+
+
+async def monitor(dut, board):
+    """Wakes on every rising edge of masses_valid_o and on the clock after it."""
+    while True:
+        await RisingEdge(dut.masses_valid_o)
+        await ReadOnly()
+        cycle = cycle_now()
+        board.observe(cycle, 1, int(dut.masses_tag_o.value), unpack_masses(resolved(dut.masses_o)))
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if resolved(dut.masses_valid_o):
+            board.observe(cycle + 1, 1, int(dut.masses_tag_o.value), unpack_masses(resolved(dut.masses_o)))
+
+
+async def run_lists(dut, board, lists, settings_of, gap=EVENT_CLKS):
+    """Drive one list per event and check the masses of each."""
+    r = rng("driver")
+    banks = [Settings(), Settings()]
+    watcher = cocotb.start_soon(monitor(dut, board))
+    for jets in lists:
+        await RisingEdge(dut.clk_i)
+        bank = r.randint(0, 1)
+        banks[bank] = settings_of(jets)
+        dut.settings_i.value = pack_banks(*banks)
+        tag = pack_tag(r.getrandbits(12), r.getrandbits(16), bank)
+        dut.list_valid_i.value = 1
+        dut.list_tag_i.value = tag
+        dut.list_i.value = pack_jet_list(jets)
+        board.expect(cycle_now(), tag, jets, banks[bank])
+        await RisingEdge(dut.clk_i)
+        dut.list_valid_i.value = 0
+        if r.random() < 0.3:
+            dut.list_i.value = pack_jet_list(random_list(r, real=False))
+            dut.list_tag_i.value = r.getrandbits(29)
+        await skip(dut, gap - 2)
+    await ClockCycles(dut.clk_i, LAT_PAIR + 2)
+    watcher.cancel()
+    for cycle in sorted(board.expected):
+        board.fail.check(False, f"cycle {cycle}: no masses_valid_o {LAT_PAIR} clocks after the list")
+    board.expected.clear()
+
+
+async def setup(dut):
+    dut.list_valid_i.value = 0
+    dut.list_tag_i.value = 0
+    dut.list_i.value = 0
+    dut.settings_i.value = pack_banks(Settings(), Settings())
+    await start(dut)
+
+
+@cocotb.test()
+async def directed_pairs(dut):
+    """DR8 smallest pair, saturated pair at dEta 55, phi wrap, empty slots, window edges."""
+    await setup(dut)
+    board = Scoreboard(dut._log)
+    r = rng()
+    lists = directed_lists()
+
+    def settings_of(jets):
+        return window_settings(r, code_pool([jets]))
+
+    await run_lists(dut, board, lists * 4, settings_of)
+    board.report()
+    assert board.worst_case is not None
+
+
+@cocotb.test()
+async def random_lists(dut):
+    """Random real and unsorted lists, one per event, each bank with its own windows."""
+    await setup(dut)
+    board = Scoreboard(dut._log)
+    r = rng()
+    count = 20000 if long_run() else 1000
+    lists = [random_list(r, real=r.random() < 0.8) for _ in range(count)]
+
+    def settings_of(jets):
+        return window_settings(r, code_pool([jets]))
+
+    await run_lists(dut, board, lists, settings_of)
+    board.report()
+
+
+@cocotb.test()
+async def reset_mid_event(dut):
+    """A list in the pipeline at a reset gives no masses, and lists after the release are exact."""
+    await setup(dut)
+    board = Scoreboard(dut._log)
+    r = rng()
+    watcher = cocotb.start_soon(monitor(dut, board))
+    # the reset starts 2 clocks after the delay, ahead of the masses of the list
+    for delay in (1, 4, 8):
+        await RisingEdge(dut.clk_i)
+        dut.list_valid_i.value = 1
+        dut.list_tag_i.value = pack_tag(1, 2, 0)
+        dut.list_i.value = pack_jet_list(random_list(r))
+        await RisingEdge(dut.clk_i)
+        dut.list_valid_i.value = 0
+        await skip(dut, delay)
+        await reset(dut, 2)
+        await skip(dut, LAT_PAIR + 4)
+    watcher.cancel()
+    board.fail.check(board.events == 0, f"{board.events} masses from lists cut by a reset")
+
+    def settings_of(jets):
+        return window_settings(r, code_pool([jets]))
+
+    await run_lists(dut, board, directed_lists(), settings_of)
+    board.report()
+
+
+@cocotb.test()
+async def lists_eleven_apart(dut):
+    """Lists at the closest spacing the engine takes, 11 clocks, with fixed banks."""
+    await setup(dut)
+    board = Scoreboard(dut._log)
+    r = rng()
+    lists = [random_list(r, real=r.random() < 0.8) for _ in range(300)]
+    pool = code_pool(lists[:30])
+    banks = [window_settings(r, pool), window_settings(r, pool)]
+    dut.settings_i.value = pack_banks(*banks)
+    watcher = cocotb.start_soon(monitor(dut, board))
+    for jets in lists:
+        await RisingEdge(dut.clk_i)
+        bank = r.randint(0, 1)
+        tag = pack_tag(r.getrandbits(12), r.getrandbits(16), bank)
+        dut.list_valid_i.value = 1
+        dut.list_tag_i.value = tag
+        dut.list_i.value = pack_jet_list(jets)
+        board.expect(cycle_now(), tag, jets, banks[bank])
+        await RisingEdge(dut.clk_i)
+        dut.list_valid_i.value = 0
+        await skip(dut, LIST_SPACING_MIN - 2)
+    await skip(dut, LAT_PAIR + 2)
+    watcher.cancel()
+    board.report()

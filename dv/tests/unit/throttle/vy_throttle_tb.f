@@ -1,0 +1,2 @@
+-F ../../../../rtl/vy_common.f
+-F ../../../../rtl/trig/vy_throttle.f
