@@ -1,0 +1,2 @@
+-F ../../../rtl/vy_l1t.f
+tb/vy_tb_top.sv

@@ -1,0 +1,658 @@
+import copy
+import random
+from collections import deque
+from dataclasses import dataclass
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotbext.apb import Apb4Bus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+import vytb  # noqa: F401
+from vymodel import frames, hotmon, jets, link, regs, towers
+from vymodel.backend import Backend
+from vymodel.settings import Settings
+from vymodel.types import EventFront
+from vytb.clock import PERIOD_PS, cycle, start_clock
+
+N_LANES = 36
+N_ROWS = 56
+N_PHI = 72
+EVENT_CLKS = 81
+PHASE_DECISION = 175
+PHASE_TRAILER = 57
+LATENCY_L = 118
+REC_WORDS = 47
+ALL_LANES = (1 << N_LANES) - 1
+
+
+# LANE DRIVER
+class LaneDriver:
+    """Presents scheduled words on the 36 lanes and records every word taken.
+
+    A word is presented from its earliest cycle on, after the word before it
+    on the same lane has been taken, and held until tready.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.queues = [deque() for _ in range(N_LANES)]
+        self.taken = [[] for _ in range(N_LANES)]   # (cycle, data, last)
+        self.last_drive = None
+        dut.lane_split_i.value = 0
+        dut.bus_tvalid_i.value = 0
+        dut.bus_tdata_i.value = 0
+        dut.bus_tlast_i.value = 0
+
+    def add_words(self, lane, first_cycle, words, gaps=None):
+        """words is a list of (data, last); gaps maps a word index to idle cycles before it."""
+        offset = 0
+        for index, (data, last) in enumerate(words):
+            if gaps:
+                offset += gaps.get(index, 0)
+            self.queues[lane].append((first_cycle + index + offset, data, last))
+
+    def pending(self):
+        return sum(len(q) for q in self.queues)
+
+    def cut(self, first_cycle):
+        """Drop every word scheduled from first_cycle on (pick a clock between frames)."""
+        self.queues = [deque(w for w in q if w[0] < first_cycle) for q in self.queues]
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            now = cycle()
+            valid = 0
+            data = 0
+            last = 0
+            shown = []
+            for lane, queue in enumerate(self.queues):
+                if queue and queue[0][0] <= now:
+                    _, word, is_last = queue[0]
+                    valid |= 1 << lane
+                    data |= word << (32 * lane)
+                    last |= int(is_last) << lane
+                    shown.append(lane)
+            drive = (valid, data, last)
+            if drive != self.last_drive:
+                dut.bus_tvalid_i.value = valid
+                dut.bus_tdata_i.value = data
+                dut.bus_tlast_i.value = last
+                self.last_drive = drive
+            if not shown:
+                continue
+            await ReadOnly()
+            ready = dut.bus_tready_o.value
+            ready = int(ready) if ready.is_resolvable else 0
+            for lane in shown:
+                if ready >> lane & 1:
+                    _, word, is_last = self.queues[lane].popleft()
+                    self.taken[lane].append((now, word, is_last))
+
+
+class SplitLaneDriver:
+    """Drives every lane through its own cocotbext-axi AxiStreamSource on the
+    harness's per-lane signals and records the words taken at the top's ports."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        dut.lane_split_i.value = 1
+        self.sources = [AxiStreamSource(AxiStreamBus.from_prefix(dut.g_lane[lane], "s"), dut.clk_i, dut.rst_ni,
+                                        reset_active_level=False) for lane in range(N_LANES)]
+        for source in self.sources:
+            source.log.setLevel("WARNING")
+        self.starts = []          # (cycle, lane, words)
+        self.taken = [[] for _ in range(N_LANES)]
+        self.sent = 0
+
+    def add_words(self, lane, first_cycle, words, gaps=None):
+        assert not gaps, "gaps need the packed driver"
+        assert all(not last for _, last in words[:-1]) and words[-1][1], "AxiStreamSource frames end on tlast"
+        self.starts.append((first_cycle, lane, [w for w, _ in words]))
+
+    def pending(self):
+        return len(self.starts) - self.sent + sum(int(not s.empty()) for s in self.sources)
+
+    async def run(self):
+        cocotb.start_soon(self._monitor())
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            now = cycle()
+            due = [item for item in self.starts if item[0] - 1 == now]
+            for _, lane, words in due:
+                data = b"".join(w.to_bytes(4, "little") for w in words)
+                self.sources[lane].send_nowait(AxiStreamFrame(data))
+                self.sent += 1
+
+    async def _monitor(self):
+        top = self.dut.u_dut
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            await ReadOnly()
+            valid = top.lane_tvalid_i.value
+            if not valid.is_resolvable or int(valid) == 0:
+                continue
+            handshake = int(valid) & int(top.lane_tready_o.value)
+            if not handshake:
+                continue
+            data = int(top.lane_tdata_i.value)
+            last = int(top.lane_tlast_i.value)
+            now = cycle()
+            for lane in range(N_LANES):
+                if handshake >> lane & 1:
+                    self.taken[lane].append((now, (data >> (32 * lane)) & 0xFFFFFFFF, bool(last >> lane & 1)))
+
+
+# DECISIONS
+@dataclass
+class Decision:
+    cycle: int
+    accept: int
+    bcid: int
+    items: int
+
+
+class DecisionMonitor:
+    def __init__(self, dut):
+        self.dut = dut
+        self.seen = []
+        self.errors = []
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.dec_valid_o)
+            await ReadOnly()
+            if not dut.dec_valid_o.value.is_resolvable or not int(dut.dec_valid_o.value):
+                continue
+            values = [dut.dec_accept_o.value, dut.dec_bcid_o.value, dut.dec_items_o.value]
+            if not all(v.is_resolvable for v in values):
+                self.errors.append(f"cycle {cycle()}: decision fields not known")
+                continue
+            self.seen.append(Decision(cycle(), int(values[0]), int(values[1]), int(values[2])))
+
+
+# STIMULUS
+@dataclass
+class LaneFrame:
+    """What a lane sends for one event."""
+    skew: int = 0                 # header cycle relative to the sender's phase 0
+    error: str = None             # crc, marker, lane, slot, bcid, short, long, notlast, missing
+    gaps: dict = None             # word index -> idle cycles before it
+    bcid_offset: int = 0
+
+
+def frame_words(towers_raw, lane, bcid, slot, error=None):
+    words = frames.make_frame(towers_raw, lane, bcid, slot)
+    if error == "crc":
+        words[-1] ^= 1 << 5
+    elif error == "marker":
+        words[0] = (words[0] & 0x00FFFFFF) | (0xF6 << 24)
+        words[-1] = frames.frame_crc(words[:-1])
+    elif error == "lane":
+        words[0] ^= 1 << 16
+        words[-1] = frames.frame_crc(words[:-1])
+    elif error == "slot":
+        words[0] ^= 1 << 12
+        words[-1] = frames.frame_crc(words[:-1])
+    if error == "marker_short":
+        words[0] = (words[0] & 0x00FFFFFF) | (0x7F << 24)
+    out = [(w, i == len(words) - 1) for i, w in enumerate(words)]
+    if error in ("short", "marker_short"):
+        out = out[:30]
+        out[-1] = (out[-1][0], True)
+    elif error == "long":
+        out = out[:-1] + [(out[-1][0], False), (0x12345678, False), (0x9ABCDEF0, True)]
+    elif error == "notlast":
+        out[-1] = (out[-1][0], False)
+    elif error == "stray":
+        out.append((0x5A5A5A5A, False))
+    return out
+
+
+class TopBench:
+    def __init__(self, dut, seed=1, backpressure=0.3, split_lanes=False):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = np.random.default_rng(seed)
+        start_clock(dut.clk_i)
+        dut.rst_ni.value = 0
+        dut.daq_busy_i.value = 0
+        self.lanes = SplitLaneDriver(dut) if split_lanes else LaneDriver(dut)
+        self.decisions = DecisionMonitor(dut)
+        bus = Apb4Bus.from_prefix(dut, "apb")
+        self.apb = ApbMaster(bus, dut.clk_i, timeout_max=5000)
+        self.apb.log.setLevel("WARNING")
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "jet"), dut.clk_i, dut.rst_ni,
+                                  reset_active_level=False)
+        self.sink.log.setLevel("WARNING")
+        rnd = random.Random(seed)
+        if backpressure > 0:
+            self.sink.set_pause_generator(
+                iter(lambda: rnd.random() < backpressure, None))
+        self.records = []         # (handshake cycle of word 46, words)
+        self.slot = 0
+        self.orbit = 3564
+        self.enable = ALL_LANES
+        self.events = {}          # sender event index -> (phase 0 cycle, bcid, towers)
+        self.settings = Settings.default()
+        self.settings_log = []    # (cycle the commit write finished, Settings)
+        self.run_log = []         # (cycle the CONTROL write finished, run value)
+        self.resync_log = []      # cycles at which RESYNC writes finished
+        self.errors = []
+        cocotb.start_soon(self.lanes.run())
+        cocotb.start_soon(self.decisions.run())
+        self.last_word_cycles = []   # clock of every word-46 handshake, sampled in that clock
+        cocotb.start_soon(self._collect_records())
+        cocotb.start_soon(self._watch_last_words())
+
+    async def _watch_last_words(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.jet_tlast)
+            while True:
+                await ReadOnly()
+                if not (dut.jet_tlast.value.is_resolvable and int(dut.jet_tlast.value)):
+                    break
+                if int(dut.jet_tvalid.value) and int(dut.jet_tready.value):
+                    self.last_word_cycles.append(cycle())
+                await RisingEdge(dut.clk_i)
+
+    async def _collect_records(self):
+        while True:
+            frame = await self.sink.recv()
+            data = bytes(frame.tdata)
+            words = [int.from_bytes(data[8 * i:8 * i + 8], "little") for i in range(len(data) // 8)]
+            end = int(frame.sim_time_end) // PERIOD_PS - 1
+            self.records.append((end, words))
+
+    def clear(self, keep_stimulus=False):
+        """Forget the stimulus and observations of a previous run (before a reset)."""
+        if not keep_stimulus:
+            self.lanes.queues = [deque() for _ in range(N_LANES)]
+            self.events = {}
+        self.lanes.taken = [[] for _ in range(N_LANES)]
+        self.decisions.seen = []
+        self.decisions.errors = []
+        self.records = []
+        self.last_word_cycles = []
+        self.settings = Settings.default()
+        self.settings_log = []
+        self.run_log = []
+        self.resync_log = []
+
+    # RESET AND REGISTERS
+    async def reset(self, cycles=8):
+        self.dut.rst_ni.value = 0
+        await Timer(1, unit="ns")
+        await ClockCycles(self.dut.clk_i, cycles)
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+
+    async def write(self, addr, value):
+        await self.apb.write(addr, value)
+        done = cycle()
+        if addr == regs.RESYNC and value & 1:
+            self.resync_log.append(done)
+        return done
+
+    async def read(self, addr):
+        data = await self.apb.read(addr)
+        return int.from_bytes(data, "little")
+
+    async def wait_init(self, budget=20000):
+        for _ in range(budget // 8):
+            if await self.read(regs.STATUS) & regs.STATUS_INIT_DONE:
+                return
+        raise AssertionError("INIT_DONE not set")
+
+    async def configure(self, settings=None, slot=0, enable=ALL_LANES, orbit=3564):
+        self.slot = slot
+        self.enable = enable
+        self.orbit = orbit
+        if orbit != 3564:
+            await self.write(regs.ORBIT, orbit)
+        await self.write(regs.SLOT, slot)
+        await self.write(regs.LANE_ENABLE_LO, enable & 0xFFFFFFFF)
+        await self.write(regs.LANE_ENABLE_HI, enable >> 32)
+        if settings is not None:
+            await self.commit(settings)
+
+    async def commit(self, settings):
+        for addr, value in regs.settings_writes(settings, self.settings):
+            await self.write(addr, value)
+        done = await self.write(regs.COMMIT, 1)
+        self.settings_log.append((done, settings.copy()))
+        self.settings = settings.copy()
+
+    async def set_run(self, value):
+        done = await self.write(regs.CONTROL, int(value))
+        self.run_log.append((done, int(value)))
+        return done
+
+    # STIMULUS
+    def send_event(self, index, base, bcid, towers_raw, lane_frames=None):
+        """Schedule the frames of sender event `index` with nominal phase 0 at base."""
+        self.events[index] = (base, bcid, towers_raw)
+        for lane in range(N_LANES):
+            spec = lane_frames[lane] if lane_frames else LaneFrame()
+            if spec.error == "missing":
+                continue
+            words = frame_words(towers_raw, lane, (bcid + spec.bcid_offset) % self.orbit, self.slot, spec.error)
+            self.lanes.add_words(lane, base + spec.skew, words, spec.gaps)
+
+    async def wait_cycle(self, target):
+        while cycle() < target:
+            await RisingEdge(self.dut.clk_i)
+
+    async def drain(self, extra=400, stop=True):
+        """Wait for every scheduled word, clear RUN, then wait for the last decision and record."""
+        while self.lanes.pending():
+            await ClockCycles(self.dut.clk_i, 20)
+        await ClockCycles(self.dut.clk_i, 100)
+        if stop:
+            await self.set_run(0)
+        await ClockCycles(self.dut.clk_i, EVENT_CLKS + PHASE_DECISION + extra)
+
+
+# MODEL RUN
+@dataclass
+class Expected:
+    phase0: int
+    bcid: int
+    verdicts: list
+    front: EventFront
+    result: object
+    settings: Settings
+    cond: object = None
+    masks_set: int = 0
+    masks_released: int = 0
+
+
+class TopModel:
+    """Runs the reference model over what the lanes actually delivered."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.lane_frames = link.parse_lanes(bench.lanes.taken)
+        self.hot = hotmon.HotMonitor()
+        self.backend = Backend()
+        self.manual = np.zeros((N_ROWS, N_PHI), dtype=bool)
+        self.hot_clears = []      # clocks at which a HOT_CLEAR write completed
+
+    def lock_options(self, q0_range, restarts=4, restart_delay=range(0, 82)):
+        """Locks the model allows for a search that started at one of q0_range.
+
+        A search without a majority starts again with q reset once its records
+        are final. The specification leaves the clock open, so any restart
+        from q = 324 to q = 405 of the failed search is allowed.
+        """
+        out = {}
+        starts = {q0: q0 for q0 in q0_range}
+        for _ in range(restarts + 1):
+            failed = {}
+            for q0, origin in starts.items():
+                lock = link.predict_lock(self.lane_frames, q0, self.bench.slot, self.bench.enable,
+                                         self.bench.orbit)
+                if lock.locked:
+                    key = (lock.first_event, lock.first_bcid)
+                    lock.origins = out[key].origins + [origin] if key in out else [origin]
+                    out[key] = lock
+                else:
+                    for delay in restart_delay:
+                        failed[q0 + link.RECORD_END + delay] = origin
+            starts = failed
+        return out
+
+    def event(self, phase0, bcid, event_num, settings, busy=0):
+        start = phase0 + 73
+        if any(done < start - 1 for done in self.hot_clears):
+            self.hot.request_clear()
+            self.hot_clears = [done for done in self.hot_clears if done >= start - 1]
+        verdicts = link.event_verdicts(self.lane_frames, phase0, bcid, self.bench.slot, self.bench.enable)
+        raw = link.event_towers(self.lane_frames, phase0, verdicts)
+        cond = towers.condition(raw, verdicts, self.manual, self.hot.mask_for_event(), settings.hot_enable,
+                                settings.eta_scale, settings.zs_threshold)
+        masks_set, masks_released = self.hot.update(raw, verdicts, {k: getattr(settings, k) for k in (
+            "hot_enable", "hot_threshold", "hot_rise", "hot_fall", "hot_mask_level", "hot_release_level")})
+        found = jets.find_jets(cond.et, cond.sat, settings.seed_threshold)
+        front = EventFront(bcid=bcid, event_num=event_num & 0xFFFF, quality_flags=cond.quality_flags,
+                           quality_lanes=cond.quality_lanes, zs_count=cond.zs_count,
+                           candidates=found.candidates)
+        result = self.backend.event(front, settings, busy)
+        return Expected(phase0, bcid, verdicts, front, result, settings, cond, masks_set, masks_released)
+
+
+def predict_drops(decision_cycles, handshake_cycles, write_delay=1, slots=2):
+    """Which records the two-slot buffer drops, from the decision cycles and the
+    observed word-46 handshakes of the records that were kept."""
+    kept_ends = deque(handshake_cycles)
+    busy_until = []
+    dropped = []
+    for dec in decision_cycles:
+        write = dec + write_delay
+        busy_until = [h for h in busy_until if h is None or h >= write]
+        if len(busy_until) >= slots:
+            dropped.append(True)
+            continue
+        dropped.append(False)
+        busy_until.append(kept_ends.popleft() if kept_ends else None)
+    return dropped
+
+
+def compare_record(got, exp_words):
+    diffs = []
+    for index, (g, e) in enumerate(zip(got, exp_words)):
+        if g != e:
+            diffs.append(f"word {index}: {g:#018x}, expected {e:#018x} (xor {g ^ e:#x})")
+    if len(got) != len(exp_words):
+        diffs.append(f"{len(got)} words, expected {len(exp_words)}")
+    return diffs
+
+
+# CHECKING
+@dataclass
+class RunResult:
+    errors: list
+    expected: list
+    lock: object
+    dropped: list
+
+
+def split_segments(decisions):
+    """Runs of decisions exactly one event apart."""
+    segments = []
+    for dec in decisions:
+        if segments and dec.cycle - segments[-1][-1].cycle == EVENT_CLKS:
+            segments[-1].append(dec)
+        else:
+            segments.append([dec])
+    return segments
+
+
+def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max_errors=30,
+              q0_window=(-1, 4), search_starts=None, prepare_model=None):
+    """Compare every decision and record of a run with the model.
+
+    Decisions split into segments, one per lock. search_starts gives for each
+    segment the cycle near which its search started (default: the RUN writes
+    and, after a segment, the end of its last release). settings_options(e)
+    gives the settings sets that event e may use (default: the last committed
+    set).
+    """
+    errors = list(bench.decisions.errors)
+    model = TopModel(bench)
+    if prepare_model:
+        prepare_model(model)
+    decs = bench.decisions.seen
+    if not decs:
+        return RunResult(["no decision seen"], [], None, [])
+    segments = split_segments(decs)
+    if search_starts is None:
+        search_starts = [c for c, v in bench.run_log if v][:1]
+        for seg in segments[:-1]:
+            search_starts.append(seg[-1].cycle - PHASE_DECISION + 128)
+    if len(search_starts) < len(segments):
+        errors.append(f"{len(segments)} runs of decisions, {len(search_starts)} searches expected "
+                      f"(runs start at cycles {[seg[0].cycle for seg in segments]})")
+        return RunResult(errors, [], None, [])
+
+    expected = []
+    locks = []
+    e = 0
+    for seg, t_start in zip(segments, search_starts):
+        options = model.lock_options(range(t_start + q0_window[0], t_start + q0_window[1]))
+        phase0 = seg[0].cycle - PHASE_DECISION
+        lock = options.get((phase0, seg[0].bcid))
+        if lock is None:
+            errors.append(f"decision at cycle {seg[0].cycle} (phase 0 at {phase0}) with crossing ID "
+                          f"{seg[0].bcid} fits no lock the model allows for a search from about cycle "
+                          f"{t_start}: {sorted(options)}")
+            return RunResult(errors, expected, None, [])
+        locks.append(lock)
+        bench.log.info(f"lock at cycle {lock.first_event}, which a search started {min(lock.origins) - t_start} "
+                       f"to {max(lock.origins) - t_start} clocks after the RUN write would give")
+        for i, dec in enumerate(seg):
+            p0 = phase0 + EVENT_CLKS * i
+            bcid = (lock.first_bcid + 9 * i) % bench.orbit
+            choices = settings_options(e) if settings_options else [bench.settings]
+            busy = busy_of(p0 + PHASE_DECISION) if busy_of else 0
+            try:
+                exp = _event_any(model, p0, bcid, event_num_first + e, choices, busy, dec)
+            except link.Ambiguous as exc:
+                errors.append(f"event {e}: stimulus outside the specified timing ({exc})")
+                return RunResult(errors, expected, lock, [])
+            expected.append(exp)
+            r = exp.result
+            if (dec.accept, dec.bcid, dec.items) != (int(r.accept), bcid, r.fired):
+                errors.append(f"decision {e} (bcid {bcid}): accept {dec.accept} bcid {dec.bcid} items "
+                              f"{dec.items:#x}, expected {int(r.accept)} {bcid} {r.fired:#x}")
+            e += 1
+
+    ends = [h for h, _ in bench.records]
+    if ends != bench.last_word_cycles[:len(ends)]:
+        errors.append(f"word-46 handshakes seen at {bench.last_word_cycles}, the sink saw {ends}")
+    # a run stopped by a RUN clear decides every event started before the clear, and no other
+    for seg in segments:
+        first_p0 = seg[0].cycle - PHASE_DECISION
+        last_p0 = seg[-1].cycle - PHASE_DECISION
+        clears = [c for c, v in bench.run_log if not v and c > first_p0]
+        if not clears or any(first_p0 < r < clears[0] for r in bench.resync_log):
+            continue
+        clear = clears[0]
+        arrive = clear + 1
+        k = (arrive - first_p0) // EVENT_CLKS
+        allowed = {first_p0 + EVENT_CLKS * k}
+        if arrive - (first_p0 + EVENT_CLKS * k) <= 1:
+            allowed.add(first_p0 + EVENT_CLKS * (k - 1))
+        if first_p0 + EVENT_CLKS * (k + 1) - arrive <= 1:
+            allowed.add(first_p0 + EVENT_CLKS * (k + 1))
+        if last_p0 not in allowed:
+            errors.append(f"run from phase 0 at {first_p0} stopped by RUN clear at {clears[0]}: last event "
+                          f"decided has phase 0 at {last_p0}, expected {sorted(allowed)}")
+
+    dropped = predict_drops([d.cycle for d in decs], ends)
+    bench.log.debug(f"decisions {[d.cycle for d in decs]}, record ends {ends}, dropped {dropped}")
+    kept = [exp for exp, drop in zip(expected, dropped) if not drop]
+    carry = False
+    drop_bits = []
+    for drop in dropped:
+        if drop:
+            carry = True
+        else:
+            drop_bits.append(carry)
+            carry = False
+    if len(bench.records) != len(kept):
+        errors.append(f"{len(bench.records)} records, expected {len(kept)} "
+                      f"({sum(dropped)} dropped of {len(dropped)})")
+    for index, ((_, got), exp, drop_bit) in enumerate(zip(bench.records, kept, drop_bits)):
+        diffs = compare_record(got, exp.result.record(drop=drop_bit))
+        if diffs:
+            errors.append(f"record {index} (bcid {exp.bcid}, event {exp.front.event_num}, verdicts "
+                          f"{_verdict_text(exp.verdicts)}): " + "; ".join(diffs[:6]))
+        if len(errors) > max_errors:
+            break
+    result = RunResult(errors, expected, locks[0], dropped)
+    result.model = model
+    result.locks = locks
+    result.segments = segments
+    return result
+
+
+def _event_any(model, p0, bcid, event_num, choices, busy, dec):
+    """Model the event under each allowed settings set and keep the one the decision matches."""
+    if len(choices) == 1:
+        return model.event(p0, bcid, event_num, choices[0], busy)
+    best = None
+    for settings in choices:
+        trial = copy.deepcopy(model)
+        exp = trial.event(p0, bcid, event_num, settings, busy)
+        if best is None or (dec.accept, dec.items) == (int(exp.result.accept), exp.result.fired):
+            best = (trial, exp)
+    model.__dict__.update(best[0].__dict__)
+    return best[1]
+
+
+def _verdict_text(verdicts):
+    bad = {lane: towers.VERDICT_NAMES[v] for lane, v in enumerate(verdicts) if v}
+    return str(bad) if bad else "all good"
+
+
+def assert_clean(dut, result, what=""):
+    for text in result.errors[:30]:
+        dut._log.error(text)
+    assert not result.errors, f"{len(result.errors)} mismatches {what}"
+
+
+def counter_addresses():
+    addrs = [regs.lane_err(lane, kind) for lane in range(N_LANES) for kind in range(5)]
+    addrs += [regs.PARITY_ERRORS, regs.SATURATED_TOWERS, regs.MASKS_SET, regs.MASKS_RELEASED,
+              regs.EVENTS_DECIDED, regs.EVENTS_ACCEPTED, regs.RECORDS_DROPPED]
+    addrs += [regs.veto(cause) for cause in range(4)]
+    addrs += [regs.item_fired(item) for item in range(32)] + [regs.item_accepted(item) for item in range(32)]
+    return addrs
+
+
+async def check_counter_clear(bench):
+    """COUNTER_CLEAR with no event in flight leaves every counter at zero."""
+    await bench.write(regs.COUNTER_CLEAR, 1)
+    errors = []
+    for addr in counter_addresses():
+        got = await bench.read(addr)
+        if got:
+            errors.append(f"counter {addr:#06x} reads {got} after COUNTER_CLEAR")
+    return errors
+
+
+async def check_counters(bench, result):
+    """Read every counter over APB and compare it with the totals of the modelled events."""
+    expected = {}
+    kinds = [towers.LENGTH, towers.HEADER, towers.CRC, towers.OVERFLOW, towers.LATE]
+    for lane in range(N_LANES):
+        for index, verdict in enumerate(kinds):
+            expected[regs.lane_err(lane, index)] = sum(exp.verdicts[lane] == verdict for exp in result.expected)
+    expected[regs.PARITY_ERRORS] = sum(exp.cond.parity_errors for exp in result.expected)
+    expected[regs.SATURATED_TOWERS] = sum(exp.cond.saturated for exp in result.expected)
+    expected[regs.MASKS_SET] = sum(exp.masks_set for exp in result.expected)
+    expected[regs.MASKS_RELEASED] = sum(exp.masks_released for exp in result.expected)
+    expected[regs.EVENTS_DECIDED] = len(result.expected)
+    expected[regs.EVENTS_ACCEPTED] = sum(int(exp.result.accept) for exp in result.expected)
+    expected[regs.RECORDS_DROPPED] = sum(result.dropped)
+    for cause in range(4):
+        expected[regs.veto(cause)] = sum(bool(exp.result.veto >> cause & 1) for exp in result.expected
+                                         if exp.result.fired and not exp.result.accept)
+    for item in range(32):
+        expected[regs.item_fired(item)] = sum(exp.result.fired >> item & 1 for exp in result.expected)
+        expected[regs.item_accepted(item)] = sum(exp.result.eligible >> item & 1 for exp in result.expected
+                                                 if exp.result.accept)
+    assert sorted(expected) == sorted(counter_addresses())
+    errors = []
+    for addr, want in sorted(expected.items()):
+        got = await bench.read(addr)
+        if got != want:
+            errors.append(f"counter {addr:#06x} reads {got}, model {want}")
+    return errors
