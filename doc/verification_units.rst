@@ -1,0 +1,312 @@
+Veery-L1T unit verification
+===========================
+
+Front-half units
+----------------
+
+We verify the front half of the event path with the model files ``frames.py``,
+``link.py``, ``towers.py``, ``hotmon.py`` and ``jets.py`` of ``dv/model/vymodel``
+and with unit testbenches for the tower conditioner and the jet finder. The
+aligner and the receivers are checked only at the top level (see *Veery-L1T
+verification*).
+
+Front-half model
+~~~~~~~~~~~~~~~~
+
+The model follows the specification section by section:
+
+* ``frames.py`` builds tower words with even parity, headers, and frames with
+  the zlib CRC over words 0 to 56 taken little-endian.
+* ``link.py`` splits the words that each lane actually took into receiver
+  frames (length and marker rules included), predicts the lock from the
+  search windows, and gives each lane its verdict for an event from the
+  phase-0 clock.
+* ``towers.py`` conditions a released event and forms the quality word and
+  the zero-suppressed count.
+* ``hotmon.py`` keeps the occupancy counts and auto-mask bits.
+* ``jets.py`` forms the 9x9 sums, the four strips, the local maximum with all
+  80 comparisons per centre as the specification states them, pile-up, seed
+  and the 18 slots of a row.
+
+We check the model itself in ``dv/model/tests/test_front_model.py`` (pytest,
+a few seconds): the CRC against a bitwise CRC-32 and the check value of
+``123456789``, parity, header fields, conditioning of hand-built towers, the
+hot-tower window with a zeroed lane inside it, the release of a quiet tower,
+a stuck saturation bit, lone towers, rectangular plateaus (one across phi 0)
+that resolve to their first corner, a full ring without a maximum, equal
+pairs at all 80 offsets, and random events against a plain loop version of
+the jet finder. Local maxima of random events keep at least 5 rows or 5 phi
+apart.
+
+Front-half testbenches
+~~~~~~~~~~~~~~~~~~~~~~
+
+Both drive the row stream cycle by cycle (``dv/tests/top/vytb/rowstream.py``)
+and compare every output row in the clock the latency constants of
+``vy_pkg`` give. Every test runs in the ci suite on seeds 1 and 2 and in the
+long suite with the plusarg ``+vy_long`` (``dv/tests/unit/jet_finder/long`` on
+seeds 11 to 14, ``dv/tests/unit/tower_cond/long`` on seeds 11 to 13), where
+the random tests take more events. A ci seed takes about 7 s for the jet
+finder and 9 s for the conditioner.
+
+================================================  ===================  ===============================================================
+test                                              ci seeds             checks
+================================================  ===================  ===============================================================
+jet_finder ``test_directed``                      ci 1, 2              lone towers, a jet across phi 0, equal neighbours at all 80
+                                                                       offsets, plateaus, clusters at the eta edges, full windows of
+                                                                       1,022 and of saturated 1,023, events 81 clocks apart
+jet_finder ``test_random``                        ci 1, 2              random events at full occupancy, physics-like jets and
+                                                                       few-valued events with many ties, both banks, idle rows
+                                                                       carrying junk, some gaps between events (16 events, 200 long)
+jet_finder ``test_bank_isolation``                ci 1, 2              the seed of the bank not named by the event in flight is
+                                                                       rewritten while its rows pass
+jet_finder ``test_reset_mid_traffic``             ci 1, 2              reset in the middle of an event, then events that must match
+                                                                       the model with no stale line buffer content (DR3)
+tower_cond ``test_random``                        ci 1, 2              parity errors, saturation bits, ET 1,023, lane verdicts, eta
+                                                                       scales, zero-suppression threshold, manual masks over the table
+                                                                       port, hot counts, event result and statistics, hot memory and
+                                                                       mask read-back (10 events, 120 long)
+tower_cond ``test_hot_window_with_corrupt_lane``  ci 1, 2              a tower firing in every event is masked within the window plus
+                                                                       two events although its lane is CRC-zeroed inside the window
+                                                                       (DR9), then goes quiet and is released
+tower_cond ``test_stuck_saturation``              ci 1, 2              a saturation bit stuck with ET 0 is auto-masked
+tower_cond ``test_hot_disable_and_clear``         ci 1, 2              HOT_ENABLE clear holds counts and unmasks, a clear pulse zeroes
+                                                                       the memory on the next event
+tower_cond ``test_reset_mid_traffic``             ci 1, 2              reset in the middle of an event, mask writes right after init,
+                                                                       events with random verdicts
+================================================  ===================  ===============================================================
+
+Back-half units
+---------------
+
+We verify the back half of the event path (calibration, sorting, energy
+sums, pair masses, menu, throttle, record output) and the register block
+with one cocotb testbench per unit. Each testbench drives the packed-struct
+ports of its unit directly, in the event timing of the top level, and
+compares every result with the Python transaction model in
+``dv/model/vymodel``. The model and the tests are written from
+*Veery-L1T functional specification* and *Veery-L1T interface*. The RTL
+bodies were not read. Expected values come from the model, and for the pair
+masses also from a float64 NumPy evaluation of the formula.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+================  ================================================================
+file              content
+================  ================================================================
+``settings.py``   ``Settings`` with the fields and defaults of ``settings_t``, packing
+                  to the ``settings_t`` bit vector and to both banks of a
+                  ``settings_t [1:0]`` port, the depth rule of ``CFG_ERROR``
+``regs.py``       register map, staging words of a settings set, APB writes between
+                  two sets, implemented bits, table window addresses
+``calib.py``      ET bins and the calibration LUT with clamp and saturation bypass
+``sort.py``       jets, their 32-bit record form, the event list order
+``sums.py``       cos and sin tables, HT, MHT and the pass bits
+``mass.py``       the bit-exact m² code, code decoding, float64 reference, pairs,
+                  maximum and window counts
+``menu.py``       jet conditions, items and the fractional prescalers with state
+``throttle.py``   buckets, trigger rules, DAQ busy, eligibility and veto causes
+``record.py``     the 47-word record
+``backend.py``    ``Backend``, holding the LUT, prescalers and buckets, from the
+                  candidates of an event to its decision and record
+================  ================================================================
+
+The packing in ``settings.py`` and the staging layout in ``regs.py`` are
+checked against the RTL by the register block test. It compares
+``settings_o`` with the model after reset (the defaults of the
+specification) and after commits of random settings written through the
+staging registers, so every field of ``settings_t`` is compared bit for bit.
+
+``dv/model/tests/test_back_model.py`` checks the model against facts that do
+not come from it:
+
+* every pair 5 or more rows or phi apart, over all dEta and dPhi, within
+  2^-11 of float64, the DR8 pair (ET 40 and 30, dEta 0, dPhi 5) included,
+* codes that order as their values,
+* the cosh and cos tables of the masses and the cos and sin tables of the
+  sums against 200-bit arithmetic,
+* one accept every 125 events for cost 1,500, credit 12 and depth 1,511,
+  and the depth rule at 1,510 and 1,511,
+* accepted bytes over any run of T events at most credit times T plus depth,
+  and levels between zero and the depth,
+* exactly ``floor(256 n / P)`` passes after ``n`` true events for whole and
+  fractional ratios,
+* the ET bin edges, the identity LUT clamp of a raw ET of 82,782 (DR7), the
+  record layout and the register map round trip.
+
+Running
+~~~~~~~
+
+A unit runs with ``python3 dv/sim/run_suite.py --suite ci jet_sort`` (or any
+other unit directory name). The ``long`` suite runs the same modules with the
+plusarg ``+vy_long``, which raises the event counts, on seeds 2 and 3. Every
+test starts from random register state and runs with the assertions of the
+RTL on. The model checks run with ``python3 -m pytest -q dv/model``.
+
+Timing that the tests hold the units to:
+
+==================  ===============================================================
+unit                rule checked on every event
+==================  ===============================================================
+``vy_jet_calib``    row and slots leave exactly 4 clocks after they enter
+``vy_jet_sort``     list exactly 7 clocks after row 55 enters, and at no other time
+``vy_energy_sums``  sums exactly 11 clocks after the list
+``vy_pair_mass``    masses exactly 11 clocks after the list
+``vy_menu``         fired items exactly 3 clocks after the masses
+``vy_throttle``     decision exactly 3 clocks after the menu result
+``vy_jet_out``      record written in the clock after the decision, word 0 no earlier
+                    than 3 clocks after it, AXI4-Stream payload held until its handshake
+``vy_ctrl``         2 wait clocks for a write or an error and 3 for a register read,
+                    live outputs and pulses in the clock of ``pready_o``, the copy of a
+                    commit in the clock after ``pready_o`` of the ``COMMIT`` write to a
+                    free bank, or in the second clock after the decision that frees it
+==================  ===============================================================
+
+Tests
+~~~~~
+
+Pair masses (``dv/tests/unit/pair_mass``):
+
+* ``directed_pairs`` sends the DR8 pair at dEta 0 and dPhi 5 and at dEta 5
+  and dPhi 0, the smallest ET pair, a saturated pair at dEta 55, the largest
+  unsaturated value, phi 0 with phi 71, a valid jet of ET 0, a full list and
+  an empty list. Window limits are placed on codes that occur and next to
+  them, so both inclusive edges are hit.
+* ``random_lists`` sends 1,000 lists (20,000 in the long suite), one per
+  event, in both banks with their own windows. Most lists are real ones
+  (sorted, jets at least 5 rows or phi apart, empty entries last). The rest
+  place jets anywhere, with empty entries that carry stale fields.
+* ``lists_eleven_apart`` sends 300 lists 11 clocks apart, the closest
+  spacing the engine is documented to take, with fixed banks.
+* ``reset_mid_event`` resets the engine while a list is in its pipeline. No
+  masses may follow, and the lists after the release must be exact.
+* Every pair is compared bit for bit (code and dEta), with the maximum and
+  the 8 window counts. Every valid unsaturated pair is also decoded and
+  compared with float64. A pair 5 or more rows or phi apart fails beyond
+  2^-11, and the worst error is printed. Closer pairs have no target and
+  their worst error is only printed.
+
+Sorting (``dv/tests/unit/jet_sort``):
+
+* ``directed_events`` covers an empty event, one jet in row 55 at phi 71,
+  equal ET across rows and phi (including phi 0 and 71), saturated jets,
+  13 jets one per row and a row of 14 jets.
+* ``random_events`` runs 200 events (3,000 long) back to back, 81 clocks
+  apart, mixing rows of up to 14 jets at least 5 phi apart, sparse events,
+  events with many ET ties and empty events. Empty slots carry stale
+  fields.
+* ``dense_rows`` fills all 18 slots of every row. Real rows never hold this
+  many, but the compaction allows it.
+* ``reset_mid_event`` cuts events at rows 1, 30 and 55 with a reset. They
+  give no list, and the events after them are sorted as usual.
+
+Throttle (``dv/tests/unit/throttle``):
+
+* ``steady_125`` checks the accepts of the unit itself at events 124, 249
+  and so on, 125 apart, for cost 1,500, credit 12 and depth 1,511 (DR6).
+* ``depth_and_credit_edges`` covers a depth below the cost, a global bucket
+  that limits while the item buckets fill, and the zero-suppressed count up
+  to 4,032 in the cost.
+* ``trigger_rules`` steps through ``(N, W)`` of (1, 1), (1, 2), (2, 5),
+  (3, 3), (16, 20), (2, 150) and four rules at once. The long suite adds
+  (4, 4,095).
+* ``busy_and_veto_causes`` toggles DAQ busy between events and mixes every
+  veto cause. Busy is held from 8 clocks before the menu result to the
+  decision, so the synchronizer delay does not enter the check.
+* ``random_buckets`` and ``bucket_bounds_fixed`` run random costs, credits,
+  depths, rules, busy and items, and check accepted bytes over windows of
+  1 to 500 events against credit times T plus depth.
+* ``reset_restarts_buckets`` resets after one accept under a rule of one
+  accept in 300 events. The next accept must come 124 events after the
+  release, which needs empty buckets and an empty rule history, and a menu
+  result in flight at the reset must give no decision.
+
+Calibration (``dv/tests/unit/jet_calib``):
+
+* ``identity_after_reset`` checks the identity LUT, the clamp above 65,535
+  with its flag, and the saturated bypass, in both banks with different eta
+  bin maps.
+* ``write_right_after_reset`` raises a LUT write in the clock of the reset
+  release. It must be acknowledged after ``init_done_o``, read back and be
+  used by the next event (DR5).
+* ``programmed_lut`` writes and reads back all 1,024 fields, runs random
+  events, and then one event per eta bin with raw ET on every ET bin edge,
+  one below it and one above it.
+* ``clamp_and_bypass`` covers the largest multiplier and offset, the most
+  negative offset and results on both sides of 65,535.
+* ``access_during_rows`` raises writes and reads at rows spread over an
+  event. The rows after the write may show the old or the new entry, and the
+  longest wait for an acknowledge is printed (60 clocks at most).
+* ``reset_restores_identity`` resets in the middle of an event after LUT
+  writes. Rows in flight are lost, and the LUT reads identity again.
+
+Energy sums, menu, record output and register block:
+
+* ``vy_energy_sums``: full-scale lists, one jet at every phi, opposite jets,
+  the ET threshold and eta range at their edges, and random lists with the
+  HT and MHT2 thresholds on, just below and just above the actual sums, in
+  both banks, with lists 2 to 13 clocks apart, and a reset with lists in
+  the pipeline.
+* ``vy_menu``: random conditions and items in both banks, every term alone
+  at its edge, 32 prescaler ratios (whole, fractional and below 256) with
+  exact pass counts, ratios changed by a bank switch while the
+  accumulators hold remainders, and a reset that clears the accumulators.
+* ``vy_jet_out``: records with tready held high (47 words on 47 clocks),
+  random backpressure at several duty cycles, a long stall that drops
+  records, tready released so that word 46 is taken in the clocks around the
+  next write, and a reset in the middle of a record. Drops are replayed from
+  the observed handshakes with the slot rule of the interface, and every
+  record is compared word for word, the drop bit included.
+* ``vy_ctrl``: reset values of every register with an access in the first
+  clock after reset, all staging registers with byte strobes, PSLVERR for
+  holes, unaligned addresses, read-only registers and table rules with
+  nothing changed, live registers and the one-clock pulses, the spy
+  registers (live status, ``SPY_DATA`` reads that advance and wrap
+  ``SPY_ADDR``, a refused ``SPY_DATA`` write), commits while
+  idle and under traffic (a second commit pends, a staging write waits and
+  misses the copy, the copy goes only into a bank with no event in flight),
+  ``CFG_ERROR`` with depth 1,510 and 1,511 against cost 1,500 and credit 12,
+  every counter after random events, ``COUNTER_CLEAR`` against increments on
+  every clock around it, and the three table windows with their unit
+  addresses and the wait for ``INIT_DONE``. The 16-bit lane counter limit
+  runs in the long suite only.
+
+Results
+~~~~~~~
+
+All back-half tests pass on the RTL as it stands, in the ci suite on seed 1
+and in the long suite on seeds 2 and 3 (the register block on seed 2), with
+no assertion message. The times are wall-clock times of one seed on a
+shared machine.
+
+==================  =====  ===========  ==============
+unit                tests  ci time (s)  long time (s)
+==================  =====  ===========  ==============
+``vy_pair_mass``    4      32           240
+``vy_jet_sort``     4      19           55
+``vy_throttle``     7      34           85
+``vy_jet_calib``    6      24           15
+``vy_energy_sums``  4      14           10
+``vy_menu``         5      27           30
+``vy_jet_out``      5      22           15
+``vy_ctrl``         13     36           45
+==================  =====  ===========  ==============
+
+The worst relative error of the pair-mass engine for pairs 5 or more rows or
+phi apart is 6.7e-5 over 1,000 lists on the ci seed and 6.8e-5 over 20,000
+lists on each long seed, 0.14 of the 2^-11 target. The DR8 pair is decoded
+at 224.854 against 224.861 (3.5e-5). Pairs closer than 5 rows and 5 phi have
+no target, and their worst error is 1.5e-3, set by the rounding of the cos
+table at dPhi 1.
+
+Not covered by these tests:
+
+* DAQ busy changing within a few clocks of the decision. The unit tests hold
+  busy steady from 8 clocks before each menu result, because the clock at
+  which the synchronized level is taken is fixed only at the top level.
+* Saturation of the 32-bit counters. The 16-bit lane counter limit runs in
+  the long suite.
+* The back half as one chain. The top-level tests run ``Backend`` on the
+  events of the front-half model.
+* Line and branch coverage, which needs the Verilator run.
