@@ -77,7 +77,7 @@ The ports, registers and C header are in `doc/interface.rst` and
 | m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.14 of 2^-11) over the random lists of the pair-mass test | `make test` (unit/pair_mass) |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
-| synthesis at the ASAP7 slow corner | 2,772 ps | see `doc/synthesis.rst` | `make synth` |
+| synthesis at the ASAP7 slow corner | 2,772 ps clock | met: worst slack +14 ps under ideal clocks, +1 ps by the layout estimate; 735,216 cells, 42 SRAM macros (`doc/synthesis.rst`) | `make synth` |
 
 ## Layout of the repository
 
