@@ -174,7 +174,10 @@ code   verdict     condition
                    complete by phase 72
 =====  ==========  ================================================================
 
-A frame is complete when its trailer reaches the lane input by phase 69. The
+A frame is complete when its trailer reaches the lane input by phase 69. Only
+what reaches the lane input by phase 69 counts: a length error shown by a word
+that arrives later (an early ``tlast`` or word 57 without it) leaves the frame
+incomplete, so the lane is late, unless its header was already wrong. The
 event's frame of a lane is the first frame whose header arrives from phase
 -2 on. A frame whose header arrives more than 2 clocks early belongs to the
 previous event, so it is discarded as excess and the lane is late for the
