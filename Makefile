@@ -9,7 +9,7 @@ MACRO_MODELS := rtl/common/macro_models/fakeram7_64x256.sv \
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-long model-check elab formal mutants synth clean
+.PHONY: all lint lint-verilator lint-slang test test-long model-check elab formal coverage mutants synth clean
 
 all: lint test elab
 
@@ -36,6 +36,12 @@ test-long:
 
 model-check:
 	python3 -m pytest -q dv/model
+
+# COVERAGE
+# The ci suite again under Verilator for line and branch coverage; fails on
+# a failed test or build and below the 90% targets.
+coverage:
+	python3 dv/sim/coverage.py --suite ci --jobs $(JOBS) --build $(BUILD)/coverage
 
 # FORMAL
 # Every proof and cover task of every configuration; a failed or undecided
