@@ -14,19 +14,31 @@ None at present.
 Targets
 -------
 
-- The pair-mass multiply stage misses the 2,772 ps clock in the ideal-clock
-  timing report of synthesis, while the synthesis estimate of the layout
-  meets it. See *Synthesis results*.
+Every figure of the requirements that the tests measure is met (see the
+README). The synthesis slack is an estimate before layout, with 1 ps to spare
+by the layout estimate of synthesis, so the layout may still miss the clock.
 
-Not built or not run yet
-------------------------
+Not built or not run
+--------------------
 
-- Line and branch coverage (``make coverage``) is not measured yet. The
-  testbench has not been shown to run under Verilator.
-- Formal proofs (``make formal``) of the aligner's fixed latency and the
-  bucket bounds are not in the project yet. The same properties run as
-  concurrent assertions in every simulation.
-- Place and route (``make pnr``), the equivalence check of the netlists and
-  the gate-level simulation from unknown state have not been run.
-- The mutant rows of the register block and the record output are not drawn
-  yet.
+- Place and route (``make pnr``), the equivalence check of the synthesized
+  and routed netlists, and the simulation of the netlist from unknown state
+  have not been run. There are no targets for them yet.
+- The cover points of the test plan are not collected. ``make coverage``
+  measures line and branch coverage only.
+- The Verilator runs of ``make coverage`` start every register at zero,
+  because assertions fire on random state in the first clock edge there. The
+  simulator runs of ``make test`` start from random state.
+
+Weaknesses
+----------
+
+- The overflow verdict of a lane cannot be reached by legal lane traffic, so
+  no test reaches it. The tests only check that it never appears.
+- Counters are not run to their 32-bit limit. The 16-bit lane error counter
+  limit is tested in the long suite only.
+- A counter clear while events are in flight, table accesses that race an
+  event (the order is free there), and spy buffer reads while it is armed are
+  not tested.
+- The unit tests of the throttle hold DAQ busy steady near each decision. The
+  sampling clock of busy is checked at the top level only.

@@ -77,6 +77,9 @@ The ports, registers and C header are in `doc/interface.rst` and
 | m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.14 of 2^-11) over the random lists of the pair-mass test | `make test` (unit/pair_mass) |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
+| line and branch coverage of the RTL | 90% each | 96.3% of lines, 97.0% of branches over the ci suite (`doc/coverage.rst`) | `make coverage` |
+| formal proofs | aligner latency and bucket bounds at small sizes | both proved by k-induction (unbounded), with cover traces | `make formal` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 27 caught, 1 proved equivalent, 2 waived as equivalent with reasons | `make mutants` |
 | synthesis at the ASAP7 slow corner | 2,772 ps clock | met: worst slack +14 ps under ideal clocks, +1 ps by the layout estimate; 735,216 cells, 42 SRAM macros (`doc/synthesis.rst`) | `make synth` |
 
 ## Layout of the repository
@@ -97,12 +100,14 @@ The ports, registers and C header are in `doc/interface.rst` and
 make lint     # Verilator -Wall and slang, flop and macro builds
 make test     # reference-model checks and the cocotb suite on fixed seeds
 make elab     # synthesis elaboration: no latch, loop, undriven or multiply driven net
+make formal   # SymbiYosys proofs of the aligner timing and the bucket bounds
+make coverage # the ci suite under Verilator for line and branch coverage
 make mutants  # one-line faults against the unit tests
 make synth    # synthesis at the ASAP7 slow corner (outside CI)
 ```
 
 CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt`
-and runs lint, test, elab and mutants. The longer random suites run with
+and runs lint, test, elab, formal, coverage and mutants. The longer random suites run with
 `make test-long`.
 
 Open items and failing checks are listed in `doc/known_issues.rst`.
