@@ -141,7 +141,9 @@ first event, and ``searching`` stays high until then.
 With no lane enabled, the lock is taken at ``q`` = 405 with phase 0 there and
 an expected crossing ID of 0. Once locked, the counter runs free, and the
 expected crossing ID advances by 9 per event modulo ``ORBIT`` (default
-3,564). Events run with every lane zeroed if all lanes stop.
+3,564). ``ORBIT`` is taken when a search starts and held until the next
+search, so a write to it while locked acts only after ``RESYNC`` or after
+``RUN`` is cleared and set again. Events run with every lane zeroed if all lanes stop.
 
 Clearing ``RUN`` or writing ``RESYNC`` takes effect at the next phase 0: no
 new event starts, and every event already started is assembled, released and

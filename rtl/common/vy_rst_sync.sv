@@ -1,4 +1,6 @@
 // Reset synchronizer: asserts asynchronously, releases on the clock.
+`include "vy_assert.svh"
+
 module vy_rst_sync #(
     parameter int unsigned STAGES = 2
 ) (
@@ -21,5 +23,7 @@ module vy_rst_sync #(
   end
 
   assign rst_no = chain_q[STAGES-1];
+
+  `VY_ASSERT_INIT(a_two_stages_at_least, STAGES >= 2)
 
 endmodule

@@ -1,4 +1,6 @@
 // Two-flop synchronizer for a level from outside the clock domain.
+`include "vy_assert.svh"
+
 module vy_sync2 #(
     parameter int unsigned WIDTH = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0
@@ -23,5 +25,7 @@ module vy_sync2 #(
   end
 
   assign sync_o = sync_q;
+
+  `VY_ASSERT_KNOWN(a_output_known, sync_o)
 
 endmodule

@@ -51,7 +51,9 @@ package vy_pkg;
   localparam int unsigned LATENCY_L = PHASE_DECISION - PHASE_TRAILER;  // 118
 
   // FRAME FORMAT
-  localparam logic [7:0] HEADER_MARKER = 8'hF7;
+  localparam int unsigned MARKER_W = 8;
+  localparam logic [MARKER_W-1:0] HEADER_MARKER = 8'hF7;
+  localparam int unsigned HEADER_RESERVED_W = 2;
   localparam int unsigned BCID_W = 12;
   localparam int unsigned SLOT_W = 4;
   localparam int unsigned EVNUM_W = 16;
@@ -65,8 +67,8 @@ package vy_pkg;
   typedef logic [PHASE_W-1:0] phase_t;
 
   typedef struct packed {
-    logic [7:0] marker;
-    logic [1:0] reserved;
+    logic [MARKER_W-1:0] marker;
+    logic [HEADER_RESERVED_W-1:0] reserved;
     lane_t lane;
     logic [SLOT_W-1:0] slot;
     bcid_t bcid;
@@ -74,17 +76,19 @@ package vy_pkg;
 
   // TOWERS
   localparam int unsigned TOWER_ET_W = 10;
+  localparam int unsigned HAD_FRAC_W = 3;
   localparam logic [TOWER_ET_W-1:0] TOWER_ET_FULL = 10'd1023;
   localparam logic [TOWER_ET_W-1:0] TOWER_ET_CLAMP = 10'd1022;
   localparam int unsigned SCALE_W = 10;  // 2.8 fixed point
   localparam int unsigned ZS_COUNT_W = 13;  // 0 to 4032
+  localparam int unsigned HOT_LEVEL_W = 8;
   typedef logic [TOWER_ET_W-1:0] tower_et_t;
 
   typedef struct packed {
     logic parity;
     logic sat;
     logic fine_grain;
-    logic [2:0] had_frac;
+    logic [HAD_FRAC_W-1:0] had_frac;
     tower_et_t et;
   } tower_t;  // 16 bits, even parity over all bits
 
@@ -97,7 +101,9 @@ package vy_pkg;
   typedef ctower_t [N_PHI-1:0] ctower_row_t;
 
   // LANE VERDICTS AND QUALITY
-  typedef enum logic [2:0] {
+  localparam int unsigned VERDICT_CODE_W = 3;
+
+  typedef enum logic [VERDICT_CODE_W-1:0] {
     VERDICT_GOOD     = 3'd0,
     VERDICT_DISABLED = 3'd1,
     VERDICT_LENGTH   = 3'd2,
@@ -151,6 +157,7 @@ package vy_pkg;
   localparam int unsigned N_PAIRS = 66;
   localparam int unsigned N_ETA_BINS = 16;
   localparam int unsigned N_ET_BINS = 32;
+  localparam int unsigned CALIB_BIN_W = $clog2(N_ETA_BINS);
   localparam int unsigned CALIB_MULT_W = 18;  // 1024 is 1.0
   localparam int unsigned CALIB_OFFSET_W = 16;  // two's complement
 
@@ -212,6 +219,9 @@ package vy_pkg;
   localparam int unsigned N_HT_THR = 4;
   localparam int unsigned N_MHT_THR = 4;
   localparam int unsigned N_WINDOWS = 8;
+  localparam int unsigned HT_SEL_W = $clog2(N_HT_THR);
+  localparam int unsigned MHT_SEL_W = $clog2(N_MHT_THR);
+  localparam int unsigned WIN_SEL_W = $clog2(N_WINDOWS);
   localparam int unsigned WIN_COUNT_W = 7;  // 0 to 66
   localparam logic [M2_W-1:0] M2_SATURATED = '1;
 
@@ -237,6 +247,7 @@ package vy_pkg;
   localparam int unsigned N_ITEMS = 32;
   localparam int unsigned N_JET_CONDS = 8;
   localparam int unsigned JET_COUNT_W = 4;  // 0 to 12
+  localparam int unsigned JET_SEL_W = $clog2(N_JET_CONDS);
   localparam int unsigned PRESCALE_W = 24;  // 16.8 fixed point
   localparam int unsigned N_BUCKETS = N_ITEMS + 1;  // global bucket is the last
   localparam int unsigned CREDIT_W = 16;
@@ -244,6 +255,8 @@ package vy_pkg;
   localparam int unsigned LEVEL_W = 24;
   localparam int unsigned COST_W = 21;  // 65535 + 255 x 4032
   localparam int unsigned N_RULES = 4;
+  localparam int unsigned COST_BASE_W = 16;
+  localparam int unsigned COST_PER_TOWER_W = 8;
   localparam int unsigned RULE_MAX_W = 5;  // 1 to 16
   localparam int unsigned RULE_WINDOW_W = 12;
   localparam int unsigned N_VETO_CAUSES = 4;
@@ -264,7 +277,7 @@ package vy_pkg;
   // OUTPUT RECORD
   localparam int unsigned REC_W = 64;
   localparam int unsigned REC_WORDS = 47;
-  localparam logic [7:0] REC_MARKER = 8'hA5;
+  localparam logic [MARKER_W-1:0] REC_MARKER = 8'hA5;
   localparam int unsigned REC_JET_WORD0 = 2;
   localparam int unsigned REC_PAIR_WORD0 = 14;
 
@@ -284,14 +297,14 @@ package vy_pkg;
 
   typedef struct packed {
     logic use_jet;
-    logic [2:0] jet_sel;
+    logic [JET_SEL_W-1:0] jet_sel;
     logic [JET_COUNT_W-1:0] jet_min;
     logic use_ht;
-    logic [1:0] ht_sel;
+    logic [HT_SEL_W-1:0] ht_sel;
     logic use_mht;
-    logic [1:0] mht_sel;
+    logic [MHT_SEL_W-1:0] mht_sel;
     logic use_mass;
-    logic [2:0] win_sel;
+    logic [WIN_SEL_W-1:0] win_sel;
     logic [WIN_COUNT_W-1:0] win_min;
     logic use_veto;
     logic [QFLAG_W-1:0] veto_mask;
@@ -315,13 +328,13 @@ package vy_pkg;
     tower_et_t zs_threshold;
     logic hot_enable;
     tower_et_t hot_threshold;
-    logic [7:0] hot_rise;
-    logic [7:0] hot_fall;
-    logic [7:0] hot_mask_level;
-    logic [7:0] hot_release_level;
+    logic [HOT_LEVEL_W-1:0] hot_rise;
+    logic [HOT_LEVEL_W-1:0] hot_fall;
+    logic [HOT_LEVEL_W-1:0] hot_mask_level;
+    logic [HOT_LEVEL_W-1:0] hot_release_level;
     // jet finding and calibration
     tower_et_t seed_threshold;
-    logic [N_ROWS-1:0][3:0] calib_bin;
+    logic [N_ROWS-1:0][CALIB_BIN_W-1:0] calib_bin;
     // sums
     jet_et_t ht_jet_threshold;
     row_t ht_eta_min;
@@ -334,8 +347,8 @@ package vy_pkg;
     item_cfg_t [N_ITEMS-1:0] item;
     logic [N_ITEMS-1:0] item_mask;
     // throttle
-    logic [15:0] cost_base;
-    logic [7:0] cost_per_tower;
+    logic [COST_BASE_W-1:0] cost_base;
+    logic [COST_PER_TOWER_W-1:0] cost_per_tower;
     bucket_cfg_t [N_BUCKETS-1:0] bucket;
     rule_cfg_t [N_RULES-1:0] rule;
   } settings_t;
@@ -358,7 +371,7 @@ package vy_pkg;
   // Per-event statistics for the counters of the register block.
   typedef struct packed {
     logic valid;
-    logic [N_LANES-1:0][2:0] verdict;
+    logic [N_LANES-1:0][VERDICT_CODE_W-1:0] verdict;
   } link_stats_t;
 
   // Event-level result of the conditioner, held until its next event.

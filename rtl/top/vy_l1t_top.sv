@@ -383,6 +383,43 @@ module vy_l1t_top
   assert property (@(posedge clk_i) disable iff (!rst_n) p_decision_at_latency)
   else $error("%m: assertion a_decision_at_latency failed");
 
+  // Candidates of the last four rows of the event by phi. A candidate within
+  // 4 rows and 4 phi of another one would mean two overlapping maxima.
+  localparam int unsigned NEAR_ROWS = 4;
+  localparam int NEAR_PHI = 4;
+
+  logic [NEAR_ROWS-1:0][N_PHI-1:0] recent_q;
+  logic [N_PHI-1:0] cand_phi;
+  logic [N_PHI-1:0] near_phi;
+
+  always_comb begin
+    cand_phi = '0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (cands[s].valid && (32'(cands[s].phi) < N_PHI)) begin
+        cand_phi[cands[s].phi] = 1'b1;
+      end
+    end
+    near_phi = '0;
+    for (int p = 0; p < N_PHI; p++) begin
+      for (int d = -NEAR_PHI; d <= NEAR_PHI; d++) begin
+        for (int r = 0; r < NEAR_ROWS; r++) begin
+          near_phi[p] = near_phi[p] || recent_q[r][(p+d+N_PHI)%N_PHI];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_q <= '0;
+    end else if (cand_ctl.valid) begin
+      recent_q <= cand_ctl.first ? {{(NEAR_ROWS - 1) {N_PHI'(0)}}, cand_phi}
+                                 : {recent_q[NEAR_ROWS-2:0], cand_phi};
+    end
+  end
+
+  `VY_ASSERT(a_no_overlapping_maxima,
+             cand_ctl.valid && !cand_ctl.first |-> (cand_phi & near_phi) == '0, clk_i, rst_n)
   `VY_ASSERT(a_no_decision_without_event, decision.valid |-> in_flight_q != '0, clk_i, rst_n)
   `VY_ASSERT(a_at_most_two_in_flight, in_flight_q <= 2'd2, clk_i, rst_n)
 `endif
