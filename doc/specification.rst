@@ -431,7 +431,8 @@ Throttle
 
 Every bucket (32 item buckets and one global bucket) is the byte-based leaky
 bucket of Yoshigoe and Christensen's rate control for IEEE 802.3. A bucket has
-a level, a credit per tick and a depth. The tick is one event. At every event,
+a level, a credit per tick and a depth. The tick is one crossing of this chip.
+The chip processes one crossing in nine, so its tick comes once per event. At every event,
 before the decision, ``level = min(level + CREDIT, DEPTH)``. Levels are zero
 after reset.
 
