@@ -222,39 +222,55 @@ module vy_jet_calib
 
   // ET BIN AND LUT READ
   row_ctl_t ctl1_q;
-  cand_row_t cands1_q;
+  logic [N_SLOTS-1:0] slot_valid1_q;
+  logic [N_SLOTS-1:0] sat1_q;
+  phi_t [N_SLOTS-1:0] phi1_q;
+  raw_et_t [N_SLOTS-1:0] et1_q;
   et_bin_t [N_SLOTS-1:0] et_bin1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl1_q <= '0;
+      slot_valid1_q <= '0;
     end else begin
       ctl1_q <= row_ctl_i;
+      for (int s = 0; s < N_SLOTS; s++) begin
+        slot_valid1_q[s] <= cands_i[s].valid;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cands1_q <= cands_i;
     for (int s = 0; s < N_SLOTS; s++) begin
+      sat1_q[s] <= cands_i[s].sat;
+      phi1_q[s] <= cands_i[s].phi;
+      et1_q[s] <= cands_i[s].et;
       et_bin1_q[s] <= et_bin(cands_i[s].et);
     end
   end
 
   // ENTRY SELECT
   row_ctl_t ctl2_q;
-  cand_row_t cands2_q;
+  logic [N_SLOTS-1:0] slot_valid2_q;
+  logic [N_SLOTS-1:0] sat2_q;
+  phi_t [N_SLOTS-1:0] phi2_q;
+  raw_et_t [N_SLOTS-1:0] et2_q;
   calib_entry_t [N_SLOTS-1:0] entry2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl2_q <= '0;
+      slot_valid2_q <= '0;
     end else begin
       ctl2_q <= ctl1_q;
+      slot_valid2_q <= slot_valid1_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cands2_q <= cands1_q;
+    sat2_q <= sat1_q;
+    phi2_q <= phi1_q;
+    et2_q  <= et1_q;
     for (int s = 0; s < N_SLOTS; s++) begin
       entry2_q[s] <= ram_rdata[et_bin1_q[s]];
     end
@@ -262,7 +278,9 @@ module vy_jet_calib
 
   // PARTIAL PRODUCTS
   row_ctl_t ctl3_q;
-  cand_row_t cands3_q;
+  logic [N_SLOTS-1:0] slot_valid3_q;
+  logic [N_SLOTS-1:0] sat3_q;
+  phi_t [N_SLOTS-1:0] phi3_q;
   logic [N_SLOTS-1:0][PP_W-1:0] pp_low3_q;
   logic [N_SLOTS-1:0][PP_W-1:0] pp_high3_q;
   logic [N_SLOTS-1:0][CALIB_OFFSET_W-1:0] offset3_q;
@@ -270,16 +288,19 @@ module vy_jet_calib
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl3_q <= '0;
+      slot_valid3_q <= '0;
     end else begin
       ctl3_q <= ctl2_q;
+      slot_valid3_q <= slot_valid2_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cands3_q <= cands2_q;
+    sat3_q <= sat2_q;
+    phi3_q <= phi2_q;
     for (int s = 0; s < N_SLOTS; s++) begin
-      pp_low3_q[s]  <= PP_W'(cands2_q[s].et) * PP_W'(entry2_q[s].mult[MULT_SPLIT-1:0]);
-      pp_high3_q[s] <= PP_W'(cands2_q[s].et) * PP_W'(entry2_q[s].mult[CALIB_MULT_W-1:MULT_SPLIT]);
+      pp_low3_q[s]  <= PP_W'(et2_q[s]) * PP_W'(entry2_q[s].mult[MULT_SPLIT-1:0]);
+      pp_high3_q[s] <= PP_W'(et2_q[s]) * PP_W'(entry2_q[s].mult[CALIB_MULT_W-1:MULT_SPLIT]);
       offset3_q[s]  <= entry2_q[s].offset;
     end
   end
@@ -297,10 +318,10 @@ module vy_jet_calib
           (SUM_W'($signed(offset3_q[s])) << CALIB_SHIFT);
       cal = CAL_W'(sum >> CALIB_SHIFT);
       jets_d[s] = '0;
-      if (cands3_q[s].valid) begin
+      if (slot_valid3_q[s]) begin
         jets_d[s].valid = 1'b1;
-        jets_d[s].phi   = cands3_q[s].phi;
-        if (cands3_q[s].sat) begin
+        jets_d[s].phi   = phi3_q[s];
+        if (sat3_q[s]) begin
           jets_d[s].sat = 1'b1;
           jets_d[s].et  = JET_ET_FULL;
         end else if (cal[CAL_W-1]) begin

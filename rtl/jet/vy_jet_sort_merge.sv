@@ -336,6 +336,7 @@ module vy_jet_sort_merge
   assign list_o = list_q;
 
   // ASSERTIONS
+  `VY_ASSERT_INIT(a_count_fits_jets, N_JETS == 12)
   `VY_ASSERT(a_list_latency,
              row_valid && row_last && (open_q || row_first) |-> ##LAT_SORT_MERGE list_valid_o)
   `VY_ASSERT(a_list_from_last_row, list_valid_o |-> $past(row_valid && row_last, LAT_SORT_MERGE))

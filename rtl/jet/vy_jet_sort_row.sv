@@ -167,6 +167,7 @@ module vy_jet_sort_row
   assign top_o = top3_q;
 
   // ASSERTIONS
+  `VY_ASSERT_INIT(a_count_fits_slots, N_SLOTS == 18)
   `VY_ASSERT(a_row_latency, row_ctl_o.valid |-> $past(row_ctl_i.valid, LAT_SORT_ROW))
 
   for (genvar p = 0; p < N_JETS; p++) begin : g_place_check
