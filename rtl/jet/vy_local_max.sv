@@ -105,9 +105,8 @@ module vy_local_max
   end
 
   always_ff @(posedge clk_i) begin
-    sum1_q  <= window_i.sum;
-    sat1_q  <= window_i.sat;
-    peak1_q <= peak;
+    sum1_q <= window_i.sum;
+    sat1_q <= window_i.sat;
   end
 
   // PILE-UP
@@ -123,9 +122,18 @@ module vy_local_max
   end
 
   always_ff @(posedge clk_i) begin
-    sum2_q  <= sum1_q;
-    sat2_q  <= sat1_q;
-    peak2_q <= peak1_q;
+    sum2_q <= sum1_q;
+    sat2_q <= sat1_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak1_q <= '0;
+      peak2_q <= '0;
+    end else begin
+      peak1_q <= peak;
+      peak2_q <= peak1_q;
+    end
   end
 
   // JET ET AND CANDIDATE CUT
@@ -141,8 +149,15 @@ module vy_local_max
     assign above_zero = (net > 0);
 
     always_ff @(posedge clk_i) begin
-      et3_q[p]   <= RAW_ET_W'(net);
-      keep3_q[p] <= ctl_q[1].valid && peak2_q[p] && above_zero;
+      et3_q[p] <= RAW_ET_W'(net);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        keep3_q[p] <= 1'b0;
+      end else begin
+        keep3_q[p] <= ctl_q[1].valid && peak2_q[p] && above_zero;
+      end
     end
   end
 

@@ -135,12 +135,22 @@ module vy_local_max_peak
 
   always_ff @(posedge clk_i) begin
     centre_et_q[0] <= e_q;
-    early_q[0]     <= early_pass;
-    seed_q[0]      <= seed_pass;
     for (int stage = 1; stage < BELOW_WAIT; stage++) begin
       centre_et_q[stage] <= centre_et_q[stage-1];
-      early_q[stage]     <= early_q[stage-1];
-      seed_q[stage]      <= seed_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q <= '0;
+      seed_q  <= '0;
+    end else begin
+      early_q[0] <= early_pass;
+      seed_q[0]  <= seed_pass;
+      for (int stage = 1; stage < BELOW_WAIT; stage++) begin
+        early_q[stage] <= early_q[stage-1];
+        seed_q[stage]  <= seed_q[stage-1];
+      end
     end
   end
 
