@@ -180,6 +180,9 @@ assertion                   checks
 ``a_level_after_tick``      bucket level at most ``DEPTH`` after the tick
 ``a_level_after_charge``    bucket level at most ``DEPTH`` after the charge
 ``a_charge_covered``        a bucket is charged only when it holds the cost
+``a_rate_bound``            bytes charged in any 8 events at most
+                            ``8 * CREDIT + DEPTH``, once credit and depth have
+                            been the same for 8 ticks
 ``a_within_limit``          on accept, fewer than ``N`` earlier accepts younger
                             than ``W``, counted apart from the rule logic
 ``a_one_decision``          one decision exactly 3 clocks after each menu result
@@ -187,9 +190,9 @@ assertion                   checks
 ``a_veto_has_cause``        a fired event that was refused names a cause
 ==========================  ====================================================
 
-Registers without reset (pair pipeline, window hits) hold X after power-up
-until the first list has passed, so the checks on them are qualified by a
-valid pulse or by a known value.
+The pair pipeline and the maximum tree keep their data in registers without
+reset. Their valid bits and the window hits are reset, and every check on the
+data is qualified by a valid pulse.
 
 Formal proof of the bucket
 --------------------------
@@ -228,7 +231,7 @@ area. The slack column is the worst endpoint.
 ===============================  ========  =========  ==========
 unit                             cells     registers  slack (ps)
 ===============================  ========  =========  ==========
-``vy_pair_mass``                 234,456   30,541     70
+``vy_pair_mass``                 236,051   30,541     100
 ``vy_menu``                      15,146    986        293
 ``vy_throttle``                  14,290    1,761      103
 ===============================  ========  =========  ==========

@@ -55,7 +55,6 @@ module vy_pair_mass_pair
                                                      : DPHI_W'(phi_diff);
 
   always_ff @(posedge clk_i) begin
-    s1_valid_q   <= pair_valid;
     s1_sat_q     <= jet_a_i.sat || jet_b_i.sat;
     s1_deta_q    <= pair_valid ? DETA_W'(row_diff) : '0;
     s1_dphi_q    <= pair_valid ? phi_wrapped : '0;
@@ -87,7 +86,6 @@ module vy_pair_mass_pair
   end
 
   always_ff @(posedge clk_i) begin
-    s2_valid_q         <= s1_valid_q;
     s2_sat_q           <= s1_sat_q;
     s2_product_zero_q  <= s1_product_q == '0;
     s2_deta_q          <= s1_deta_q;
@@ -110,7 +108,6 @@ module vy_pair_mass_pair
   always_ff @(posedge clk_i) begin
     s3_factor_q        <= (FACTOR_W'(s2_cosh_mant_q) << s2_cosh_exp_q) +
                           (FACTOR_W'(s2_cos_q) << COS_SHIFT);
-    s3_valid_q <= s2_valid_q;
     s3_sat_q <= s2_sat_q;
     s3_product_zero_q <= s2_product_zero_q;
     s3_deta_q <= s2_deta_q;
@@ -141,7 +138,6 @@ module vy_pair_mass_pair
   end
 
   always_ff @(posedge clk_i) begin
-    s4_valid_q <= s3_valid_q;
     s4_force_ones_q <= s3_valid_q && s3_sat_q;
     s4_force_zero_q <= !s3_valid_q || s3_product_zero_q || (s3_factor_q == '0);
     s4_deta_q <= s3_deta_q;
@@ -209,7 +205,6 @@ module vy_pair_mass_pair
   always_ff @(posedge clk_i) begin
     s5_sum_q        <= level6[0];
     s5_carry_q      <= level6[1];
-    s5_valid_q      <= s4_valid_q;
     s5_force_zero_q <= s4_force_zero_q;
     s5_force_ones_q <= s4_force_ones_q;
     s5_deta_q       <= s4_deta_q;
@@ -219,7 +214,6 @@ module vy_pair_mass_pair
   // The true product is below 2^42, so the sum of the two rows modulo 2^42 is exact.
   always_ff @(posedge clk_i) begin
     s6_full_q       <= s5_sum_q + s5_carry_q;
-    s6_valid_q      <= s5_valid_q;
     s6_force_zero_q <= s5_force_zero_q;
     s6_force_ones_q <= s5_force_ones_q;
     s6_deta_q       <= s5_deta_q;
@@ -252,9 +246,29 @@ module vy_pair_mass_pair
   end
 
   always_ff @(posedge clk_i) begin
-    s7_valid_q <= s6_valid_q;
-    s7_deta_q  <= s6_deta_q;
-    s7_code_q  <= code;
+    s7_deta_q <= s6_deta_q;
+    s7_code_q <= code;
+  end
+
+  // VALID PIPELINE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
+      s7_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= pair_valid;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+      s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
+      s7_valid_q <= s6_valid_q;
+    end
   end
 
   assign valid_o = s7_valid_q;

@@ -96,8 +96,15 @@ module vy_pair_mass_windows
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_q <= '0;
+    end else begin
+      hit_q <= hit;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    hit_q        <= hit;
     max_level1_q <= max_level1;
   end
 
@@ -139,9 +146,11 @@ module vy_pair_mass_windows
   assign max_code_o  = max2(max4(max_level2_q[3:0]), max_level2_q[4]);
 
   // ASSERTIONS
-  // The hit registers have no reset and hold X until the first codes arrive.
+  `VY_ASSERT_INIT(a_group_tree_size, N_GROUPS * GROUP_SIZE == N_PAIRS && N_GROUPS + 1 == 12)
+  `VY_ASSERT_INIT(a_max_tree_size, MAX_L1 == 17 && MAX_L2 == 5)
+
   for (genvar w = 0; w < N_WINDOWS; w++) begin : g_count_check
-    `VY_ASSERT(a_count_bounded, !$isunknown(hit_q[w]) |-> count[w] <= WIN_COUNT_W'(N_PAIRS))
+    `VY_ASSERT(a_count_bounded, count[w] <= WIN_COUNT_W'(N_PAIRS))
   end
 
 endmodule
