@@ -49,7 +49,7 @@ port               dir  type                      use
 =================  ===  ========================  ==================================
 ``rx_i``           in   ``rx_to_align_t [35:0]``  one bundle per lane
 ``rx_o``           out  ``align_to_rx_t [35:0]``  one bundle per lane
-``run_i``          in   ``logic``                 level
+``run_i``          in   ``logic``                 level, a clear is kept until the next phase 0
 ``resync_i``       in   ``logic``                 pulse, kept until the next phase 0
 ``lane_enable_i``  in   ``logic [35:0]``          level
 ``slot_i``         in   ``logic [3:0]``           compared at every header
@@ -125,8 +125,9 @@ state         meaning
 ============  ==============================================================
 
 In ``RUN`` we decide at every phase 0 whether an event starts. It does not
-when ``run_i`` is low, ``resync_i`` is high or a ``RESYNC`` pulse has been seen
-since the last phase 0. The state then goes to ``DRAIN``, which lasts until
+when ``run_i`` has been low or ``resync_i`` high in any clock since the last
+phase 0, including the phase 0 itself, so a short RUN clear stops the events
+like a RESYNC. The state then goes to ``DRAIN``, which lasts until
 row 55 of the last event has left, and then to ``IDLE``. From ``IDLE`` a new
 search starts in the next clock if ``run_i`` is still set. In ``SEARCH`` and
 ``ARMED`` a low ``run_i`` returns to ``IDLE`` at once and ``resync_i`` restarts

@@ -54,7 +54,7 @@ module vy_aligner
   phase_t phase_q;
   phase_t phase_after_lock;
   logic arrival_q;  // the period from phase 0 to 80 carries an event
-  logic resync_pending_q;
+  logic stop_pending_q;
   bcid_t expected_q;
   bcid_t expected_next_q;
   bcid_t expected;
@@ -75,10 +75,12 @@ module vy_aligner
   row_t due_row;
   logic verdict_load;
   logic release_busy;
+  logic search_begin;
+  bcid_t orbit_q;  // ORBIT in use, taken when a search starts
 
   assign searching = state_q == ALIGN_SEARCH || state_q == ALIGN_ARMED;
   assign timebase_on = state_q == ALIGN_ARMED || state_q == ALIGN_RUN || state_q == ALIGN_DRAIN;
-  assign stop_request = !run_i || resync_i || resync_pending_q;
+  assign stop_request = !run_i || resync_i || stop_pending_q;
   assign lock_now = state_q == ALIGN_SEARCH && run_i && !resync_i && decide && lock_taken;
   assign event_start = phase_zero_q && ((state_q == ALIGN_RUN && !stop_request)
       || (state_q == ALIGN_ARMED && run_i && !resync_i && search_q >= Q_W'(LOCK_FIRST_Q)));
@@ -88,6 +90,8 @@ module vy_aligner
   assign due_row = row_t'(phase_q - phase_t'(PHASE_ROW0_DUE));
   assign verdict_load = arrival_q && phase_q == phase_t'(PHASE_VERDICT_LOAD);
   assign expected = phase_zero_q ? expected_next_q : expected_q;
+  assign search_begin = state_q == ALIGN_IDLE || (searching && resync_i)
+      || (state_q == ALIGN_SEARCH && decide && !lock_taken);
   assign phase_after_lock = (phase_t'(lock_h) <= phase_t'(PHASE_AT_DECISION))
       ? phase_t'(PHASE_AT_DECISION) - phase_t'(lock_h)
       : phase_t'(PHASE_AT_DECISION + EVENT_CLKS) - phase_t'(lock_h);
@@ -131,10 +135,11 @@ module vy_aligner
       phase_q <= '0;
       phase_zero_q <= 1'b1;
       arrival_q <= 1'b0;
-      resync_pending_q <= 1'b0;
+      stop_pending_q <= 1'b0;
       expected_q <= '0;
       expected_next_q <= '0;
       write_bank_q <= 1'b0;
+      orbit_q <= ORBIT_DEFAULT;
     end else begin
       state_q <= state_d;
 
@@ -153,20 +158,25 @@ module vy_aligner
       end
 
       if (state_q != ALIGN_RUN || phase_zero_q) begin
-        resync_pending_q <= 1'b0;
-      end else if (resync_i) begin
-        resync_pending_q <= 1'b1;
+        stop_pending_q <= 1'b0;
+      end else if (resync_i || !run_i) begin
+        stop_pending_q <= 1'b1;
       end
 
       if (lock_now) begin
         expected_next_q <= lock_bcid;
       end else if (event_start) begin
         expected_q <= expected_next_q;
-        expected_next_q <= bcid_add(expected_next_q, (BCID_W + 1)'(BCID_STEP), orbit_i);
+        expected_next_q <= bcid_add(expected_next_q, (BCID_W + 1)'(BCID_STEP), orbit_q);
       end
 
       if (event_start) begin
         write_bank_q <= !write_bank_q;
+      end
+
+      // A write to ORBIT while locked acts only from the next search.
+      if (search_begin) begin
+        orbit_q <= orbit_i;
       end
     end
   end
@@ -181,7 +191,7 @@ module vy_aligner
       .search_i     (searching),
       .restart_i    (searching && resync_i),
       .lane_enable_i(lane_enable_i),
-      .orbit_i      (orbit_i),
+      .orbit_i      (orbit_q),
       .header_i     (header),
       .header_good_i(header_good),
       .bcid_i       (header_bcid),
@@ -395,6 +405,8 @@ module vy_aligner
   `VY_ASSERT(a_quality_stable, row_ctl_o.valid && !row_ctl_o.first |-> $stable(quality_o))
   `VY_ASSERT(a_locked_until_stop, locked_o && !(phase_zero_q && stop_request) |=> locked_o)
   `VY_ASSERT(a_fifos_empty_at_period_start, phase_zero_q |-> head_valid == '0)
+  `VY_ASSERT(a_expected_below_orbit, state_q == ALIGN_RUN |-> expected_q < orbit_q)
+  `VY_ASSERT(a_next_below_orbit, locked_o || state_q == ALIGN_ARMED |-> expected_next_q < orbit_q)
   `VY_ASSERT(a_no_event_while_searching, searching |-> !arrival_q && !release_busy)
   `VY_ASSERT_KNOWN(a_outputs_known, {row_ctl_o.valid, link_stats_o.valid, locked_o, searching_o})
   `VY_COVER(c_lock, lock_now)
