@@ -160,7 +160,10 @@ def main():
     for row, outcome in results:
         if outcome not in done and row["id"] in waived:
             print(f"mutant {row['id']:>3} waived ({outcome}): {waived[row['id']]}")
-    print(f"{killed} passed, {len(results) - killed} failed")
+    proved = sum(1 for _, o in results if o == "proved-equivalent")
+    waived_count = sum(1 for r, o in results if o not in done and r["id"] in waived)
+    print(f"mutants: {killed - proved} killed, {proved} proved equivalent, "
+          f"{waived_count} waived, {len(bad)} open")
     if bad:
         print("not killed and not waived: " + ", ".join(bad))
     return 0 if not bad else 1
