@@ -73,14 +73,18 @@ once ``jet_tvalid_o`` is high it stays high, with ``jet_tdata_o`` and
 ``jet_tlast_o`` stable, until ``jet_tready_i`` is high. Records leave in event
 order, and the words of two records never interleave.
 
-The output buffer holds two whole records. The record of an event is written
-into the buffer in the clock after its decision pulse, and its word 0 is
-presented 3 clocks after the decision pulse at the earliest. A slot becomes
-free in the clock after the handshake of its word 46. A record that finds neither slot free when it is written is
-dropped whole, the ``RECORDS_DROPPED`` counter counts it, and the next record
-that is written has the drop bit (word 0 bit 27) set. The decision output never
-waits for the record stream. With ``jet_tready_i`` held high a record takes 47
-clocks, so the stream keeps up with one event every 81 clocks.
+The output buffer holds two whole records. The record of an event takes a
+slot in the clock after its decision pulse, when room is checked, and holds it
+until the handshake of its word 46. The slot is free again from the clock
+after that handshake. A record that finds neither slot free is dropped whole,
+the ``RECORDS_DROPPED`` counter counts it, and the next record that takes a
+slot has the drop bit (word 0 bit 27) set. The decision output never waits
+for the record stream.
+
+A record is copied into its slot one word per clock, and its word 0 is
+presented 50 clocks after the decision pulse at the earliest. With
+``jet_tready_i`` held high the 47 words follow back to back and a slot is held
+for 96 clocks, so the two slots keep up with one event every 81 clocks.
 
 APB registers
 -------------
@@ -111,6 +115,10 @@ The rules are:
 * Until ``STATUS.INIT_DONE`` is set, every access to a table window waits with
   ``pready_o`` low.
 * While ``rst_ni`` is asserted ``pready_o`` is low and no transfer is taken.
+  The reset reaches the register block 2 clocks after ``rst_ni`` rises, so a
+  transfer is also taken from its access phase when its setup phase fell in
+  those clocks. An access started in the first clock after ``rst_ni`` rises
+  therefore works.
 
 Address map
 ~~~~~~~~~~~
@@ -395,11 +403,13 @@ table read and an event updating that entry    order free: the read returns the 
                                                specification's section *Lock*)
 live register write and an event in flight     the new value is out from the clock in which the write completes.
                                                Units take it where the specification says.
-two decisions and one free slot                the first record written takes the slot, the second is dropped
-record write and a slot being emptied          a slot is free from the clock after its word 46 handshake, so a
-                                               record written in the clock of the handshake sees it occupied
-a dropped record and the next record           the drop bit is carried by the next record written. Further
+two decisions and one free slot                the first record takes the slot, the second is dropped
+room check and a slot being emptied            a slot is free from the clock after its word 46 handshake, so a
+                                               record checked in the clock of the handshake sees it occupied
+a dropped record and the next record           the drop bit is carried by the next record kept. Further
                                                dropped records leave it set, and one record carries it.
 decision and a full output buffer              the decision is never delayed
-APB access and reset                           the transfer in progress is lost. ``pready_o`` stays low in reset.
+APB access and reset                           ``pready_o`` stays low in reset. A master that holds its access
+                                               phase through the reset has that transfer carried out after the
+                                               release, as if it had started then.
 =============================================  ===================================================================

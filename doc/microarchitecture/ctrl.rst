@@ -24,7 +24,10 @@ APB sequencing
 ~~~~~~~~~~~~~~
 
 We take a transfer in its setup phase and walk it through a short state
-machine, one transfer at a time as APB allows:
+machine, one transfer at a time as APB allows. An access phase met in
+``APB_IDLE`` is taken as well, because the reset synchronizer hides the setup
+phase of an access that starts in the first clock after ``rst_ni`` rises.
+The states are:
 
 * ``APB_DECODE`` registers the region, word index, mapped and read-only flags
   and the table address from the captured address.
@@ -130,20 +133,27 @@ the decision's is replaced by zero, and an assertion flags it. The next
 event's list arrives 81 clocks after this one's, long after the decision, so
 one capture register per field is enough.
 
-In the clock after the decision the 47 words are formed from the capture
-registers, which is wiring only, and written whole into the free slot of a
-two-slot buffer (2 x 47 x 64 flops without reset). The slots are used as a
-ring with one write and one read pointer bit. With both slots full the record
-is dropped, ``dropped_o`` pulses once and the drop bit is held until the next
-record is written.
+The 47 words are formed from the capture registers, which is wiring only.
+In the clock after the decision the record takes the free slot of a two-slot
+buffer, if there is one, and writes its word 0. The other 46 words follow one
+per clock. Each slot is a ``vy_ram_1p`` of 47 words of 64 bits, which the
+wrapper keeps in flops. The capture registers hold through the 47 write
+clocks, because the next event's jet list comes 64 clocks after the decision,
+and an assertion checks that no result or decision arrives while a slot is
+filling. The slots are used as a ring with one write and one read pointer
+bit. With both slots full the record is dropped, ``dropped_o`` pulses once
+and the drop bit is held until the next record takes a slot.
 
-The stream is driven from an output register. It loads the next word of the
-read slot when it is empty or its word is taken, so a held ``m_tready_i``
-gives one word per clock. The read pointer moves to the other slot once word
-46 is loaded, but the slot stays full until word 46 is handshaken, so the
-output register never adds a third record of room.
+A slot is read only once all its words are in, so a one-port RAM never sees a
+read and a write in one clock. Reads go into a two-entry output queue whose
+head drives the stream. A read is issued when the queue, counting the word
+still leaving the RAM, has room after this clock's handshake, so a held
+``m_tready_i`` gives one word per clock. The read pointer moves to the other
+slot once word 46 is read, but the slot stays full until word 46 is
+handshaken, so the queue never adds a third record of room.
 
-About 8,700 flops sit in this unit, 6,016 of them in the buffer.
+Besides the 6,016 bits of the two slots, about 2,900 flops sit in this unit,
+nearly all of them capture registers.
 
 Timing
 ------
@@ -155,16 +165,17 @@ These are unit results without layout, not sign-off.
 ==============  ============  =========================  ================================
 unit            registers     worst slack (low/medium)   latest path by layout estimate
 ==============  ============  =========================  ================================
-``vy_ctrl``     22,413        397 ps / 279 ps            staging write enable
-``vy_jet_out``  8,240         714 ps / 612 ps            record multiplexer into the stream
+``vy_ctrl``     22,413        283 ps / 271 ps            counter clear, staging write enable
+``vy_jet_out``  9,078         669 ps / 550 ps            RAM wrapper read multiplexer
 ==============  ============  =========================  ================================
 
-The synthesis layout estimate leaves 178 ps (low) and 128 ps (medium) for
-``vy_ctrl`` and 177 ps and 288 ps for ``vy_jet_out``. The ``vy_ctrl`` margin
-moves with small RTL changes, and one earlier medium build left only 9 ps on
-the ``COUNTER_CLEAR`` pulse, which fans out to about 5,300 counter flops. If
-that path shows up in the full build, the clear should be registered once
-more per counter group.
+The synthesis layout estimate leaves 156 ps (low) and 132 ps (medium) for
+``vy_ctrl`` and 74 ps and 132 ps for ``vy_jet_out``, whose two record slots
+are in flops inside the RAM wrapper. The ``vy_ctrl`` margin moves with small
+RTL changes, and one earlier medium build left only 9 ps on the
+``COUNTER_CLEAR`` pulse, which fans out to about 5,300 counter flops. If that
+path shows up in the full build, the clear should be registered once more per
+counter group.
 
 Checks
 ------
@@ -178,18 +189,20 @@ below enabled.
 Assertions
 ----------
 
-============================  ==================================================
-assertion                     checks
-============================  ==================================================
-``a_tbl_req_held``            a table request is held unchanged until acknowledged
-``a_tbl_one_hot``             at most one table port is requested
-``a_no_write_while_pending``  no staging write under a pending commit
-``a_no_underflow``            an event decision matches an event in flight
-``a_no_overflow``             no more events in flight than the counter holds
-``a_copy_only_free_bank``     the copy target has no event in flight
-``a_start_uses_active``       an event starts with the active bank
-``a_stream_held``             AXI4-Stream payload stable while not accepted
-``a_cond_tag``                the conditioner result belongs to the decided event
-``a_list_tag``                the captured jet list belongs to the decided event
-``a_no_overwrite``            no record is written into a full slot
-============================  ==================================================
+=============================  ==================================================
+assertion                      checks
+=============================  ==================================================
+``a_tbl_req_held``             a table request is held unchanged until acknowledged
+``a_tbl_one_hot``              at most one table port is requested
+``a_no_write_while_pending``   no staging write under a pending commit
+``a_no_underflow``             an event decision matches an event in flight
+``a_no_overflow``              no more events in flight than the counter holds
+``a_copy_only_free_bank``      the copy target has no event in flight
+``a_start_uses_active``        an event starts with the active bank
+``a_stream_held``              AXI4-Stream payload stable while not accepted
+``a_cond_tag``                 the conditioner result belongs to the decided event
+``a_list_tag``                 the captured jet list belongs to the decided event
+``a_no_overwrite``             no record is written into a full slot
+``a_one_port``                 a record slot never sees a read and a write together
+``a_capture_held_while_fill``  no result or decision arrives while a slot fills
+=============================  ==================================================

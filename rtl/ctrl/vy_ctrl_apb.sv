@@ -59,6 +59,10 @@ module vy_ctrl_apb
   logic write_q;
   logic capture;
 
+  // A transfer is taken from its setup phase, or from its access phase when
+  // the setup phase fell in reset. The reset is released through a two-flop
+  // synchronizer, so an access that starts in the first clock after rst_ni
+  // rises shows its setup phase to this block while it is still in reset.
   assign capture = (state_q == APB_IDLE) && psel_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,18 +122,20 @@ module vy_ctrl_apb
       commit_wait_d = 1'b1;
     end else if (addr_q >= MASK_WINDOW_BASE && addr_q < MASK_WINDOW_END) begin
       // row in 9:4, word in 3:2
-      region_d   = REGION_MASK;
-      tbl_addr_d = TBL_ADDR_W'(addr_q[9:2]);
-      mapped_d   = (addr_q[9:4] < 6'(N_ROWS)) && (addr_q[3:2] < 2'(MASK_WORDS_PER_ROW));
+      region_d = REGION_MASK;
+      tbl_addr_d = TBL_ADDR_W'(addr_q[WORD_LSB+:MASK_ENTRY_W]);
+      mapped_d   = (addr_q[MASK_ROW_LSB+:ROW_W] < ROW_W'(N_ROWS)) &&
+          (addr_q[WORD_LSB+:MASK_WORD_W] < MASK_WORD_W'(MASK_WORDS_PER_ROW));
     end else if (addr_q >= LUT_WINDOW_BASE && addr_q < LUT_WINDOW_END) begin
       region_d   = REGION_LUT;
-      tbl_addr_d = TBL_ADDR_W'(addr_q[11:2]);
+      tbl_addr_d = TBL_ADDR_W'(addr_q[WORD_LSB+:LUT_ENTRY_W]);
       mapped_d   = 1'b1;
     end else if (addr_q >= HOT_WINDOW_BASE && addr_q < HOT_WINDOW_END) begin
       // row in 14:9, phi in 8:2
       region_d = REGION_HOT;
-      tbl_addr_d = TBL_ADDR_W'(addr_q[14:2]);
-      mapped_d = (addr_q[14:9] < 6'(N_ROWS)) && (addr_q[8:2] < 7'(N_PHI));
+      tbl_addr_d = TBL_ADDR_W'(addr_q[WORD_LSB+:HOT_ENTRY_W]);
+      mapped_d = (addr_q[HOT_ROW_LSB+:ROW_W] < ROW_W'(N_ROWS)) &&
+          (addr_q[WORD_LSB+:PHI_W] < PHI_W'(N_PHI));
       read_only_d = 1'b1;
     end
 

@@ -157,8 +157,13 @@ module vy_ctrl_stage
 
   // BUCKET DEPTH CHECK
   // Both banks are checked side by side, so the bank select stays out of the
-  // adders. The largest cost is COST_BASE + COST_PER_TOWER * 4032, with 4032
-  // taken as 4096 - 64, and is built over two stages to keep the adds short.
+  // adders. The largest cost is COST_BASE + COST_PER_TOWER * N_TOWERS, with
+  // N_TOWERS (4,032) taken as 4,096 - 64, and is built over two stages to
+  // keep the adds short.
+  localparam int unsigned TOWERS_SHIFT_HIGH = 12;
+  localparam int unsigned TOWERS_SHIFT_LOW = 6;
+
+  `VY_ASSERT_INIT(a_towers_shifts, (1 << TOWERS_SHIFT_HIGH) - (1 << TOWERS_SHIFT_LOW) == N_TOWERS)
   logic [1:0][N_BUCKETS-1:0] bank_error_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_depth_check
@@ -172,8 +177,8 @@ module vy_ctrl_stage
         base_cost_q  <= '0;
         max_cost_q   <= '0;
       end else begin
-        tower_cost_q <= (COST_W'(bank_q[b].cost_per_tower) << 12) -
-            (COST_W'(bank_q[b].cost_per_tower) << 6);
+        tower_cost_q <= (COST_W'(bank_q[b].cost_per_tower) << TOWERS_SHIFT_HIGH) -
+            (COST_W'(bank_q[b].cost_per_tower) << TOWERS_SHIFT_LOW);
         base_cost_q <= bank_q[b].cost_base;
         max_cost_q <= COST_W'(base_cost_q) + tower_cost_q;
       end

@@ -129,6 +129,15 @@ package vy_reg_pkg;
   localparam logic [15:0] HOT_WINDOW_BASE = 16'h8000;  // + 512 * row + 4 * phi
   localparam int unsigned MASK_WORDS_PER_ROW = 3;
 
+  // window address fields (byte address bits)
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned MASK_WORD_W = 2;  // 3:2 word in row
+  localparam int unsigned MASK_ROW_LSB = WORD_LSB + MASK_WORD_W;  // 9:4 row
+  localparam int unsigned MASK_ENTRY_W = MASK_WORD_W + ROW_W;  // tbl addr row * 4 + w
+  localparam int unsigned LUT_ENTRY_W = 10;  // tbl addr bin * 64 + etbin * 2 + k
+  localparam int unsigned HOT_ROW_LSB = WORD_LSB + PHI_W;  // 14:9 row, 8:2 phi
+  localparam int unsigned HOT_ENTRY_W = PHI_W + ROW_W;  // tbl addr row * 128 + phi
+
   // DECODE
   localparam int unsigned CTRL_IDX_W = 5;
   localparam int unsigned CTRL_WORDS = 19;
