@@ -33,6 +33,31 @@ module vy_jet_out
   localparam int unsigned WORD_IDX_W = $clog2(REC_WORDS);
   localparam int unsigned N_PAIR_WORDS = N_PAIRS / 2;
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(REC_WORDS - 1);
+  localparam int unsigned HALF_W = REC_W / 2;
+
+  // record words
+  localparam int unsigned REC_HEADER_WORD = 0;
+  localparam int unsigned REC_QUALITY_WORD = 1;
+  localparam int unsigned REC_HT_WORD = 8;  // HT and MHT_X
+  localparam int unsigned REC_MHT_Y_WORD = 9;
+  localparam int unsigned REC_MHT2_WORD = 10;
+  localparam int unsigned REC_MASS_WORD = 11;  // maximum code, passes, fired items
+  localparam int unsigned REC_WINDOW_WORD = 12;
+  localparam int unsigned REC_DECISION_WORD = 13;
+
+  // field positions
+  localparam int unsigned HDR_MARKER_LSB = 56;
+  localparam int unsigned HDR_BCID_LSB = 44;
+  localparam int unsigned HDR_EVENT_LSB = 28;
+  localparam int unsigned HDR_DROP_BIT = 27;
+  localparam int unsigned HDR_ACCEPT_BIT = 26;
+  localparam int unsigned QUALITY_FLAGS_LSB = 48;
+  localparam int unsigned MHT_X_LSB = 32;
+  localparam int unsigned HT_PASS_LSB = 24;
+  localparam int unsigned MHT_PASS_LSB = 28;
+  localparam int unsigned FIRED_LSB = 32;
+  localparam int unsigned DEC_ACCEPT_BIT = 32;
+  localparam int unsigned DEC_VETO_LSB = 33;
 
   typedef logic [REC_WORDS-1:0][REC_W-1:0] record_t;
 
@@ -142,76 +167,59 @@ module vy_jet_out
   always_comb begin
     record = '0;
 
-    record[0][63:56] = REC_MARKER;
-    record[0][55:44] = tag_q.bcid;
-    record[0][43:28] = tag_q.event_num;
-    record[0][27] = drop_pending_q;
-    record[0][26] = accept_q;
+    record[REC_HEADER_WORD][HDR_MARKER_LSB+:8] = REC_MARKER;
+    record[REC_HEADER_WORD][HDR_BCID_LSB+:BCID_W] = tag_q.bcid;
+    record[REC_HEADER_WORD][HDR_EVENT_LSB+:EVNUM_W] = tag_q.event_num;
+    record[REC_HEADER_WORD][HDR_DROP_BIT] = drop_pending_q;
+    record[REC_HEADER_WORD][HDR_ACCEPT_BIT] = accept_q;
 
-    record[1][63:48] = quality_q.flags;
-    record[1][N_LANES-1:0] = quality_q.lanes;
+    record[REC_QUALITY_WORD][QUALITY_FLAGS_LSB+:QFLAG_W] = quality_q.flags;
+    record[REC_QUALITY_WORD][N_LANES-1:0] = quality_q.lanes;
 
     for (int j = 0; j < N_JETS; j++) begin
-      record[REC_JET_WORD0+(j>>1)][32*(j&1)+:32] = jet_field(list_q[j]);
+      record[REC_JET_WORD0+(j>>1)][HALF_W*(j&1)+:HALF_W] = jet_field(list_q[j]);
     end
 
-    record[8][HT_W-1:0] = sums_q.ht;
-    record[8][32+:MHT_W] = sums_q.mht_x;
-    record[9][MHT_W-1:0] = sums_q.mht_y;
-    record[10][MHT2_W-1:0] = sums_q.mht2;
+    record[REC_HT_WORD][HT_W-1:0] = sums_q.ht;
+    record[REC_HT_WORD][MHT_X_LSB+:MHT_W] = sums_q.mht_x;
+    record[REC_MHT_Y_WORD][MHT_W-1:0] = sums_q.mht_y;
+    record[REC_MHT2_WORD][MHT2_W-1:0] = sums_q.mht2;
 
-    record[11][M2_W-1:0] = masses_q.max_code;
-    record[11][27:24] = sums_q.ht_pass;
-    record[11][31:28] = sums_q.mht_pass;
-    record[11][63:32] = fired_q;
+    record[REC_MASS_WORD][M2_W-1:0] = masses_q.max_code;
+    record[REC_MASS_WORD][HT_PASS_LSB+:N_HT_THR] = sums_q.ht_pass;
+    record[REC_MASS_WORD][MHT_PASS_LSB+:N_MHT_THR] = sums_q.mht_pass;
+    record[REC_MASS_WORD][FIRED_LSB+:N_ITEMS] = fired_q;
 
     for (int n = 0; n < N_WINDOWS; n++) begin
-      record[12][WIN_COUNT_W*n+:WIN_COUNT_W] = masses_q.win_count[n];
+      record[REC_WINDOW_WORD][WIN_COUNT_W*n+:WIN_COUNT_W] = masses_q.win_count[n];
     end
 
-    record[13][N_ITEMS-1:0] = eligible_q;
-    record[13][32] = accept_q;
-    record[13][33+:N_VETO_CAUSES] = veto_q;
+    record[REC_DECISION_WORD][N_ITEMS-1:0] = eligible_q;
+    record[REC_DECISION_WORD][DEC_ACCEPT_BIT] = accept_q;
+    record[REC_DECISION_WORD][DEC_VETO_LSB+:N_VETO_CAUSES] = veto_q;
 
     for (int w = 0; w < N_PAIR_WORDS; w++) begin
-      record[REC_PAIR_WORD0+w][31:0]  = pair_field(masses_q.deta[2*w], masses_q.code[2*w]);
-      record[REC_PAIR_WORD0+w][63:32] = pair_field(masses_q.deta[2*w+1], masses_q.code[2*w+1]);
+      record[REC_PAIR_WORD0+w][HALF_W-1:0] = pair_field(masses_q.deta[2*w], masses_q.code[2*w]);
+      record[REC_PAIR_WORD0+w][REC_W-1:HALF_W] =
+          pair_field(masses_q.deta[2*w+1], masses_q.code[2*w+1]);
     end
   end
 
-  // BUFFER
+  // SLOT ALLOCATION
+  // A slot is taken in the clock after the decision and stays full until the
+  // handshake of its word 46. Its record is written one word per clock from
+  // the capture registers, which hold until the results of the next event
+  // arrive, and the slot is read only once every word is in.
   logic [N_SLOTS_OUT-1:0] full_q;
+  logic [N_SLOTS_OUT-1:0] written_q;
   logic write_slot_q;
-  logic read_slot_q;
-  logic [WORD_IDX_W-1:0] read_word_q;
-  record_t [N_SLOTS_OUT-1:0] buffer_q;
   logic accept_record;
   logic drop_record;
   logic last_handshake;
-  logic out_slot_q;
+  logic head_slot;
 
   assign accept_record = write_q && !full_q[write_slot_q];
-  assign drop_record = write_q && full_q[write_slot_q];
-  assign last_handshake = m_tvalid_o && m_tready_i && m_tlast_o;
-
-  // Storage has no reset: a slot is read only after a record was written into it.
-  for (genvar s = 0; s < N_SLOTS_OUT; s++) begin : g_slot
-    always_ff @(posedge clk_i) begin
-      if (accept_record && write_slot_q == 1'(s)) begin
-        buffer_q[s] <= record;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        full_q[s] <= 1'b0;
-      end else if (accept_record && write_slot_q == 1'(s)) begin
-        full_q[s] <= 1'b1;
-      end else if (last_handshake && out_slot_q == 1'(s)) begin
-        full_q[s] <= 1'b0;
-      end
-    end
-  end
+  assign drop_record   = write_q && full_q[write_slot_q];
 
   logic dropped_q;
 
@@ -233,76 +241,179 @@ module vy_jet_out
 
   assign dropped_o = dropped_q;
 
-  // OUTPUT REGISTER
-  // A slot stays full until the handshake of its last word, so the word held
-  // here still counts against the buffer. The read side moves to the other
-  // slot as soon as the last word is loaded.
-  logic word_ready;
-  logic load;
-  logic out_valid_q;
-  logic out_last_q;
-  logic [REC_W-1:0] out_data_q;
+  // SLOT FILL
+  // Word 0 is written in the allocation clock, the rest in the 46 clocks after.
+  logic filling_q;
+  logic fill_slot_q;
+  logic [WORD_IDX_W-1:0] fill_word_q;
+  logic fill_done;
+  logic [WORD_IDX_W-1:0] write_word;
+  logic write_slot;
+  logic [2**WORD_IDX_W-1:0][REC_W-1:0] record_view;
 
-  assign word_ready = full_q[read_slot_q];
-  assign load = word_ready && (!out_valid_q || m_tready_i);
+  assign fill_done  = filling_q && (fill_word_q == LAST_WORD);
+  assign write_word = accept_record ? '0 : fill_word_q;
+  assign write_slot = accept_record ? write_slot_q : fill_slot_q;
+
+  // Padded to a power of two so the word index never runs past the array.
+  always_comb begin
+    record_view = '0;
+    record_view[REC_WORDS-1:0] = record;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filling_q   <= 1'b0;
+      fill_slot_q <= 1'b0;
+      fill_word_q <= '0;
+    end else if (accept_record) begin
+      filling_q   <= 1'b1;
+      fill_slot_q <= write_slot_q;
+      fill_word_q <= WORD_IDX_W'(1);
+    end else if (fill_done) begin
+      filling_q   <= 1'b0;
+      fill_word_q <= '0;
+    end else if (filling_q) begin
+      fill_word_q <= fill_word_q + 1'b1;
+    end
+  end
+
+  // READ ISSUE
+  // Reads are issued while the two-word output queue, counting the word on
+  // its way out of the RAM, has room for one more after this clock.
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  logic read_slot_q;
+  logic [WORD_IDX_W-1:0] read_word_q;
+  logic [1:0] queue_count_q;
+  logic read_pending_q;
+  logic read_pending_slot_q;
+  logic read_pending_last_q;
+  logic pop;
+  logic read_issue;
+
+  assign pop = m_tvalid_o && m_tready_i;
+  assign read_issue = full_q[read_slot_q] && written_q[read_slot_q] &&
+      (2'(queue_count_q) + 2'(read_pending_q) <= 2'(QUEUE_DEPTH - 1) + 2'(pop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_slot_q <= 1'b0;
       read_word_q <= '0;
-      out_valid_q <= 1'b0;
-      out_last_q  <= 1'b0;
-      out_slot_q  <= 1'b0;
+      read_pending_q <= 1'b0;
+      read_pending_slot_q <= 1'b0;
+      read_pending_last_q <= 1'b0;
     end else begin
-      if (load) begin
-        out_valid_q <= 1'b1;
-        out_last_q  <= (read_word_q == LAST_WORD);
-        out_slot_q  <= read_slot_q;
+      read_pending_q <= read_issue;
+      if (read_issue) begin
+        read_pending_slot_q <= read_slot_q;
+        read_pending_last_q <= (read_word_q == LAST_WORD);
         if (read_word_q == LAST_WORD) begin
           read_word_q <= '0;
           read_slot_q <= !read_slot_q;
         end else begin
           read_word_q <= read_word_q + 1'b1;
         end
-      end else if (m_tready_i) begin
-        out_valid_q <= 1'b0;
-        out_last_q  <= 1'b0;
       end
     end
   end
 
-  // The read slot is padded to a power of two so the word index never runs
-  // past the array.
-  logic [2**WORD_IDX_W-1:0][REC_W-1:0] read_view;
+  // RECORD SLOTS
+  logic [N_SLOTS_OUT-1:0][REC_W-1:0] slot_rdata;
 
-  always_comb begin
-    read_view = '0;
-    read_view[REC_WORDS-1:0] = buffer_q[read_slot_q];
+  for (genvar s = 0; s < N_SLOTS_OUT; s++) begin : g_slot
+    logic write_en;
+    logic read_en;
+
+    assign write_en = (accept_record || filling_q) && (write_slot == 1'(s));
+    assign read_en  = read_issue && (read_slot_q == 1'(s));
+
+    vy_ram_1p #(
+        .DEPTH(REC_WORDS),
+        .WIDTH(REC_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .en_i   (write_en || read_en),
+        .we_i   (write_en),
+        .addr_i (write_en ? write_word : read_word_q),
+        .wdata_i(record_view[write_word]),
+        .rdata_o(slot_rdata[s])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        full_q[s] <= 1'b0;
+        written_q[s] <= 1'b0;
+      end else begin
+        if (accept_record && write_slot_q == 1'(s)) begin
+          full_q[s] <= 1'b1;
+          written_q[s] <= 1'b0;
+        end else if (last_handshake && head_slot == 1'(s)) begin
+          full_q[s] <= 1'b0;
+        end
+        if (fill_done && fill_slot_q == 1'(s)) begin
+          written_q[s] <= 1'b1;
+        end
+      end
+    end
+
+    `VY_ASSERT(a_one_port, !(write_en && read_en))
   end
+
+  // OUTPUT QUEUE
+  // Entry 0 drives the stream. A word leaving the RAM goes to the first free
+  // entry after this clock's pop.
+  logic [QUEUE_DEPTH-1:0][REC_W-1:0] queue_data_q;
+  logic [QUEUE_DEPTH-1:0] queue_last_q;
+  logic [QUEUE_DEPTH-1:0] queue_slot_q;
+  logic [0:0] push_index;
+
+  assign push_index = 1'(queue_count_q - 2'(pop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_data_q <= '0;
-    end else if (load) begin
-      out_data_q <= read_view[read_word_q];
+      queue_count_q <= '0;
+      queue_data_q  <= '0;
+      queue_last_q  <= '0;
+      queue_slot_q  <= '0;
+    end else begin
+      if (pop) begin
+        queue_data_q[0] <= queue_data_q[1];
+        queue_last_q[0] <= queue_last_q[1];
+        queue_slot_q[0] <= queue_slot_q[1];
+      end
+      if (read_pending_q) begin
+        queue_data_q[push_index] <= slot_rdata[read_pending_slot_q];
+        queue_last_q[push_index] <= read_pending_last_q;
+        queue_slot_q[push_index] <= read_pending_slot_q;
+      end
+      queue_count_q <= queue_count_q + 2'(read_pending_q) - 2'(pop);
     end
   end
 
-  assign m_tvalid_o = out_valid_q;
-  assign m_tdata_o  = out_data_q;
-  assign m_tlast_o  = out_last_q;
+  assign m_tvalid_o = (queue_count_q != '0);
+  assign m_tdata_o = queue_data_q[0];
+  assign m_tlast_o = queue_last_q[0];
+  assign head_slot = queue_slot_q[0];
+  assign last_handshake = pop && m_tlast_o;
 
   // ASSERTIONS
   `VY_ASSERT_HANDSHAKE(a_stream_held, m_tvalid_o, m_tready_i, {m_tdata_o, m_tlast_o})
   `VY_ASSERT(a_cond_tag, decision_i.valid |-> cond_match)
   `VY_ASSERT(a_list_tag, write_q |-> list_tag_q == tag_q)
   `VY_ASSERT(a_no_overwrite, accept_record |-> !full_q[write_slot_q])
-  `VY_ASSERT(a_load_from_full, load |-> full_q[read_slot_q])
-  `VY_ASSERT(a_last_word, load |-> (read_word_q <= LAST_WORD))
+  `VY_ASSERT(a_fill_before_next, filling_q |-> !write_q)
+  `VY_ASSERT(a_capture_held_while_fill,
+             filling_q |-> !(list_valid_i || sums_valid_i || masses_valid_i || decision_i.valid))
+  `VY_ASSERT(a_queue_bound, queue_count_q <= 2'(QUEUE_DEPTH))
+  `VY_ASSERT(a_push_fits, read_pending_q |-> queue_count_q - 2'(pop) < 2'(QUEUE_DEPTH))
+  `VY_ASSERT(a_read_written, read_issue |-> written_q[read_slot_q])
   `VY_ASSERT(a_drop_one_clock, dropped_o |=> !dropped_o)
   `VY_ASSERT_KNOWN(a_stream_known, {m_tvalid_o, m_tlast_o})
   `VY_COVER(c_drop, drop_record)
   `VY_COVER(c_both_full, &full_q)
   `VY_COVER(c_write_at_last_handshake, write_q && last_handshake)
+  `VY_COVER(c_queue_full, queue_count_q == 2'(QUEUE_DEPTH))
 
 endmodule
