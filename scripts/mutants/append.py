@@ -16,7 +16,13 @@ def main(table, unit, test):
         with path.open() as handle:
             rows = list(csv.DictReader(handle))
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    # Ids of rows that left the table are never given again.
+    retired = path.with_name("retired.csv")
+    old_ids = []
+    if retired.exists():
+        with retired.open() as handle:
+            old_ids = [int(row["id"]) for row in csv.DictReader(handle)]
+    next_id = max([int(row["id"]) for row in rows] + old_ids, default=0) + 1
     for entry in sys.stdin:
         kind, file, line = entry.rstrip("\n").split("\t")
         if (file, line) in taken:
