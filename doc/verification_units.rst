@@ -310,3 +310,113 @@ Not covered by these tests:
 * The back half as one chain. The top-level tests run ``Backend`` on the
   events of the front-half model.
 * Line and branch coverage, which needs the Verilator run.
+
+Aligner
+-------
+
+We verify the 36 link receivers and the aligner together in
+``dv/tests/unit/aligner``. The harness ``vy_aligner_tb`` connects them as the
+top level does, with the reset taken straight from ``rst_ni``, and the test
+drives ``run_i``, ``resync_i``, ``lane_enable_i``, ``slot_i``, ``orbit_i``,
+``init_done_i`` and ``active_bank_i`` directly, so that a RUN clear, a RESYNC
+or a bank change can fall on any clock. The lanes are driven word by word on
+exact clocks with the frame builder of the top-level bench (``frame_words``
+and ``LaneFrame`` in ``dv/tests/top/vytb/top.py``). The words that each lane
+actually took go to ``link.py``, which gives the lock, the lane verdicts and
+the released towers.
+
+``link.py`` predates two rules of the specification, so the bench adds them
+in ``alignbench.py``: a header that reaches the lane input after phase 69
+makes the lane late, and so does a length error shown after phase 69 unless
+the header was wrong.
+
+Checks
+~~~~~~
+
+Every output is compared in every clock from the end of reset:
+
+=========================  ===================================================================
+output                     rule
+=========================  ===================================================================
+``row_ctl_o``              row ``r`` of every event exactly at phase 73 + ``r``, with the first
+                           and last flags, and no row in any other clock
+tag                        crossing ID of the lock advancing by 9 modulo ``ORBIT``, event
+                           number counting released events from 0 after reset, bank equal to
+                           ``active_bank_i`` in the clock of row 0 or the one before
+``row_towers_o``           the frame words of every good lane, zero for every other lane
+``quality_o``              lane bits and flags 5:0 from the verdicts, in the clock of every row
+``link_stats_o``           one pulse per event from phase 72 to 152 carrying the 36 verdicts,
+                           at the same phase for every event
+``searching_o``            high from the first clock of a search to phase 0 of the first event
+``locked_o``               high from the clock after phase 0 of the first event
+``lane_tready_o``          low in every clock of reset, all ones in every other clock
+=========================  ===================================================================
+
+The specification gives no clock for the start of a search, so the bench
+accepts ``searching_o`` rising 0 to 4 clocks after RUN, ``INIT_DONE`` and the
+end of the last release all allow it, and falling at most 4 clocks after a
+RUN clear during a search. A failed search restarts at a clock the
+specification leaves open, and the bench accepts any restart from ``q`` =
+324 to 410 that yields the lock seen. An event whose phase 0 falls in the
+first clock of a stop may start or not.
+
+The harness also asserts that ``tready`` is high outside reset, that no row
+or statistics pulse is valid in reset, that a release is 56 back-to-back rows
+in order under one tag, and that the statistics pulse lasts one clock.
+
+Tests
+~~~~~
+
+===========================  =====================================================================
+test                         stimulus
+===========================  =====================================================================
+``skew_limits_and_tag``      lanes at skews -2, -1, 0 and 12 good and 13 late (DR4), ``ORBIT`` 1,000
+                             with a wrap, a bank change in every event, RUN before ``INIT_DONE``,
+                             one lane sending its crossing ID plus ``ORBIT``, and two events after
+                             the lanes stop
+``frame_errors``             CRC, marker, lane number, slot, crossing ID, short and long frames,
+                             missing ``tlast``, a stray word, a missing frame, a row one clock late,
+                             a header 3 clocks early, a wrong header at phase 69 and at phase 70,
+                             and a trailer or length error at phase 70
+``run_at_many_clocks``       RUN set at 8 clocks of a skewed event stream (every other clock in
+                             the long suite), each run stopped after a few events, and a search
+                             stopped by RUN clear (DR1)
+``lock_cases``               one lane 40 clocks late, the earliest lane with a bad CRC, a first
+                             lane with a wrong crossing ID, a lane missing its frame in window A,
+                             no majority in the first search, disabled lanes, ``ORBIT`` 9, and
+                             no lane enabled (lock at ``q`` = 405 with crossing ID 0)
+``stop_at_release_rows``     RUN clear and RESYNC at release rows 0, 7, 8, 9, 31 and 55 (every
+                             row in the long suite), each with one release per started event and,
+                             for RESYNC, a new lock after the last release (DR2)
+``run_clear_and_set_again``  RUN cleared at phase 10 and set again at phase 40 of an event
+``reset_mid_traffic``        reset during a release, a word on every lane in the first clock
+                             after it, idle until RUN, then a lock with event numbers from 0
+``random_traffic``           jitter of up to 2 clocks, random frame errors on 2 % of the frames,
+                             random bank changes, RUN clears, RESYNCs and resets (6 actions, 40 in
+                             the long suite)
+===========================  =====================================================================
+
+Results
+~~~~~~~
+
+The ci suite runs seeds 1 and 2 and takes about 40 s a seed. The long suite
+(``dv/tests/unit/aligner/long``, ``+vy_long``) runs seeds 11 and 12 and takes
+about 4.5 minutes a seed. Every test passes on all four seeds with no
+assertion message. The RTL shows ``link_stats_o`` at phase 73 and
+``searching_o`` rising 1 clock after RUN and 1 or 2 clocks after the end of a
+release.
+
+``run_clear_and_set_again`` found that a RUN clear undone before the next
+phase 0 was lost, so the events went on with the old lock. The aligner now
+holds the clear until that phase 0, as it does a RESYNC.
+
+Not covered:
+
+* The overflow verdict. Legal lane traffic cannot reach it, and the bench
+  has no way to fill a skew FIFO from the ports.
+* RESYNC during a search. The specification does not give the clock at
+  which ``q`` restarts, so the tests keep RESYNC out of searches.
+* Changes of ``lane_enable_i``, ``slot_i`` and ``orbit_i`` while locked.
+  They are held for each run.
+* The wrap of the 16-bit event number, which needs 65,536 events.
+* Line and branch coverage, which needs the Verilator run.

@@ -1,0 +1,487 @@
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import vytb  # noqa: F401  (puts the model on the path)
+from aligner.alignbench import EVENT_CLKS, LONG, N_LANES, N_ROWS, PHASE_RELEASE, SEARCH_DELAY_MAX, AlignBench
+from vymodel import towers
+from vytb.clock import cycle
+from vytb.top import LaneFrame
+
+GOOD = towers.GOOD
+LATE = towers.LATE
+
+
+def spread_skews(rng=None):
+    """Skews 0 to 12, each at least twice."""
+    skews = [lane % 13 for lane in range(N_LANES)]
+    if rng is not None:
+        rng.shuffle(skews)
+        skews = [int(s) for s in skews]
+    return skews
+
+
+async def start(tb, slot=0, orbit=3564, enable=(1 << N_LANES) - 1, init_done=1):
+    tb.set_now(slot_i=slot, orbit_i=orbit, lane_enable_i=enable, init_done_i=init_done, run_i=0, resync_i=0)
+    first = await tb.reset()
+    await ClockCycles(tb.dut.clk_i, 2)
+    return first
+
+
+async def wait_status(tb, index, value, budget):
+    for _ in range(budget):
+        await RisingEdge(tb.dut.clk_i)
+        if tb.status.get(cycle() - 1, (0, 0))[index] == value:
+            return cycle() - 1
+    raise AssertionError(f"{'searching_o' if index else 'locked_o'} not {value} within {budget} clocks")
+
+
+async def next_row0(tb, budget=200):
+    """Clock of the next row 0 release."""
+    for _ in range(budget):
+        await RisingEdge(tb.dut.clk_i)
+        got = tb.rows.get(cycle() - 1)
+        if got and got[0]["first"]:
+            return cycle() - 1
+    raise AssertionError(f"no row 0 within {budget} clocks")
+
+
+def sender_event(base, exp):
+    return (exp.phase0 - base + 40) // EVENT_CLKS
+
+
+# SKEWS, TAG AND QUALITY
+@cocotb.test()
+async def test_skew_limits_and_tag(dut):
+    """Lanes at skew -2, 0 and 12 are good and a lane at 13 is late (DR4). The tag, the quality
+    word and the lane statistics follow every event across an orbit wrap and bank changes. One lane
+    sends its crossing ID plus ORBIT, which helps the lock but fails the header check, and events
+    run with every lane late once the lanes stop."""
+    tb = AlignBench(dut)
+    first = await start(tb, slot=5, orbit=1000, init_done=0)
+    skews = [0 if lane % 2 else 12 for lane in range(N_LANES)]
+    for lane, skew in ((3, -2), (9, -2), (7, -1), (5, 13), (11, 13)):
+        skews[lane] = skew
+    base = first + 20
+    count = 16 if LONG else 13
+    tb.send(base, 900, count, lambda k, lane: LaneFrame(skew=skews[lane], error="bcid_orbit" if lane == 20 else None))
+    for k in range(count + 2):
+        tb.set_at(base + EVENT_CLKS * k + 30, active_bank_i=int(tb.rng.integers(0, 2)))
+
+    # RUN without INIT_DONE must not search
+    tb.set_at(base + 10, run_i=1)
+    await tb.wait_clock(base + 60)
+    assert not any(s for c, (_, s) in tb.status.items() if c >= first), "search before INIT_DONE"
+    tb.set_at(base + 61, init_done_i=1)
+    q0 = await wait_status(tb, 1, 1, 20)
+    assert q0 - (base + 61) <= SEARCH_DELAY_MAX, f"search {q0 - base - 61} clocks after INIT_DONE"
+    dut._log.info(f"searching_o {q0 - base - 61} clocks after INIT_DONE")
+
+    # the lanes stop for the last two events
+    tb.set_at(base + EVENT_CLKS * (count + 1) + 20, run_i=0)
+    await tb.wait_idle()
+    tb.check_segment(first, cycle())
+
+    def wanted(exp):
+        if sender_event(base, exp) >= count:
+            return [LATE] * N_LANES
+        return [LATE if skews[lane] > 12 else towers.HEADER if lane == 20 else GOOD for lane in range(N_LANES)]
+    tb.expect_verdicts(wanted)
+    assert any(sender_event(base, exp) == count + 1 for exp in tb.expected), "no event after the lanes stopped"
+    wraps = [exp.bcid for exp in tb.expected]
+    assert any(b < 100 for b in wraps) and any(b > 900 for b in wraps), f"no orbit wrap in {wraps}"
+    assert len({exp.event_num for exp in tb.expected}) >= 5, "too few events"
+    tb.finish()
+
+
+# FRAME ERRORS
+ERROR_PLAN = {   # sender event -> {lane: error}
+    7: {2: "crc", 9: "marker", 15: "lane", 22: "slot", 30: "short", 12: "bcid", 26: "missing"},
+    8: {4: "long", 13: "notlast", 27: "crc", 35: "marker", 1: "late_gap", 19: "bcid"},
+    9: {0: "slot", 14: "short", 18: "long", 33: "lane", 25: "marker_short", 5: "stray", 8: "missing"},
+    10: {3: "late_notlast", 6: "late_notlast_bcid", 10: "late_trailer", 16: "crc", 21: "long", 28: "early"},
+    11: {31: "slot_at_69", 32: "slot_at_70"},
+}
+ERROR_VERDICT = {"crc": towers.CRC, "marker": towers.HEADER, "lane": towers.HEADER, "slot": towers.HEADER,
+                 "bcid": towers.HEADER, "short": towers.LENGTH, "long": towers.LENGTH, "notlast": towers.LENGTH,
+                 "marker_short": towers.LENGTH, "missing": LATE, "late_gap": LATE, "stray": GOOD,
+                 "late_notlast": LATE, "late_notlast_bcid": towers.HEADER, "late_trailer": LATE, "early": LATE,
+                 "slot_at_69": towers.HEADER, "slot_at_70": LATE}
+LOSES_NEXT = ("notlast", "stray", "late_notlast", "late_notlast_bcid")
+DELAYS_NEXT = ("slot_at_69", "slot_at_70")
+
+
+def error_frame(skew, error):
+    if error == "bcid":
+        return LaneFrame(skew=skew, bcid_offset=9)
+    if error == "late_gap":
+        return LaneFrame(skew=skew, gaps={30: 13 - skew})   # row 29 one clock past its due clock
+    # Rows on time, word 57 at phase 70, so what it shows comes too late for the verdict.
+    if error == "late_notlast":
+        return LaneFrame(skew=12, error="notlast", gaps={57: 1})
+    if error == "late_notlast_bcid":
+        return LaneFrame(skew=12, error="notlast", gaps={57: 1}, bcid_offset=9)
+    if error == "late_trailer":
+        return LaneFrame(skew=12, gaps={57: 1})
+    if error == "early":
+        return LaneFrame(skew=-3)
+    # A header seen by phase 69 counts, one at phase 70 comes after the verdicts are formed.
+    if error in ("slot_at_69", "slot_at_70"):
+        return LaneFrame(skew=int(error[-2:]), error="slot")
+    return LaneFrame(skew=skew, error=error)
+
+
+@cocotb.test()
+async def test_frame_errors(dut):
+    """Every error kind on its own lane: CRC, marker, lane number, slot, crossing ID, short and long
+    frames, a missing tlast, a missing frame, a late row, a stray word after a trailer, a header
+    3 clocks early, a wrong header at phase 69 and at phase 70, and a trailer or length error
+    that reaches the lane input at phase 70."""
+    tb = AlignBench(dut)
+    first = await start(tb, slot=9)
+    skews = spread_skews(tb.rng)
+    skews[0] = 0
+    base = first + 20
+    count = 14
+    tb.send(base, 2000, count, lambda k, lane: error_frame(skews[lane], ERROR_PLAN.get(k, {}).get(lane)))
+    tb.set_at(base + 45, run_i=1)
+    tb.set_at(base + EVENT_CLKS * (count - 1) + 20, run_i=0)
+    await tb.wait_idle()
+    tb.check_segment(first, cycle())
+
+    def wanted(exp):
+        k = sender_event(base, exp)
+        if k >= count:
+            return None
+        out = []
+        for lane in range(N_LANES):
+            before = ERROR_PLAN.get(k - 1, {}).get(lane)
+            if before in LOSES_NEXT:
+                out.append(LATE)   # the frame after a lost tlast or a stray word is lost too
+            elif any(ERROR_PLAN.get(j, {}).get(lane) in DELAYS_NEXT for j in range(k)):
+                out.append(None)   # later frames of the lane queue behind the late one
+            else:
+                out.append(ERROR_VERDICT[ERROR_PLAN[k][lane]] if lane in ERROR_PLAN.get(k, {}) else GOOD)
+        return out
+    tb.expect_verdicts(wanted)
+    decided = {sender_event(base, exp) for exp in tb.expected}
+    assert {7, 8, 9, 10, 11, 12} <= decided, f"error events not all released: {sorted(decided)}"
+    tb.finish()
+
+
+# RUN AT MANY CLOCKS
+RUN_OFFSETS = list(range(0, 81, 2)) if LONG else [0, 5, 11, 12, 13, 40, 69, 79]
+
+
+@cocotb.test()
+async def test_run_at_many_clocks(dut):
+    """RUN set at many clocks of a skewed event stream locks with every lane good (DR1).
+    RUN is cleared after three events and the aligner drains before the next RUN. A first
+    search is stopped by RUN clear before it locks."""
+    per_run = 26 if LONG else 12  # about 20 events after each lock in the long suite
+    tb = AlignBench(dut, budget=(EVENT_CLKS * per_run + 300) * len(RUN_OFFSETS) + 5000)
+    first = await start(tb, slot=2)
+    skews = spread_skews(tb.rng)
+    base = first + 20
+    count = per_run * len(RUN_OFFSETS) + 10
+    tb.send(base, 100, count, lambda k, lane: LaneFrame(skew=skews[lane]))
+
+    # a search cut short by RUN clear
+    tb.set_at(base + 5, run_i=1)
+    tb.set_at(base + 205, run_i=0)
+
+    for index, offset in enumerate(RUN_OFFSETS):
+        k = per_run * index + 7
+        tb.set_at(base + EVENT_CLKS * k + offset, run_i=1)
+        tb.set_at(base + EVENT_CLKS * (k + per_run - 3) + 40, run_i=0)
+    await tb.wait_clock(base + EVENT_CLKS * count)
+    await tb.wait_idle()
+    tb.check_segment(first, cycle())
+    tb.expect_verdicts(lambda exp: [GOOD] * N_LANES if sender_event(base, exp) < count else None)
+    starts = tb.search_starts(first, cycle())
+    assert len(starts) == len(RUN_OFFSETS) + 1, f"{len(starts)} searches for {len(RUN_OFFSETS) + 1} RUN writes"
+    tb.finish()
+
+
+# LOCK CASES
+LOCK_CASES = {
+    "one_lane_far_late": "lane 17 enabled and 40 clocks late",
+    "earliest_bad_crc": "the earliest lane has a bad CRC in every frame",
+    "first_wrong_crossing_id": "lane 0 comes first with a good CRC and a wrong crossing ID",
+    "missing_in_search": "lane 0 comes first and misses the frame in window A",
+    "no_majority_first": "no majority in the first search, the search restarts",
+    "disabled_lanes": "disabled lanes far off phase, missing or corrupt, majority of enabled lanes",
+    "orbit_nine": "ORBIT at its smallest value 9, every event has the same crossing ID",
+    "no_lane_enabled": "every lane disabled: lock at q 405 with crossing ID 0",
+}
+
+
+def lock_case(name, rng):
+    enable = (1 << N_LANES) - 1
+    run_event, offset = 1, int(rng.integers(0, 81))
+    if name == "one_lane_far_late":
+        skews = spread_skews(rng)
+        skews[17] = 40
+        frame = lambda k, lane: LaneFrame(skew=skews[lane])
+        verdict = lambda k, lane: LATE if lane == 17 else GOOD
+    elif name == "earliest_bad_crc":
+        skews = [1 + lane % 12 for lane in range(N_LANES)]
+        skews[6] = 0
+        frame = lambda k, lane: LaneFrame(skew=skews[lane], error="crc" if lane == 6 else None)
+        verdict = lambda k, lane: towers.CRC if lane == 6 else GOOD
+    elif name == "first_wrong_crossing_id":
+        skews = [2 + lane % 11 for lane in range(N_LANES)]
+        skews[0] = 0
+        frame = lambda k, lane: LaneFrame(skew=skews[lane], bcid_offset=27 if lane == 0 else 0)
+        verdict = lambda k, lane: towers.HEADER if lane == 0 else GOOD
+    elif name == "missing_in_search":
+        skews = [5 + lane % 8 for lane in range(N_LANES)]
+        skews[0] = 0
+        offset = -40
+        missing = run_event + 1   # q about 120, in window A
+        frame = lambda k, lane: LaneFrame(skew=skews[lane], error="missing" if lane == 0 and k == missing else None)
+        verdict = lambda k, lane: LATE if lane == 0 and k == missing else GOOD
+    elif name == "no_majority_first":
+        skews = spread_skews(rng)
+        offset = 0
+        bad = lambda k, lane: run_event + 1 <= k <= run_event + 3 and lane < 18
+        frame = lambda k, lane: LaneFrame(skew=skews[lane], error="crc" if bad(k, lane) else None)
+        verdict = lambda k, lane: towers.CRC if bad(k, lane) else GOOD
+    elif name == "disabled_lanes":
+        off = {1, 8, 20, 21, 35}
+        enable = sum(1 << lane for lane in range(N_LANES) if lane not in off)
+        skews = spread_skews(rng)
+        frame = lambda k, lane: LaneFrame(skew=40 if lane in (1, 8) else skews[lane],
+                                          error="missing" if lane == 20 else ("crc" if lane == 21 else None))
+        verdict = lambda k, lane: towers.DISABLED if lane in off else GOOD
+    elif name == "orbit_nine":
+        skews = spread_skews(rng)
+        frame = lambda k, lane: LaneFrame(skew=skews[lane])
+        verdict = lambda k, lane: GOOD
+    else:
+        enable = 0
+        skews = spread_skews(rng)
+        frame = lambda k, lane: LaneFrame(skew=skews[lane])
+        verdict = lambda k, lane: towers.DISABLED
+    return enable, run_event, offset, frame, verdict
+
+
+@cocotb.test()
+async def test_lock_cases(dut):
+    """The lock holds against one far-late lane, an earliest lane with bad CRC, a first lane with a
+    wrong crossing ID, a lane that misses a frame during the search, a search without majority,
+    disabled lanes and no lane enabled."""
+    tb = AlignBench(dut, budget=1500 * len(LOCK_CASES) + 2000)
+    for name, text in LOCK_CASES.items():
+        enable, run_event, offset, frame, verdict = lock_case(name, tb.rng)
+        orbit = 9 if name == "orbit_nine" else 3564
+        first = await start(tb, slot=4, enable=enable, orbit=orbit)
+        base = first + 20
+        count = 14 if name == "no_majority_first" else 10
+        tb.send(base, 5 if orbit == 9 else 3500, count, frame)
+        tb.set_at(base + EVENT_CLKS * run_event + offset, run_i=1)
+        tb.set_at(base + EVENT_CLKS * (count - 1) + 20, run_i=0)
+        await tb.wait_idle()
+        errors = len(tb.errors)
+        tb.check_segment(first, cycle())
+        tb.expect_verdicts(lambda exp: [verdict(sender_event(base, exp), lane) for lane in range(N_LANES)]
+                           if sender_event(base, exp) < count else None)
+        if name == "no_lane_enabled" and tb.expected:
+            q0 = tb.search_starts(first, cycle())[0]
+            if tb.expected[0].phase0 - q0 != 405 or tb.expected[0].bcid != 0:
+                tb.error(f"no lane enabled: phase 0 at q {tb.expected[0].phase0 - q0} with crossing ID "
+                         f"{tb.expected[0].bcid}, expected q 405 and 0")
+        dut._log.info(f"lock case {name} ({text}): {len(tb.expected)} events, "
+                      f"{'clean' if len(tb.errors) == errors else 'MISMATCH'}")
+    tb.finish()
+
+
+# RUN CLEAR AND RESYNC DURING THE RELEASE
+STOP_ROWS = list(range(N_ROWS)) if LONG else [0, 7, 8, 9, 31, 55]
+
+
+@cocotb.test()
+async def test_stop_at_release_rows(dut):
+    """RUN clear and RESYNC at release rows of an event: every started event is released exactly
+    once, no event starts after the stop, and RESYNC searches again after the last release (DR2)."""
+    plan = [(row, kind) for row in STOP_ROWS for kind in ("resync", "clear")]
+    tb = AlignBench(dut, budget=1300 * len(plan) + 3000)
+    first = await start(tb, slot=1)
+    skews = spread_skews(tb.rng)
+    base = first + 20
+    count = 16 * len(plan) + 8
+    tb.send(base, 7, count, lambda k, lane: LaneFrame(skew=skews[lane]))
+    tb.set_at(base + 30, run_i=1)
+    for row, kind in plan:
+        await wait_status(tb, 1, 1, 2000)
+        await wait_status(tb, 0, 1, 2000)
+        row0 = await next_row0(tb)
+        stop = row0 + EVENT_CLKS + row
+        if kind == "resync":
+            tb.set_at(stop, resync_i=1)
+            tb.set_at(stop + 1, resync_i=0)
+            await tb.wait_clock(stop + 2)
+        else:
+            tb.set_at(stop, run_i=0)
+            await tb.wait_clock(stop + EVENT_CLKS + 100)
+            assert not tb.status[cycle() - 1][1], "searching after RUN clear"
+            tb.set_now(run_i=1)
+        dut._log.info(f"{kind} at release row {row} (clock {stop})")
+    await tb.wait_clock(cycle() + 700)
+    tb.set_now(run_i=0)
+    await tb.wait_clock(cycle() + 300)
+    tb.check_segment(first, cycle())
+    tb.expect_verdicts(lambda exp: [GOOD] * N_LANES if sender_event(base, exp) < count else None)
+    nums = [exp.event_num for exp in tb.expected]
+    assert nums == list(range(len(nums))), f"event numbers {nums}"
+    tb.finish()
+
+
+@cocotb.test()
+async def test_run_clear_and_set_again(dut):
+    """RUN cleared in the middle of an event and set again before the next phase 0: the clear still
+    stops the events at that phase 0, and a new search starts once the last release has ended."""
+    tb = AlignBench(dut)
+    first = await start(tb, slot=8)
+    skews = spread_skews(tb.rng)
+    base = first + 20
+    count = 24
+    tb.send(base, 300, count, lambda k, lane: LaneFrame(skew=skews[lane]))
+    tb.set_at(base + 50, run_i=1)
+    await wait_status(tb, 0, 1, 1500)
+    row0 = await next_row0(tb)
+    phase0 = row0 - PHASE_RELEASE + 2 * EVENT_CLKS
+    tb.set_at(phase0 + 10, run_i=0)
+    tb.set_at(phase0 + 40, run_i=1)
+    dut._log.info(f"RUN clear at phase 10 and set at phase 40 of the event at {phase0}")
+    await tb.wait_clock(base + EVENT_CLKS * (count - 1) + 20)
+    tb.set_now(run_i=0)
+    await tb.wait_idle()
+    tb.check_segment(first, cycle())
+    stopped = [exp for exp in tb.expected if exp.phase0 == phase0 + EVENT_CLKS]
+    assert not stopped, "an event started at the phase 0 after the RUN clear"
+    assert len(tb.search_starts(first, cycle())) == 2, "no new search after the release of the last event"
+    tb.finish()
+
+
+# RESET
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in the middle of a release loses the events in flight. Every lane starts a frame in the
+    first clock after the reset, the aligner stays idle until RUN, then locks with event numbers from 0."""
+    tb = AlignBench(dut)
+    first = await start(tb, slot=6)
+    skews = spread_skews(tb.rng)
+    base = first + 20
+    tb.send(base, 40, 12, lambda k, lane: LaneFrame(skew=skews[lane]))
+    tb.set_at(base + 70, run_i=1)
+    await wait_status(tb, 0, 1, 1500)
+    while not any(c > cycle() - 60 and tb.rows[c][0]["row"] == 20 for c in tb.rows):
+        await RisingEdge(dut.clk_i)
+    tb.set_now(run_i=0)
+    cut = cycle() + 1
+    first_after = await tb.reset(clocks=4)
+    tb.check_segment(first, cut)
+    before = tb.checked_events
+
+    # every lane starts in the first clock after the reset
+    skews_after = [0] * N_LANES
+    tb.send(first_after, 1234, 11, lambda k, lane: LaneFrame(skew=skews_after[lane] if k == 0 else skews[lane]))
+    await tb.wait_clock(first_after + 150)
+    quiet = [c for c in range(first_after, cycle()) if any(tb.status.get(c, (1, 1))) or c in tb.rows]
+    assert not quiet, f"aligner not idle after reset at clocks {quiet[:5]}"
+    tb.set_now(run_i=1)
+    tb.set_at(first_after + EVENT_CLKS * 10 + 20, run_i=0)
+    await tb.wait_idle()
+    tb.check_segment(first_after, cycle())
+    tb.expect_verdicts(lambda exp: [GOOD] * N_LANES if sender_event(first_after, exp) < 11 else None)
+    assert tb.expected and tb.expected[0].event_num == 0, "event numbers do not restart at reset"
+    assert tb.checked_events > before, "no event after the reset"
+    beats = sum(1 for lane in tb.taken for b in lane if b[0] == first_after)
+    assert beats == N_LANES, f"{beats} lane words taken in the first clock after reset"
+    tb.finish()
+
+
+# RANDOM TRAFFIC
+RANDOM_ERRORS = ["crc", "marker", "lane", "slot", "bcid", "short", "long", "notlast", "stray", "missing",
+                 "late_gap", "late_notlast", "late_trailer", "skew_late"]
+
+
+class Feeder:
+    """Keeps the lanes fed with events on a fixed grid, two events ahead of the clock."""
+
+    def __init__(self, tb, base, bcid0, error_rate):
+        self.tb = tb
+        self.base = base
+        self.bcid0 = bcid0
+        self.error_rate = error_rate
+        self.skews = spread_skews(tb.rng)
+        self.next_k = 0
+        self.running = True
+
+    def frame(self, k, lane):
+        rng = self.tb.rng
+        if rng.random() < self.error_rate:
+            error = RANDOM_ERRORS[int(rng.integers(0, len(RANDOM_ERRORS)))]
+            if error == "skew_late":
+                return LaneFrame(skew=int(rng.integers(13, 21)))
+            return error_frame(self.skews[lane], error)
+        return LaneFrame(skew=min(12, max(-2, self.skews[lane] + int(rng.integers(-2, 3)))))
+
+    def restart(self, first):
+        self.next_k = max(self.next_k, (first - self.base) // EVENT_CLKS + 1)
+
+    async def run(self):
+        while self.running:
+            while self.base + EVENT_CLKS * self.next_k < cycle() + 2 * EVENT_CLKS:
+                k = self.next_k
+                self.tb.send(self.base + EVENT_CLKS * k, self.bcid0 + 9 * k, 1, self.frame)
+                self.next_k += 1
+            await RisingEdge(self.tb.dut.clk_i)
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random jitter, frame errors, bank changes, RUN clears, RESYNCs and resets against the model."""
+    actions = 40 if LONG else 6
+    tb = AlignBench(dut, budget=2500 * actions + 5000)
+    first = await start(tb, slot=int(tb.rng.integers(0, 16)))
+    feeder = Feeder(tb, first + 20, int(tb.rng.integers(0, 3564)), 0.02)
+    cocotb.start_soon(feeder.run())
+    tb.set_at(first + 20 + int(tb.rng.integers(0, 81)), run_i=1)
+    segment = first
+    event_num = 0
+    for action in range(actions):
+        await wait_status(tb, 0, 1, 2500)
+        for _ in range(int(tb.rng.integers(1, 6))):
+            await ClockCycles(dut.clk_i, int(tb.rng.integers(20, 100)))
+            tb.set_now(active_bank_i=int(tb.rng.integers(0, 2)))
+        await ClockCycles(dut.clk_i, int(tb.rng.integers(0, EVENT_CLKS)))
+        kind = tb.rng.choice(["resync", "clear", "reset"], p=[0.45, 0.45, 0.1])
+        if kind == "resync":
+            tb.set_now(resync_i=1)
+            await RisingEdge(dut.clk_i)
+            tb.set_now(resync_i=0)
+            await wait_status(tb, 0, 0, 400)
+            await wait_status(tb, 1, 1, 400)
+        elif kind == "clear":
+            tb.set_now(run_i=0)
+            await ClockCycles(dut.clk_i, int(tb.rng.integers(5, 400)))
+            tb.set_now(run_i=1)
+            await wait_status(tb, 1, 1, 400)
+        else:
+            tb.set_now(run_i=0)
+            cut = cycle() + 1
+            after = await tb.reset(clocks=int(tb.rng.integers(1, 8)))
+            event_num = tb.check_segment(segment, cut, event_num)
+            event_num = 0
+            segment = after
+            feeder.restart(after)
+            await ClockCycles(dut.clk_i, int(tb.rng.integers(1, 100)))
+            tb.set_now(run_i=1)
+        dut._log.info(f"action {action}: {kind} at clock {cycle()}")
+    await ClockCycles(dut.clk_i, 400)
+    tb.set_now(run_i=0)
+    feeder.running = False
+    await tb.wait_idle()
+    tb.check_segment(segment, cycle(), event_num)
+    tb.finish()
