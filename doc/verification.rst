@@ -191,8 +191,7 @@ Not covered
 * Counter saturation, and ``COUNTER_CLEAR`` while events are in flight.
 * The content read from the spy buffer while it is armed (the specification
   leaves it open) and before the first capture.
-* The aligner has no unit testbench here. Its rules are checked only through
-  the top.
 * Table accesses while an event updates the same entry (the order is free).
 * Line and branch coverage. These runs do not measure it, because the
-  simulator does not count it.
+  simulator does not count it. ``make coverage`` runs the same tests under
+  Verilator for that (see *Line and branch coverage*).

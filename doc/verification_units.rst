@@ -7,7 +7,8 @@ Front-half units
 We verify the front half of the event path with the model files ``frames.py``,
 ``link.py``, ``towers.py``, ``hotmon.py`` and ``jets.py`` of ``dv/model/vymodel``
 and with unit testbenches for the tower conditioner and the jet finder. The
-aligner and the receivers are checked only at the top level (see *Veery-L1T
+receivers and the aligner have their own testbench too (section *Aligner*
+below), and the top-level tests check them again (see *Veery-L1T
 verification*).
 
 Front-half model
