@@ -100,18 +100,22 @@ module vy_hot_tower
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+      s1_bank_q  <= 1'b0;
+      s1_clear_q <= 1'b0;
     end else begin
       s1_valid_q <= row_valid_i;
+      if (row_valid_i) begin
+        s1_bank_q  <= row_bank_i;
+        s1_clear_q <= row_clear;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (row_valid_i) begin
-      s1_row_q   <= row_i;
-      s1_bank_q  <= row_bank_i;
-      s1_clear_q <= row_clear;
-      s1_fire_q  <= fire0;
-      s1_hold_q  <= hold_i;
+      s1_row_q  <= row_i;
+      s1_fire_q <= fire0;
+      s1_hold_q <= hold_i;
     end
   end
 
@@ -161,16 +165,20 @@ module vy_hot_tower
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
+      s2_bank_q  <= 1'b0;
+      s2_clear_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_bank_q  <= s1_bank_q;
+        s2_clear_q <= s1_clear_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_row_q   <= s1_row_q;
-      s2_bank_q  <= s1_bank_q;
-      s2_clear_q <= s1_clear_q;
       s2_hold_q  <= s1_hold_q;
       s2_count_q <= count1;
       for (int p = 0; p < N_PHI; p++) begin
