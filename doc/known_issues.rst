@@ -42,3 +42,11 @@ Weaknesses
   not tested.
 - The unit tests of the throttle hold DAQ busy steady near each decision. The
   sampling clock of busy is checked at the top level only.
+- An APB access phase that a master holds through a reset is carried out
+  after the release, because the register block cannot tell it from an access
+  that starts in the first clock after the reset (the interface states both
+  outcomes). A master on the same reset never does this.
+- Changes of the lane enables or ``SLOT`` while locked, ``RESYNC`` during a
+  search and the wrap of the 16-bit event number are not tested.
+- The synthesis run is at the slow corner only and before layout. Hold time
+  and the fast corner are not checked.
