@@ -42,14 +42,14 @@ tested there.
 Results
 -------
 
-The ci suite ran 16 seed runs in 13 test directories under Verilator 5.052,
+The ci suite ran 18 seed runs in 15 test directories under Verilator 5.052,
 and every test passed.
 
 ==========  =================  =================
 total       covered            points
 ==========  =================  =================
-lines       96.3%              605 of 628
-branches    97.0%              584 of 602
+lines       96.6%              626 of 648
+branches    97.2%              622 of 640
 ==========  =================  =================
 
 Files below 90% in lines or branches:
@@ -61,7 +61,7 @@ file                             lines            branches         points not re
 ``rtl/pkg/vy_reg_pkg.sv``        52.0% (13/25)    50.0% (4/8)      the functions ``counter_mapped``, ``item_words``,
                                                                    ``rule_word`` and ``stage_from_settings``, none
                                                                    of which runs during the tests
-``rtl/top/vy_l1t_top.sv``        50.0% (1/2)      100% (2/2)       body of the property ``p_decision_at_latency``
+``rtl/top/vy_l1t_top.sv``        88.9% (8/9)      100% (8/8)       body of the property ``p_decision_at_latency``
 ``rtl/trig/vy_pair_mass.sv``     80.0% (4/5)      100% (6/6)       ``pair_index``, which only sets local parameters
 ``rtl/trig/vy_trigger_rule.sv``  100% (6/6)       66.7% (4/6)      an age already at its maximum, a limit above the
                                                                    history depth

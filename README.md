@@ -77,7 +77,7 @@ The ports, registers and C header are in `doc/interface.rst` and
 | m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.14 of 2^-11) over the random lists of the pair-mass test | `make test` (unit/pair_mass) |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
-| line and branch coverage of the RTL | 90% each | 96.3% of lines, 97.0% of branches over the ci suite (`doc/coverage.rst`) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 96.6% of lines, 97.2% of branches over the ci suite (`doc/coverage.rst`) | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | both proved by k-induction (unbounded), with cover traces | `make formal` |
 | mutants | 30 one-line faults, each caught or proved equivalent | 27 caught, 1 proved equivalent, 2 waived as equivalent with reasons | `make mutants` |
 | synthesis at the ASAP7 slow corner | 2,772 ps clock | met: worst slack +14 ps under ideal clocks, +1 ps by the layout estimate; 735,216 cells, 42 SRAM macros (`doc/synthesis.rst`) | `make synth` |
