@@ -119,10 +119,13 @@ Local maximum
 The tower test compares the centre ET ``E`` with rows of row maxima, so each
 centre needs a handful of comparators instead of 80.
 
-* For each row and phi the unit forms the pair maxima, from them the
+* For each row and phi the unit forms the pair maxima, and from them the
   maximum over ``p-4`` to ``p-1`` (left) and over ``p+1`` to ``p+4``
-  (right), and from those the nine-phi row maximum. Four levels of 10-bit
-  maxima fit one clock.
+  (right). The nine-phi row maximum is one of left, ``E`` and right, picked
+  by three compares made side by side (``E`` above left, ``E`` at least
+  right, left at least right). The first two are also the row part of the
+  early test. This replaces a chain of four 10-bit maxima, which was the
+  latest path of the unit (see Checks).
 * The row maxima of the last four rows are kept. Their maximum (the block
   maximum) is at once the maximum of the four rows above the centre now
   entering and of the four rows below the centre five rows back, so one
@@ -186,6 +189,8 @@ assertion                             checks
 ``a_window_valid``, ``a_window_row``  window rows arrive 12 clocks after their tower rows
 ``a_read_or_write``                   no bank of a delay line is read and written in one clock
 ``a_rows_in_order`` (delay line)      rows are written in sequence, so the slots hold
+``a_row_max_of_three``                the three-way pick equals the maximum of left, ``E``
+                                      and right
 ``a_maxima_apart``                    two maxima of one row are at least 5 phi apart
 ``a_one_max_per_slot``                no group of 4 phi holds two maxima
 ``a_one_candidate_per_slot``          compaction never meets two candidates
@@ -212,11 +217,24 @@ Checks
   build and for the build on PDK macros.
 * Synthesis of the unit alone at the slow corner, with the line buffer and
   strip delay macros as black boxes carrying their timing models, gives about
-  115,000 cells, 30,000 of them registers. It meets the 2,772 ps clock with
-  about 100 ps to spare by the estimate of the layout, in a build traded for
-  area. The longest path is the 9-row column sum. The unit has not yet been
-  placed and routed.
+  99,000 cells, 31,000 of them registers, in a build traded for area. The
+  unit has not yet been placed and routed.
 * The unit testbench in ``dv/tests/unit/jet_finder`` compares every candidate
   row with the reference model, and the top-level tests in ``dv/tests/top``
   run the unit inside the chip. Under Verilator these tests reach every line
   and branch coverage point of the five files of the unit.
+
+The worst register-to-register slack under ideal clocks, before and after
+the three-way pick of the row maximum, is given below. The unit alone is
+synthesized with the synthesis script of the project and the unit as top.
+
+==============================  ===========  ==========
+run                             before (ps)  after (ps)
+==============================  ===========  ==========
+unit alone                      131          518
+whole design (``make synth``)   14 to 44     474
+==============================  ===========  ==========
+
+The whole-design figure of the old build moved with changes elsewhere in the
+design. The latest path is now the row maximum into its register. The early
+test (661 ps in the unit alone) and the largest strip (723 ps) follow.

@@ -65,11 +65,15 @@ module vy_local_max_peak
   end
 
   // ROW MAXIMA
-  // Pair maxima are shared by the four-phi maxima on either side, which in
-  // turn give the nine-phi maximum.
+  // Pair maxima are shared by the four-phi maxima on either side. The
+  // nine-phi maximum picks one of left, centre and right from three compares
+  // made side by side, two of which the early test also uses.
   et_row_t pair_max;
   et_row_t left_max;
   et_row_t right_max;
+  logic [N_PHI-1:0] above_left;
+  logic [N_PHI-1:0] above_right;
+  logic [N_PHI-1:0] left_wins;
   et_row_t row_max;
 
   for (genvar p = 0; p < N_PHI; p++) begin : g_row_max
@@ -79,10 +83,22 @@ module vy_local_max_peak
     localparam int unsigned R1 = (p + 1) % N_PHI;
     localparam int unsigned R3 = (p + 3) % N_PHI;
 
-    assign pair_max[p]  = et_max(e_q[p], e_q[NEXT]);
-    assign left_max[p]  = et_max(pair_max[L4], pair_max[L2]);
-    assign right_max[p] = et_max(pair_max[R1], pair_max[R3]);
-    assign row_max[p]   = et_max(et_max(left_max[p], e_q[p]), right_max[p]);
+    assign pair_max[p]    = et_max(e_q[p], e_q[NEXT]);
+    assign left_max[p]    = et_max(pair_max[L4], pair_max[L2]);
+    assign right_max[p]   = et_max(pair_max[R1], pair_max[R3]);
+    assign above_left[p]  = (e_q[p] > left_max[p]);
+    assign above_right[p] = (e_q[p] >= right_max[p]);
+    assign left_wins[p]   = (left_max[p] >= right_max[p]);
+
+    always_comb begin
+      if (above_left[p] && above_right[p]) begin
+        row_max[p] = e_q[p];
+      end else if (left_wins[p]) begin
+        row_max[p] = left_max[p];
+      end else begin
+        row_max[p] = right_max[p];
+      end
+    end
   end
 
   // ROW MAXIMA OF THE FOUR ROWS BEFORE
@@ -123,9 +139,8 @@ module vy_local_max_peak
   assign seed_threshold = seed_threshold_i[e_bank_q];
 
   for (genvar p = 0; p < N_PHI; p++) begin : g_early
-    assign early_pass[p] = (e_q[p] > left_max[p]) && (e_q[p] >= right_max[p]) &&
-        (e_q[p] > block_max[p]);
-    assign seed_pass[p] = (e_q[p] >= seed_threshold);
+    assign early_pass[p] = above_left[p] && above_right[p] && (e_q[p] > block_max[p]);
+    assign seed_pass[p]  = (e_q[p] >= seed_threshold);
   end
 
   // CENTRE HOLD UNTIL ITS ROWS BELOW
@@ -183,6 +198,10 @@ module vy_local_max_peak
   // ASSERTIONS
   `VY_ASSERT_INIT(a_latency_fits, LATENCY >= TEST_LAT)
   `VY_ASSERT_KNOWN(a_valid_known, row_valid_i)
+
+  for (genvar p = 0; p < N_PHI; p++) begin : g_row_max_check
+    `VY_ASSERT(a_row_max_of_three, row_max[p] == et_max(et_max(left_max[p], e_q[p]), right_max[p]))
+  end
 
   // Two maxima of one row are at least five phi apart, so a slot of four
   // phi never holds two.
