@@ -54,16 +54,39 @@ clock    work
 =======  =====================================================================
 t        eta bin from ``calib_bin[r]``, LUT word read, ET bin of every slot
 t+1      LUT word arrives, each slot picks the entry of its ET bin
-t+2      raw ET times the two 9-bit halves of the multiplier
-t+3      halves and offset added, floor, clamp, saturation bypass
+t+2      partial products and offset reduced to a sum and a carry row, low
+         18 bits of the rows added
+t+3      upper 19 bits added, floor, clamp, saturation bypass
 t+4      row on ``row_ctl_o`` and ``jets_o``
 =======  =====================================================================
 
 The offset is added at weight 1,024 ahead of the shift. Because it is a
-multiple of 1,024 this gives exactly ``floor(raw * M / 1024) + O`` with one
-37-bit carry chain. A negative result gives a valid jet of ET 0. A result
-above 65,535, and every candidate that arrives saturated, gives ET 65,535 with
-the saturation flag.
+multiple of 1,024 this gives exactly ``floor(raw * M / 1024) + O`` from one
+sum. A negative result gives a valid jet of ET 0. A result above 65,535, and
+every candidate that arrives saturated, gives ET 65,535 with the saturation
+flag.
+
+The sum has 19 terms: the 18 partial products of the 17-bit ET and the
+18-bit multiplier, and the sign-extended offset. Six levels of 3:2
+compressors reduce them to a sum and a carry row of 37 bits. The carry chain
+is split at bit 18. The low 18 bits of the rows are added in the clock of
+the tree, and the upper 19 bits with the carry out of the low part one clock
+later. The true value lies between -2^25 and 2^35, so the rows added modulo
+2^37 give it exactly.
+
+Two 17x9 products with their own adders in one stage, as first built, set
+the latest path of the unit. The worst register-to-register slack under
+ideal clocks is given below. The unit alone is synthesized with the
+synthesis script of the project and the unit as top.
+
+==============================  ===========  ==========
+run                             before (ps)  after (ps)
+==============================  ===========  ==========
+unit alone                      495          1,014
+whole design (``make synth``)   40 to 59     964
+==============================  ===========  ==========
+
+The latest path is now the add of the upper rows with the floor and clamp.
 
 LUT storage
 ~~~~~~~~~~~
@@ -170,13 +193,18 @@ The last row is not written back. With row 55 entering at clock ``t``:
 clock    work
 =======  =====================================================================
 t+4      row 55 list ready, compared with its accumulator X
-t+5      accumulator Y holds row 54, compared with X and with row 55; each
-         entry of the three lists gets its place as its index plus two counts
-t+6      each place of the event list takes its entry
+t+5      accumulator Y holds row 54, compared with X and with row 55; the
+         compare bits of the three list pairs are held
+t+6      each entry of the three lists gets its place as its index plus two
+         counts, and each place of the event list takes its entry
 t+7      ``list_valid_o`` with ``list_o`` and ``list_tag_o``
 =======  =====================================================================
 
-Row 55 is held for the last clock, so the next event may start right behind it.
+Row 55 and the compare bits are held for the last clock, so the next event
+may start right behind it. The counts and place sums were first formed at
+``t+5``, behind the accumulator select and the 30-bit compares, and left 176 ps
+in synthesis of the whole design (``make synth``). At ``t+6`` they start from
+registers. The hold takes 234 compare bits where it took 216 place bits.
 The first row of an event clears both accumulators. A last row that comes
 without its first row since reset gives no list, so an event cut by a reset
 is dropped. An event with fewer than 56 rows is sorted from the rows it has.
@@ -208,22 +236,41 @@ carries its own tag down the pipeline, so events may come on any clock.
 =======  =====================================================================
 clock    work
 =======  =====================================================================
-c        jet selection (valid, ET threshold, eta range), cos and sin lookup
-c+1      ET halves times cos and sin (signed 9x18), HT pairs
-c+2      products of 34 bits, HT to three terms
-c+3      12 products to 6, HT complete
-c+4      6 to 3
-c+5      3 to 1 (38 bits)
-c+6      negation and arithmetic shift by 16, MHT x and y
-c+7      squares as two partial products each
-c+8      squares complete (40 bits), HT thresholds
-c+9      MHT2, MHT2 thresholds
-c+10     output register loaded
+c        jet selection (valid, ET threshold, eta range), phi registered
+c+1      phi folded into the first quarter of the tables, HT pairs
+c+2      cos and sin read from the quarter tables (18 entries), HT to three
+         terms
+c+3      192 partial products of each axis reduced to a sum and a carry row
+         (37 bits), HT complete
+c+4      carry out of the low 16 bits, ``-HT`` added to the upper 21 bits as a
+         third row
+c+5      upper 21 bits added, MHT x and y
+c+6      squares as two partial products each
+c+7      squares complete (40 bits)
+c+8      low 20 bits of MHT2 and their carry
+c+9      upper 21 bits of MHT2, HT thresholds
+c+10     MHT2 thresholds, output register loaded
 c+11     ``sums_valid_o``
 =======  =====================================================================
 
-The arithmetic shift of the negated sum gives the floor of the
-specification for either sign. The selection reads the bank named by
+The products use ``2^16 - C[phi]`` and ``2^16 - S[phi]``, which lie in 62 to
+131,010, so every product and sum is unsigned. Their sum exceeds
+``-sum(ET * C)`` by ``2^16 * HT``, so bits 36:16 of it, less ``HT``, give
+``MHT_X = floor(-sum(ET * C) / 65536)`` exactly, and likewise ``MHT_Y``. No
+clock holds a carry chain over 21 bits. The products and the adder tree are
+kept in carry-save form until clock ``c+4``. The first version took signed
+9x18 products, a tree of carry-propagate adders and a 38-bit three-input add
+in one clock, and left 160 ps in synthesis of the whole design (``make
+synth``), behind the 72-entry table read.
+
+Both tables are read from their first 18 entries. With ``q = phi mod 36``,
+``C[phi]`` is ``C[q]`` for ``q`` below 18 and ``-C[35 - q]`` otherwise,
+negated again for ``phi`` of 36 and more, and ``S[phi] = C[(phi - 18) mod
+72]``. The generated tables keep these identities exactly, and
+``a_tables_fold`` checks them at elaboration. A phi above 71 reads ``2^16``,
+which is an entry of zero.
+
+The selection reads the bank named by
 ``list_tag_i`` in clock ``c``, and the threshold compares read the bank of the
 tag carried with the event, which the commit rules keep unchanged while the
 event is in flight.
@@ -244,6 +291,8 @@ assertion                         check
                                   enters, with the same control
 ``a_lut_req_held``                request and its fields held until the ack
 ``a_lut_ack_pulse``               ack lasts one clock and only after init
+``a_carry_save_exact``            sum and carry rows of a valid slot give
+                                  ``floor((raw * M + 1024 * O) / 1024)``
 ``a_empty_zero``                  empty slots and empty list entries all zero
 ``a_sat_full``                    saturated calibrated jet has ET 65,535
 ``a_place_onehot``                every place of the row list and of the event
@@ -256,6 +305,14 @@ assertion                         check
                                   row, and only then
 ``a_list_stable``                 list and tag change only at the pulse
 ``a_sums_latency``                ``sums_valid_o`` exactly 11 clocks after the list
+``a_tables_fold``                 cos and sin tables equal their folded first
+                                  quarter (elaboration)
+``a_product_rows``                sum and carry rows of every product give ET
+                                  times the biased entry
+``a_sum_rows``                    the two rows of each axis give the sum of the
+                                  products
+``a_mht_split``                   MHT x and y equal bits 36:16 of that sum less
+                                  HT
 ``a_mht2_of_parts``               MHT2 equals the sum of the squared components
 ================================  ================================================
 
@@ -277,9 +334,9 @@ LUT macros from their Liberty model) met the clock by the layout estimate:
 ===================  ======  =========  =============================================
 unit                 cells   registers  latest path
 ===================  ======  =========  =============================================
-``vy_jet_calib``     32,700  3,490      table request to the LUT write data
-``vy_jet_sort``      36,200  4,440      final merge, accumulator select to place count
-``vy_energy_sums``   23,700  4,470      selected ET register to the 9x18 product
+``vy_jet_calib``     31,100  3,270      upper rows add, floor and clamp
+``vy_jet_sort``      33,900  4,510      final merge, accumulator select to compare bits
+``vy_energy_sums``   26,400  2,690      MHT x and y to the partial squares
 ===================  ======  =========  =============================================
 
 The builds trade spare time for area. The estimate gives about 1.4 ns of

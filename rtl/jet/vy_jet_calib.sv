@@ -34,15 +34,20 @@ module vy_jet_calib
   localparam int unsigned ET_BIN_W = $clog2(N_ET_BINS);
   localparam int unsigned WORD_W = $bits(calib_word_t);
   localparam int unsigned LUT_ADDR_W = ETA_BIN_W + ET_BIN_W + 1;
-  localparam int unsigned MULT_SPLIT = 9;  // multiplier halves of 9 bits
-  localparam int unsigned PP_W = RAW_ET_W + MULT_SPLIT;
   localparam int unsigned CALIB_SHIFT = 10;  // multiplier 1,024 is 1.0
   localparam int unsigned SUM_W = RAW_ET_W + CALIB_MULT_W + 2;
+  localparam int unsigned TERMS = CALIB_MULT_W + 1;  // partial products and the offset
+  localparam int unsigned LOW_W = CALIB_SHIFT + 8;  // bits resolved in the carry-save stage
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
   localparam int unsigned CAL_W = SUM_W - CALIB_SHIFT;
   localparam logic [CALIB_MULT_W-1:0] MULT_ONE = CALIB_MULT_W'(1) << CALIB_SHIFT;
 
   typedef logic [ETA_BIN_W-1:0] eta_bin_t;
   typedef logic [ET_BIN_W-1:0] et_bin_t;
+  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [CAL_W-1:0] cal_t;
+  typedef logic [LOW_W:0] low_t;
+  typedef logic [HIGH_W-1:0] high_t;
 
   typedef enum logic [1:0] {
     ACC_IDLE,
@@ -61,6 +66,10 @@ module vy_jet_calib
       end
     end
     return bin;
+  endfunction
+
+  function automatic logic [1:0][SUM_W-1:0] compress(input sum_t a, input sum_t b, input sum_t c);
+    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
   endfunction
 
   function automatic calib_word_t identity_word();
@@ -276,14 +285,64 @@ module vy_jet_calib
     end
   end
 
-  // PARTIAL PRODUCTS
+  // PARTIAL PRODUCTS AND OFFSET IN CARRY-SAVE FORM
+  // The 18 partial products and the offset, at weight 1,024, are reduced to
+  // a sum and a carry row with explicit 3:2 compressors. The low 18 bits of
+  // the rows are added here, and the add of the upper rows waits for the
+  // next stage. Two 17x9 products with their own adders in one stage left
+  // too little slack.
   row_ctl_t ctl3_q;
   logic [N_SLOTS-1:0] slot_valid3_q;
   logic [N_SLOTS-1:0] sat3_q;
   phi_t [N_SLOTS-1:0] phi3_q;
-  logic [N_SLOTS-1:0][PP_W-1:0] pp_low3_q;
-  logic [N_SLOTS-1:0][PP_W-1:0] pp_high3_q;
-  logic [N_SLOTS-1:0][CALIB_OFFSET_W-1:0] offset3_q;
+  high_t [N_SLOTS-1:0] sum3_q;
+  high_t [N_SLOTS-1:0] carry3_q;
+  logic [N_SLOTS-1:0] low_carry3_q;
+  logic [N_SLOTS-1:0][LOW_W-CALIB_SHIFT-1:0] low3_q;  // bits of the floor below the rows
+
+  for (genvar s = 0; s < N_SLOTS; s++) begin : g_product
+    sum_t [TERMS-1:0] term;
+    sum_t [12:0] level1;
+    sum_t [8:0] level2;
+    sum_t [5:0] level3;
+    sum_t [3:0] level4;
+    sum_t [2:0] level5;
+    sum_t [1:0] level6;
+    low_t low;
+
+    always_comb begin
+      for (int i = 0; i < CALIB_MULT_W; i++) begin
+        term[i] = entry2_q[s].mult[i] ? sum_t'(et2_q[s]) << i : '0;
+      end
+      term[CALIB_MULT_W] = sum_t'($signed(entry2_q[s].offset)) << CALIB_SHIFT;
+
+      for (int g = 0; g < 6; g++) begin
+        level1[2*g+:2] = compress(term[3*g], term[3*g+1], term[3*g+2]);
+      end
+      level1[12] = term[TERMS-1];
+      for (int g = 0; g < 4; g++) begin
+        level2[2*g+:2] = compress(level1[3*g], level1[3*g+1], level1[3*g+2]);
+      end
+      level2[8] = level1[12];
+      for (int g = 0; g < 3; g++) begin
+        level3[2*g+:2] = compress(level2[3*g], level2[3*g+1], level2[3*g+2]);
+      end
+      for (int g = 0; g < 2; g++) begin
+        level4[2*g+:2] = compress(level3[3*g], level3[3*g+1], level3[3*g+2]);
+      end
+      level5[1:0] = compress(level4[0], level4[1], level4[2]);
+      level5[2]   = level4[3];
+      level6      = compress(level5[0], level5[1], level5[2]);
+      low         = low_t'(level6[0][LOW_W-1:0]) + low_t'(level6[1][LOW_W-1:0]);
+    end
+
+    always_ff @(posedge clk_i) begin
+      sum3_q[s]       <= level6[0][SUM_W-1:LOW_W];
+      carry3_q[s]     <= level6[1][SUM_W-1:LOW_W];
+      low_carry3_q[s] <= low[LOW_W];
+      low3_q[s]       <= low[LOW_W-1:CALIB_SHIFT];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,25 +357,21 @@ module vy_jet_calib
   always_ff @(posedge clk_i) begin
     sat3_q <= sat2_q;
     phi3_q <= phi2_q;
-    for (int s = 0; s < N_SLOTS; s++) begin
-      pp_low3_q[s]  <= PP_W'(et2_q[s]) * PP_W'(entry2_q[s].mult[MULT_SPLIT-1:0]);
-      pp_high3_q[s] <= PP_W'(et2_q[s]) * PP_W'(entry2_q[s].mult[CALIB_MULT_W-1:MULT_SPLIT]);
-      offset3_q[s]  <= entry2_q[s].offset;
-    end
   end
 
-  // OFFSET, CLAMP AND BYPASS
-  // The offset is added at weight 1,024 before the shift, which gives the
-  // same floor as adding it after the shift and saves one carry chain.
+  // FINAL ADD, FLOOR, CLAMP AND BYPASS
+  // The offset enters at weight 1,024 before the shift, which gives the same
+  // floor as adding it after the shift and saves one carry chain. The true
+  // value lies between -2^25 and 2^35, so the rows added modulo 2^37 give it
+  // exactly.
   cjet_row_t jets_d;
 
   always_comb begin
     for (int s = 0; s < N_SLOTS; s++) begin
-      logic [SUM_W-1:0] sum;
-      logic [CAL_W-1:0] cal;
-      sum = SUM_W'(pp_low3_q[s]) + (SUM_W'(pp_high3_q[s]) << MULT_SPLIT) +
-          (SUM_W'($signed(offset3_q[s])) << CALIB_SHIFT);
-      cal = CAL_W'(sum >> CALIB_SHIFT);
+      high_t high;
+      cal_t  cal;
+      high = sum3_q[s] + carry3_q[s] + high_t'(low_carry3_q[s]);
+      cal = {high, low3_q[s]};
       jets_d[s] = '0;
       if (slot_valid3_q[s]) begin
         jets_d[s].valid = 1'b1;
@@ -353,6 +408,7 @@ module vy_jet_calib
   assign jets_o = jets4_q;
 
   // ASSERTIONS
+  `VY_ASSERT_INIT(a_tree_fits, TERMS == 19)
   `VY_ASSERT(a_ram_one_op, !(ram_rd && ram_wr))
   `VY_ASSERT(a_row_latency_fwd, row_ctl_i.valid |-> ##LAT_CALIB row_ctl_o == $past(row_ctl_i,
                                                                                    LAT_CALIB))
@@ -368,6 +424,21 @@ module vy_jet_calib
     `VY_ASSERT(a_empty_zero, row_ctl_o.valid && !jets_o[s].valid |-> jets_o[s] == '0)
     `VY_ASSERT(a_sat_full, row_ctl_o.valid && jets_o[s].sat |-> jets_o[s].et == JET_ET_FULL)
   end
+
+`ifdef VY_ASSERTIONS_ON
+  for (genvar s = 0; s < N_SLOTS; s++) begin : g_product_check
+    sum_t offset;
+    sum_t exact;
+    cal_t rows;
+
+    assign offset = sum_t'($signed(entry2_q[s].offset));
+    assign exact  = sum_t'(et2_q[s]) * sum_t'(entry2_q[s].mult) + (offset << CALIB_SHIFT);
+    assign rows   = {sum3_q[s] + carry3_q[s] + high_t'(low_carry3_q[s]), low3_q[s]};
+
+    `VY_ASSERT(a_carry_save_exact,
+               slot_valid3_q[s] |-> (rows == $past(cal_t'(exact >> CALIB_SHIFT))))
+  end
+`endif
 
   `VY_COVER(c_write_retry, acc_state_q == ACC_MERGE && lut_req_i.write && row_rd)
   `VY_COVER(c_read_waits, acc_state_q == ACC_READ && row_rd)
