@@ -27,18 +27,22 @@ The list and its tag are captured on ``list_valid_i``. The captured list feeds
 66 copies of ``vy_pair_mass_pair``, one per pair, followed by
 ``vy_pair_mass_windows`` for the window counts and the maximum. The
 arithmetic follows the specification bit for bit. We split it so that no
-stage holds more than one wide carry-propagate adder.
+path through a stage holds more than one wide carry-propagate adder.
 
 =====  ======================  ==============================================
 clock  unit                    work
 =====  ======================  ==============================================
 1      ``vy_pair_mass``        capture list and tag
-2      pair                    dEta, wrapped dPhi, 16x16 ET product
-3      pair                    cosh and cos tables, product normalized to 24
-                               bits by a log shifter
-4      pair                    cosh mantissa shifted by its exponent, plus
-                               ``B16 << 10`` (33 bits)
-5      pair                    factor normalized to 18 bits, code exponent
+2      pair                    dEta, wrapped dPhi, cosh and cos tables, 16
+                               partial products of the ET product reduced to
+                               a sum and a carry row
+3      pair                    ET product (32-bit add), cosh mantissa shifted
+                               by its exponent plus ``B16 << 10`` (33 bits)
+4      pair                    both normalizing shifts by 16 and 8 (product)
+                               and by 32, 16 and 8 (factor)
+5      pair                    both shifts by 4, 2 and 1, product mantissa of
+                               24 bits, factor mantissa of 18 bits, code
+                               exponent
 6      pair                    18 partial products of the 24x18 mantissa
                                product, reduced to a sum and a carry row
 7      pair                    carry-propagate add (42 bits)
@@ -49,12 +53,24 @@ clock  unit                    work
 11     ``vy_pair_mass``        maximum of 5, output register
 =====  ======================  ==============================================
 
+No clock holds a carry chain longer than 33 bits, apart from the 42-bit add of
+clock 7. The ET product used to take a whole 16x16 multiplier with its own
+final add in clock 2, behind the fan-out of the captured list to 11 pairs, and
+left 102 ps in full-chip synthesis (``make synth``). Its partial products are
+now reduced without carry propagation, and the add shares clock 3 with the
+factor. The tables moved into clock 2 beside the product rows, and the
+normalizing shifts are split over clocks 4 and 5. The shift steps are the same
+as in one log shifter, only registered after the step by 8, so the mantissas
+and zero counts are exactly those of the specification.
+
 The code exponent is formed early. With ``zp`` and ``zf`` the leading-zero
 counts of the 32-bit product and the 33-bit factor, ``E + 16`` is
 ``54 - zp - zf`` plus the top bit of the 42-bit product, so the last pair
-stage only adds one bit and applies the clamps. A saturated valid pair takes
-all ones ahead of every other rule, an invalid pair has code 0 and dEta 0,
-and a zero product or factor gives code 0.
+stage only adds one bit and applies the clamps. The coarse counts are taken off in clock 4 and
+the fine ones in clock 5. The product is zero exactly when one of the two ET
+values is, so that flag is taken from the jets in clock 2. A saturated valid
+pair takes all ones ahead of every other rule, an invalid pair has code 0 and
+dEta 0, and a zero product or factor gives code 0.
 
 The tables live in ``vy_mass_tables_pkg``, which
 ``scripts/gen_mass_tables.py`` writes with the rounding rules of the
@@ -80,9 +96,11 @@ maxima needed three levels in one stage and missed the clock by 89 ps. Invalid p
 valid.
 
 The pair codes are read by the output register three clocks after they
-settle, without delay registers of their own. This is safe because the
-captured list does not change until the next event, and
-``a_list_spacing`` checks that list pulses are at least 11 clocks apart.
+settle, without delay registers of their own, and every pair gives its dEta
+from its first stage, without carrying it down the pipeline. This is safe
+because the captured list does not change until the next event.
+``a_list_spacing`` checks that list pulses are at least 11 clocks apart, and
+``a_list_held`` that the list at the output load is the one captured.
 
 Trigger menu
 ------------
@@ -172,6 +190,12 @@ assertion                   checks
 ``a_max_covers_pair``       maximum code not below any pair code
 ``a_invalid_pair_empty``    invalid pair has code 0 and dEta 0
 ``a_product_normalized``    42-bit mantissa product has bit 41 or 40 set
+``a_product_rows``          sum and carry rows of the ET product add up to the
+                            product of the two ET values
+``a_mantissas_normalized``  both mantissas have their top bit set unless the
+                            code is forced to zero
+``a_list_held``             captured list unchanged from capture to the
+                            output load
 ``a_sums_with_masses``      sums and masses arrive in the same clock
 ``a_cond_event_tag``        conditioner tag matches the event
 ``a_menu_latency``          menu result exactly 3 clocks after the masses
@@ -231,14 +255,18 @@ area. The slack column is the worst endpoint.
 ===============================  ========  =========  ==========
 unit                             cells     registers  slack (ps)
 ===============================  ========  =========  ==========
-``vy_pair_mass``                 236,051   30,541     100
+``vy_pair_mass``                 258,127   31,663     447
 ``vy_menu``                      15,146    986        293
 ``vy_throttle``                  14,290    1,761      103
 ===============================  ========  =========  ==========
 
-The worst paths are the 16x16 ET products of the first pair stage, the
-prescaler update and the bucket charge. The full-chip synthesis has not been
-repeated since the multiply and maximum trees took their present form.
+The worst paths are the last maximum level into the output register, the
+prescaler update and the bucket charge. The pair-mass row is from the
+restructured pipeline above. With the 16x16 ET product in one stage the same
+run gave 232,503 cells, 30,213 registers and -37 ps, the product being the
+worst path. The new pipeline costs 8% of the unit's area, mostly the carry
+row of the ET product and the wider registers of clocks 3 and 4, less the dEta
+registers that are no longer carried down the pipeline.
 
 The unit testbenches in ``dv/tests/unit/pair_mass``, ``dv/tests/unit/menu``
 and ``dv/tests/unit/throttle`` pass in the ci suite (seed 1) and the long

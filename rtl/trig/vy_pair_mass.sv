@@ -88,9 +88,10 @@ module vy_pair_mass
   );
 
   // OUTPUT
-  // The pair codes are sampled three clocks after they settle. The captured
-  // list does not change before the next event, 81 clocks on, so they still
-  // belong to this event and need no delay registers of their own.
+  // The pair codes are sampled three clocks after they settle, and each pair
+  // gives its dEta straight from its first stage. The captured list does not
+  // change before the next event, 81 clocks on, so both still belong to this
+  // event and need no delay registers of their own.
   logic       [LAT_PAIR-1:0] stage_valid_q;
   event_tag_t                masses_tag_q;
   masses_t                   masses_q;
@@ -120,6 +121,7 @@ module vy_pair_mass
   // ASSERTIONS
   `VY_ASSERT_INIT(a_load_before_valid, LOAD_DELAY == LAT_PAIR - 1)
   `VY_ASSERT(a_list_spacing, list_valid_i |=> !list_valid_i [* LAT_PAIR - 1])
+  `VY_ASSERT(a_list_held, stage_valid_q[LOAD_DELAY-1] |-> list_q == $past(list_q, LOAD_DELAY - 1))
   `VY_ASSERT(a_masses_latency, list_valid_i |-> ##LAT_PAIR masses_valid_o)
   // Both checks look back the whole pipeline depth on purpose.
   /* verilator lint_off TICKCOUNT */

@@ -28,6 +28,7 @@ module vy_pair_mass_pair
   localparam int unsigned FULL_W = PRODUCT_MANT_W + FACTOR_MANT_W;
   localparam int unsigned CODE_EXP_W = 8;  // signed, -9 to 55
   localparam int unsigned CODE_EXP_MAX = (1 << M2_EXP_W) - 2;
+  localparam int unsigned FINE_STEPS = 3;  // shifts by 4, 2 and 1
 
   // Code exponent E + 16 is EXP_OFFSET + top bit of the product - both zero counts.
   localparam int signed EXP_OFFSET = int'(FULL_W - 2) + int'(PRODUCT_W - PRODUCT_MANT_W) +
@@ -35,16 +36,31 @@ module vy_pair_mass_pair
 
   typedef logic signed [CODE_EXP_W-1:0] code_exp_t;
 
-  // STAGE 1: DIFFERENCES AND ET PRODUCT
-  logic                 pair_valid;
-  logic [    ROW_W-1:0] row_diff;
-  logic [    PHI_W-1:0] phi_diff;
-  logic [   DPHI_W-1:0] phi_wrapped;
-  logic                 s1_valid_q;
-  logic                 s1_sat_q;
-  logic [   DETA_W-1:0] s1_deta_q;
-  logic [   DPHI_W-1:0] s1_dphi_q;
-  logic [PRODUCT_W-1:0] s1_product_q;
+  // STAGE 1: DIFFERENCES, TABLES AND ET PARTIAL PRODUCTS
+  // The 16 partial products of the ET product are reduced to a sum and a
+  // carry row here and added in the next stage, beside the factor.
+  typedef logic [PRODUCT_W-1:0] et_row_t;
+
+  function automatic logic [1:0][PRODUCT_W-1:0] compress_et(input et_row_t a, input et_row_t b,
+                                                            input et_row_t c);
+    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
+  endfunction
+
+  logic                      pair_valid;
+  logic    [      ROW_W-1:0] row_diff;
+  logic    [      PHI_W-1:0] phi_diff;
+  logic    [     DPHI_W-1:0] phi_wrapped;
+  logic    [     DETA_W-1:0] deta_index;
+  logic    [     DPHI_W-1:0] dphi_index;
+  logic                      s1_valid_q;
+  logic                      s1_sat_q;
+  logic                      s1_product_zero_q;
+  logic    [     DETA_W-1:0] s1_deta_q;
+  logic    [COSH_MANT_W-1:0] s1_cosh_mant_q;
+  logic    [ COSH_EXP_W-1:0] s1_cosh_exp_q;
+  logic    [      COS_W-1:0] s1_cos_q;
+  et_row_t                   s1_product_sum_q;
+  et_row_t                   s1_product_carry_q;
 
   assign pair_valid = jet_a_i.valid && jet_b_i.valid;
   assign row_diff = (jet_a_i.row > jet_b_i.row) ? jet_a_i.row - jet_b_i.row
@@ -53,83 +69,94 @@ module vy_pair_mass_pair
                                                 : jet_b_i.phi - jet_a_i.phi;
   assign phi_wrapped = (phi_diff > PHI_W'(PHI_HALF)) ? DPHI_W'(PHI_W'(N_PHI) - phi_diff)
                                                      : DPHI_W'(phi_diff);
+  assign deta_index = pair_valid ? DETA_W'(row_diff) : '0;
+  assign dphi_index = pair_valid ? phi_wrapped : '0;
 
-  always_ff @(posedge clk_i) begin
-    s1_sat_q     <= jet_a_i.sat || jet_b_i.sat;
-    s1_deta_q    <= pair_valid ? DETA_W'(row_diff) : '0;
-    s1_dphi_q    <= pair_valid ? phi_wrapped : '0;
-    s1_product_q <= jet_a_i.et * jet_b_i.et;
-  end
-
-  // STAGE 2: TABLES AND PRODUCT NORMALIZE
-  logic [      PRODUCT_W-1:0] product_shifted;
-  logic [PRODUCT_ZEROS_W-1:0] product_zeros;
-  logic                       s2_valid_q;
-  logic                       s2_sat_q;
-  logic                       s2_product_zero_q;
-  logic [         DETA_W-1:0] s2_deta_q;
-  logic [    COSH_MANT_W-1:0] s2_cosh_mant_q;
-  logic [     COSH_EXP_W-1:0] s2_cosh_exp_q;
-  logic [          COS_W-1:0] s2_cos_q;
-  logic [ PRODUCT_MANT_W-1:0] s2_product_mant_q;
-  logic [PRODUCT_ZEROS_W-1:0] s2_product_zeros_q;
+  et_row_t [JET_ET_W-1:0] et_partial;
+  et_row_t [        10:0] et_level1;
+  et_row_t [         7:0] et_level2;
+  et_row_t [         5:0] et_level3;
+  et_row_t [         3:0] et_level4;
+  et_row_t [         2:0] et_level5;
+  et_row_t [         1:0] et_level6;
 
   always_comb begin
-    product_shifted = s1_product_q;
+    for (int i = 0; i < JET_ET_W; i++) begin
+      et_partial[i] = jet_b_i.et[i] ? et_row_t'(jet_a_i.et) << i : '0;
+    end
+    for (int g = 0; g < 5; g++) begin
+      et_level1[2*g+:2] = compress_et(et_partial[3*g], et_partial[3*g+1], et_partial[3*g+2]);
+    end
+    et_level1[10] = et_partial[15];
+    for (int g = 0; g < 3; g++) begin
+      et_level2[2*g+:2] = compress_et(et_level1[3*g], et_level1[3*g+1], et_level1[3*g+2]);
+    end
+    et_level2[7:6] = et_level1[10:9];
+    for (int g = 0; g < 2; g++) begin
+      et_level3[2*g+:2] = compress_et(et_level2[3*g], et_level2[3*g+1], et_level2[3*g+2]);
+    end
+    et_level3[5:4] = et_level2[7:6];
+    for (int g = 0; g < 2; g++) begin
+      et_level4[2*g+:2] = compress_et(et_level3[3*g], et_level3[3*g+1], et_level3[3*g+2]);
+    end
+    et_level5[1:0] = compress_et(et_level4[0], et_level4[1], et_level4[2]);
+    et_level5[2]   = et_level4[3];
+    et_level6      = compress_et(et_level5[0], et_level5[1], et_level5[2]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_sat_q           <= jet_a_i.sat || jet_b_i.sat;
+    s1_product_zero_q  <= (jet_a_i.et == '0) || (jet_b_i.et == '0);
+    s1_deta_q          <= deta_index;
+    s1_cosh_mant_q     <= COSH_MANT[deta_index];
+    s1_cosh_exp_q      <= COSH_EXP[deta_index];
+    s1_cos_q           <= COS_TERM[dphi_index];
+    s1_product_sum_q   <= et_level6[0];
+    s1_product_carry_q <= et_level6[1];
+  end
+
+  // STAGE 2: ET PRODUCT AND ANGULAR FACTOR
+  // The true product is below 2^32, so the sum of the two rows modulo 2^32 is exact.
+  logic                   s2_valid_q;
+  logic                   s2_sat_q;
+  logic                   s2_product_zero_q;
+  et_row_t                s2_product_q;
+  logic    [FACTOR_W-1:0] s2_factor_q;
+
+  always_ff @(posedge clk_i) begin
+    s2_sat_q <= s1_sat_q;
+    s2_product_zero_q <= s1_product_zero_q;
+    s2_product_q <= s1_product_sum_q + s1_product_carry_q;
+    s2_factor_q       <= (FACTOR_W'(s1_cosh_mant_q) << s1_cosh_exp_q) +
+                         (FACTOR_W'(s1_cos_q) << COS_SHIFT);
+  end
+
+  // STAGE 3: COARSE NORMALIZE
+  // Both normalizing shifts take their wide steps here and their last
+  // FINE_STEPS steps (4, 2 and 1) in the next stage.
+  logic      [      PRODUCT_W-1:0] product_shifted;
+  logic      [PRODUCT_ZEROS_W-1:0] product_zeros;
+  logic      [       FACTOR_W-1:0] factor_shifted;
+  logic      [ FACTOR_ZEROS_W-1:0] factor_zeros;
+  logic                            s3_valid_q;
+  logic                            s3_force_zero_q;
+  logic                            s3_force_ones_q;
+  logic      [      PRODUCT_W-1:0] s3_product_q;
+  logic      [       FACTOR_W-1:0] s3_factor_q;
+  code_exp_t                       s3_exp_q;
+
+  always_comb begin
+    product_shifted = s2_product_q;
     product_zeros   = '0;
-    for (int step = PRODUCT_ZEROS_W - 2; step >= 0; step--) begin
+    for (int step = PRODUCT_ZEROS_W - 2; step >= FINE_STEPS; step--) begin
       if ((product_shifted >> (PRODUCT_W - (1 << step))) == '0) begin
         product_shifted = product_shifted << (1 << step);
         product_zeros   = product_zeros + PRODUCT_ZEROS_W'(1 << step);
       end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s2_sat_q           <= s1_sat_q;
-    s2_product_zero_q  <= s1_product_q == '0;
-    s2_deta_q          <= s1_deta_q;
-    s2_cosh_mant_q     <= COSH_MANT[s1_deta_q];
-    s2_cosh_exp_q      <= COSH_EXP[s1_deta_q];
-    s2_cos_q           <= COS_TERM[s1_dphi_q];
-    s2_product_mant_q  <= product_shifted[PRODUCT_W-1-:PRODUCT_MANT_W];
-    s2_product_zeros_q <= product_zeros;
-  end
-
-  // STAGE 3: ANGULAR FACTOR
-  logic [       FACTOR_W-1:0] s3_factor_q;
-  logic                       s3_valid_q;
-  logic                       s3_sat_q;
-  logic                       s3_product_zero_q;
-  logic [         DETA_W-1:0] s3_deta_q;
-  logic [ PRODUCT_MANT_W-1:0] s3_product_mant_q;
-  logic [PRODUCT_ZEROS_W-1:0] s3_product_zeros_q;
-
-  always_ff @(posedge clk_i) begin
-    s3_factor_q        <= (FACTOR_W'(s2_cosh_mant_q) << s2_cosh_exp_q) +
-                          (FACTOR_W'(s2_cos_q) << COS_SHIFT);
-    s3_sat_q <= s2_sat_q;
-    s3_product_zero_q <= s2_product_zero_q;
-    s3_deta_q <= s2_deta_q;
-    s3_product_mant_q <= s2_product_mant_q;
-    s3_product_zeros_q <= s2_product_zeros_q;
-  end
-
-  // STAGE 4: FACTOR NORMALIZE
-  logic      [      FACTOR_W-1:0] factor_shifted;
-  logic      [FACTOR_ZEROS_W-1:0] factor_zeros;
-  logic                           s4_valid_q;
-  logic                           s4_force_zero_q;
-  logic                           s4_force_ones_q;
-  logic      [        DETA_W-1:0] s4_deta_q;
-  logic      [PRODUCT_MANT_W-1:0] s4_product_mant_q;
-  logic      [ FACTOR_MANT_W-1:0] s4_factor_mant_q;
-  code_exp_t                      s4_exp_q;
-
-  always_comb begin
-    factor_shifted = s3_factor_q;
+    factor_shifted = s2_factor_q;
     factor_zeros   = '0;
-    for (int step = FACTOR_ZEROS_W - 1; step >= 0; step--) begin
+    for (int step = FACTOR_ZEROS_W - 1; step >= FINE_STEPS; step--) begin
       if ((factor_shifted >> (FACTOR_W - (1 << step))) == '0) begin
         factor_shifted = factor_shifted << (1 << step);
         factor_zeros   = factor_zeros + FACTOR_ZEROS_W'(1 << step);
@@ -138,13 +165,48 @@ module vy_pair_mass_pair
   end
 
   always_ff @(posedge clk_i) begin
-    s4_force_ones_q <= s3_valid_q && s3_sat_q;
-    s4_force_zero_q <= !s3_valid_q || s3_product_zero_q || (s3_factor_q == '0);
-    s4_deta_q <= s3_deta_q;
-    s4_product_mant_q <= s3_product_mant_q;
-    s4_factor_mant_q <= factor_shifted[FACTOR_W-1-:FACTOR_MANT_W];
-    s4_exp_q          <= code_exp_t'(EXP_OFFSET) - code_exp_t'(s3_product_zeros_q) -
-                         code_exp_t'(factor_zeros);
+    s3_force_ones_q <= s2_valid_q && s2_sat_q;
+    s3_force_zero_q <= !s2_valid_q || s2_product_zero_q || (s2_factor_q == '0);
+    s3_product_q <= product_shifted;
+    s3_factor_q <= factor_shifted;
+    s3_exp_q <= code_exp_t'(EXP_OFFSET) - code_exp_t'(product_zeros) - code_exp_t'(factor_zeros);
+  end
+
+  // STAGE 4: FINE NORMALIZE AND CODE EXPONENT
+  logic      [      PRODUCT_W-1:0] product_fine;
+  logic      [PRODUCT_ZEROS_W-1:0] product_fine_zeros;
+  logic      [       FACTOR_W-1:0] factor_fine;
+  logic      [ FACTOR_ZEROS_W-1:0] factor_fine_zeros;
+  logic                            s4_valid_q;
+  logic                            s4_force_zero_q;
+  logic                            s4_force_ones_q;
+  logic      [ PRODUCT_MANT_W-1:0] s4_product_mant_q;
+  logic      [  FACTOR_MANT_W-1:0] s4_factor_mant_q;
+  code_exp_t                       s4_exp_q;
+
+  always_comb begin
+    product_fine       = s3_product_q;
+    product_fine_zeros = '0;
+    factor_fine        = s3_factor_q;
+    factor_fine_zeros  = '0;
+    for (int step = FINE_STEPS - 1; step >= 0; step--) begin
+      if ((product_fine >> (PRODUCT_W - (1 << step))) == '0) begin
+        product_fine       = product_fine << (1 << step);
+        product_fine_zeros = product_fine_zeros + PRODUCT_ZEROS_W'(1 << step);
+      end
+      if ((factor_fine >> (FACTOR_W - (1 << step))) == '0) begin
+        factor_fine       = factor_fine << (1 << step);
+        factor_fine_zeros = factor_fine_zeros + FACTOR_ZEROS_W'(1 << step);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_force_ones_q <= s3_force_ones_q;
+    s4_force_zero_q <= s3_force_zero_q;
+    s4_product_mant_q <= product_fine[PRODUCT_W-1-:PRODUCT_MANT_W];
+    s4_factor_mant_q <= factor_fine[FACTOR_W-1-:FACTOR_MANT_W];
+    s4_exp_q <= s3_exp_q - code_exp_t'(product_fine_zeros) - code_exp_t'(factor_fine_zeros);
   end
 
   // STAGES 5 AND 6: MANTISSA PRODUCT
@@ -188,26 +250,23 @@ module vy_pair_mass_pair
     level6      = compress(level5[0], level5[1], level5[2]);
   end
 
-  product_row_t              s5_sum_q;
-  product_row_t              s5_carry_q;
-  logic                      s5_valid_q;
-  logic                      s5_force_zero_q;
-  logic                      s5_force_ones_q;
-  logic         [DETA_W-1:0] s5_deta_q;
-  code_exp_t                 s5_exp_q;
-  product_row_t              s6_full_q;
-  logic                      s6_valid_q;
-  logic                      s6_force_zero_q;
-  logic                      s6_force_ones_q;
-  logic         [DETA_W-1:0] s6_deta_q;
-  code_exp_t                 s6_exp_q;
+  product_row_t s5_sum_q;
+  product_row_t s5_carry_q;
+  logic         s5_valid_q;
+  logic         s5_force_zero_q;
+  logic         s5_force_ones_q;
+  code_exp_t    s5_exp_q;
+  product_row_t s6_full_q;
+  logic         s6_valid_q;
+  logic         s6_force_zero_q;
+  logic         s6_force_ones_q;
+  code_exp_t    s6_exp_q;
 
   always_ff @(posedge clk_i) begin
     s5_sum_q        <= level6[0];
     s5_carry_q      <= level6[1];
     s5_force_zero_q <= s4_force_zero_q;
     s5_force_ones_q <= s4_force_ones_q;
-    s5_deta_q       <= s4_deta_q;
     s5_exp_q        <= s4_exp_q;
   end
 
@@ -216,7 +275,6 @@ module vy_pair_mass_pair
     s6_full_q       <= s5_sum_q + s5_carry_q;
     s6_force_zero_q <= s5_force_zero_q;
     s6_force_ones_q <= s5_force_ones_q;
-    s6_deta_q       <= s5_deta_q;
     s6_exp_q        <= s5_exp_q;
   end
 
@@ -226,7 +284,6 @@ module vy_pair_mass_pair
   logic      [M2_MANT_W-1:0] code_mant;
   m2_code_t                  code;
   logic                      s7_valid_q;
-  logic      [   DETA_W-1:0] s7_deta_q;
   m2_code_t                  s7_code_q;
 
   assign full_top  = s6_full_q[FULL_W-1];
@@ -246,7 +303,6 @@ module vy_pair_mass_pair
   end
 
   always_ff @(posedge clk_i) begin
-    s7_deta_q <= s6_deta_q;
     s7_code_q <= code;
   end
 
@@ -272,12 +328,17 @@ module vy_pair_mass_pair
   end
 
   assign valid_o = s7_valid_q;
-  assign deta_o  = s7_deta_q;
+  assign deta_o  = s1_deta_q;
   assign code_o  = s7_code_q;
 
   // ASSERTIONS
   `VY_ASSERT(a_deta_in_table, s1_deta_q < DETA_W'(COSH_ENTRIES))
-  `VY_ASSERT(a_dphi_in_table, s1_dphi_q < DPHI_W'(COS_ENTRIES))
+  `VY_ASSERT(a_dphi_in_table, dphi_index < DPHI_W'(COS_ENTRIES))
+  `VY_ASSERT(a_product_rows, s1_product_sum_q + s1_product_carry_q == PRODUCT_W'($past(jet_a_i.et)
+             ) * PRODUCT_W'($past(jet_b_i.et)))
+  `VY_ASSERT(
+      a_mantissas_normalized,
+      !s4_force_zero_q |-> s4_product_mant_q[PRODUCT_MANT_W-1] && s4_factor_mant_q[FACTOR_MANT_W-1])
   `VY_ASSERT(a_product_normalized,
              !s6_force_zero_q && !s6_force_ones_q |-> s6_full_q[FULL_W-1-:2] != 2'b00)
 
