@@ -30,27 +30,115 @@ module vy_energy_sums
 );
 
   localparam int unsigned N_STAGES = LAT_PAIR;
-  localparam int unsigned ET_HALF_W = JET_ET_W / 2;
-  localparam int unsigned PP_W = ET_HALF_W + 1 + TRIG_COS_W;  // 8 x 18 signed
-  localparam int unsigned PROD_W = JET_ET_W + TRIG_COS_W;  // 34
-  localparam int unsigned SUM6_W = PROD_W + 1;
-  localparam int unsigned SUM3_W = PROD_W + 2;
-  localparam int unsigned SUM_W = PROD_W + 4;  // 12 terms
   localparam int unsigned TRIG_SHIFT = 16;  // tables hold 1.0 as 65,536
+  localparam int unsigned BIASED_W = TRIG_SHIFT + 1;  // 2^16 - C, 62 to 131,010
+  localparam int unsigned PROD_W = JET_ET_W + BIASED_W;  // 33
+  localparam int unsigned SUM_W = PROD_W + 4;  // 12 terms
+  localparam int unsigned N_PRODUCT_ROWS = 2 * N_JETS;
+  localparam int unsigned PHI_HALF = N_PHI / 2;  // cos(x + pi) = -cos(x)
+  localparam int unsigned PHI_QUARTER = N_PHI / 4;  // sin(x) = cos(x - pi/2)
+  localparam int unsigned FOLD_W = $clog2(PHI_QUARTER);  // 0 to 17
   localparam int unsigned SQ_LOW_W = 11;
   localparam int unsigned SQ_HIGH_W = MHT_W - SQ_LOW_W;
   localparam int unsigned SQ_PP_LOW_W = MHT_W + SQ_LOW_W;
   localparam int unsigned SQ_PP_HIGH_W = MHT_W + SQ_HIGH_W;
   localparam int unsigned SQ_W = MHT2_W - 1;
+  localparam int unsigned MHT2_LOW_W = 20;
   localparam int unsigned HT2_W = JET_ET_W + 1;
   localparam int unsigned HT3_W = JET_ET_W + 2;
 
-  typedef logic signed [TRIG_COS_W-1:0] trig_t;
-  typedef logic signed [PP_W-1:0] pp_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [SUM6_W-1:0] sum6_t;
-  typedef logic signed [SUM3_W-1:0] sum3_t;
+  typedef logic [BIASED_W-1:0] biased_t;
+  typedef logic [PROD_W-1:0] prod_t;
+  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [MHT_W-1:0] high_t;
   typedef logic signed [MHT_W-1:0] mht_t;
+  typedef logic [TRIG_SHIFT-1:0] magnitude_t;
+  typedef magnitude_t [(1 << FOLD_W)-1:0] quarter_table_t;  // zero past entry 17
+
+  // Place of a table entry in the first quarter, where the cosine is
+  // positive, and the sign of the entry.
+  typedef struct packed {
+    logic none;  // phi above 71, entry zero
+    logic negative;
+    logic [FOLD_W-1:0] index;
+  } fold_t;
+
+  function automatic fold_t fold(input phi_t phi);
+    phi_t  half;
+    logic  upper;
+    fold_t result;
+    upper = phi >= PHI_W'(PHI_HALF);
+    half = upper ? phi - PHI_W'(PHI_HALF) : phi;
+    result.none = phi >= PHI_W'(N_PHI);
+    if (half >= PHI_W'(PHI_QUARTER)) begin
+      result.negative = !upper;
+      result.index = FOLD_W'(PHI_W'(PHI_HALF - 1) - half);
+    end else begin
+      result.negative = upper;
+      result.index = FOLD_W'(half);
+    end
+    return result;
+  endfunction
+
+  function automatic phi_t sine_phi(input phi_t phi);
+    return (phi >= PHI_W'(PHI_QUARTER)) ? phi - PHI_W'(PHI_QUARTER)
+                                        : phi + PHI_W'(N_PHI - PHI_QUARTER);
+  endfunction
+
+  function automatic fold_t sine_fold(input phi_t phi);
+    fold_t result;
+    result = fold(sine_phi(phi));
+    result.none = phi >= PHI_W'(N_PHI);
+    return result;
+  endfunction
+
+  function automatic quarter_table_t quarter_table(input logic complement);
+    quarter_table_t entries;
+    entries = '0;
+    for (int r = 0; r < PHI_QUARTER; r++) begin
+      entries[r] = complement ? magnitude_t'((1 << TRIG_SHIFT) - int'(MHT_COS[r]))
+                              : magnitude_t'(MHT_COS[r]);
+    end
+    return entries;
+  endfunction
+
+  localparam quarter_table_t MAGNITUDE = quarter_table(1'b0);  // C
+  localparam quarter_table_t COMPLEMENT = quarter_table(1'b1);  // 2^16 - C
+
+  // 2^16 - C and 2^16 - S of a folded phi
+  function automatic biased_t biased(input fold_t folded);
+    if (folded.none) begin
+      return biased_t'(1 << TRIG_SHIFT);
+    end else if (folded.negative) begin
+      return {1'b1, MAGNITUDE[folded.index]};
+    end else begin
+      return {1'b0, COMPLEMENT[folded.index]};
+    end
+  endfunction
+
+  // Every entry of both tables equals its folded first-quarter entry, and
+  // those lie in 1 to 65,535.
+  function automatic logic tables_fold();
+    logic fit;
+    fold_t cos_fold;
+    fold_t sin_fold;
+    int cos_value;
+    int sin_value;
+    fit = 1'b1;
+    for (int r = 0; r < PHI_QUARTER; r++) begin
+      fit = fit && (int'(MHT_COS[r]) > 0) && (int'(MHT_COS[r]) < (1 << TRIG_SHIFT));
+    end
+    for (int p = 0; p < N_PHI; p++) begin
+      cos_fold = fold(PHI_W'(p));
+      sin_fold = sine_fold(PHI_W'(p));
+      cos_value = int'(MAGNITUDE[cos_fold.index]);
+      sin_value = int'(MAGNITUDE[sin_fold.index]);
+      fit = fit && !cos_fold.none && !sin_fold.none
+          && (int'(MHT_COS[p]) == (cos_fold.negative ? -cos_value : cos_value))
+          && (int'(MHT_SIN[p]) == (sin_fold.negative ? -sin_value : sin_value));
+    end
+    return fit;
+  endfunction
 
   // EVENT PIPE
   logic [N_STAGES:1] valid_q;
@@ -68,173 +156,272 @@ module vy_energy_sums
     tag_q <= {tag_q[N_STAGES-1:1], list_tag_i};
   end
 
-  // JET SELECTION AND TABLES
+  function automatic logic [1:0][PROD_W-1:0] compress_product(input prod_t a, input prod_t b,
+                                                              input prod_t c);
+    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
+  endfunction
+
+  function automatic logic [1:0][SUM_W-1:0] compress_sum(input sum_t a, input sum_t b,
+                                                         input sum_t c);
+    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
+  endfunction
+
+  function automatic logic [1:0][MHT_W-1:0] compress_high(input high_t a, input high_t b,
+                                                          input high_t c);
+    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
+  endfunction
+
+  // The product of one jet, ET times a biased table entry, as a sum and a
+  // carry row.
+  function automatic logic [1:0][PROD_W-1:0] product_rows(input jet_et_t et, input biased_t entry);
+    prod_t [JET_ET_W-1:0] partial;
+    prod_t [        10:0] level1;
+    prod_t [         7:0] level2;
+    prod_t [         5:0] level3;
+    prod_t [         3:0] level4;
+    prod_t [         2:0] level5;
+    for (int i = 0; i < JET_ET_W; i++) begin
+      partial[i] = et[i] ? prod_t'(entry) << i : '0;
+    end
+    for (int g = 0; g < 5; g++) begin
+      level1[2*g+:2] = compress_product(partial[3*g], partial[3*g+1], partial[3*g+2]);
+    end
+    level1[10] = partial[15];
+    for (int g = 0; g < 3; g++) begin
+      level2[2*g+:2] = compress_product(level1[3*g], level1[3*g+1], level1[3*g+2]);
+    end
+    level2[7:6] = level1[10:9];
+    for (int g = 0; g < 2; g++) begin
+      level3[2*g+:2] = compress_product(level2[3*g], level2[3*g+1], level2[3*g+2]);
+    end
+    level3[5:4] = level2[7:6];
+    for (int g = 0; g < 2; g++) begin
+      level4[2*g+:2] = compress_product(level3[3*g], level3[3*g+1], level3[3*g+2]);
+    end
+    level5[1:0] = compress_product(level4[0], level4[1], level4[2]);
+    level5[2]   = level4[3];
+    return compress_product(level5[0], level5[1], level5[2]);
+  endfunction
+
+  // The 24 product rows of one axis reduced to a sum and a carry row.
+  function automatic logic [1:0][SUM_W-1:0] sum_rows(
+      input logic [N_PRODUCT_ROWS-1:0][PROD_W-1:0] rows);
+    sum_t [15:0] level1;
+    sum_t [10:0] level2;
+    sum_t [ 7:0] level3;
+    sum_t [ 5:0] level4;
+    sum_t [ 3:0] level5;
+    sum_t [ 2:0] level6;
+    for (int g = 0; g < 8; g++) begin
+      level1[2*g+:2] = compress_sum(sum_t'(rows[3*g]), sum_t'(rows[3*g+1]), sum_t'(rows[3*g+2]));
+    end
+    for (int g = 0; g < 5; g++) begin
+      level2[2*g+:2] = compress_sum(level1[3*g], level1[3*g+1], level1[3*g+2]);
+    end
+    level2[10] = level1[15];
+    for (int g = 0; g < 3; g++) begin
+      level3[2*g+:2] = compress_sum(level2[3*g], level2[3*g+1], level2[3*g+2]);
+    end
+    level3[7:6] = level2[10:9];
+    for (int g = 0; g < 2; g++) begin
+      level4[2*g+:2] = compress_sum(level3[3*g], level3[3*g+1], level3[3*g+2]);
+    end
+    level4[5:4] = level3[7:6];
+    for (int g = 0; g < 2; g++) begin
+      level5[2*g+:2] = compress_sum(level4[3*g], level4[3*g+1], level4[3*g+2]);
+    end
+    level6[1:0] = compress_sum(level5[0], level5[1], level5[2]);
+    level6[2]   = level5[3];
+    return compress_sum(level6[0], level6[1], level6[2]);
+  endfunction
+
+  // JET SELECTION
   jet_et_t ht_jet_threshold;
   row_t ht_eta_min;
   row_t ht_eta_max;
+  logic [N_JETS-1:0] take;
   jet_et_t [N_JETS-1:0] et1_q;
-  trig_t [N_JETS-1:0] cos1_q;
-  trig_t [N_JETS-1:0] sin1_q;
+  phi_t [N_JETS-1:0] phi1_q;
 
   assign ht_jet_threshold = settings_i[list_tag_i.bank].ht_jet_threshold;
   assign ht_eta_min = settings_i[list_tag_i.bank].ht_eta_min;
   assign ht_eta_max = settings_i[list_tag_i.bank].ht_eta_max;
 
-  logic  [N_JETS-1:0] take;
-  trig_t [N_JETS-1:0] cos_d;
-  trig_t [N_JETS-1:0] sin_d;
-
-  // Table reads by compare, so a phi above 71 selects zero and never reads
-  // past the table.
   always_comb begin
     for (int k = 0; k < N_JETS; k++) begin
       take[k] = list_i[k].valid && (list_i[k].et >= ht_jet_threshold)
           && (list_i[k].row >= ht_eta_min) && (list_i[k].row <= ht_eta_max);
-      cos_d[k] = '0;
-      sin_d[k] = '0;
-      for (int p = 0; p < N_PHI; p++) begin
-        if (list_i[k].phi == PHI_W'(p)) begin
-          cos_d[k] = MHT_COS[p];
-          sin_d[k] = MHT_SIN[p];
-        end
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < N_JETS; k++) begin
       et1_q[k]  <= take[k] ? list_i[k].et : '0;
-      cos1_q[k] <= cos_d[k];
-      sin1_q[k] <= sin_d[k];
+      phi1_q[k] <= list_i[k].phi;
     end
   end
 
-  // PARTIAL PRODUCTS
-  // ET is split into two 8-bit halves, each a signed 9 x 18 product.
-  pp_t [N_JETS-1:0] x_low2_q;
-  pp_t [N_JETS-1:0] x_high2_q;
-  pp_t [N_JETS-1:0] y_low2_q;
-  pp_t [N_JETS-1:0] y_high2_q;
+  // TABLES
+  // The products use 2^16 - C and 2^16 - S, which are positive. With HT the
+  // sum of the selected ET, MHT_X = floor(sum(ET * (2^16 - C)) / 2^16) - HT,
+  // and likewise MHT_Y, so the products and their sum are unsigned. Both
+  // tables are read from their first quarter (18 entries) by symmetry, which
+  // a_tables_fold checks on the generated tables. A phi above 71 reads an
+  // entry of zero.
+  jet_et_t [N_JETS-1:0] et2_q;
+  fold_t [N_JETS-1:0] cos_fold2_q;
+  fold_t [N_JETS-1:0] sin_fold2_q;
   logic [N_JETS/2-1:0][HT2_W-1:0] ht2_q;
-
-  pp_t [N_JETS-1:0] et_low;
-  pp_t [N_JETS-1:0] et_high;
-
-  always_comb begin
-    for (int k = 0; k < N_JETS; k++) begin
-      et_low[k]  = pp_t'({1'b0, et1_q[k][ET_HALF_W-1:0]});
-      et_high[k] = pp_t'({1'b0, et1_q[k][JET_ET_W-1:ET_HALF_W]});
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < N_JETS; k++) begin
-      x_low2_q[k]  <= et_low[k] * pp_t'(cos1_q[k]);
-      x_high2_q[k] <= et_high[k] * pp_t'(cos1_q[k]);
-      y_low2_q[k]  <= et_low[k] * pp_t'(sin1_q[k]);
-      y_high2_q[k] <= et_high[k] * pp_t'(sin1_q[k]);
+      et2_q[k] <= et1_q[k];
+      cos_fold2_q[k] <= fold(phi1_q[k]);
+      sin_fold2_q[k] <= sine_fold(phi1_q[k]);
     end
     for (int k = 0; k < N_JETS / 2; k++) begin
       ht2_q[k] <= HT2_W'(et1_q[2*k]) + HT2_W'(et1_q[2*k+1]);
     end
   end
 
-  // PRODUCTS
-  prod_t [N_JETS-1:0] x_prod3_q;
-  prod_t [N_JETS-1:0] y_prod3_q;
+  jet_et_t [N_JETS-1:0] et3_q;
+  biased_t [N_JETS-1:0] cos3_q;
+  biased_t [N_JETS-1:0] sin3_q;
   logic [N_JETS/4-1:0][HT3_W-1:0] ht3_q;
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < N_JETS; k++) begin
-      x_prod3_q[k] <= prod_t'(x_low2_q[k]) + (prod_t'(x_high2_q[k]) <<< ET_HALF_W);
-      y_prod3_q[k] <= prod_t'(y_low2_q[k]) + (prod_t'(y_high2_q[k]) <<< ET_HALF_W);
+      et3_q[k]  <= et2_q[k];
+      cos3_q[k] <= biased(cos_fold2_q[k]);
+      sin3_q[k] <= biased(sin_fold2_q[k]);
     end
     for (int k = 0; k < N_JETS / 4; k++) begin
       ht3_q[k] <= HT3_W'(ht2_q[2*k]) + HT3_W'(ht2_q[2*k+1]);
     end
   end
 
-  // ADDER TREE
-  sum6_t [N_JETS/2-1:0] x_sum4_q;
-  sum6_t [N_JETS/2-1:0] y_sum4_q;
+  // PRODUCTS AND ADDER TREE
+  // Every product is reduced to a sum and a carry row, and the 24 rows of
+  // each axis to one sum and one carry row, all without carry propagation.
+  logic [N_PRODUCT_ROWS-1:0][PROD_W-1:0] x_products;
+  logic [N_PRODUCT_ROWS-1:0][PROD_W-1:0] y_products;
+  logic [1:0][SUM_W-1:0] x_rows4_q;
+  logic [1:0][SUM_W-1:0] y_rows4_q;
   logic [HT_W-1:0] ht4_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < N_JETS / 2; k++) begin
-      x_sum4_q[k] <= SUM6_W'(x_prod3_q[2*k]) + SUM6_W'(x_prod3_q[2*k+1]);
-      y_sum4_q[k] <= SUM6_W'(y_prod3_q[2*k]) + SUM6_W'(y_prod3_q[2*k+1]);
+  always_comb begin
+    for (int k = 0; k < N_JETS; k++) begin
+      x_products[2*k+:2] = product_rows(et3_q[k], cos3_q[k]);
+      y_products[2*k+:2] = product_rows(et3_q[k], sin3_q[k]);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    x_rows4_q <= sum_rows(x_products);
+    y_rows4_q <= sum_rows(y_products);
     ht4_q <= HT_W'(ht3_q[0]) + HT_W'(ht3_q[1]) + HT_W'(ht3_q[2]);
   end
 
-  sum3_t [N_JETS/4-1:0] x_sum5_q;
-  sum3_t [N_JETS/4-1:0] y_sum5_q;
+  // LOW CARRY AND HT OFFSET
+  // The low 16 bits only give their carry. Above them -HT, as ~HT plus one
+  // in the free low bit of the carry row, joins the sum and carry rows.
+  logic [TRIG_SHIFT:0] x_low;
+  logic [TRIG_SHIFT:0] y_low;
+  logic [1:0][MHT_W-1:0] x_high;
+  logic [1:0][MHT_W-1:0] y_high;
+  high_t x_sum5_q;
+  high_t x_carry5_q;
+  high_t y_sum5_q;
+  high_t y_carry5_q;
+  logic x_low_carry5_q;
+  logic y_low_carry5_q;
   logic [HT_W-1:0] ht5_q;
 
+  assign x_low = (TRIG_SHIFT + 1)'(x_rows4_q[0][TRIG_SHIFT-1:0]) +
+      (TRIG_SHIFT + 1)'(x_rows4_q[1][TRIG_SHIFT-1:0]);
+  assign y_low = (TRIG_SHIFT + 1)'(y_rows4_q[0][TRIG_SHIFT-1:0]) +
+      (TRIG_SHIFT + 1)'(y_rows4_q[1][TRIG_SHIFT-1:0]);
+  assign x_high = compress_high(
+      x_rows4_q[0][TRIG_SHIFT+:MHT_W], x_rows4_q[1][TRIG_SHIFT+:MHT_W], ~high_t'(ht4_q)
+  );
+  assign y_high = compress_high(
+      y_rows4_q[0][TRIG_SHIFT+:MHT_W], y_rows4_q[1][TRIG_SHIFT+:MHT_W], ~high_t'(ht4_q)
+  );
+
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < N_JETS / 4; k++) begin
-      x_sum5_q[k] <= SUM3_W'(x_sum4_q[2*k]) + SUM3_W'(x_sum4_q[2*k+1]);
-      y_sum5_q[k] <= SUM3_W'(y_sum4_q[2*k]) + SUM3_W'(y_sum4_q[2*k+1]);
-    end
+    x_sum5_q <= x_high[0];
+    x_carry5_q <= {x_high[1][MHT_W-1:1], 1'b1};
+    y_sum5_q <= y_high[0];
+    y_carry5_q <= {y_high[1][MHT_W-1:1], 1'b1};
+    x_low_carry5_q <= x_low[TRIG_SHIFT];
+    y_low_carry5_q <= y_low[TRIG_SHIFT];
     ht5_q <= ht4_q;
   end
 
-  logic signed [SUM_W-1:0] x_sum6_q;
-  logic signed [SUM_W-1:0] y_sum6_q;
+  // MHT X AND Y
+  // The result fits in 21 bits, so the sum of the rows modulo 2^21 is exact.
+  mht_t mht_x6_q;
+  mht_t mht_y6_q;
   logic [HT_W-1:0] ht6_q;
 
   always_ff @(posedge clk_i) begin
-    x_sum6_q <= SUM_W'(x_sum5_q[0]) + SUM_W'(x_sum5_q[1]) + SUM_W'(x_sum5_q[2]);
-    y_sum6_q <= SUM_W'(y_sum5_q[0]) + SUM_W'(y_sum5_q[1]) + SUM_W'(y_sum5_q[2]);
+    mht_x6_q <= x_sum5_q + x_carry5_q + MHT_W'(x_low_carry5_q);
+    mht_y6_q <= y_sum5_q + y_carry5_q + MHT_W'(y_low_carry5_q);
     ht6_q <= ht5_q;
-  end
-
-  // NEGATE AND SCALE
-  // The arithmetic shift of the negated sum rounds toward minus infinity.
-  logic signed [SUM_W-1:0] x_neg;
-  logic signed [SUM_W-1:0] y_neg;
-  mht_t mht_x7_q;
-  mht_t mht_y7_q;
-  logic [HT_W-1:0] ht7_q;
-
-  assign x_neg = -x_sum6_q;
-  assign y_neg = -y_sum6_q;
-
-  always_ff @(posedge clk_i) begin
-    mht_x7_q <= MHT_W'(x_neg >>> TRIG_SHIFT);
-    mht_y7_q <= MHT_W'(y_neg >>> TRIG_SHIFT);
-    ht7_q <= ht6_q;
   end
 
   // SQUARES
   // Each square is two products by the low 11 and high 10 bits.
-  logic signed [SQ_PP_LOW_W-1:0] x_sq_low8_q;
-  logic signed [SQ_PP_HIGH_W-1:0] x_sq_high8_q;
-  logic signed [SQ_PP_LOW_W-1:0] y_sq_low8_q;
-  logic signed [SQ_PP_HIGH_W-1:0] y_sq_high8_q;
+  logic signed [SQ_PP_LOW_W-1:0] x_sq_low7_q;
+  logic signed [SQ_PP_HIGH_W-1:0] x_sq_high7_q;
+  logic signed [SQ_PP_LOW_W-1:0] y_sq_low7_q;
+  logic signed [SQ_PP_HIGH_W-1:0] y_sq_high7_q;
+  mht_t mht_x7_q;
+  mht_t mht_y7_q;
+  logic [HT_W-1:0] ht7_q;
+
+  always_ff @(posedge clk_i) begin
+    x_sq_low7_q <= SQ_PP_LOW_W'(mht_x6_q) * SQ_PP_LOW_W'($signed({1'b0, mht_x6_q[SQ_LOW_W-1:0]}));
+    x_sq_high7_q <= SQ_PP_HIGH_W'(mht_x6_q) * SQ_PP_HIGH_W'($signed(mht_x6_q[MHT_W-1:SQ_LOW_W]));
+    y_sq_low7_q <= SQ_PP_LOW_W'(mht_y6_q) * SQ_PP_LOW_W'($signed({1'b0, mht_y6_q[SQ_LOW_W-1:0]}));
+    y_sq_high7_q <= SQ_PP_HIGH_W'(mht_y6_q) * SQ_PP_HIGH_W'($signed(mht_y6_q[MHT_W-1:SQ_LOW_W]));
+    mht_x7_q <= mht_x6_q;
+    mht_y7_q <= mht_y6_q;
+    ht7_q <= ht6_q;
+  end
+
+  logic [SQ_W-1:0] x_sq8_q;
+  logic [SQ_W-1:0] y_sq8_q;
   mht_t mht_x8_q;
   mht_t mht_y8_q;
   logic [HT_W-1:0] ht8_q;
 
   always_ff @(posedge clk_i) begin
-    x_sq_low8_q <= SQ_PP_LOW_W'(mht_x7_q) * SQ_PP_LOW_W'($signed({1'b0, mht_x7_q[SQ_LOW_W-1:0]}));
-    x_sq_high8_q <= SQ_PP_HIGH_W'(mht_x7_q) * SQ_PP_HIGH_W'($signed(mht_x7_q[MHT_W-1:SQ_LOW_W]));
-    y_sq_low8_q <= SQ_PP_LOW_W'(mht_y7_q) * SQ_PP_LOW_W'($signed({1'b0, mht_y7_q[SQ_LOW_W-1:0]}));
-    y_sq_high8_q <= SQ_PP_HIGH_W'(mht_y7_q) * SQ_PP_HIGH_W'($signed(mht_y7_q[MHT_W-1:SQ_LOW_W]));
+    x_sq8_q <= SQ_W'(x_sq_low7_q) + (SQ_W'(x_sq_high7_q) << SQ_LOW_W);
+    y_sq8_q <= SQ_W'(y_sq_low7_q) + (SQ_W'(y_sq_high7_q) << SQ_LOW_W);
     mht_x8_q <= mht_x7_q;
     mht_y8_q <= mht_y7_q;
     ht8_q <= ht7_q;
   end
 
-  logic [SQ_W-1:0] x_sq9_q;
-  logic [SQ_W-1:0] y_sq9_q;
+  // MHT2
+  // The low half of the sum of squares and its carry first, the high half
+  // in the next stage.
+  logic [MHT2_LOW_W:0] mht2_low;
+  logic [MHT2_LOW_W:0] mht2_low9_q;
+  logic [SQ_W-MHT2_LOW_W-1:0] x_sq_high9_q;
+  logic [SQ_W-MHT2_LOW_W-1:0] y_sq_high9_q;
   mht_t mht_x9_q;
   mht_t mht_y9_q;
   logic [HT_W-1:0] ht9_q;
 
+  assign mht2_low = (MHT2_LOW_W + 1)'(x_sq8_q[MHT2_LOW_W-1:0]) +
+      (MHT2_LOW_W + 1)'(y_sq8_q[MHT2_LOW_W-1:0]);
+
   always_ff @(posedge clk_i) begin
-    x_sq9_q <= SQ_W'(x_sq_low8_q) + (SQ_W'(x_sq_high8_q) << SQ_LOW_W);
-    y_sq9_q <= SQ_W'(y_sq_low8_q) + (SQ_W'(y_sq_high8_q) << SQ_LOW_W);
+    mht2_low9_q <= mht2_low;
+    x_sq_high9_q <= x_sq8_q[SQ_W-1:MHT2_LOW_W];
+    y_sq_high9_q <= y_sq8_q[SQ_W-1:MHT2_LOW_W];
     mht_x9_q <= mht_x8_q;
     mht_y9_q <= mht_y8_q;
     ht9_q <= ht8_q;
@@ -253,7 +440,9 @@ module vy_energy_sums
   assign mht2_threshold = settings_i[tag_q[N_STAGES-1].bank].mht2_threshold;
 
   always_ff @(posedge clk_i) begin
-    mht2_10_q <= MHT2_W'(x_sq9_q) + MHT2_W'(y_sq9_q);
+    mht2_10_q[MHT2_LOW_W-1:0] <= mht2_low9_q[MHT2_LOW_W-1:0];
+    mht2_10_q[MHT2_W-1:MHT2_LOW_W] <= (MHT2_W - MHT2_LOW_W)'(x_sq_high9_q) +
+        (MHT2_W - MHT2_LOW_W)'(y_sq_high9_q) + (MHT2_W - MHT2_LOW_W)'(mht2_low9_q[MHT2_LOW_W]);
     mht_x10_q <= mht_x9_q;
     mht_y10_q <= mht_y9_q;
     ht10_q <= ht9_q;
@@ -294,6 +483,7 @@ module vy_energy_sums
   assign sums_o = sums_q;
 
   // ASSERTIONS
+  `VY_ASSERT_INIT(a_tables_fold, tables_fold())
   `VY_ASSERT(a_sums_latency, list_valid_i |-> ##LAT_PAIR sums_valid_o)
   // The checks reach back over the whole latency on purpose.
   /* verilator lint_off TICKCOUNT */
@@ -307,6 +497,39 @@ module vy_energy_sums
   assign mht2_check = MHT2_W'(sums_o.mht_x * sums_o.mht_x) + MHT2_W'(sums_o.mht_y * sums_o.mht_y);
 
   `VY_ASSERT(a_mht2_of_parts, sums_valid_o |-> sums_o.mht2 == mht2_check)
+
+  sum_t x_total;
+  sum_t y_total;
+
+  assign x_total = x_rows4_q[0] + x_rows4_q[1];
+  assign y_total = y_rows4_q[0] + y_rows4_q[1];
+
+  logic [N_JETS-1:0][PROD_W-1:0] x_product_check;
+  logic [N_JETS-1:0][PROD_W-1:0] y_product_check;
+  sum_t x_products_total;
+  sum_t y_products_total;
+
+  always_comb begin
+    x_products_total = '0;
+    y_products_total = '0;
+    for (int k = 0; k < N_JETS; k++) begin
+      x_product_check[k] = x_products[2*k] + x_products[2*k+1];
+      y_product_check[k] = y_products[2*k] + y_products[2*k+1];
+      x_products_total   = x_products_total + sum_t'(x_product_check[k]);
+      y_products_total   = y_products_total + sum_t'(y_product_check[k]);
+    end
+  end
+
+  for (genvar k = 0; k < N_JETS; k++) begin : g_product_check
+    `VY_ASSERT(a_product_rows,
+               x_product_check[k] == prod_t'(et3_q[k]) * prod_t'(cos3_q[k]) &&
+               y_product_check[k] == prod_t'(et3_q[k]) * prod_t'(sin3_q[k]))
+  end
+
+  `VY_ASSERT(a_sum_rows, x_total == $past(x_products_total) && y_total == $past(y_products_total))
+  `VY_ASSERT(a_mht_split, valid_q[6] |-> mht_x6_q == $past
+                          (MHT_W'(x_total >> TRIG_SHIFT) - MHT_W'(ht4_q), 2) && mht_y6_q == $past
+                          (MHT_W'(y_total >> TRIG_SHIFT) - MHT_W'(ht4_q), 2))
 `endif
   `VY_ASSERT_KNOWN(a_list_valid_known, list_valid_i)
 
