@@ -256,24 +256,24 @@ c+11     ``sums_valid_o``
 The products use ``2^16 - C[phi]`` and ``2^16 - S[phi]``, which lie in 62 to
 131,010, so every product and sum is unsigned. Their sum exceeds
 ``-sum(ET * C)`` by ``2^16 * HT``, so bits 36:16 of it, less ``HT``, give
-``MHT_X = floor(-sum(ET * C) / 65536)`` exactly, and likewise ``MHT_Y``. No
-clock holds a carry chain over 21 bits. The products and the adder tree are
-kept in carry-save form until clock ``c+4``. The first version took signed
-9x18 products, a tree of carry-propagate adders and a 38-bit three-input add
-in one clock, and left 160 ps in synthesis of the whole design (``make
-synth``), behind the 72-entry table read.
+``MHT_X = floor(-sum(ET * C) / 65536)`` exactly, and likewise ``MHT_Y``. The
+products and the adder tree stay in carry-save form until clock ``c+4``, so
+no clock up to MHT x and y holds a carry chain over 21 bits. MHT2 is added in
+two halves for the same reason. The first version read a
+72-entry table beside the jet selection, took signed 9x18 products and a tree
+of carry-propagate adders, and ended with a 38-bit three-input add in one
+clock. It left 160 ps in synthesis of the whole design (``make synth``).
 
 Both tables are read from their first 18 entries. With ``q = phi mod 36``,
 ``C[phi]`` is ``C[q]`` for ``q`` below 18 and ``-C[35 - q]`` otherwise,
-negated again for ``phi`` of 36 and more, and ``S[phi] = C[(phi - 18) mod
-72]``. The generated tables keep these identities exactly, and
-``a_tables_fold`` checks them at elaboration. A phi above 71 reads ``2^16``,
-which is an entry of zero.
+negated again for ``phi`` of 36 and more, and
+``S[phi] = C[(phi - 18) mod 72]``. The generated tables keep these identities
+exactly, and ``a_tables_fold`` checks them at elaboration. A phi above 71
+reads ``2^16``, which is an entry of zero.
 
-The selection reads the bank named by
-``list_tag_i`` in clock ``c``, and the threshold compares read the bank of the
-tag carried with the event, which the commit rules keep unchanged while the
-event is in flight.
+The selection reads the bank named by ``list_tag_i`` in clock ``c``, and the
+threshold compares read the bank of the tag carried with the event, which the
+commit rules keep unchanged while the event is in flight.
 
 The cos and sin tables are 72 signed 18-bit constants each. The script
 ``scripts/gen_trig_tables.py`` writes them from the formula of the

@@ -213,7 +213,8 @@ module vy_jet_sort_merge
   // FINAL MERGE, FIRST CLOCK
   // The last row is not written back. X is the accumulator it was compared
   // with, Y the other one. Its compare bits against X are reused, so only
-  // Y needs new compares, and every entry gets its place as a sum of counts.
+  // Y needs new compares. The counts wait for the second clock, because the
+  // accumulator select and the compares fill this one.
   jet_list_t final_x;
   jet_list_t final_y;
   tri_t x_wins_y;
@@ -232,24 +233,9 @@ module vy_jet_sort_merge
     y_wins_new = compare_lists(final_y, new_q);
   end
 
-  pos_t [N_JETS-1:0] pos_x_d;
-  pos_t [N_JETS-1:0] pos_y_d;
-  pos_t [N_JETS-1:0] pos_new_d;
-
-  always_comb begin
-    for (int k = 0; k < N_JETS; k++) begin
-      pos_x_d[k] = pos_t'(k) + pos_t'(lost_to_second(acc_wins_q, k)) +
-          pos_t'(lost_to_second(x_wins_y, k));
-      pos_y_d[k] = pos_t'(k) + pos_t'(lost_to_first(x_wins_y, k)) +
-          pos_t'(lost_to_second(y_wins_new, k));
-      pos_new_d[k] = pos_t'(k) + pos_t'(lost_to_first(acc_wins_q, k)) +
-          pos_t'(lost_to_first(y_wins_new, k));
-    end
-  end
-
-  pos_t [N_JETS-1:0] pos_x_q;
-  pos_t [N_JETS-1:0] pos_y_q;
-  pos_t [N_JETS-1:0] pos_new_q;
+  tri_t x_wins_last_q;
+  tri_t x_wins_y_q;
+  tri_t y_wins_last_q;
   jet_list_t last_q;
   logic f2_go_q;
   logic f2_dest_b_q;
@@ -265,13 +251,13 @@ module vy_jet_sort_merge
     end
   end
 
-  // The last row is held here because the next event's rows may already
-  // pass through the first merge clock.
+  // The last row and the compare bits are held here because the next
+  // event's rows may already pass through the first merge clock.
   always_ff @(posedge clk_i) begin
     if (f1_go_q) begin
-      pos_x_q <= pos_x_d;
-      pos_y_q <= pos_y_d;
-      pos_new_q <= pos_new_d;
+      x_wins_last_q <= acc_wins_q;
+      x_wins_y_q <= x_wins_y;
+      y_wins_last_q <= y_wins_new;
       last_q <= new_q;
       f2_dest_b_q <= m2_dest_b_q;
       f2_x_zero_q <= m2_acc_zero_q;
@@ -281,9 +267,25 @@ module vy_jet_sort_merge
   end
 
   // FINAL MERGE, SECOND CLOCK
+  // Every entry gets its place as its index plus two counts, and each place
+  // of the event list takes its entry.
+  pos_t [N_JETS-1:0] pos_x;
+  pos_t [N_JETS-1:0] pos_y;
+  pos_t [N_JETS-1:0] pos_new;
   jet_list_t hold_x;
   jet_list_t hold_y;
   jet_list_t list_d;
+
+  always_comb begin
+    for (int k = 0; k < N_JETS; k++) begin
+      pos_x[k] = pos_t'(k) + pos_t'(lost_to_second(x_wins_last_q, k)) +
+          pos_t'(lost_to_second(x_wins_y_q, k));
+      pos_y[k] = pos_t'(k) + pos_t'(lost_to_first(x_wins_y_q, k)) +
+          pos_t'(lost_to_second(y_wins_last_q, k));
+      pos_new[k] = pos_t'(k) + pos_t'(lost_to_first(x_wins_last_q, k)) +
+          pos_t'(lost_to_first(y_wins_last_q, k));
+    end
+  end
 
   always_comb begin
     hold_x = '0;
@@ -300,13 +302,13 @@ module vy_jet_sort_merge
     for (int p = 0; p < N_JETS; p++) begin
       list_d[p] = '0;
       for (int k = 0; k <= p; k++) begin
-        if (pos_x_q[k] == pos_t'(p)) begin
+        if (pos_x[k] == pos_t'(p)) begin
           list_d[p] = list_d[p] | hold_x[k];
         end
-        if (pos_y_q[k] == pos_t'(p)) begin
+        if (pos_y[k] == pos_t'(p)) begin
           list_d[p] = list_d[p] | hold_y[k];
         end
-        if (pos_new_q[k] == pos_t'(p)) begin
+        if (pos_new[k] == pos_t'(p)) begin
           list_d[p] = list_d[p] | last_q[k];
         end
       end
@@ -350,9 +352,9 @@ module vy_jet_sort_merge
     place_hits = '0;
     for (int p = 0; p < N_JETS; p++) begin
       for (int k = 0; k <= p; k++) begin
-        place_hits[p][k] = pos_x_q[k] == pos_t'(p);
-        place_hits[p][N_JETS+k] = pos_y_q[k] == pos_t'(p);
-        place_hits[p][2*N_JETS+k] = pos_new_q[k] == pos_t'(p);
+        place_hits[p][k] = pos_x[k] == pos_t'(p);
+        place_hits[p][N_JETS+k] = pos_y[k] == pos_t'(p);
+        place_hits[p][2*N_JETS+k] = pos_new[k] == pos_t'(p);
       end
     end
   end
