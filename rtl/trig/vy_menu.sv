@@ -115,19 +115,18 @@ module vy_menu
   end
 
   // STAGE 2: PRESCALERS
-  item_cfg_t  [N_ITEMS-1:0] stage1_item_cfg;
+  // Each ratio is loaded with the item terms, from the same bank.
   logic       [N_ITEMS-1:0] passed;
   event_tag_t               stage2_tag_q;
-
-  assign stage1_item_cfg = settings_i[stage1_tag_q.bank].item;
 
   for (genvar i = 0; i < N_ITEMS; i++) begin : g_item
     vy_prescaler u_prescaler (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
+        .load_i (masses_valid_i),
+        .ratio_i(item_cfg[i].prescale),
         .event_i(stage_valid_q[0]),
         .true_i (item_true_q[i]),
-        .ratio_i(stage1_item_cfg[i].prescale),
         .pass_o (passed[i])
     );
   end

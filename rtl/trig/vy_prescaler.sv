@@ -7,26 +7,47 @@ module vy_prescaler
     input logic clk_i,
     input logic rst_ni,
 
+    input logic                  load_i,   // one clock per event, before event_i
+    input logic [PRESCALE_W-1:0] ratio_i,  // 8 fraction bits, read on load_i
     input logic                  event_i,  // one clock per event
     input logic                  true_i,
-    input logic [PRESCALE_W-1:0] ratio_i,  // 8 fraction bits
 
     output logic pass_o
 );
 
   localparam logic [PRESCALE_W-1:0] RATIO_ONE = PRESCALE_W'(256);
+  localparam int unsigned WHOLE_W = PRESCALE_W - 8;
 
-  logic [PRESCALE_W-1:0] ratio;
+  // RATIO LESS ONE
+  // The ratio is taken a clock ahead from the event's bank, which holds still
+  // while the event is in flight, so the event clock has a single subtract.
+  logic                  below_one;
+  logic [PRESCALE_W-1:0] excess;
+  logic [PRESCALE_W-1:0] excess_q;  // max(ratio, 256) - 256
+
+  assign below_one = ratio_i[PRESCALE_W-1:8] == '0;
+  assign excess = below_one ? '0 : {ratio_i[PRESCALE_W-1:8] - WHOLE_W'(1), ratio_i[7:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excess_q <= '0;
+    end else if (load_i) begin
+      excess_q <= excess;
+    end
+  end
+
+  // ACCUMULATOR
   logic [  PRESCALE_W:0] advanced;
   logic                  pass;
   logic [  PRESCALE_W:0] remainder;
   logic [PRESCALE_W-1:0] acc_q;
   logic                  pass_q;
 
-  assign ratio     = (ratio_i < RATIO_ONE) ? RATIO_ONE : ratio_i;
+  // acc + 256 >= ratio is acc >= excess, and acc + 256 - ratio is
+  // acc - excess.
   assign advanced  = {1'b0, acc_q} + (PRESCALE_W + 1)'(RATIO_ONE);
-  assign pass      = advanced >= {1'b0, ratio};
-  assign remainder = advanced - {1'b0, ratio};
+  assign pass      = acc_q >= excess_q;
+  assign remainder = {1'b0, acc_q} - {1'b0, excess_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
