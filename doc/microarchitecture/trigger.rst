@@ -113,7 +113,8 @@ list and the bank of its tag, and held. The rest runs from
 clock  work
 =====  ==================================================================
 1      item terms from jet counts, ``HT_PASS``, ``MHT_PASS``, window
-       counts and the quality flags of ``cond_event_i``
+       counts and the quality flags of ``cond_event_i``, prescale ratios
+       loaded
 2      fractional prescalers (``vy_prescaler``, one per item)
 3      item mask, output register
 =====  ==================================================================
@@ -125,6 +126,14 @@ old and the new ratio, so a ratio lowered by a commit cannot overflow it.
 The item then passes on consecutive true events until the accumulator
 drops below the new ratio. Accumulators clear only at reset.
 
+Each prescaler loads ``excess = max(RATIO, 256) - 256`` in clock 1, from
+the bank of the event, together with the item terms. The bank does not change
+while the event is in flight, so this is the ratio that clock 2 used to read.
+With it, ``acc + 256 >= ratio`` becomes ``acc >= excess`` and the remainder
+becomes ``acc - excess``, so clock 2 starts from registers and holds one
+24-bit compare and one subtract. Reading the ratio in clock 2 put the bank
+select, the clamp and a 25-bit carry chain behind the settings port.
+
 Throttle
 --------
 
@@ -134,10 +143,11 @@ last) and four ``vy_trigger_rule`` instances.
 =====  ==================================================================
 clock  work
 =====  ==================================================================
-1      capture fired items and tag, event cost from ``COST_BASE``,
-       ``COST_PER_TOWER`` and ``zs_count``
-2      tick of every bucket: ``level = min(level + CREDIT, DEPTH)``, and
-       ageing of the rule histories
+1      capture fired items and tag, ``COST_BASE``, ``COST_PER_TOWER``,
+       ``zs_count``, and the bucket and rule settings of the event's bank
+2      tick of every bucket: ``level = min(level + CREDIT, DEPTH)``,
+       ageing of the rule histories, event cost
+       ``COST_BASE + COST_PER_TOWER * zs_count``
 3      eligibility, rule check, busy, accept, and the charge of the global
        bucket and of every eligible item bucket on accept
 4      decision register (``decision_o.valid``)
@@ -145,6 +155,21 @@ clock  work
 
 The tick and the charge fall in different clocks, so a bucket level is only
 ever written by one of them. Levels are 24 bits and clear at reset.
+
+Every setting the throttle uses is registered in clock 1 from the bank of
+the event. The bank holds still while the event is in flight, so the values
+are those that clocks 2 and 3 used to read from the settings port, and no
+path from the port goes further than these registers. The cost is first
+needed in clock 3, so its multiply and add take clock 2 from registered
+operands.
+
+Clock 3 runs from the bucket levels and the cost through the accept to the
+charge of every bucket. Each bucket compares its level with the cost in two
+halves of 12 bits, decided side by side. Synthesis gates the cost with the
+charge ahead of the subtract, which puts the accept in front of the carry
+chain, so the subtract is also split. The upper half is formed for both
+borrows of the lower half and picked by it. Both splits give exactly the
+full-width results.
 
 A rule keeps the ages, in events, of the last 16 accepts, newest first. Every
 tick adds one to each age, stopping at 4,095, the longest window. An accept

@@ -41,61 +41,79 @@ module vy_throttle
       .sync_o (busy)
   );
 
-  // STAGE 1: EVENT CAPTURE AND COST
-  logic       [       15:0] cost_base;
-  logic       [        7:0] cost_per_tower;
-  logic       [ COST_W-1:0] cost;
-  logic       [        1:0] stage_valid_q;
-  event_tag_t               tag_q;
-  logic       [N_ITEMS-1:0] fired_q;
-  logic       [ COST_W-1:0] cost_q;
-
-  assign cost_base = settings_i[menu_tag_i.bank].cost_base;
-  assign cost_per_tower = settings_i[menu_tag_i.bank].cost_per_tower;
-  assign cost = COST_W'(cost_base) + COST_W'(cost_per_tower) * COST_W'(cond_event_i.zs_count);
+  // STAGE 1: EVENT CAPTURE AND SETTINGS
+  // The settings the later stages use are taken here from the event's bank,
+  // which holds still while the event is in flight. The cost then follows
+  // from registers in stage 2, ahead of its first use in stage 3.
+  logic        [                 1:0] stage_valid_q;
+  event_tag_t                         tag_q;
+  logic        [         N_ITEMS-1:0] fired_q;
+  logic        [     COST_BASE_W-1:0] cost_base_q;
+  logic        [COST_PER_TOWER_W-1:0] cost_per_tower_q;
+  logic        [      ZS_COUNT_W-1:0] zs_count_q;
+  bucket_cfg_t [       N_BUCKETS-1:0] bucket_cfg_q;
+  rule_cfg_t   [         N_RULES-1:0] rule_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
-      tag_q         <= '0;
-      fired_q       <= '0;
-      cost_q        <= '0;
+      stage_valid_q    <= '0;
+      tag_q            <= '0;
+      fired_q          <= '0;
+      cost_base_q      <= '0;
+      cost_per_tower_q <= '0;
+      zs_count_q       <= '0;
+      bucket_cfg_q     <= '0;
+      rule_cfg_q       <= '0;
     end else begin
       stage_valid_q <= {stage_valid_q[0], menu_valid_i};
       if (menu_valid_i) begin
-        tag_q   <= menu_tag_i;
-        fired_q <= menu_fired_i;
-        cost_q  <= cost;
+        tag_q            <= menu_tag_i;
+        fired_q          <= menu_fired_i;
+        cost_base_q      <= settings_i[menu_tag_i.bank].cost_base;
+        cost_per_tower_q <= settings_i[menu_tag_i.bank].cost_per_tower;
+        zs_count_q       <= cond_event_i.zs_count;
+        bucket_cfg_q     <= settings_i[menu_tag_i.bank].bucket;
+        rule_cfg_q       <= settings_i[menu_tag_i.bank].rule;
       end
     end
   end
 
-  // STAGES 2 AND 3: BUCKET TICK, THEN DECISION AND CHARGE
-  bucket_cfg_t [    N_BUCKETS-1:0] bucket_cfg;
-  rule_cfg_t   [      N_RULES-1:0] rule_cfg;
-  logic                            tick;
-  logic                            decide;
-  logic        [    N_BUCKETS-1:0] enough;
-  logic        [    N_BUCKETS-1:0] charge;
-  logic        [      N_RULES-1:0] allow;
-  logic        [      N_ITEMS-1:0] eligible;
-  logic                            global_ok;
-  logic                            rules_ok;
-  logic                            accept;
-  logic        [N_VETO_CAUSES-1:0] veto;
+  // STAGE 2: EVENT COST
+  logic [COST_W-1:0] cost;
+  logic [COST_W-1:0] cost_q;
 
-  assign bucket_cfg = settings_i[tag_q.bank].bucket;
-  assign rule_cfg   = settings_i[tag_q.bank].rule;
-  assign tick       = stage_valid_q[0];
-  assign decide     = stage_valid_q[1];
+  assign cost = COST_W'(cost_base_q) + COST_W'(cost_per_tower_q) * COST_W'(zs_count_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cost_q <= '0;
+    end else if (stage_valid_q[0]) begin
+      cost_q <= cost;
+    end
+  end
+
+  // STAGES 2 AND 3: BUCKET TICK, THEN DECISION AND CHARGE
+  logic                     tick;
+  logic                     decide;
+  logic [    N_BUCKETS-1:0] enough;
+  logic [    N_BUCKETS-1:0] charge;
+  logic [      N_RULES-1:0] allow;
+  logic [      N_ITEMS-1:0] eligible;
+  logic                     global_ok;
+  logic                     rules_ok;
+  logic                     accept;
+  logic [N_VETO_CAUSES-1:0] veto;
+
+  assign tick   = stage_valid_q[0];
+  assign decide = stage_valid_q[1];
 
   for (genvar b = 0; b < N_BUCKETS; b++) begin : g_bucket
     vy_bucket u_bucket (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .tick_i  (tick),
-        .credit_i(bucket_cfg[b].credit),
-        .depth_i (bucket_cfg[b].depth),
+        .credit_i(bucket_cfg_q[b].credit),
+        .depth_i (bucket_cfg_q[b].depth),
         .cost_i  (cost_q),
         .charge_i(charge[b]),
         .enough_o(enough[b])
@@ -108,7 +126,7 @@ module vy_throttle
         .rst_ni  (rst_ni),
         .tick_i  (tick),
         .accept_i(decide && accept),
-        .cfg_i   (rule_cfg[n]),
+        .cfg_i   (rule_cfg_q[n]),
         .allow_o (allow[n])
     );
   end
