@@ -2,3 +2,4 @@ pkg/vy_pkg.sv
 common/vy_ram_1p.sv
 common/vy_sync2.sv
 common/vy_rst_sync.sv
+common/vy_init_sweep.sv

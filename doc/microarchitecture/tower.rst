@@ -203,6 +203,12 @@ row and no table request may arrive before it. The aligner does not start
 before ``INIT_DONE`` and the register block holds table requests until then,
 and assertions check both.
 
+Each table, the spy buffer included, is cleared by its own ``vy_init_sweep``
+from the common files. It walks the addresses from 0 in the clocks after
+reset release and raises its done flag in the clock after the write of the
+last entry, so the table is free from the first clock in which the flag is
+high. The address and the flag are reset, and the walk stops at the flag.
+
 Control state (stage valid bits, the clear request, sums, ``event_o`` and
 ``stats_o``) is reset. The datapath registers are loaded only with a valid
 row and carry no reset.
@@ -285,6 +291,9 @@ assertion                       checks
 ``a_mask_held_by_hold``         zeroed-lane and parity-error towers keep their mask bit
 ``a_request_held``              table requests stay stable until acknowledged
 ``a_ack_one_clock``             acknowledgements last one clock and only answer a request
+``a_addr_steps``                the sweep address moves only by one
+``a_done_after_last``           the done flag rises only after the last entry
+``a_done_held``                 the done flag stays high until reset
 ==============================  ================================================================
 
 Checks

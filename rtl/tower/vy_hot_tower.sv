@@ -37,22 +37,20 @@ module vy_hot_tower
 );
 
   // INITIAL CLEAR
-  logic [HOT_BANK_ADDR_W-1:0] sweep_q;
-  logic init_done_q;
+  logic [HOT_BANK_ADDR_W-1:0] sweep_addr;
+  logic init_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_q     <= '0;
-      init_done_q <= 1'b0;
-    end else if (!init_done_q) begin
-      sweep_q <= sweep_q + 1'b1;
-      if (sweep_q == HOT_BANK_ADDR_W'(HOT_BANK_DEPTH - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  vy_init_sweep #(
+      .DEPTH (HOT_BANK_DEPTH),
+      .ADDR_W(HOT_BANK_ADDR_W)
+  ) u_sweep (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(sweep_addr),
+      .done_o(init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // CLEAR REQUEST
   // A pulse arms the clear for the next event whose row 0 enters after it.
@@ -268,7 +266,7 @@ module vy_hot_tower
   logic [31:0] rsp_rdata_q;
   hot_entry_t read_entry;
 
-  assign monitor_busy = !init_done_q || row_valid_i || s1_valid_q || s2_valid_q || s3_write_q;
+  assign monitor_busy = !init_done || row_valid_i || s1_valid_q || s2_valid_q || s3_write_q;
   assign req_phi = hot_req_i.addr[HOT_PHI_ADDR_W-1:0];
   assign req_row = hot_req_i.addr[HOT_PHI_ADDR_W+:ROW_W];
   assign req_in_range = (hot_req_i.addr[TBL_ADDR_W-1:HOT_PHI_ADDR_W+ROW_W] == '0)
@@ -331,10 +329,10 @@ module vy_hot_tower
       ram_we    = 1'b0;
       ram_addr  = row_i[ROW_W-1:1];
       ram_wdata = s3_wdata_q;
-      if (!init_done_q) begin
+      if (!init_done) begin
         ram_en    = 1'b1;
         ram_we    = 1'b1;
-        ram_addr  = sweep_q;
+        ram_addr  = sweep_addr;
         ram_wdata = '0;
       end else if (row_read[b]) begin
         ram_en = 1'b1;
@@ -362,7 +360,7 @@ module vy_hot_tower
     );
 
     assign bank_rdata[b] = ram_rdata;
-    assign bank_users = {!init_done_q, row_read[b], write_back[b], sw_read[b]};
+    assign bank_users = {!init_done, row_read[b], write_back[b], sw_read[b]};
 
     `VY_ASSERT(a_one_access_per_bank, $onehot0(bank_users))
   end
@@ -372,11 +370,11 @@ module vy_hot_tower
   `VY_ASSERT_INIT(a_rows_split_evenly, N_ROWS % HOT_BANKS == 0)
   `VY_ASSERT(a_write_back_delay, s3_write_q |-> $past(row_valid_i, HOT_WRITE_DELAY))
   `VY_ASSERT(a_write_back_row, s3_write_q |-> s3_row_q == $past(row_i, HOT_WRITE_DELAY))
-  `VY_ASSERT(a_no_row_before_init, row_valid_i |-> init_done_q)
+  `VY_ASSERT(a_no_row_before_init, row_valid_i |-> init_done)
   `VY_ASSERT(a_ack_only_on_request, hot_rsp_o.ack |-> hot_req_i.req)
   `VY_ASSERT(a_ack_one_clock, hot_rsp_o.ack |=> !hot_rsp_o.ack)
   `VY_ASSERT_HANDSHAKE(a_request_held, hot_req_i.req, hot_rsp_o.ack, hot_req_i)
-  `VY_ASSERT(a_no_request_before_init, hot_req_i.req |-> init_done_q)
+  `VY_ASSERT(a_no_request_before_init, hot_req_i.req |-> init_done)
 
   for (genvar p = 0; p < N_PHI; p++) begin : g_check
     // Counts saturate at both ends instead of wrapping.

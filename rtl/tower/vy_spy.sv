@@ -44,20 +44,18 @@ module vy_spy
   // The buffer is cleared after reset so that it reads zero before the first
   // capture. Rows cannot arrive this early, because the aligner waits for
   // the longer initialization of the other tables.
-  row_t sweep_q;
-  logic clear_done_q;
+  row_t sweep_addr;
+  logic clear_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_q      <= '0;
-      clear_done_q <= 1'b0;
-    end else if (!clear_done_q) begin
-      sweep_q <= sweep_q + 1'b1;
-      if (sweep_q == row_t'(N_ROWS - 1)) begin
-        clear_done_q <= 1'b1;
-      end
-    end
-  end
+  vy_init_sweep #(
+      .DEPTH (N_ROWS),
+      .ADDR_W(ROW_W)
+  ) u_sweep (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(sweep_addr),
+      .done_o(clear_done)
+  );
 
   // ARM AND CAPTURE
   logic row_start;
@@ -130,7 +128,7 @@ module vy_spy
       && (32'(req_row) < N_ROWS) && (32'(req_word) < ROW_WORDS);
 
   // A read takes the RAM in any clock in which no row is stored.
-  assign ram_free = clear_done_q && !capture_write;
+  assign ram_free = clear_done && !capture_write;
   assign req_issue = spy_req_i.req && ram_free && !rd_valid_q && !ack_q;
 
   // READ RESPONSE
@@ -197,10 +195,10 @@ module vy_spy
     ram_we    = 1'b0;
     ram_addr  = row_ctl_i.row;
     ram_wdata = row_towers_i;
-    if (!clear_done_q) begin
+    if (!clear_done) begin
       ram_en    = 1'b1;
       ram_we    = 1'b1;
-      ram_addr  = sweep_q;
+      ram_addr  = sweep_addr;
       ram_wdata = '0;
     end else if (capture_write) begin
       ram_en = 1'b1;
@@ -232,11 +230,11 @@ module vy_spy
     next_row_q <= row_ctl_i.row + 1'b1;
   end
 
-  assign ram_users = {!clear_done_q, capture_write, sw_read};
+  assign ram_users = {!clear_done, capture_write, sw_read};
 
   `VY_ASSERT_INIT(a_tag_after_verdicts, TAG_ADDR < (1 << SPY_ADDR_W))
   `VY_ASSERT(a_one_ram_access, $onehot0(ram_users))
-  `VY_ASSERT(a_no_row_during_clear, row_ctl_i.valid |-> clear_done_q)
+  `VY_ASSERT(a_no_row_during_clear, row_ctl_i.valid |-> clear_done)
   `VY_ASSERT(a_stats_with_row_0, link_stats_i.valid == row_start)
   `VY_ASSERT(a_capture_in_order,
              capturing_q && row_ctl_i.valid |-> !row_ctl_i.first && row_ctl_i.row == next_row_q)

@@ -24,22 +24,20 @@ module vy_tower_mask
 );
 
   // INITIAL CLEAR
-  logic [MASK_ROW_ADDR_W-1:0] sweep_q;
-  logic init_done_q;
+  logic [MASK_ROW_ADDR_W-1:0] sweep_addr;
+  logic init_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_q     <= '0;
-      init_done_q <= 1'b0;
-    end else if (!init_done_q) begin
-      sweep_q <= sweep_q + 1'b1;
-      if (sweep_q == MASK_ROW_ADDR_W'(N_ROWS - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  vy_init_sweep #(
+      .DEPTH (N_ROWS),
+      .ADDR_W(MASK_ROW_ADDR_W)
+  ) u_sweep (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_o(sweep_addr),
+      .done_o(init_done)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // REQUEST DECODE
   logic [MASK_ROW_ADDR_W-1:0] req_row;
@@ -57,7 +55,7 @@ module vy_tower_mask
 
   // Software takes the port only on clocks without a row read. Rows of one
   // event come back to back, so this is the gap between events.
-  assign req_issue = init_done_q && mask_req_i.req && !ack_q && !row_valid_i;
+  assign req_issue = init_done && mask_req_i.req && !ack_q && !row_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,10 +92,10 @@ module vy_tower_mask
       ram_we    = 1'b0;
       ram_addr  = row_i;
       ram_wdata = '0;
-      if (!init_done_q) begin
+      if (!init_done) begin
         ram_en   = 1'b1;
         ram_we   = 1'b1;
-        ram_addr = sweep_q;
+        ram_addr = sweep_addr;
       end else if (row_valid_i) begin
         ram_en = 1'b1;
       end else if (sw_access) begin
@@ -141,7 +139,7 @@ module vy_tower_mask
   `VY_ASSERT(a_ack_only_on_request, mask_rsp_o.ack |-> mask_req_i.req)
   `VY_ASSERT(a_ack_one_clock, mask_rsp_o.ack |=> !mask_rsp_o.ack)
   `VY_ASSERT_HANDSHAKE(a_request_held, mask_req_i.req, mask_rsp_o.ack, mask_req_i)
-  `VY_ASSERT(a_no_request_before_init, mask_req_i.req |-> init_done_q)
-  `VY_ASSERT(a_no_row_before_init, row_valid_i |-> init_done_q)
+  `VY_ASSERT(a_no_request_before_init, mask_req_i.req |-> init_done)
+  `VY_ASSERT(a_no_row_before_init, row_valid_i |-> init_done)
 
 endmodule
