@@ -5,29 +5,31 @@ module vy_link_lane
   import vy_pkg::*;
   import vy_link_pkg::*;
 (
-    input  logic         clk_i,
+    input  logic                      clk_i,
     // The assertion macros sample the reset in disable iff.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic         rst_ni,
+    input  logic                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic         period_start_i,
-    input  logic         open_i,
-    input  logic         due_i,
-    input  row_t         due_row_i,
-    input  logic         verdict_load_i,
-    input  logic         enable_i,
-    input  bcid_t        expected_bcid_i,
-    input  logic         header_i,
-    input  logic         header_good_i,
-    input  bcid_t        bcid_i,
-    input  logic         frame_end_i,
-    input  logic         length_error_i,
-    input  logic         crc_error_i,
-    input  logic         overflow_i,
-    input  logic         head_valid_i,
-    input  row_t         head_row_i,
-    output align_to_rx_t align_o,
-    output verdict_e     verdict_o
+    input  logic                      period_start_i,
+    input  logic                      open_i,
+    input  logic                      due_i,
+    input  row_t                      due_row_i,
+    input  logic                      verdict_load_i,
+    input  logic                      enable_i,
+    input  logic         [SLOT_W-1:0] slot_i,
+    input  bcid_t                     expected_bcid_i,
+    input  logic                      header_i,
+    input  logic                      header_ok_i,
+    input  logic         [SLOT_W-1:0] header_slot_i,
+    input  bcid_t                     bcid_i,
+    input  logic                      frame_end_i,
+    input  logic                      length_error_i,
+    input  logic                      crc_error_i,
+    input  logic                      overflow_i,
+    input  logic                      head_valid_i,
+    input  row_t                      head_row_i,
+    output align_to_rx_t              align_o,
+    output verdict_e                  verdict_o
 );
 
   lane_state_t state_q;
@@ -57,7 +59,8 @@ module vy_link_lane
       next.in_frame = open_i && !base.has_frame;
       if (open_i && !base.has_frame) begin
         next.has_frame = 1'b1;
-        next.header_error = !header_good_i || bcid_i != expected_bcid_i;
+        next.header_error = !header_ok_i || bcid_i != expected_bcid_i;
+        next.slot = header_slot_i;
       end
     end
 
@@ -86,12 +89,18 @@ module vy_link_lane
   end
 
   // VERDICT
+  // SLOT is compared here rather than at the header, so that a write while
+  // locked applies to every lane of an event alike.
+  logic slot_error;
+
+  assign slot_error = next.has_frame && next.slot != slot_i;
+
   always_comb begin
     if (!enable_i) begin
       verdict_d = VERDICT_DISABLED;
     end else if (next.length_error) begin
       verdict_d = VERDICT_LENGTH;
-    end else if (next.header_error) begin
+    end else if (next.header_error || slot_error) begin
       verdict_d = VERDICT_HEADER;
     end else if (next.complete && next.crc_error) begin
       verdict_d = VERDICT_CRC;

@@ -84,7 +84,8 @@ package vy_link_pkg;
   typedef struct packed {
     logic has_frame;
     logic in_frame;  // the frame in progress is the event's frame
-    logic header_error;
+    logic header_error;  // marker, lane number or crossing ID
+    logic [SLOT_W-1:0] slot;  // compared with SLOT at the verdict
     logic length_error;
     logic crc_error;
     logic complete;
