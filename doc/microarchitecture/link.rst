@@ -52,7 +52,7 @@ port               dir  type                      use
 ``run_i``          in   ``logic``                 level, a clear is kept until the next phase 0
 ``resync_i``       in   ``logic``                 pulse, kept until the next phase 0
 ``lane_enable_i``  in   ``logic [35:0]``          level
-``slot_i``         in   ``logic [3:0]``           compared at every header
+``slot_i``         in   ``logic [3:0]``           lock records at the header, verdicts at phase 71
 ``orbit_i``        in   ``bcid_t``                at least 9
 ``init_done_i``    in   ``logic``                 the search waits for it
 ``active_bank_i``  in   ``logic``                 taken in the clock of row 0
@@ -104,6 +104,7 @@ in which row 0 sits in the input register. ``drop`` flushes the FIFO,
 suppresses the push in the same clock and clears ``take`` for the rest of the
 frame. A push into a full FIFO without a pop in the same clock is an overflow,
 the word is lost and ``overflow`` is reported with the same 2-clock delay.
+Under the aligner's control this cannot happen (see *Skew FIFO bound* below).
 
 Timebase and run control
 ------------------------
@@ -181,8 +182,8 @@ Lane tracking and verdicts
 period (phases 0 to 80 of the aligner). The state is cleared at phase 0.
 
 * The first header event of the period starts the event's frame, if the
-  period carries an event. The crossing ID, the slot and the receiver's
-  marker and lane results give the header error.
+  period carries an event. The crossing ID and the receiver's marker and
+  lane results give the header error, and the header's slot is kept.
 * ``take`` is high while the event has no frame and the lane is not late, so
   excess frames never reach the FIFO.
 * At phase ``15 + r`` the lane pops the head if it holds row ``r``. Otherwise
@@ -197,9 +198,24 @@ frame-end event reaches the aligner by phase 71, which means its trailer
 reached the lane input by phase 69, the latest on-time trailer of the
 timebase table.
 
-With the window starting at phase -2, a frame sent back to back has at most
-15 rows waiting in the FIFO, so overflow cannot be reached by lane traffic.
-The check stays in as a guard.
+The kept slot is compared with ``slot_i`` only at phase 71, like the enable,
+so a ``SLOT`` write while locked reaches every lane of an event alike. A
+write whose ``pready_o`` falls by phase 70 is in ``slot_i`` at phase 71 and
+applies to the event.
+
+Skew FIFO bound
+---------------
+
+Rows enter a FIFO only for the frame that the lane takes, and ``take`` needs
+a header event from phase 0 of a period that carries an event, no earlier
+frame in that period and a lane that is not late. At most one row is pushed
+per clock, so at most ``p + 1`` rows have entered by the end of phase ``p``,
+which is 15 at phase 14, the clock before the first pop. From phase 15 on
+every due clock either pops the head or raises ``drop``, which flushes the
+FIFO and stops the frame. A lane therefore never holds more than 15 rows,
+whatever it sends, and the overflow verdict cannot be reached. The check
+stays in as a guard, and ``a_no_overflow`` and ``a_fifo_never_full`` in
+``vy_link_rx`` state the bound in simulation.
 
 Frame store and release
 -----------------------
@@ -237,8 +253,9 @@ Choices left to the design
   the verdicts are formed, so such a lane is late whatever its header holds.
 * Disabled lanes are received and aligned like the others and zeroed by their
   verdict. Their headers make no lock records.
-* ``lane_enable_i`` is sampled at phase 71 for the verdict, at the header for
-  lock records and during the candidate loop for the counts.
+* ``lane_enable_i`` and ``slot_i`` are sampled at phase 71 for the verdict.
+  The enable is also sampled at the header for lock records and during the
+  candidate loop for the counts, and the slot at the header for lock records.
 
 Assertions
 ----------
@@ -249,6 +266,8 @@ assertion                          checks
 ``a_not_ready_in_reset``           ``s_tready_o`` low while ``rst_ni`` is low
 ``a_lane_hold``                    AXI4-Stream valid and payload held until ready
 ``a_full_push_flags_overflow``     a push into a full FIFO is reported
+``a_no_overflow``                  no push ever finds the FIFO full without a pop
+``a_fifo_never_full``              the skew FIFO never holds 16 rows
 ``a_no_pop_empty``                 the FIFO is never popped empty
 ``a_release_phase``                row ``r`` leaves exactly at phase ``73 + r``
 ``a_release_after_start``          every started event releases row 0 73 clocks later
@@ -291,6 +310,21 @@ and a release during the drain after a stop (step 85) within a depth of 90
 do. The proof is run from its folder with ``sby -f aligner.sby``. It reads
 internal names of ``vy_aligner`` (``event_start``, ``state_q``, ``phase_q``,
 ``arrival_q`` and the read registers), which must be kept in step with it.
+
+The proof in ``formal/link_fifo`` shows the skew FIFO bound at full size. Lane
+0 has its real receiver with free ``tvalid``, ``tdata`` and ``tlast`` in every
+clock, so the words may be random, frames back to back, over-long, twice in
+one event or without ``tlast``. The other lanes, the control inputs and the
+lock search are free as in the timing proof. The harness asserts that
+``overflow`` is never raised and that the FIFO is never full, together with
+invariants that tie the FIFO count, the head row and the order of the rows
+in it to the phase, and the receiver's word index to the rows already
+pushed. The ``prove`` task passes by k-induction with k = 4, a proof for
+every depth (15 s to 80 s, ``make formal``). The ``cover`` task reaches a FIFO
+holding 15 rows at step 19 of a depth of 30. Besides the internal names of
+the timing proof it reads ``keep_q``, ``parse_q``, ``index_q`` and
+``header_q`` of the receiver, the FIFO pointers and storage, and the lane
+state of lane 0.
 
 Checks
 ------

@@ -241,6 +241,11 @@ module vy_link_rx
   `VY_ASSERT_HANDSHAKE(a_lane_hold, s_tvalid_i, s_tready_o, {s_tdata_i, s_tlast_i})
   `VY_ASSERT(a_full_push_flags_overflow,
              push_request && fifo_full && !align_i.pop |=> rx_o.overflow)
+  // The aligner takes only a frame whose header comes from phase 0 and pops
+  // or flushes at every due row, so the FIFO never holds more than 15 rows
+  // whatever the lane sends.
+  `VY_ASSERT(a_no_overflow, !overflow)
+  `VY_ASSERT(a_fifo_never_full, !fifo_full)
   `VY_ASSERT(a_pop_only_head, align_i.pop |-> rx_o.head_valid)
   `VY_ASSERT(a_pop_or_drop, !(align_i.pop && align_i.drop))
   `VY_ASSERT(a_rows_in_order,

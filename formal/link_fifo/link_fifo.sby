@@ -1,0 +1,32 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_link_pkg.sv vy_link_fifo.sv vy_link_rx.sv vy_link_lane.sv vy_link_lock.sv vy_link_store.sv vy_aligner.sv vy_link_fifo_formal.sv --top vy_link_fifo_formal
+hierarchy -top vy_link_fifo_formal
+proc
+flatten
+setundef -undriven -anyseq
+prep -top vy_link_fifo_formal
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/link/vy_link_pkg.sv
+../../rtl/link/vy_link_fifo.sv
+../../rtl/link/vy_link_rx.sv
+../../rtl/link/vy_link_lane.sv
+../../rtl/link/vy_aligner.sv
+../aligner/vy_link_lock.sv
+../aligner/vy_link_store.sv
+vy_link_fifo_formal.sv
