@@ -74,8 +74,10 @@ Commit
 
 We count the events in flight per bank with a 2-bit counter. The count rises
 when ``release_ctl_i`` shows row 0 of an event naming that bank and falls at
-the decision of an event naming it. At most two events are in flight, and an
-assertion checks that bound and that no count underflows.
+the decision of an event naming it. At most two events are in flight, so the
+count never reaches 3 and needs neither saturation nor wrap. Assertions check
+that bound and that no count underflows, and a formal proof shows it (see
+*Counter proofs*).
 
 A ``COMMIT`` write sets ``pending``. The copy is decided in a clock in which
 ``pending`` is set, the inactive bank has no event in flight and no event
@@ -110,6 +112,9 @@ Counters
 All statistics inputs (``link_stats_i``, ``cond_stats_i``, the decision and
 ``dropped_i``) pass one register before the counters, so a counter update is
 one add from a flop. Lane counters are 16 bits (180 of them), the rest 32 bits.
+The widths are parameters of ``vy_ctrl`` and ``vy_ctrl_counters``
+(``LANE_COUNT_W``, ``EVENT_COUNT_W``, and ``STEP_W`` for the carry chunk) with
+these values as defaults, so that the proofs can run them small.
 The clear pulse is registered from the ``COUNTER_CLEAR`` write and has priority
 over every increment in its clock.
 
@@ -121,6 +126,52 @@ the high half, and saturate on the carry out of the high half.
 
 The lane counters are read through a view padded to 64 lanes by 8 kinds, so a
 read index never runs past the array.
+
+Under assertions every counter is compared, one clock later, with a plain
+saturating count of its statistic (``a_lane_count``, ``a_tower_count``,
+``a_veto_count``, ``a_fired_count``, ``a_item_accepted_count``,
+``a_decided_count``, ``a_accepted_count``, ``a_dropped_count``), which also
+states that the clear wins over a count in its clock. ``SPY_ADDR`` advances
+by one after each ``SPY_DATA`` read and wraps from 4,095 to 0
+(``a_spy_addr_advance``, ``a_spy_addr_held``).
+
+Counter proofs
+~~~~~~~~~~~~~~
+
+A counter of the product cannot be brought to its limit in simulation, so the
+limits are shown by proofs in ``formal/counters``, run by ``make formal``.
+Each harness states its properties as immediate assertions, the form the proof
+tools read, and the same properties stand as concurrent assertions in the RTL.
+
+===================  ======================================  ============================  ==========================
+proof                design and size                         property                      result
+===================  ======================================  ============================  ==========================
+``counters.sby``     ``vy_ctrl_counters`` with lane          every counter equals the      k-induction, k = 2, pass;
+                     counters of 4 bits, the others of       plain saturating count of     cover reaches each kind
+                     6 bits, carry chunks of 2 bits          its statistic one clock       at its limit with a count
+                                                             later, clear first            (steps 3 to 65)
+``spy_addr.sby``     ``vy_ctrl`` at full size, counters      ``SPY_ADDR`` steps by one     k-induction, k = 2, pass;
+                     of 2 bits                               after a read, wraps from      cover reaches the wrap
+                                                             4,095 to 0, else holds        (step 10)
+``inflight.sby``     ``vy_ctrl_stage`` at full size,         the count per bank equals     k-induction, k = 3, pass;
+                     releases at least 81 clocks apart,      the events in flight, never   cover reaches two events
+                     each decided 102 clocks later           above 2 in all, never 3       in flight (step 83)
+===================  ======================================  ============================  ==========================
+
+A proof by k-induction holds for every depth. The three files took about 9
+minutes together on a loaded machine, most of it in the counter proof and
+the in-flight cover.
+
+We take the counter proof at small widths to stand for the product widths,
+because the same code builds the increment from chunks at any width and the
+tower add keeps its split into a low and a high half with the carry between
+them. At the product widths the concurrent assertions compare every counter
+with its reference in every simulation, below the limit.
+The in-flight proof takes the event timing of the specification as an
+assumption: a release at least 81 clocks after the one before, with the
+active bank of its row 0 clock or the clock before, and its decision 102
+clocks after it with the same bank. Under it the copy of a commit also never
+meets a bank with an event in flight.
 
 Record output
 -------------
@@ -197,6 +248,8 @@ assertion                      checks
 ``a_no_write_while_pending``   no staging write under a pending commit
 ``a_no_underflow``             an event decision matches an event in flight
 ``a_no_overflow``              no more events in flight than the counter holds
+``a_lane_count`` and others    every counter follows its plain saturating count
+``a_spy_addr_advance``         ``SPY_ADDR`` steps by one and wraps from 4,095 to 0
 ``a_copy_only_free_bank``      the copy target has no event in flight
 ``a_start_uses_active``        an event starts with the active bank
 ``a_stream_held``              AXI4-Stream payload stable while not accepted

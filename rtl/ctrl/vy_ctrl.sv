@@ -4,7 +4,10 @@
 module vy_ctrl
   import vy_pkg::*;
   import vy_reg_pkg::*;
-(
+#(
+    parameter int unsigned LANE_COUNT_W  = LANE_ERR_W,
+    parameter int unsigned EVENT_COUNT_W = 32
+) (
     input logic clk_i,
     // Assertions sample the reset in their disable condition, no logic does.
     /* verilator lint_off SYNCASYNCNET */
@@ -198,6 +201,9 @@ module vy_ctrl
   logic  spy_arm_q;
   logic  spy_mode_q;
   bcid_t spy_bcid_q;
+  logic  spy_addr_write;
+
+  assign spy_addr_write = ctrl_write && (ctrl_addr == REG_SPY_ADDR);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,7 +220,7 @@ module vy_ctrl
       if (ctrl_write && ctrl_addr == REG_SPY_BCID) begin
         spy_bcid_q <= (spy_bcid_q & ~wmask[BCID_W-1:0]) | (wdata[BCID_W-1:0] & wmask[BCID_W-1:0]);
       end
-      if (ctrl_write && ctrl_addr == REG_SPY_ADDR) begin
+      if (spy_addr_write) begin
         spy_addr_q <= (spy_addr_q & ~wmask[SPY_ADDR_W-1:0]) |
             (wdata[SPY_ADDR_W-1:0] & wmask[SPY_ADDR_W-1:0]);
       end else if (spy_advance) begin
@@ -304,7 +310,10 @@ module vy_ctrl
   assign active_bank_o = active_bank;
 
   // COUNTERS
-  vy_ctrl_counters u_counters (
+  vy_ctrl_counters #(
+      .LANE_COUNT_W (LANE_COUNT_W),
+      .EVENT_COUNT_W(EVENT_COUNT_W)
+  ) u_counters (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (counter_clear_q),
@@ -322,6 +331,16 @@ module vy_ctrl
   `VY_ASSERT(a_hot_clear_one_clock, hot_clear_o |=> !hot_clear_o)
   `VY_ASSERT(a_spy_arm_one_clock, spy_arm_o |=> !spy_arm_o)
   `VY_ASSERT(a_commit_not_pending, commit |-> !commit_pending)
+`ifdef VY_ASSERTIONS_ON
+  // SPY_ADDR wraps from 4,095 to 0
+  logic [SPY_ADDR_W-1:0] spy_addr_wrap;
+
+  assign spy_addr_wrap = (spy_addr_q == SPY_ADDR_W'(4095)) ? '0 : spy_addr_q + 1'b1;
+
+  `VY_ASSERT(a_spy_addr_advance,
+             spy_advance && !spy_addr_write |=> spy_addr_q == $past(spy_addr_wrap))
+  `VY_ASSERT(a_spy_addr_held, !spy_advance && !spy_addr_write |=> $stable(spy_addr_q))
+`endif
   `VY_ASSERT_KNOWN(a_outputs_known, {run_o, resync_o, lane_enable_o, slot_o, orbit_o, active_bank_o
                    })
 

@@ -4,7 +4,11 @@
 module vy_ctrl_counters
   import vy_pkg::*;
   import vy_reg_pkg::*;
-(
+#(
+    parameter int unsigned LANE_COUNT_W = LANE_ERR_W,
+    parameter int unsigned EVENT_COUNT_W = 32,
+    parameter int unsigned STEP_W = 8  // carry chunk of an increment
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -27,35 +31,54 @@ module vy_ctrl_counters
   localparam int unsigned TOWER_MASKS_SET = 2;
   localparam int unsigned TOWER_MASKS_RELEASED = 3;
 
-  // Counters step in bytes whose carry in is the AND of the bytes below. An
-  // area-driven build otherwise turns the increment into one ripple chain as
-  // long as the counter, which misses the clock at 32 bits.
-  function automatic logic [LANE_ERR_W-1:0] sat_inc16(input logic [LANE_ERR_W-1:0] count);
-    logic [LANE_ERR_W-1:0] next;
-    next[7:0]  = count[7:0] + 1'b1;
-    next[15:8] = count[15:8] + 8'(&count[7:0]);
-    return (&count) ? count : next;
+  localparam int unsigned LANE_STEPS = (LANE_COUNT_W + STEP_W - 1) / STEP_W;
+  localparam int unsigned EVENT_STEPS = (EVENT_COUNT_W + STEP_W - 1) / STEP_W;
+  localparam int unsigned LOW_W = EVENT_COUNT_W / 2;
+  localparam int unsigned HIGH_W = EVENT_COUNT_W - LOW_W;
+  localparam int unsigned LOW_SUM_W = ((LOW_W > ZS_COUNT_W) ? LOW_W : ZS_COUNT_W) + 1;
+  localparam int unsigned CARRY_W = LOW_SUM_W - LOW_W;
+  localparam int unsigned HIGH_SUM_W = ((HIGH_W > CARRY_W) ? HIGH_W : CARRY_W) + 1;
+
+  typedef logic [LANE_COUNT_W-1:0] lane_count_t;
+  typedef logic [EVENT_COUNT_W-1:0] event_count_t;
+
+  // Counters step in bytes (STEP_W bits) whose carry in is the AND of the
+  // bytes below. An area-driven build otherwise turns the increment into one
+  // ripple chain as long as the counter, which misses the clock at 32 bits.
+  function automatic lane_count_t sat_inc_lane(input lane_count_t count);
+    logic [LANE_STEPS*STEP_W-1:0] wide;
+    logic [LANE_STEPS*STEP_W-1:0] next;
+    logic carry;
+    wide  = (LANE_STEPS * STEP_W)'(count);
+    carry = 1'b1;
+    for (int b = 0; b < LANE_STEPS; b++) begin
+      next[STEP_W*b+:STEP_W] = wide[STEP_W*b+:STEP_W] + STEP_W'(carry);
+      carry = carry & (&wide[STEP_W*b+:STEP_W]);
+    end
+    return (&count) ? count : LANE_COUNT_W'(next);
   endfunction
 
-  function automatic logic [31:0] sat_inc32(input logic [31:0] count);
-    logic [31:0] next;
+  function automatic event_count_t sat_inc(input event_count_t count);
+    logic [EVENT_STEPS*STEP_W-1:0] wide;
+    logic [EVENT_STEPS*STEP_W-1:0] next;
     logic carry;
+    wide  = (EVENT_STEPS * STEP_W)'(count);
     carry = 1'b1;
-    for (int b = 0; b < 4; b++) begin
-      next[8*b+:8] = count[8*b+:8] + 8'(carry);
-      carry = carry & (&count[8*b+:8]);
+    for (int b = 0; b < EVENT_STEPS; b++) begin
+      next[STEP_W*b+:STEP_W] = wide[STEP_W*b+:STEP_W] + STEP_W'(carry);
+      carry = carry & (&wide[STEP_W*b+:STEP_W]);
     end
-    return (&count) ? count : next;
+    return (&count) ? count : EVENT_COUNT_W'(next);
   endfunction
 
   // The amount is added to the low half, and the high half takes the carry.
-  function automatic logic [31:0] sat_add32(input logic [31:0] count,
-                                            input logic [ZS_COUNT_W-1:0] amount);
-    logic [16:0] low;
-    logic [16:0] high;
-    low  = {1'b0, count[15:0]} + 17'(amount);
-    high = {1'b0, count[31:16]} + 17'(low[16]);
-    return high[16] ? '1 : {high[15:0], low[15:0]};
+  function automatic event_count_t sat_add(input event_count_t count,
+                                           input logic [ZS_COUNT_W-1:0] amount);
+    logic [ LOW_SUM_W-1:0] low;
+    logic [HIGH_SUM_W-1:0] high;
+    low  = LOW_SUM_W'(count[LOW_W-1:0]) + LOW_SUM_W'(amount);
+    high = HIGH_SUM_W'(count[EVENT_COUNT_W-1:LOW_W]) + HIGH_SUM_W'(low[LOW_SUM_W-1:LOW_W]);
+    return (high >> HIGH_W) != '0 ? '1 : {high[HIGH_W-1:0], low[LOW_W-1:0]};
   endfunction
 
   // The event tag of a decision is not counted.
@@ -100,7 +123,7 @@ module vy_ctrl_counters
   end
 
   // LANE ERRORS
-  logic [N_LANES-1:0][N_ERR_KINDS-1:0][LANE_ERR_W-1:0] lane_err_q;
+  lane_count_t [N_LANES-1:0][N_ERR_KINDS-1:0] lane_err_q;
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane
     for (genvar k = 0; k < N_ERR_KINDS; k++) begin : g_kind
@@ -115,7 +138,7 @@ module vy_ctrl_counters
         end else if (clear_i) begin
           lane_err_q[l][k] <= '0;
         end else if (hit) begin
-          lane_err_q[l][k] <= sat_inc16(lane_err_q[l][k]);
+          lane_err_q[l][k] <= sat_inc_lane(lane_err_q[l][k]);
         end
       end
     end
@@ -123,7 +146,7 @@ module vy_ctrl_counters
 
   // TOWER COUNTS
   logic [N_TOWER_COUNTS-1:0][ZS_COUNT_W-1:0] tower_amount;
-  logic [N_TOWER_COUNTS-1:0][31:0] tower_q;
+  event_count_t [N_TOWER_COUNTS-1:0] tower_q;
 
   assign tower_amount[TOWER_PARITY] = cond_q.parity_errors;
   assign tower_amount[TOWER_SATURATED] = cond_q.saturated;
@@ -137,16 +160,16 @@ module vy_ctrl_counters
       end else if (clear_i) begin
         tower_q[n] <= '0;
       end else if (cond_q.valid) begin
-        tower_q[n] <= sat_add32(tower_q[n], tower_amount[n]);
+        tower_q[n] <= sat_add(tower_q[n], tower_amount[n]);
       end
     end
   end
 
   // EVENTS
-  logic [31:0] decided_count_q;
-  logic [31:0] accepted_count_q;
-  logic [31:0] dropped_count_q;
-  logic [N_VETO_CAUSES-1:0][31:0] veto_count_q;
+  event_count_t decided_count_q;
+  event_count_t accepted_count_q;
+  event_count_t dropped_count_q;
+  event_count_t [N_VETO_CAUSES-1:0] veto_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,9 +181,9 @@ module vy_ctrl_counters
       accepted_count_q <= '0;
       dropped_count_q  <= '0;
     end else begin
-      if (decided_q) decided_count_q <= sat_inc32(decided_count_q);
-      if (accepted_q) accepted_count_q <= sat_inc32(accepted_count_q);
-      if (dropped_q) dropped_count_q <= sat_inc32(dropped_count_q);
+      if (decided_q) decided_count_q <= sat_inc(decided_count_q);
+      if (accepted_q) accepted_count_q <= sat_inc(accepted_count_q);
+      if (dropped_q) dropped_count_q <= sat_inc(dropped_count_q);
     end
   end
 
@@ -171,14 +194,14 @@ module vy_ctrl_counters
       end else if (clear_i) begin
         veto_count_q[c] <= '0;
       end else if (vetoed_q && veto_q[c]) begin
-        veto_count_q[c] <= sat_inc32(veto_count_q[c]);
+        veto_count_q[c] <= sat_inc(veto_count_q[c]);
       end
     end
   end
 
   // ITEMS
-  logic [N_ITEMS-1:0][31:0] fired_count_q;
-  logic [N_ITEMS-1:0][31:0] item_accepted_count_q;
+  event_count_t [N_ITEMS-1:0] fired_count_q;
+  event_count_t [N_ITEMS-1:0] item_accepted_count_q;
 
   for (genvar i = 0; i < N_ITEMS; i++) begin : g_item
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -189,8 +212,8 @@ module vy_ctrl_counters
         fired_count_q[i] <= '0;
         item_accepted_count_q[i] <= '0;
       end else begin
-        if (fired_q[i]) fired_count_q[i] <= sat_inc32(fired_count_q[i]);
-        if (item_accepted_q[i]) item_accepted_count_q[i] <= sat_inc32(item_accepted_count_q[i]);
+        if (fired_q[i]) fired_count_q[i] <= sat_inc(fired_count_q[i]);
+        if (item_accepted_q[i]) item_accepted_count_q[i] <= sat_inc(item_accepted_count_q[i]);
       end
     end
   end
@@ -199,8 +222,8 @@ module vy_ctrl_counters
   // Each counter group registers its word at the read strobe, and the group
   // is picked by the still stable index in the next clock, when the slave
   // takes the data.
-  logic [2**LANE_W-1:0][7:0][LANE_ERR_W-1:0] lane_err_view;
-  logic [LANE_ERR_W-1:0] lane_rdata_q;
+  lane_count_t [2**LANE_W-1:0][7:0] lane_err_view;
+  lane_count_t lane_rdata_q;
   logic [31:0] fired_rdata_q;
   logic [31:0] item_accepted_rdata_q;
   logic [31:0] event_rdata_d;
@@ -242,8 +265,8 @@ module vy_ctrl_counters
       event_rdata_q <= '0;
     end else if (read_i) begin
       lane_rdata_q <= lane_err_view[index_i[3+:LANE_W]][index_i[2:0]];
-      fired_rdata_q <= fired_count_q[index_i[4:0]];
-      item_accepted_rdata_q <= item_accepted_count_q[index_i[4:0]];
+      fired_rdata_q <= 32'(fired_count_q[index_i[4:0]]);
+      item_accepted_rdata_q <= 32'(item_accepted_count_q[index_i[4:0]]);
       event_rdata_q <= event_rdata_d;
     end
   end
@@ -261,6 +284,72 @@ module vy_ctrl_counters
   end
 
   // ASSERTIONS
+`ifdef VY_ASSERTIONS_ON
+  // Every counter against a plain saturating count of its statistic, one
+  // clock later. The clear wins over a count in the same clock.
+  localparam int unsigned REF_SUM_W = ((EVENT_COUNT_W > ZS_COUNT_W) ? EVENT_COUNT_W : ZS_COUNT_W) + 1;
+
+  function automatic lane_count_t lane_ref(input lane_count_t count, input logic clear,
+                                           input logic hit);
+    if (clear) return '0;
+    if (hit && count != '1) return count + 1'b1;
+    return count;
+  endfunction
+
+  function automatic event_count_t event_ref(input event_count_t count, input logic clear,
+                                             input logic hit);
+    if (clear) return '0;
+    if (hit && count != '1) return count + 1'b1;
+    return count;
+  endfunction
+
+  function automatic event_count_t tower_ref(input event_count_t count, input logic clear,
+                                             input logic valid,
+                                             input logic [ZS_COUNT_W-1:0] amount);
+    logic [REF_SUM_W-1:0] sum;
+    sum = REF_SUM_W'(count) + REF_SUM_W'(amount);
+    if (clear) return '0;
+    if (!valid) return count;
+    return (sum > REF_SUM_W'(event_count_t'('1))) ? '1 : EVENT_COUNT_W'(sum);
+  endfunction
+
+  for (genvar l = 0; l < N_LANES; l++) begin : g_lane_check
+    for (genvar k = 0; k < N_ERR_KINDS; k++) begin : g_kind_check
+      `VY_ASSERT(a_lane_count, lane_err_q[l][k] == $past(
+                 lane_ref(
+                     lane_err_q[l][k],
+                     clear_i,
+                     link_q.valid && (link_q.verdict[l] == 3'(k + VERDICT_LENGTH))
+                 )
+                 ))
+    end
+  end
+
+  for (genvar n = 0; n < N_TOWER_COUNTS; n++) begin : g_tower_check
+    `VY_ASSERT(a_tower_count, tower_q[n] == $past(
+               tower_ref(tower_q[n], clear_i, cond_q.valid, tower_amount[n])))
+  end
+
+  for (genvar c = 0; c < N_VETO_CAUSES; c++) begin : g_veto_check
+    `VY_ASSERT(a_veto_count, veto_count_q[c] == $past(
+               event_ref(veto_count_q[c], clear_i, vetoed_q && veto_q[c])))
+  end
+
+  for (genvar i = 0; i < N_ITEMS; i++) begin : g_item_check
+    `VY_ASSERT(a_fired_count, fired_count_q[i] == $past(
+               event_ref(fired_count_q[i], clear_i, fired_q[i])))
+    `VY_ASSERT(a_item_accepted_count, item_accepted_count_q[i] == $past(
+               event_ref(item_accepted_count_q[i], clear_i, item_accepted_q[i])))
+  end
+
+  `VY_ASSERT(a_decided_count, decided_count_q == $past(event_ref(
+                                                           decided_count_q, clear_i, decided_q)))
+  `VY_ASSERT(a_accepted_count, accepted_count_q == $past(event_ref(accepted_count_q, clear_i,
+                                                                   accepted_q)))
+  `VY_ASSERT(a_dropped_count, dropped_count_q == $past(event_ref(
+                                                           dropped_count_q, clear_i, dropped_q)))
+`endif
+
   `VY_ASSERT(a_read_mapped, read_i |-> counter_mapped(index_i))
   `VY_ASSERT_KNOWN(a_stats_valid_known, {link_stats_i.valid, cond_stats_i.valid, dropped_i})
   `VY_COVER(c_clear_meets_event, clear_i && (decided_q || link_q.valid || cond_q.valid))

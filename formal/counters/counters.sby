@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 70
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_reg_pkg.sv vy_ctrl_counters.sv vy_ctrl_counters_formal.sv --top vy_ctrl_counters_formal
+hierarchy -top vy_ctrl_counters_formal
+proc
+flatten
+prep -top vy_ctrl_counters_formal
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/pkg/vy_reg_pkg.sv
+../../rtl/ctrl/vy_ctrl_counters.sv
+vy_ctrl_counters_formal.sv

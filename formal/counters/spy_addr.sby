@@ -1,0 +1,29 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_reg_pkg.sv vy_ctrl_apb.sv vy_ctrl_stage.sv vy_ctrl_counters.sv vy_ctrl.sv vy_ctrl_formal.sv --top vy_ctrl_formal
+hierarchy -top vy_ctrl_formal
+proc
+flatten
+prep -top vy_ctrl_formal
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/pkg/vy_reg_pkg.sv
+../../rtl/ctrl/vy_ctrl_apb.sv
+../../rtl/ctrl/vy_ctrl_stage.sv
+../../rtl/ctrl/vy_ctrl_counters.sv
+../../rtl/ctrl/vy_ctrl.sv
+vy_ctrl_formal.sv
