@@ -435,8 +435,14 @@ module vy_jet_calib
     assign exact  = sum_t'(et2_q[s]) * sum_t'(entry2_q[s].mult) + (offset << CALIB_SHIFT);
     assign rows   = {sum3_q[s] + carry3_q[s] + high_t'(low_carry3_q[s]), low3_q[s]};
 
-    `VY_ASSERT(a_carry_save_exact,
-               slot_valid3_q[s] |-> (rows == $past(cal_t'(exact >> CALIB_SHIFT))))
+    // The exact result is held in a checker register rather than taken with
+    // $past, which Verilator samples wrongly for this expression.
+    cal_t exact_q;
+    always_ff @(posedge clk_i) begin
+      exact_q <= cal_t'(exact >> CALIB_SHIFT);
+    end
+
+    `VY_ASSERT(a_carry_save_exact, slot_valid3_q[s] |-> (rows == exact_q))
   end
 `endif
 
