@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Draw mutant lines for one unit and append rows to the mutant table.
-# usage: draw.sh UNIT TEST COUNT FILE... (TEST is a dv/tests directory name)
+# usage: draw.sh UNIT TEST COUNT FILE... (TEST is a dv/tests directory name,
+# COUNT a number of rows or CONTROL:DATA)
 # Lines are drawn with shuf from a fixed seed, half from control lines and
 # half from data lines, and each gets the first operator of the fixed list
-# that applies to it.
+# that applies to it. COUNT rows are added, none on a line already drawn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -20,9 +21,18 @@ mkdir -p "$(dirname "$table")"
 candidates=$(mktemp)
 python3 scripts/mutants/candidates.py "$@" >"$candidates"
 
-half=$(( (count + 1) / 2 ))
+# The whole shuffled lists go to the table script, which skips lines that
+# are in the table already and stops when each half is full.
+# COUNT may also be given as CONTROL:DATA, for a draw that replaces retired
+# rows of one kind.
+if [[ $count == *:* ]]; then
+  half=${count%%:*}
+  count=$(( half + ${count##*:} ))
+else
+  half=$(( (count + 1) / 2 ))
+fi
 {
-  grep '^control' "$candidates" | shuf --random-source="$seed_file" | head -n "$half"
-  grep '^data' "$candidates" | shuf --random-source="$seed_file" | head -n $(( count - half ))
-} | python3 scripts/mutants/append.py "$table" "$unit" "$test"
+  grep '^control' "$candidates" | shuf --random-source="$seed_file" || true
+  grep '^data' "$candidates" | shuf --random-source="$seed_file" || true
+} | python3 scripts/mutants/append.py "$table" "$unit" "$test" "$half" $(( count - half ))
 rm -f "$candidates"

@@ -92,15 +92,25 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.csv"))
     parser.add_argument("--units", nargs="*")
+    parser.add_argument("--ids", nargs="*", help="run only these rows of the table")
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--report", default=str(ROOT / "build" / "mutants" / "report.csv"))
+    parser.add_argument("--report")
     parser.add_argument("--waivers", default=str(ROOT / "dv" / "mutants" / "waivers.csv"))
     parser.add_argument("--equivalence", default=str(ROOT / "dv" / "mutants" / "equivalence.csv"))
     args = parser.parse_args()
+    build_root = Path(args.build).resolve()
+    report = Path(args.report) if args.report else build_root / "report.csv"
 
     with open(args.table) as handle:
-        rows = [r for r in csv.DictReader(handle) if not args.units or r["unit"] in args.units]
+        rows = [r for r in csv.DictReader(handle)
+                if (not args.units or r["unit"] in args.units)
+                and (not args.ids or r["id"] in args.ids)]
+    if args.ids and len(rows) != len(set(args.ids)):
+        print("FAIL: ids not in the table: "
+              + ", ".join(sorted(set(args.ids) - {r["id"] for r in rows})))
+        return 1
     if not rows:
         print("FAIL: no mutant selected")
         return 1
@@ -111,7 +121,7 @@ def main():
 
     # A mutant can only be killed by a test that passes on the design itself.
     def baseline(test):
-        work = ROOT / "build" / "mutants" / ("base_" + test.replace("/", "_"))
+        work = build_root / ("base_" + test.replace("/", "_"))
         if work.exists():
             shutil.rmtree(work)
         work.mkdir(parents=True)
@@ -130,7 +140,7 @@ def main():
         return 1
 
     def one(row):
-        work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
+        work = build_root / f"m{int(row['id']):03d}"
         outcome = prepare(row, work) or classify(work, row["test"], args.timeout)
         if outcome == "survived" and row["id"] in proofs:
             outcome = prove(row, work, proofs[row["id"]], args.jobs)
@@ -141,8 +151,8 @@ def main():
         for row, outcome in pool.map(one, rows):
             results.append((row, outcome))
             print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome}", flush=True)
-    Path(args.report).parent.mkdir(parents=True, exist_ok=True)
-    with open(args.report, "w", newline="") as handle:
+    report.parent.mkdir(parents=True, exist_ok=True)
+    with open(report, "w", newline="") as handle:
         writer = csv.writer(handle)
         writer.writerow(["id", "unit", "outcome"])
         for row, outcome in results:
