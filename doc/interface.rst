@@ -50,7 +50,9 @@ The frame, header and tower word formats, the CRC, and the receiver rules for
 length and header errors are those of *Veery-L1T functional specification*,
 section *Lanes and frames*. The timing that a lane must meet to be on time is
 in its section *Event timebase*. Every receiver holds ``tready`` high outside
-reset, so a lane never sees backpressure.
+reset, so a lane never sees backpressure. A lane that breaks the protocol
+changes only its own verdict, and only in the events its words reach (see the
+specification's section *Broken lanes*).
 
 Decision
 --------
@@ -225,6 +227,24 @@ The tower counters add the per-event figures of the conditioner. A veto
 counter counts a decision that has at least one fired item and no accept,
 once in every cause bit that is set in it.
 
+Every counter group takes the figures of an event whole, in one clock of a
+fixed range of that event's phases:
+
+=================================================  ==========================  ==========
+counters                                           figures of the event        phases
+=================================================  ==========================  ==========
+``LANE_ERR`` (0x0400 to 0x08FC)                    lane verdicts               72 to 80
+tower counters (0x0900 to 0x090C)                  conditioning                129 to 160
+decision counters (0x0910, 0x0914, 0x0920 on)      decision                    175 to 178
+``RECORDS_DROPPED`` (0x0918)                       room check of its record    176 to 180
+=================================================  ==========================  ==========
+
+A ``COUNTER_CLEAR`` that completes by the first phase of a range therefore
+leaves the event's figures counted in that group, and one that completes after
+the last phase clears them. One that completes inside the range does either,
+for the whole group. With events in flight a clear can so split one event
+between groups, for example clear its lane errors and count its decision.
+
 Staging settings
 ~~~~~~~~~~~~~~~~
 
@@ -388,7 +408,8 @@ decision freeing a bank and commit copy        the copy is made no earlier than 
 read of a staging register while pending       returns the staging value, without waiting
 counter increment and ``COUNTER_CLEAR``        the clear wins. Statistics that reach the counter ports before the
                                                clock in which ``pready_o`` completes the clear are cleared, those
-                                               of that clock and later are counted.
+                                               of that clock and later are counted. The phases at which an
+                                               event's figures arrive are in *Counters*.
 counter increment at the largest value         the counter holds its largest value
 table write and an event reading that entry    order free: the event sees the old or the new content
 table read and an event updating that entry    order free: the read returns the content before or after the update
@@ -397,10 +418,18 @@ table read and an event updating that entry    order free: the read returns the 
                                                every count and mask bit, and an event already being conditioned
                                                updates as usual.
 ``HOT_CLEAR`` twice before an event            the clears merge into one
-``SPY_DATA`` read and a capture in progress    order free: the word is old or new content (see the specification)
+``SPY_DATA`` read and a capture in progress    the word of a row is the previous capture's until that row is
+                                               stored and the new one's after it. The verdict and tag words are
+                                               old or new until ``CAPTURED`` sets (see the specification).
+``SPY_DATA`` read while armed, before capture  the previous capture, since arming does not clear the buffer
 ``SPY_ADDR`` write and its advance             cannot meet: both come from APB transfers, which are serial
 ``RESYNC`` or ``RUN`` clear and an event       every event already started is released and decided (see the
                                                specification's section *Lock*)
+``RESYNC`` during a search                     the search restarts with its records dropped, ``SEARCHING``
+                                               stays set (see the specification's section *Lock*)
+``SLOT`` or lane enable write while locked     the lock is kept. Each event takes both at its phase 72, so a
+                                               write by phase 70 applies to the event and one from phase 73 on
+                                               to the next (see the specification's section *Lock*)
 live register write and an event in flight     the new value is out from the clock in which the write completes.
                                                Units take it where the specification says.
 two decisions and one free slot                the first record takes the slot, the second is dropped

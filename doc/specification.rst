@@ -96,9 +96,10 @@ to the next ``tlast``.
 
 Row words enter a 16-word skew FIFO two clocks after they reach the lane
 input. A push into a full FIFO is an overflow, and the frame is zeroed. A push
-in the same clock as a pop is not an overflow. Under the frame assignment rule
-below a lane holds at most 15 rows, so the overflow verdict guards the logic
-and no legal lane traffic reaches it.
+in the same clock as a pop is not an overflow. Only rows of an event's frame
+enter the FIFO, and none after the lane is late, so under the frame assignment
+rule below a lane holds at most 15 rows whatever it sends. The overflow verdict
+guards the logic, and no lane traffic, legal or broken, reaches it.
 
 A header with a wrong marker still has its frame length checked, so such a
 frame gets the length verdict when its length is wrong and the header verdict
@@ -149,7 +150,18 @@ Clearing ``RUN`` or writing ``RESYNC`` takes effect at the next phase 0: no
 new event starts, and every event already started is assembled, released and
 decided. After the release of the last event ends, the aligner is idle
 (``RUN`` clear) or searches again (``RESYNC`` with ``RUN`` set). During a
-search, clearing ``RUN`` stops it at once and ``RESYNC`` restarts it.
+search, clearing ``RUN`` stops it at once. ``RESYNC`` during a search, up to
+phase 0 of the first event, drops every record taken so far and starts the
+search again at step 1, with ``q`` at 0 after the same delay as a search
+that ``RUN`` starts. ``searching`` stays high across the restart.
+
+The lane enables and ``SLOT`` may change while locked. The lock and the
+timebase are kept, and each event takes both at its phase 72 for all of its
+lane verdicts. A write that completes by phase 70 of an event applies to that
+event, one that completes from phase 73 on applies from the next event, and
+one in between applies to one of the two. A lane enabled while its frame is
+arriving gets the verdict that the frame earns, because the receivers follow
+the frames of disabled lanes too.
 
 Alignment and lane verdicts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -176,19 +188,54 @@ code   verdict     condition
                    complete by phase 72
 =====  ==========  ================================================================
 
+The order of the table holds whatever the order in which the conditions
+arise, so a frame whose rows were late and that shows a length error by phase
+69 has the length verdict.
+
 A frame is complete when its trailer reaches the lane input by phase 69. Only
 what reaches the lane input by phase 69 counts: a length error shown by a word
 that arrives later (an early ``tlast`` or word 57 without it) leaves the frame
-incomplete, so the lane is late, unless its header was already wrong. The
-event's frame of a lane is the first frame whose header arrives from phase
--2 on. A frame whose header arrives more than 2 clocks early belongs to the
-previous event, so it is discarded as excess and the lane is late for the
-event.
+incomplete, so the lane is late, unless its header was already wrong. A
+header that arrives after phase 69 does not count either, so its frame makes
+the lane late whatever the header holds. The event's frame of a lane is the
+first frame whose header arrives from phase -2 on. A frame whose header
+arrives more than 2 clocks early belongs to the previous event, so it is
+discarded as excess and the lane is late for the event. Every frame that is
+not the event's frame of some event is excess. It is discarded whole, and its
+errors count in no verdict and no counter, so an event whose own frame is
+good stays good when a second frame follows it in its window.
 
 From phase 73 the aligner releases rows 0 to 55, one per clock, with the
 towers of every lane whose verdict is not good forced to zero. Each event
 carries a tag: the expected crossing ID, a 16-bit event number that counts
-released events from reset, and the settings bank.
+released events from reset and wraps from 65,535 to 0, and the settings
+bank.
+
+Broken lanes
+~~~~~~~~~~~~
+
+A lane that breaks the protocol, as a failing SerDes does, is judged by the
+same rules. Examples are ``tvalid`` held high with random words, frames back
+to back, an over-long frame, two frames in one event and ``tlast`` missing for
+many words. The receiver splits the words into frames, the frame assignment
+rule gives each event at most one of them, and the verdict table judges that
+frame alone. Once the lock is taken, such a lane changes only its own
+verdict. The verdicts and towers of the other lanes, the crossing IDs, the
+event numbers and the timing of every event stay as they would be without it.
+During a search its headers count by the lock rules like those of any lane.
+
+A stretch of broken words touches every event whose window, from phase -2 to
+phase 78, one of its words reaches, and also the next event when the stretch
+ends without ``tlast``. The lane's verdict can differ from that of clean
+traffic only in touched events. A touched event can still be good, when its
+own frame is clean and on time and the broken words in its window form excess
+frames.
+
+The lane is good again in the first event whose frame is clean and on time
+and follows a word with ``tlast``, because only then is its first word taken
+as a header. After a stretch that ends without ``tlast`` the first clean frame
+is taken into the broken frame or its discard and is lost, so the lane is late
+in that event and good from the next one.
 
 Event quality word
 ~~~~~~~~~~~~~~~~~~
@@ -478,33 +525,33 @@ accept bit, the crossing ID and the fired items.
 Every event also gives one jet record of 47 words of 64 bits on the jet output
 stream, ``tlast`` on the last word:
 
-=======  ==========  ===========================================================
-word     bits        field
-=======  ==========  ===========================================================
-0        63:56       marker ``0xA5``
-0        55:44       crossing ID
-0        43:28       event number
-0        27          a record was dropped since the previous record
-0        26          accept
-1        63:48       quality flags
-1        35:0        quality lane bits
-2 to 7   31:0        jet ``2(w-2)``
-2 to 7   63:32       jet ``2(w-2)+1``
-8        19:0        HT
-8        52:32       MHT_X
-9        20:0        MHT_Y
-10       40:0        MHT2
-11       23:0        maximum m² code
-11       27:24       HT_PASS
-11       31:28       MHT_PASS
-11       63:32       fired items
-12       55:0        window counts, window ``n`` in bits ``7n+6:7n``
-13       31:0        eligible items
-13       32          accept
-13       36:33       veto causes (busy, rule, global, no eligible item)
-14 to 46 31:0        pair ``2(w-14)``: dEta in 29:24, code in 23:0
-14 to 46 63:32       pair ``2(w-14)+1``, same layout
-=======  ==========  ===========================================================
+========  ==========  ===========================================================
+word      bits        field
+========  ==========  ===========================================================
+0         63:56       marker ``0xA5``
+0         55:44       crossing ID
+0         43:28       event number
+0         27          a record was dropped since the previous record
+0         26          accept
+1         63:48       quality flags
+1         35:0        quality lane bits
+2 to 7    31:0        jet ``2(w-2)``
+2 to 7    63:32       jet ``2(w-2)+1``
+8         19:0        HT
+8         52:32       MHT_X
+9         20:0        MHT_Y
+10        40:0        MHT2
+11        23:0        maximum m² code
+11        27:24       HT_PASS
+11        31:28       MHT_PASS
+11        63:32       fired items
+12        55:0        window counts, window ``n`` in bits ``7n+6:7n``
+13        31:0        eligible items
+13        32          accept
+13        36:33       veto causes (busy, rule, global, no eligible item)
+14 to 46  31:0        pair ``2(w-14)``: dEta in 29:24, code in 23:0
+14 to 46  63:32       pair ``2(w-14)+1``, same layout
+========  ==========  ===========================================================
 
 A jet is 32 bits: valid (31), saturation (30), row (29:24), phi (22:16) and
 ET (15:0). Unused bits are zero.
@@ -543,9 +590,15 @@ address            content
 
 Other addresses read zero. ``SPY_ADDR`` wraps from 4,095 to 0, and reads of
 the buffer do not wait for ``INIT_DONE``. Reads are served between the rows of events, so a
-read can wait up to one event. Reading while the buffer is armed returns the
-old capture or parts of the new one, so software reads after ``CAPTURED``
-sets and before it arms again.
+read can wait up to one event.
+
+Arming does not clear the buffer. While it is armed, a read returns the
+previous capture until the captured event starts its release. During that
+release a word of row ``r`` is the previous or the new one, and the new one
+once row ``r`` is stored. The verdict and tag words change at some point of
+that release. From the clock in which ``CAPTURED`` sets every word is the
+new capture's. The rows, verdicts and tag read before the first capture
+after reset are not defined, so software reads after ``CAPTURED`` sets.
 
 Settings
 --------

@@ -20,10 +20,9 @@ WINDOW_B = 162
 RECORD_END = 324
 START_MIN = 405
 
-# A frame is complete when its trailer arrives by phase 69. A length error found
-# between phases 70 and 72 may or may not reach the verdict, so stimulus keeps out.
+# Only what reaches the lane input by phase 69 counts: the header, a length error
+# and the trailer alike.
 COMPLETE_BY = 69
-LENGTH_SURE = 73
 
 
 class Ambiguous(Exception):
@@ -108,16 +107,8 @@ def frame_valid_for_lock(frame, slot):
             and h["marker"] == HEADER_MARKER and h["lane"] == frame.lane and h["slot"] == slot)
 
 
-def _after(clock, start, first, last):
-    """Phase of clock relative to start, classified against a sure/ambiguous boundary."""
-    if clock is None:
-        return "never"
-    phase = clock - start
-    if phase <= first:
-        return "in"
-    if phase >= last:
-        return "out"
-    return "open"
+def _by_deadline(clock, phase0):
+    return clock is not None and clock - phase0 <= COMPLETE_BY
 
 
 def event_frame(frames, phase0):
@@ -153,21 +144,14 @@ def lane_verdict(frames, phase0, bcid, slot, enabled):
     frame = event_frame(frames, phase0)
     if frame is None:
         return LATE
-    header_seen = _after(frame.header_clock, phase0, PHASE_VERDICT - 1, PHASE_VERDICT + 1)
-    if header_seen == "open":
-        raise Ambiguous(f"lane {frame.lane}: header at phase {frame.header_clock - phase0}")
-    if header_seen == "out":
+    if not _by_deadline(frame.header_clock, phase0):
         return LATE
-    if frame.length_error:
-        found = _after(frame.end_clock, phase0, COMPLETE_BY, LENGTH_SURE)
-        if found == "open":
-            raise Ambiguous(f"lane {frame.lane}: length error at phase {frame.end_clock - phase0}")
-        if found == "in":
-            return LENGTH
-    ended = _after(frame.end_clock, phase0, COMPLETE_BY, COMPLETE_BY + 1)
+    ended = _by_deadline(frame.end_clock, phase0)
+    if frame.length_error and ended:
+        return LENGTH
     if not header_ok(frame, bcid, slot):
         return HEADER
-    if frame.complete and not frame.crc_ok and ended == "in":
+    if frame.complete and not frame.crc_ok and ended:
         return CRC
     if fifo_overflow(frame, phase0):
         return OVERFLOW
@@ -175,7 +159,7 @@ def lane_verdict(frames, phase0, bcid, slot, enabled):
         clock = frame.row_clock(row)
         if clock is None or clock + RX_DELAY > phase0 + PHASE_ROW0_DUE + row:
             return LATE
-    return GOOD if ended == "in" and frame.complete else LATE
+    return GOOD if ended and frame.complete else LATE
 
 
 def event_verdicts(lane_frames, phase0, bcid, slot, enable_mask):

@@ -328,3 +328,58 @@ def settings_from_staging(words):
         word = words[rule_reg(n)]
         rule.enable, rule.max_accepts, rule.window = word & 1, (word >> 8) & 0x1F, (word >> 16) & 0xFFF
     return s
+
+
+# COUNTING POINTS
+# Phase range of an event in which each counter group takes its figures, and
+# the outcome of a COUNTER_CLEAR that completes at a given clock.
+COUNT_PHASES = {
+    "lane": (72, 80),
+    "tower": (129, 160),
+    "decision": (175, 178),
+    "drop": (176, 180),
+}
+
+
+def counter_group(addr):
+    if 0x0400 <= addr < 0x0900:
+        return "lane"
+    if addr in (PARITY_ERRORS, SATURATED_TOWERS, MASKS_SET, MASKS_RELEASED):
+        return "tower"
+    if addr == RECORDS_DROPPED:
+        return "drop"
+    if addr in (EVENTS_DECIDED, EVENTS_ACCEPTED) or 0x0920 <= addr < 0x0B00:
+        return "decision"
+    raise ValueError(f"{addr:#06x} is not a counter")
+
+
+def counted_after_clear(phase0, clear_clock, group):
+    """True when an event with phase 0 at phase0 stays counted in the group after a clear
+    that completes at clear_clock, False when the clear removes it, None when either may happen."""
+    first, last = COUNT_PHASES[group]
+    if clear_clock <= phase0 + first:
+        return True
+    if clear_clock > phase0 + last:
+        return False
+    return None
+
+
+# LIVE LANE SETTINGS
+# LANE_ENABLE and SLOT are taken by each event at its phase 72. A write that
+# completes by phase 70 applies to the event, one from phase 73 on to the next.
+LIVE_TAKE_SURE = 70
+LIVE_TAKE_LATE = 73
+
+
+def live_values(writes, phase0, initial):
+    """Values a live register may hold for the event with phase 0 at phase0.
+
+    writes holds (clock at which the write completed, value) in order.
+    """
+    def value_at(clock):
+        value = initial
+        for done, new in writes:
+            if done <= clock:
+                value = new
+        return value
+    return {value_at(phase0 + clock) for clock in range(LIVE_TAKE_SURE, LIVE_TAKE_LATE)}

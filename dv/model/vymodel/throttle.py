@@ -7,6 +7,16 @@ VETO_RULE = 1
 VETO_GLOBAL = 2
 VETO_NO_ITEM = 3
 
+# DAQ busy counts at the level it had in the clock three before the decision
+# pulse (phase 172), which the rising edge ending that clock samples into the
+# synchronizer.
+BUSY_SAMPLE_LEAD = 3
+
+
+def sampled_busy(level_in_clock, decision_clock):
+    """Busy as the decision at decision_clock uses it, from level_in_clock(clock) -> 0 or 1."""
+    return bool(level_in_clock(decision_clock - BUSY_SAMPLE_LEAD))
+
 
 @dataclass
 class Decision:
