@@ -3,7 +3,8 @@
 
 Each test directory under dv/tests holds a test.cfg of key=value lines:
 toplevel, filelist (from the repository root), module, suites (comma list,
-for example ci,long) and optional seeds (comma list) and args.
+for example ci,long) and optional seeds (comma list), args and timeout (wall
+seconds of one run, 1,800 unless given).
 """
 import argparse
 import concurrent.futures
@@ -46,6 +47,8 @@ def jobs_for(suite, only):
 def run_job(name, seed, cfg, build_root):
     build = build_root / name.replace("/", "_") / f"seed{seed}"
     env = dict(os.environ, SEED=seed)
+    if "timeout" in cfg:
+        env["SIM_TIMEOUT"] = cfg["timeout"]
     env["PYTHONPATH"] = str(cfg_dir(name)) + (":" + env["PYTHONPATH"] if env.get("PYTHONPATH") else "")
     args = cfg.get("args", "").split()
     start = time.time()

@@ -485,3 +485,156 @@ async def test_random_traffic(dut):
     await tb.wait_idle()
     tb.check_segment(segment, cycle(), event_num)
     tb.finish()
+
+
+# RESYNC DURING A SEARCH
+class ResyncSearchBench(AlignBench):
+    """AlignBench that also follows searches restarted by RESYNC: a RESYNC while searching_o is
+    high restarts the search with q at 0 after the delay of the RUN start of the same run, and
+    searching_o must stay high from the pulse to that restart."""
+
+    def resync_restarts(self, start, end):
+        return [clock for clock in range(start, end)
+                if self.inputs.get(clock, {}).get("resync_i") and self.status.get(clock, (0, 0))[1]]
+
+    def run_delay(self, start, end):
+        first = super().search_starts(start, end)[0]
+        run_set = max(clock for clock in range(start, first + 1)
+                      if not (self.inputs[clock - 1]["run_i"] and self.inputs[clock - 1]["init_done_i"]))
+        return first - run_set
+
+    def search_starts(self, start, end):
+        starts = super().search_starts(start, end)
+        if not starts:
+            return starts
+        delay = self.run_delay(start, end)
+        self.restart_clocks = {pulse + delay: pulse for pulse in self.resync_restarts(start, end)}
+        return sorted(set(starts) | set(self.restart_clocks))
+
+    def _check_search_start(self, q0, start, last_release):
+        if q0 not in getattr(self, "restart_clocks", {}):
+            super()._check_search_start(q0, start, last_release)
+
+    def _check_cancel(self, q0, cancel, rise, end):
+        c = self.inputs.get(cancel)
+        if c is None or not c["run_i"] or not c["resync_i"]:
+            super()._check_cancel(q0, cancel, rise, end)
+            return
+        restart = next((q for q, pulse in self.restart_clocks.items() if pulse == cancel), None)
+        if rise is not None and rise <= restart:
+            self.error(f"search from {q0} restarted by RESYNC at {cancel}, but locked_o rises at {rise}")
+        low = [clock for clock in range(cancel, restart + 2) if self.status[clock] != (0, 1)]
+        if low:
+            self.error(f"RESYNC at {cancel} during the search from {q0}: locked/searching "
+                       f"{self.status[low[0]]} at clock {low[0]}, searching_o must stay high")
+        self.log.info(f"RESYNC at q {cancel - q0} of the search from {q0}, restart at {restart}")
+
+
+RESYNC_SEARCH_QS = list(range(10, 420, 23)) if LONG else [30, 100, 190, 280, 350]
+
+
+@cocotb.test()
+async def test_resync_during_search(dut):
+    """RESYNC at several points of a search (before window A, in A, in B, before the records close
+    and after the lock is decided): each restarts it with q at 0, searching_o stays high, and the
+    lock, the tags and the rows then follow the last restart."""
+    tb = ResyncSearchBench(dut, budget=EVENT_CLKS * 10 * len(RESYNC_SEARCH_QS) + 6000)
+    first = await start(tb, slot=3)
+    skews = spread_skews(tb.rng)
+    base = first + 20
+    count = 12 + 6 * len(RESYNC_SEARCH_QS)
+    tb.send(base, 2000, count, lambda k, lane: LaneFrame(skew=skews[lane]))
+    tb.set_at(base + 23, run_i=1)
+    q0 = await wait_status(tb, 1, 1, 100)
+    for q in RESYNC_SEARCH_QS:
+        pulse = q0 + q
+        tb.set_at(pulse, resync_i=1)
+        tb.set_at(pulse + 1, resync_i=0)
+        await tb.wait_clock(pulse + 2)
+        q0 = pulse + tb.run_delay(first, cycle())
+    await wait_status(tb, 0, 1, 1500)
+    await tb.wait_clock(base + EVENT_CLKS * (count - 2))
+    tb.set_now(run_i=0)
+    await tb.wait_idle()
+    tb.check_segment(first, cycle())
+    tb.expect_verdicts(lambda exp: [GOOD] * N_LANES if sender_event(base, exp) < count - 2 else None)
+    restarts = len(tb.restart_clocks)
+    assert restarts == len(RESYNC_SEARCH_QS), f"{restarts} restarts seen for {len(RESYNC_SEARCH_QS)} RESYNC pulses"
+    tb.finish()
+
+
+# LANE ENABLES AND SLOT WHILE LOCKED
+async def live_changes(tb, changes, slot_of=None, count=20):
+    """Lock on a skewed stream, then apply (sender event, phase, control, value) on exact clocks.
+    The bench takes lane_enable_i and slot_i of each event at its phase 72."""
+    first = await start(tb, slot=4)
+    skews = spread_skews(tb.rng)
+    skews = [max(s, 1) for s in skews]
+    skews[5] = 0
+    base = first + 20
+    for k in range(count):
+        # frames are built with the slot the senders use for that event
+        tb.controls["slot_i"] = slot_of(k) if slot_of else 4
+        tb.send(base + EVENT_CLKS * k, (700 + 9 * k) % 3564, 1, lambda _, lane: LaneFrame(skew=skews[lane]))
+    tb.controls["slot_i"] = 4
+    tb.set_at(base + 30, run_i=1)
+    await wait_status(tb, 0, 1, 1500)
+    row0 = await next_row0(tb)
+    assert (row0 - PHASE_RELEASE - base + 40) // EVENT_CLKS < changes[0][0], "lock too late"
+    for k, phase, name, value in changes:
+        tb.set_at(base + EVENT_CLKS * k + phase, **{name: value})
+    await tb.wait_clock(base + EVENT_CLKS * (count - 1) + 20)
+    tb.set_now(run_i=0)
+    await tb.wait_idle()
+    tb.check_segment(first, cycle())
+    assert len(tb.search_starts(first, cycle())) == 1, "the lock was not kept"
+    return base
+
+
+@cocotb.test()
+async def test_enable_while_locked(dut):
+    """lane_enable_i changed while locked on exact clocks: at phase 70 of an event it applies to
+    that event, at phase 73 to the next one, and every lane off for one event keeps the lock."""
+    all_lanes = (1 << N_LANES) - 1
+    changes = [
+        (8, 70, "lane_enable_i", all_lanes & ~(1 << 3)),      # lane 3 off for events 8 and 9
+        (9, 73, "lane_enable_i", all_lanes & ~(1 << 34)),     # lane 3 back, 34 off from event 10
+        (10, 74, "lane_enable_i", all_lanes),                 # lane 34 back from event 11
+        (11, 73, "lane_enable_i", 0),                         # every lane off for event 12
+        (12, 76, "lane_enable_i", all_lanes & ~(1 << 20)),    # lane 20 off for event 13
+        (13, 80, "lane_enable_i", all_lanes),
+    ]
+    tb = AlignBench(dut)
+    base = await live_changes(tb, changes)
+
+    def wanted(exp):
+        k = sender_event(base, exp)
+        if not 7 <= k <= 14:
+            return None
+        off = {8: {3}, 9: {3}, 10: {34}, 12: set(range(N_LANES)), 13: {20}}.get(k, set())
+        return [towers.DISABLED if lane in off else GOOD for lane in range(N_LANES)]
+    tb.expect_verdicts(wanted)
+    tb.finish()
+
+
+@cocotb.test()
+async def test_slot_while_locked(dut):
+    """slot_i changed while locked on exact clocks: at phase 40 of the event whose frames first
+    carry the new slot, at phase 70 and at phase 73 of an event, and at phase 5, among the
+    headers of skewed lanes. Each event takes slot_i at its phase 72 for every lane."""
+    changes = [
+        (8, 40, "slot_i", 9),      # the senders use 9 from event 8
+        (10, 73, "slot_i", 13),    # and 13 from event 11
+        (12, 70, "slot_i", 4),     # wrong slot for event 12
+        (13, 5, "slot_i", 13),     # right again for event 13, among its headers
+    ]
+    tb = AlignBench(dut)
+    base = await live_changes(tb, changes, slot_of=lambda k: 4 if k < 8 else (9 if k < 11 else 13))
+
+    def wanted(exp):
+        k = sender_event(base, exp)
+        if not 7 <= k <= 14:
+            return None
+        return [towers.HEADER if k == 12 else GOOD for _ in range(N_LANES)]
+    tb.expect_verdicts(wanted)
+    tb.finish()

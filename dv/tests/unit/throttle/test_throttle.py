@@ -3,7 +3,7 @@ from cocotb.triggers import RisingEdge, ReadOnly, Edge
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_tag, unpack_tag, unpack_decision,
                     pack_cond_event, Settings, pack_banks, Failures, long_run)
-from vymodel.throttle import Throttle
+from vymodel.throttle import Throttle, sampled_busy
 from vymodel.settings import GLOBAL_BUCKET, N_BUCKETS
 
 EVENT_CLKS = 81
@@ -290,4 +290,74 @@ async def reset_restarts_buckets(dut):
     seen = [index for index, accept, _ in bench.decisions if accept]
     dut._log.info(f"accepts at events {seen}")
     bench.fail.check(seen == [124, 324], f"accepts at {seen}, expected 124 and 124 events after the reset")
+    bench.fail.done()
+
+
+BUSY_SPAN = 5  # busy changes in every clock from 5 before to 5 after the decision
+
+
+async def busy_wave_event(bench, fired, levels_by_offset, before, after, zs_count=0, bank=0):
+    """One event with busy driven clock by clock: levels_by_offset maps an offset from the
+    decision clock (-5 to 5) to the level in that clock, before and after hold outside them."""
+    dut = bench.dut
+    tag = pack_tag(bench.r.getrandbits(12), bench.events & 0xFFFF, bank)
+    dut.cond_event_i.value = pack_cond_event(tag, 0, bench.r.getrandbits(36), zs_count)
+    dut.daq_busy_i.value = before
+    await skip(dut, BUSY_LEAD)
+    menu = cycle_now()
+    decision = menu + LAT_THROTTLE
+    levels = {}
+    for clock in range(menu, decision + BUSY_SPAN + 1):
+        if clock > menu:
+            await RisingEdge(dut.clk_i)
+        offset = clock - decision
+        level = levels_by_offset.get(offset, before if offset < -BUSY_SPAN else after)
+        dut.daq_busy_i.value = level
+        levels[clock] = level
+        if clock == menu:
+            dut.menu_valid_i.value = 1
+            dut.menu_tag_i.value = tag
+            dut.menu_fired_i.value = fired
+            busy = sampled_busy(lambda c: levels.get(c, before), decision)
+            ref = bench.model.event(fired, zs_count, busy, bench.banks[bank])
+            bench.expected[decision] = (tag, fired, ref, bench.events)
+            bench.events += 1
+        elif clock == menu + 1:
+            dut.menu_valid_i.value = 0
+            dut.menu_fired_i.value = bench.r.getrandbits(32)
+    await skip(dut, EVENT_CLKS - BUSY_LEAD - (decision + BUSY_SPAN - menu))
+    return busy
+
+
+@cocotb.test()
+async def busy_every_clock_near_decision(dut):
+    """DAQ busy changes in every clock from 5 before to 5 after the decision, in single pulses,
+    single gaps, alternating and random patterns; only the level of the clock 3 before the
+    decision (phase 172 at the top) may count."""
+    bench = await setup(dut)
+    s = bucket_settings(cost=200, credit=120, depth=2000)
+    s.rule[0].enable, s.rule[0].max_accepts, s.rule[0].window = 1, 2, 4
+    bench.program(0, s)
+    bench.program(1, s)
+    offsets = range(-BUSY_SPAN, BUSY_SPAN + 1)
+    patterns = []
+    for hot in offsets:
+        patterns.append(({o: int(o == hot) for o in offsets}, 0, 0))
+        patterns.append(({o: int(o != hot) for o in offsets}, 1, 1))
+    for first in (0, 1):
+        patterns.append(({o: (o + BUSY_SPAN + first) % 2 for o in offsets}, 1 - first, first))
+    r = rng("busy_wave")
+    for _ in range(300 if long_run() else 60):
+        patterns.append(({o: r.randint(0, 1) for o in offsets}, r.randint(0, 1), r.randint(0, 1)))
+    vetoed = 0
+    for index, (wave, before, after) in enumerate(patterns):
+        fired = r.choice([1 << 4, (1 << 4) | (1 << 17), 0xFFFFFFFF])
+        busy = await busy_wave_event(bench, fired, wave, before, after, zs_count=r.choice([0, 50, 400]),
+                                     bank=index % 2)
+        vetoed += int(busy)
+    await bench.finish()
+    dut._log.info(f"{len(patterns)} busy patterns, {vetoed} with busy at the sampled clock")
+    bench.fail.check(len(bench.decisions) == len(patterns), f"{len(bench.decisions)} decisions for "
+                                                          f"{len(patterns)} events")
+    bench.fail.check(0 < vetoed < len(patterns), "busy patterns do not mix sampled levels")
     bench.fail.done()

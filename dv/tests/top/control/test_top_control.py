@@ -1,0 +1,463 @@
+import itertools
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import vytb  # noqa: F401
+from vymodel import link, regs, towers
+from vytb.clock import cycle
+from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
+from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, LaneFrame, assert_clean, check_run,
+                      counter_addresses)
+
+RELEASE_ROW0 = 73
+GOOD = towers.GOOD
+
+
+def sender_index(sc, phase0):
+    return (phase0 - sc.base + 40) // EVENT_CLKS
+
+
+async def write_at(tb, addr, value, target):
+    """Start a write so that it completes close to clock target; return the clock it completed."""
+    await tb.wait_cycle(target - 6)
+    return await tb.write(addr, value)
+
+
+async def wait_decisions(tb, count, budget=20000):
+    for _ in range(budget):
+        if len(tb.decisions.seen) >= count:
+            return tb.decisions.seen[count - 1]
+        await RisingEdge(tb.dut.clk_i)
+    raise AssertionError(f"fewer than {count} decisions within {budget} clocks")
+
+
+# COUNTER CLEAR
+HOT_A = (10, 20)
+HOT_B = (40, 50)
+
+
+def clear_towers(sc, k):
+    """Physics towers with parity errors, saturation and two towers that fire in turn."""
+    raw = physics_towers(sc.rng, sat_rate=0.002, parity_rate=0.002)
+    row, phi = HOT_A if k % 2 else HOT_B
+    word = 1000 | (1 << 10)
+    parity = bin(word).count("1") & 1
+    raw[row, phi] = word | (parity << 15)
+    return raw
+
+
+def clear_settings():
+    s = menu_settings()
+    s.hot_enable = 1
+    s.hot_threshold = 900
+    s.hot_rise = 128
+    s.hot_fall = 128
+    s.hot_mask_level = 128
+    s.hot_release_level = 0
+    return s
+
+
+def event_figures(exp, dropped):
+    """What one event adds to every counter, by group."""
+    add = {}
+    kinds = [towers.LENGTH, towers.HEADER, towers.CRC, towers.OVERFLOW, towers.LATE]
+    for lane in range(N_LANES):
+        for index, verdict in enumerate(kinds):
+            add[regs.lane_err(lane, index)] = int(exp.verdicts[lane] == verdict)
+    add[regs.PARITY_ERRORS] = exp.cond.parity_errors
+    add[regs.SATURATED_TOWERS] = exp.cond.saturated
+    add[regs.MASKS_SET] = exp.masks_set
+    add[regs.MASKS_RELEASED] = exp.masks_released
+    r = exp.result
+    add[regs.EVENTS_DECIDED] = 1
+    add[regs.EVENTS_ACCEPTED] = int(r.accept)
+    add[regs.RECORDS_DROPPED] = int(dropped)
+    vetoed = bool(r.fired) and not r.accept
+    for cause in range(4):
+        add[regs.veto(cause)] = int(vetoed and bool(r.veto >> cause & 1))
+    for item in range(32):
+        add[regs.item_fired(item)] = r.fired >> item & 1
+        add[regs.item_accepted(item)] = int(bool(r.accept) and bool(r.eligible >> item & 1))
+    return add
+
+
+def totals_after_clear(result, clear_done):
+    """Per counter group: the counter values that the model allows after a clear that
+    completed in clock clear_done (the testbench sees the end of the write one clock late
+    at most, so the clock before counts too)."""
+    groups = {}
+    for addr in counter_addresses():
+        groups.setdefault(regs.counter_group(addr), []).append(addr)
+    options = {}
+    splits = {}
+    for group, addrs in groups.items():
+        sure = {addr: 0 for addr in addrs}
+        either = []
+        for exp, dropped in zip(result.expected, result.dropped):
+            outcomes = {regs.counted_after_clear(exp.phase0, clock, group) for clock in (clear_done - 1, clear_done)}
+            add = event_figures(exp, dropped)
+            if outcomes == {True}:
+                for addr in addrs:
+                    sure[addr] += add[addr]
+            elif outcomes != {False}:
+                either.append(add)
+        sets = []
+        for pick in itertools.product((0, 1), repeat=len(either)):
+            sets.append({addr: sure[addr] + sum(p * add[addr] for p, add in zip(pick, either)) for addr in addrs})
+        options[group] = sets
+        splits[group] = len(either)
+    return options, splits
+
+
+async def check_counters_after_clear(tb, result, clear_done):
+    options, splits = totals_after_clear(result, clear_done)
+    got = {addr: await tb.read(addr) for addr in counter_addresses()}
+    errors = []
+    for group, sets in options.items():
+        if any(all(got[addr] == want for addr, want in values.items()) for values in sets):
+            continue
+        values = sets[0]
+        bad = [f"{addr:#06x} reads {got[addr]}, model {values[addr]}" for addr in sorted(values)
+               if got[addr] != values[addr]]
+        errors.append(f"{group} counters after the clear at clock {clear_done}: " + "; ".join(bad[:6])
+                      + (f" (or {len(sets) - 1} other choices)" if len(sets) > 1 else ""))
+    return errors, got
+
+
+CLEAR_PHASES = [5, 30, 50, 102, 120, 165, 174, 179] if LONG else [30, 102, 165]
+
+
+@cocotb.test()
+async def test_counter_clear_in_flight(dut):
+    """COUNTER_CLEAR while events arrive, release and are decided: every counter read back
+    afterwards holds exactly the figures the model counts from the clear on."""
+    sc = Scenario(dut, backpressure=0.6, budget=9000 * len(CLEAR_PHASES) + 4000)
+    skews = spread_skews(sc.rng)
+    for phase in CLEAR_PHASES:
+        sc.tb.clear()
+        sc.n_sent = 0
+        await sc.start(clear_settings())
+        tb = sc.tb
+        n_sent = 11
+        sc.send(n_sent, lambda k, lane: LaneFrame(
+            skew=skews[lane], error="crc" if lane == 3 else ("missing" if lane == 9 and k % 2 else None)),
+            towers_of=lambda k: clear_towers(sc, k))
+        await sc.run_at(0, 10)
+        first = await wait_decisions(tb, 1)
+        # the event two after the first decided one is well inside the run
+        target_p0 = first.cycle - PHASE_DECISION + 2 * EVENT_CLKS
+        done = await write_at(tb, regs.COUNTER_CLEAR, 1, target_p0 + phase)
+        await tb.drain()
+        result = check_run(tb)
+        assert_clean(dut, result)
+        errors, got = await check_counters_after_clear(tb, result, done)
+        for text in errors:
+            dut._log.error(text)
+        _, splits = totals_after_clear(result, done)
+        in_flight = [(e.phase0, done - e.phase0) for e in result.expected if 0 <= done - e.phase0 <= 190]
+        dut._log.info(f"clear at phase {done - target_p0} of the event with phase 0 at {target_p0}: events in "
+                      f"flight at phases {[p for _, p in in_flight]}, {len(result.expected)} decided, "
+                      f"EVENTS_DECIDED {got[regs.EVENTS_DECIDED]}, MASKS_SET {got[regs.MASKS_SET]}, "
+                      f"PARITY_ERRORS {got[regs.PARITY_ERRORS]}, open events per group {splits}")
+        assert not errors, f"{len(errors)} counter groups differ after COUNTER_CLEAR at phase {phase}"
+        assert got[regs.EVENTS_DECIDED] < len(result.expected), "the clear removed no decision"
+
+
+# LANE ENABLES AND SLOT WHILE LOCKED
+class LiveSettings:
+    """LANE_ENABLE and SLOT as written during a run, and the values each event takes."""
+
+    def __init__(self, enable, slot):
+        self.initial = {"enable": enable, "slot": slot}
+        self.writes = {"enable": [], "slot": []}
+
+    def log(self, name, done, value):
+        self.writes[name].append((done, value))
+
+    def for_event(self, name, phase0):
+        values = regs.live_values(self.writes[name], phase0, self.initial[name])
+        if len(values) != 1:
+            raise AssertionError(f"{name} written within phases 70 to 72 of the event at {phase0}: "
+                                 f"the test must keep out of that window")
+        return values.pop()
+
+
+class LiveBench:
+    """The bench as the model sees it, with the enable and slot of the event being modelled."""
+
+    def __init__(self, tb, live):
+        self._tb = tb
+        self._live = live
+        self.enable = live.initial["enable"]
+        self.slot = live.initial["slot"]
+
+    def __getattr__(self, name):
+        return getattr(self._tb, name)
+
+
+def with_live_settings(live):
+    def prepare(model):
+        model.bench = LiveBench(model.bench, live)
+        plain = model.event
+
+        def event(phase0, *args, **kwargs):
+            model.bench.enable = live.for_event("enable", phase0)
+            model.bench.slot = live.for_event("slot", phase0)
+            return plain(phase0, *args, **kwargs)
+        model.event = event
+    return prepare
+
+
+SLOT_A = 5
+SLOT_B = 11
+SLOT_C = 2
+ALL = (1 << N_LANES) - 1
+
+
+async def live_run(dut, plan, slot_of, wanted, n_sent=22):
+    """Lock, write LANE_ENABLE and SLOT as planned ((sender event, phase, register, value) in
+    order), and check every event against the model with the values the settled rule gives."""
+    sc = Scenario(dut, backpressure=0.2, budget=12000)
+    await sc.start(menu_settings())
+    tb = sc.tb
+    skews = spread_skews(sc.rng)
+    skews = [max(s, 1) for s in skews]
+    skews[0] = 0
+    for k in range(n_sent):
+        tb.slot = slot_of(k)
+        sc.send(1, lambda k, lane: LaneFrame(skew=skews[lane]))
+    tb.slot = SLOT_A
+    live = LiveSettings(tb.enable, SLOT_A)
+    await sc.run_at(0, 20)
+    first = await wait_decisions(tb, 1)
+    k0 = sender_index(sc, first.cycle - PHASE_DECISION)
+    assert k0 < plan[0][0], f"first event decided is sender event {k0}"
+    enable_now = ALL
+    for k, phase, name, value in plan:
+        if name == "enable":
+            # LO on the target, then HI only where it changes, logged as the value it makes
+            done = await write_at(tb, regs.LANE_ENABLE_LO, value & 0xFFFFFFFF, sc.phase0(k) + phase)
+            enable_now = (enable_now & ~0xFFFFFFFF) | (value & 0xFFFFFFFF)
+            live.log(name, done, enable_now)
+            if value >> 32 != enable_now >> 32:
+                done_hi = await tb.write(regs.LANE_ENABLE_HI, value >> 32)
+                enable_now = value
+                live.log(name, done_hi, enable_now)
+                assert (done_hi - sc.phase0(k) - 72) * (done - sc.phase0(k) - 72) > 0, \
+                    "the two enable writes fall on both sides of phase 72"
+        else:
+            done = await write_at(tb, regs.SLOT, value, sc.phase0(k) + phase)
+            live.log(name, done, value)
+        dut._log.info(f"{name} {value:#x} written at phase {done - sc.phase0(k)} of sender event {k}")
+    status = await tb.read(regs.STATUS)
+    assert status & regs.STATUS_LOCKED, f"STATUS {status:#x}: lock lost after enable and slot writes"
+    await tb.drain()
+    result = check_run(tb, prepare_model=with_live_settings(live))
+    seen = set()
+    for exp in result.expected:
+        k = sender_index(sc, exp.phase0)
+        seen.add(k)
+        for lane, got in enumerate(exp.verdicts):
+            want = wanted(k, lane) if k < n_sent else None
+            assert want is None or got == want, (f"sender event {k} lane {lane}: model verdict "
+                                                 f"{towers.VERDICT_NAMES[got]}, test built for "
+                                                 f"{towers.VERDICT_NAMES[want]}")
+    planned = {k for k, _, _, _ in plan}
+    assert set(range(min(planned), max(planned) + 2)) <= seen, f"events decided: {sorted(seen)}"
+    assert_clean(dut, result)
+    assert len(result.segments) == 1, f"{len(result.segments)} runs of decisions, the lock was not kept"
+
+
+@cocotb.test()
+async def test_lane_enable_while_locked(dut):
+    """Lane enables written while locked, before and after phase 72 of events: each event takes
+    them at its phase 72, the lock is kept, and every lane off for one event is fine."""
+    plan = [
+        (8, 30, "enable", ALL & ~((1 << 4) | (1 << 17))),     # lanes 4 and 17 off from event 8
+        (8, 100, "enable", ALL & ~(1 << 17)),                   # lane 4 back from event 9 (phase 19)
+        (10, 66, "enable", ALL & ~((1 << 17) | (1 << 30))),    # lane 30 off from event 10
+        (10, 76, "enable", ALL),                               # all back from event 11
+        (12, 50, "enable", ALL & ~(1 << 33)),                  # lane 33 off for event 12 only
+        (12, 78, "enable", ALL),
+        (14, 10, "enable", 0),                                 # every lane off for event 14
+        (14, 76, "enable", ALL),                               # back for event 15
+    ]
+
+    def wanted(k, lane):
+        if (k == 8 and lane in (4, 17) or k in (9, 10) and lane == 17 or k == 10 and lane == 30
+                or k == 12 and lane == 33 or k == 14):
+            return towers.DISABLED
+        return GOOD
+    await live_run(dut, plan, lambda k: SLOT_A, wanted, n_sent=18)
+
+
+@cocotb.test()
+async def test_slot_while_locked(dut):
+    """SLOT written while locked: on an event whose headers have arrived (phase 40), after phase 72,
+    early in an event (phase 7, among the headers of skewed lanes), and to a wrong value for two
+    events. Each event takes SLOT at its phase 72 for every lane, and the lock is kept."""
+    plan = [
+        (8, 40, "slot", SLOT_B),      # event 8 carries slot B on every lane
+        (10, 76, "slot", SLOT_C),     # slot C from event 11
+        (13, 35, "slot", SLOT_A),     # wrong slot for events 13 and 14
+        (14, 88, "slot", SLOT_C),     # right again from event 15, written at its phase 7
+    ]
+
+    def slot_of(k):
+        return SLOT_A if k < 8 else (SLOT_B if k < 11 else SLOT_C)
+
+    def wanted(k, lane):
+        return towers.HEADER if k in (13, 14) else GOOD
+    await live_run(dut, plan, slot_of, wanted, n_sent=18)
+
+
+# RESYNC DURING A SEARCH
+RESYNC_QS = list(range(20, 400, 37)) if LONG else [40, 120, 200, 300, 370]
+
+
+@cocotb.test()
+async def test_resync_during_search(dut):
+    """RESYNC at several points of a lock search (before window A, in A, in B, before the
+    records close and after the lock is decided): each restarts the search, SEARCHING stays
+    set, and the lock comes from the last restart."""
+    sc = Scenario(dut, backpressure=0.2, budget=3000 + 500 * len(RESYNC_QS) + 4000)
+    await sc.start(menu_settings())
+    tb = sc.tb
+    skews = spread_skews(sc.rng)
+    n_sent = 16 + 6 * len(RESYNC_QS)
+    sc.send(n_sent, lambda k, lane: LaneFrame(skew=skews[lane]))
+    start = await sc.run_at(0, 37)
+    await tb.wait_cycle(start + 8)
+    polls = []
+    for q in RESYNC_QS:
+        assert not tb.decisions.seen, f"decision at {tb.decisions.seen[0].cycle} before the last RESYNC"
+        while cycle() < start + q - 12:
+            polls.append((cycle(), await tb.read(regs.STATUS)))
+        start = await write_at(tb, regs.RESYNC, 1, start + q)
+        dut._log.info(f"RESYNC at q about {q}, done at {start}")
+        for _ in range(3):
+            polls.append((cycle(), await tb.read(regs.STATUS)))
+    bad = [(clock, status) for clock, status in polls
+           if not status & regs.STATUS_SEARCHING or status & regs.STATUS_LOCKED]
+    assert not bad, f"STATUS read {bad[0][1]:#x} at clock {bad[0][0]} during the search ({len(bad)} reads)"
+    await tb.drain()
+    result = check_run(tb, search_starts=[start])
+    assert_clean(dut, result)
+    assert len(result.segments) == 1, f"{len(result.segments)} runs of decisions"
+    dut._log.info(f"{len(polls)} STATUS reads during the searches, lock {result.lock.first_event - start} "
+                  f"clocks after the last RESYNC")
+
+
+# SPY READS WHILE ARMED
+SPY_ARMED = 1
+SPY_CAPTURED = 2
+SPY_PROBES = [0, 64 * 10 + 5, 64 * 27 + 17, 64 * 55 + 35, 3584, 3587, 3588]
+
+
+def spy_words(model, exp):
+    """Every word of a capture of the event, from the model."""
+    raw = link.event_towers(model.lane_frames, exp.phase0, exp.verdicts)
+    words = {}
+    for row in range(56):
+        for w in range(64):
+            words[64 * row + w] = (int(raw[row, 2 * w]) | int(raw[row, 2 * w + 1]) << 16) if w < 36 else 0
+    for k in range(4):
+        words[3584 + k] = sum(exp.verdicts[10 * k + i] << (3 * i) for i in range(10) if 10 * k + i < 36)
+    words[3588] = exp.bcid | exp.front.event_num << 16
+    return words
+
+
+async def spy_read(tb, addr):
+    """One SPY_DATA read of addr: (clock the read started, clock it completed, value)."""
+    await tb.write(regs.SPY_ADDR, addr)
+    begin = cycle()
+    value = await tb.read(regs.SPY_DATA)
+    return begin, cycle(), addr, value
+
+
+async def wait_spy(tb, mask, value, budget=600):
+    for _ in range(budget):
+        status = await tb.read(regs.SPY_STATUS)
+        if status & mask == value:
+            return status
+    raise AssertionError(f"SPY_STATUS never matched {value:#x} under {mask:#x}")
+
+
+@cocotb.test()
+async def test_spy_read_while_armed(dut):
+    """Spy buffer reads while armed: before the captured event starts its release every word is
+    the previous capture, during that release a row word is old or new, and once CAPTURED sets
+    every word is the new capture."""
+    sc = Scenario(dut, backpressure=0.0, budget=30000)
+    await sc.start(menu_settings())
+    tb = sc.tb
+    skews = spread_skews(sc.rng)
+    errors = {5: "crc", 14: "missing"}
+    sc.send(60, lambda k, lane: LaneFrame(skew=skews[lane], error=errors.get(lane) if k % 2 else None),
+            towers_of=lambda k: physics_towers(sc.rng, parity_rate=0.003))
+    await sc.run_at(0, 40)
+    await wait_decisions(tb, 2)
+    await tb.write(regs.SPY_CONTROL, regs.SPY_CONTROL_ARM)
+    old_status = await wait_spy(tb, SPY_CAPTURED, SPY_CAPTURED)
+    old_bcid = old_status >> 16 & 0xFFF
+
+    # arm for a crossing ID eight events ahead
+    last = tb.decisions.seen[-1]
+    ahead = 8
+    target_bcid = (last.bcid + 9 * ahead) % 3564
+    target_p0 = last.cycle - PHASE_DECISION + EVENT_CLKS * ahead
+    await tb.write(regs.SPY_BCID, target_bcid)
+    armed = await tb.write(regs.SPY_CONTROL, regs.SPY_CONTROL_ARM | regs.SPY_CONTROL_MODE)
+    status = await tb.read(regs.SPY_STATUS)
+    assert status & 3 == SPY_ARMED, f"SPY_STATUS {status:#x} right after ARM"
+    before = []
+    for addr in SPY_PROBES:
+        before.append(await spy_read(tb, addr))
+    assert before[-1][1] < target_p0 + RELEASE_ROW0, "reads before the capture ran into its release"
+    status = await tb.read(regs.SPY_STATUS)
+    assert status & 3 == SPY_ARMED, f"SPY_STATUS {status:#x} while armed, before the capture"
+
+    # reads that start during the release of the captured event
+    await tb.wait_cycle(target_p0 + RELEASE_ROW0 + 2)
+    during = [await spy_read(tb, 64 * 2 + 3)]
+    await tb.wait_cycle(target_p0 + RELEASE_ROW0 + 30)
+    during.append(await spy_read(tb, 64 * 50 + 7))
+    await wait_spy(tb, SPY_CAPTURED | SPY_ARMED, SPY_CAPTURED)
+    new_status = await tb.read(regs.SPY_STATUS)
+    after = []
+    for addr in SPY_PROBES:
+        after.append(await spy_read(tb, addr))
+    await tb.drain()
+    result = check_run(tb)
+    assert_clean(dut, result)
+
+    def capture_of(bcid, what):
+        match = [exp for exp in result.expected if exp.bcid == bcid]
+        assert match, f"{what}: crossing ID {bcid} was not decided"
+        return match[0], spy_words(result.model, match[0])
+    old_exp, old_words = capture_of(old_bcid, "first capture")
+    new_exp, new_words = capture_of(new_status >> 16 & 0xFFF, "capture while armed")
+    assert new_exp.bcid == target_bcid and new_exp.phase0 == target_p0, (
+        f"captured crossing ID {new_exp.bcid} (phase 0 at {new_exp.phase0}), armed for {target_bcid} at {target_p0}")
+    bad = []
+    for begin, end, addr, got in before:
+        if got != old_words[addr]:
+            bad.append(f"armed, before the capture: word {addr} read at {begin} to {end} is {got:#010x}, "
+                       f"previous capture {old_words[addr]:#010x}, new {new_words[addr]:#010x}")
+    for begin, end, addr, got in during:
+        if got not in (old_words[addr], new_words[addr]):
+            bad.append(f"during the capture: word {addr} read at {begin} to {end} is {got:#010x}, neither "
+                       f"{old_words[addr]:#010x} nor {new_words[addr]:#010x}")
+    for begin, end, addr, got in after:
+        if got != new_words[addr]:
+            bad.append(f"after CAPTURED: word {addr} is {got:#010x}, new capture {new_words[addr]:#010x}")
+    for text in bad:
+        dut._log.error(text)
+    differ = sum(old_words[a] != new_words[a] for _, _, a, _ in before)
+    dut._log.info(f"previous capture crossing ID {old_bcid}, new {new_exp.bcid} armed at {armed}, release "
+                  f"from {target_p0 + RELEASE_ROW0}; {differ} of {len(before)} probe words differ between "
+                  f"the two; reads during the release: "
+                  f"{[(b - target_p0, e - target_p0, 'new' if g == new_words[a] else 'old') for b, e, a, g in during]}")
+    assert differ >= len(SPY_PROBES) - 2, "the probe words do not tell the two captures apart"
+    assert not bad, f"{len(bad)} spy words differ from the settled outcome"
