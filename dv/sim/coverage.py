@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Run a suite under Verilator and report line and branch coverage of the RTL.
+"""Run a suite under Verilator and report line and branch coverage of the RTL
+and the cover points of the test plan.
 
 Every test.cfg of the suite runs all its seeds through run_verilator.sh. Test
 directories with the same toplevel and filelist share one Verilator model. A
@@ -11,6 +12,12 @@ Coverage is counted in Verilator's coverage points: a line point stands for
 a block of statements, a branch point for one arm of an if or case. Points
 are counted once per source position, so a point is covered when any test
 reaches it in any instance of its module, whatever the parameters.
+
+Cover points are the labels of the `VY_COVER lines in dv/cover, named
+module.label. Each must appear in the coverage data (Verilator's user points
+under dv/cover) and be hit, unless dv/cover/exclusions.txt lists it with a
+reason. A point in the data but not in the source list, an exclusion naming
+no point or giving no reason, or a run with no user point at all fails too.
 """
 import argparse
 import collections
@@ -26,12 +33,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from run_suite import ROOT, cfg_dir, jobs_for  # noqa: E402
 
 RUNNER = ROOT / "dv" / "sim" / "run_verilator.sh"
+COVER_DIR = ROOT / "dv" / "cover"
+EXCLUSIONS = COVER_DIR / "exclusions.txt"
+COVER_INSTANCE = "u_cover"
 KEY_FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
 KINDS = ("line", "branch")
 
 
 def run_job(name, seed, cfg, build, model):
     env = dict(os.environ, SEED=seed)
+    if "timeout" in cfg:
+        env["SIM_TIMEOUT"] = cfg["timeout"]
     env["PYTHONPATH"] = str(cfg_dir(name)) + (":" + env["PYTHONPATH"] if env.get("PYTHONPATH") else "")
     if model:
         env["VERILATOR_MODEL"] = str(model)
@@ -56,6 +68,163 @@ def read_points(path):
         source = Path(os.path.normpath(fields.get("f", "")))
         key = (source, fields.get("l"), fields.get("n"), kind, fields.get("o"))
         yield source, key, kind, int(count)
+
+
+def source_points():
+    """Every cover point named in dv/cover, as module.label.
+
+    Verilator keeps one point for a cover line inside a generate loop,
+    whatever the number of iterations, so such a line is refused.
+    """
+    module_re = re.compile(r"^\s*module\s+(\w+)")
+    loop_re = re.compile(r"\bfor\s*\(\s*genvar\b")
+    cover_re = re.compile(r"`VY_COVER\(\s*(\w+)")
+    points = []
+    for path in sorted(COVER_DIR.glob("*.sv")):
+        module = None
+        depth = 0
+        loops = []
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            code = line.split("//", 1)[0]
+            found = module_re.match(code)
+            if found:
+                module, depth, loops = found.group(1), 0, []
+            if loop_re.search(code):
+                loops.append(depth)
+            for label in cover_re.findall(code):
+                if module is None:
+                    raise SystemExit(f"{path}:{number}: cover point outside a module")
+                if loops:
+                    raise SystemExit(f"{path}:{number}: cover point inside a generate loop")
+                points.append(f"{module}.{label}")
+            depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+            while loops and depth <= loops[-1]:
+                loops.pop()
+    duplicates = sorted({p for p in points if points.count(p) > 1})
+    if duplicates:
+        raise SystemExit(f"cover points named twice: {duplicates}")
+    return points
+
+
+def load_exclusions():
+    """Point name -> reason, from the exclusion list."""
+    out = {}
+    if not EXCLUSIONS.exists():
+        return out
+    for line in EXCLUSIONS.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        name, _, reason = line.partition(" ")
+        out[name] = reason.strip()
+    return out
+
+
+def user_point_name(fields):
+    """module.label of a user point, from its hierarchy below the cover instance."""
+    module = fields.get("page", "").split("/", 1)[-1]
+    parts = fields.get("h", "").split(".")
+    if COVER_INSTANCE not in parts:
+        return None
+    inner = parts[len(parts) - parts[::-1].index(COVER_INSTANCE):]
+    return ".".join([module] + inner)
+
+
+def read_user_points(dat_files):
+    """Hit counts of the cover points in dv/cover, the runs that hit each, and
+    the hit counts of the design's own cover properties."""
+    plan, design, odd, runs = {}, {}, [], {}
+    cover_dir = COVER_DIR.resolve()
+    rtl = (ROOT / "rtl").resolve()
+    for dat in dat_files:
+        for line in dat.read_text(errors="replace").splitlines():
+            if not line.startswith("C '"):
+                continue
+            body, count = line[3:].rsplit("' ", 1)
+            fields = dict(KEY_FIELD.findall(body))
+            if fields.get("t") != "user":
+                continue
+            source = Path(os.path.normpath(fields.get("f", "")))
+            source = source if source.is_absolute() else (dat.parent / source)
+            source = source.resolve()
+            if source.is_relative_to(cover_dir):
+                name = user_point_name(fields)
+                if name is None:
+                    odd.append(fields.get("h", "?"))
+                    continue
+                plan[name] = plan.get(name, 0) + int(count)
+                if int(count) > 0:
+                    runs.setdefault(name, set()).add(dat.parent.parent.name)
+            elif source.is_relative_to(rtl):
+                name = f"{fields.get('page', '').split('/', 1)[-1]}.{fields.get('o', '?')}"
+                design[name] = design.get(name, 0) + int(count)
+    return plan, design, odd, runs
+
+
+def report_points(dat_files, out_path=None):
+    """Print every cover point with its hits; return the number of faults."""
+    try:
+        expected = source_points()
+    except SystemExit as exc:
+        print(f"FAIL: cover point source list: {exc}")
+        return 1
+    exclusions = load_exclusions()
+    plan, design, odd, runs = read_user_points(dat_files)
+    faults = 0
+    if not expected:
+        print(f"FAIL: no cover point in {COVER_DIR}")
+        return 1
+    if not plan:
+        print("FAIL: no cover point of dv/cover in the coverage data")
+        return 1
+    for hier in odd:
+        print(f"FAIL: user point {hier} outside a {COVER_INSTANCE} instance")
+        faults += 1
+    for name in sorted(set(plan) - set(expected)):
+        print(f"FAIL: cover point {name} in the data but not in the source list")
+        faults += 1
+    for name in sorted(set(exclusions) - set(expected)):
+        print(f"FAIL: exclusion {name} names no cover point")
+        faults += 1
+    for name in sorted(n for n, reason in exclusions.items() if not reason):
+        print(f"FAIL: exclusion {name} gives no reason")
+        faults += 1
+    hit = excluded = 0
+    rows = []
+    for name in expected:
+        if name not in plan:
+            verdict = "MISSING"
+            faults += 1
+        elif plan[name] > 0:
+            verdict = "hit"
+            hit += 1
+        elif name in exclusions:
+            verdict = "excluded"
+            excluded += 1
+        else:
+            verdict = "NOT HIT"
+            faults += 1
+        rows.append((name, plan.get(name, "-"), verdict, exclusions.get(name, ""),
+                     " ".join(sorted(runs.get(name, [])))))
+    print("cover points not hit, excluded or missing:")
+    for name, count, verdict, reason, _ in rows:
+        if verdict != "hit" or reason:
+            print(f"  {name:56s} {count!s:>8s}  {verdict}" + (f" ({reason})" if reason else ""))
+    missing = sum(1 for name in expected if name not in plan)
+    unhit = len(expected) - hit - excluded - missing
+    print(f"cover points: {hit} of {len(expected)} hit, {excluded} excluded, {unhit} not hit, "
+          f"{missing} missing from the data")
+    if design:
+        reached = sum(1 for v in design.values() if v > 0)
+        print(f"design cover properties (reported, not gated): {reached} of {len(design)} reached")
+        for name in sorted(design):
+            if design[name] == 0:
+                print(f"  {name} not reached")
+    if out_path:
+        Path(out_path).write_text("".join(f"{n:56s} {c!s:>8s}  {v:8s} {r}\n" for n, c, v, _, r in rows))
+    if faults:
+        print(f"FAIL: {faults} cover point faults")
+    return faults
 
 
 def report(dat_files):
@@ -124,7 +293,8 @@ def main():
         if total is None:
             print(f"FAIL: no coverage data of any RTL file in {args.build}")
             return 1
-        return 0 if meets_minimum(total, args) else 1
+        faults = report_points(dat_files, Path(args.build) / "cover_points.txt")
+        return 0 if meets_minimum(total, args) and not faults else 1
 
     jobs = jobs_for(args.suite, args.only)
     if not jobs:
@@ -196,6 +366,8 @@ def main():
     print(f"suite {args.suite}: {runs - failures} of {runs} runs clean, "
           f"{len(skipped)} test directories not run under Verilator")
     if not meets_minimum(total, args):
+        failures += 1
+    if report_points(dat_files, build_root / "cover_points.txt"):
         failures += 1
     return 1 if failures else 0
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Runs one cocotb test module under Verilator with line and branch coverage
-# and checks its results file. Coverage goes to BUILD_DIR/coverage.dat.
+# Runs one cocotb test module under Verilator with line, branch and user
+# (cover point) coverage and checks its results file. Coverage goes to
+# BUILD_DIR/coverage.dat.
 # usage: run_verilator.sh BUILD_DIR TOPLEVEL TEST_MODULE FILELIST [plusargs]
 # env: SEED (default 1), TESTCASE (optional filter), SIM_TIMEOUT seconds,
 #      VERILATOR_JOBS (C++ build jobs, default 2), VERILATOR_MODEL (the obj

@@ -1,0 +1,76 @@
+// Cover points of the window sums and the local maximum.
+`include "vy_assert.svh"
+
+module vy_jet_finder_cover
+  import vy_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input row_ctl_t    row_ctl_i,
+    input ctower_row_t row_towers_i,
+    input row_ctl_t    row_ctl_o,
+    input cand_row_t   cands_o
+);
+
+  // EQUAL NEIGHBOURS
+  // Per row, the phi positions whose tower equals its later neighbour in phi
+  // (tie_phi) or in the next row (tie_eta), ET above zero.
+  logic [N_ROWS-1:0][N_PHI-1:0] tie_phi_q;
+  logic [N_ROWS-1:0][N_PHI-1:0] tie_eta_q;
+  tower_et_t [N_PHI-1:0] last_et_q;
+  row_t last_row_q;
+  logic last_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tie_phi_q    <= '0;
+      tie_eta_q    <= '0;
+      last_et_q    <= '0;
+      last_row_q   <= '0;
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= row_ctl_i.valid;
+      if (row_ctl_i.valid && 32'(row_ctl_i.row) < N_ROWS) begin
+        last_row_q <= row_ctl_i.row;
+        for (int p = 0; p < N_PHI; p++) begin
+          last_et_q[p] <= row_towers_i[p].et;
+          tie_phi_q[row_ctl_i.row][p] <= row_towers_i[p].et != '0
+              && row_towers_i[p].et == row_towers_i[(p + 1) % N_PHI].et;
+          if (last_valid_q && !row_ctl_i.first) begin
+            tie_eta_q[last_row_q][p] <= last_et_q[p] != '0 && last_et_q[p] == row_towers_i[p].et;
+          end
+        end
+      end
+    end
+  end
+
+  // CANDIDATES
+  logic straddle;
+  logic tie_phi_won;
+  logic tie_eta_won;
+  logic any_cand;
+
+  always_comb begin
+    straddle    = 1'b0;
+    tie_phi_won = 1'b0;
+    tie_eta_won = 1'b0;
+    any_cand    = 1'b0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (cands_o[s].valid && 32'(cands_o[s].phi) < N_PHI && 32'(row_ctl_o.row) < N_ROWS) begin
+        any_cand = 1'b1;
+        if (32'(cands_o[s].phi) < 4 || 32'(cands_o[s].phi) >= N_PHI - 4) straddle = 1'b1;
+        if (tie_phi_q[row_ctl_o.row][cands_o[s].phi]) tie_phi_won = 1'b1;
+        if (tie_eta_q[row_ctl_o.row][cands_o[s].phi]) tie_eta_won = 1'b1;
+      end
+    end
+  end
+
+  `VY_COVER(c_jet_straddles_phi0, row_ctl_o.valid && straddle)
+  `VY_COVER(c_jet_eta_first_row, row_ctl_o.valid && any_cand && row_ctl_o.row == '0)
+  `VY_COVER(c_jet_eta_last_row, row_ctl_o.valid && any_cand && row_ctl_o.row == row_t'(N_ROWS - 1))
+  `VY_COVER(c_tie_phi_earlier_wins, row_ctl_o.valid && tie_phi_won)
+  `VY_COVER(c_tie_eta_earlier_wins, row_ctl_o.valid && tie_eta_won)
+
+endmodule
+
+bind vy_jet_finder vy_jet_finder_cover u_cover (.*);

@@ -1,0 +1,110 @@
+// Cover points of the lock search.
+`include "vy_assert.svh"
+
+module vy_link_lock_cover
+  import vy_pkg::*;
+  import vy_link_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                search_i,
+    input logic  [N_LANES-1:0] lane_enable_i,
+    input logic  [N_LANES-1:0] header_i,
+    input logic  [N_LANES-1:0] header_good_i,
+    input logic  [N_LANES-1:0] frame_end_i,
+    input logic  [N_LANES-1:0] frame_good_i,
+    input logic  [    Q_W-1:0] q_o,
+    input logic                decide_o,
+    input logic                lock_o,
+    input logic  [    H_W-1:0] phase0_h_o
+);
+
+  localparam int unsigned LAG_MAX = EVENT_CLKS / 2;
+
+  // SEARCH RECORDS
+  // Each enabled lane's first header in window A and in window B, its h and
+  // whether its frame ended good.
+  logic [1:0] in_window;
+  logic [N_LANES-1:0][1:0] seen_q;
+  logic [N_LANES-1:0][1:0] open_q;
+  logic [N_LANES-1:0][1:0] good_q;
+  logic [N_LANES-1:0][1:0][H_W-1:0] h_q;
+  logic first_seen_q;
+  logic [LANE_W-1:0] first_lane_q;
+  logic [H_W-1:0] h_now;
+
+  assign in_window[0] = q_o >= Q_W'(LOCK_WINDOW_A) && q_o < Q_W'(LOCK_WINDOW_B);
+  assign in_window[1] = q_o >= Q_W'(LOCK_WINDOW_B) && q_o < Q_W'(LOCK_WINDOW_B + EVENT_CLKS);
+  assign h_now = H_W'(q_o % Q_W'(EVENT_CLKS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q       <= '0;
+      open_q       <= '0;
+      good_q       <= '0;
+      h_q          <= '0;
+      first_seen_q <= 1'b0;
+      first_lane_q <= '0;
+    end else if (!search_i || decide_o) begin
+      seen_q       <= '0;
+      open_q       <= '0;
+      good_q       <= '0;
+      first_seen_q <= 1'b0;
+    end else begin
+      for (int l = N_LANES - 1; l >= 0; l--) begin
+        for (int w = 0; w < 2; w++) begin
+          if (open_q[l][w] && frame_end_i[l]) begin
+            open_q[l][w] <= 1'b0;
+            good_q[l][w] <= good_q[l][w] && frame_good_i[l] && q_o < Q_W'(LOCK_RECORD_END);
+          end
+          if (header_i[l] && lane_enable_i[l] && in_window[w] && !seen_q[l][w]) begin
+            seen_q[l][w] <= 1'b1;
+            open_q[l][w] <= 1'b1;
+            good_q[l][w] <= header_good_i[l];
+            h_q[l][w]    <= h_now;
+          end
+        end
+        if (header_i[l] && lane_enable_i[l] && in_window[0] && !first_seen_q) begin
+          first_lane_q <= LANE_W'(l);
+        end
+      end
+      if ((header_i & lane_enable_i) != '0 && in_window[0]) first_seen_q <= 1'b1;
+    end
+  end
+
+  // LOCK CASES
+  logic late_lane;
+  logic b_only_lane;
+  logic [H_W-1:0] lag;
+  logic earliest_bad;
+  logic earliest_outvoted;
+
+  always_comb begin
+    late_lane   = 1'b0;
+    b_only_lane = 1'b0;
+    lag         = '0;
+    for (int l = 0; l < N_LANES; l++) begin
+      for (int w = 0; w < 2; w++) begin
+        lag = (h_q[l][w] >= phase0_h_o) ? h_q[l][w] - phase0_h_o
+            : H_W'(EVENT_CLKS) - phase0_h_o + h_q[l][w];
+        if (seen_q[l][w] && !open_q[l][w] && good_q[l][w] && lag > H_W'(SKEW_MAX)
+            && lag <= H_W'(LAG_MAX)) begin
+          late_lane = 1'b1;
+        end
+      end
+      if (!seen_q[l][0] && seen_q[l][1] && good_q[l][1] && !open_q[l][1]) b_only_lane = 1'b1;
+    end
+    earliest_bad = first_seen_q && !open_q[first_lane_q][0] && !good_q[first_lane_q][0];
+    earliest_outvoted = first_seen_q && good_q[first_lane_q][0] && !open_q[first_lane_q][0]
+        && h_q[first_lane_q][0] != phase0_h_o;
+  end
+
+  `VY_COVER(c_lock_retry, decide_o && !lock_o)
+  `VY_COVER(c_lock_lane_far_late, decide_o && lock_o && late_lane)
+  `VY_COVER(c_lock_earliest_lane_bad, decide_o && lock_o && earliest_bad)
+  `VY_COVER(c_lock_earliest_lane_outvoted, decide_o && lock_o && earliest_outvoted)
+  `VY_COVER(c_lock_lane_window_b_only, decide_o && lock_o && b_only_lane)
+
+endmodule
+
+bind vy_link_lock vy_link_lock_cover u_cover (.*);
