@@ -16,13 +16,37 @@ endef
 tool-versions:
 	@$(ELAB_TOOL) --version
 	@$(SIM_TOOL) --version 2>&1 | head -n 1
+	@laypnr --version
+	@eqcheck --version
 
-# Synthesis at the ASAP7 slow corner, with the per-instance slack summary.
+# Synthesis at the ASAP7 slow corner, then hold of its netlist at the fast
+# corner in laypnr (gatesyn times setup only), with the per-instance summary.
 SYNTH_DIR = $(BUILD)/synth
+PNR_TOOL := laypnr
 define synth_cmd
 	@mkdir -p $(SYNTH_DIR)
 	$(ELAB_TOOL) tools/synth.tcl $(SYNTH_DIR) > $(SYNTH_DIR)/run.log 2>&1 \
 	  || { tail -n 40 $(SYNTH_DIR)/run.log; exit 1; }
 	@grep -h "FLOW-04[0-2]" $(SYNTH_DIR)/run.log | cut -c 1-200
+	SYNTH_DIR=$(SYNTH_DIR) SYNTH_TOP=$(TOP) $(PNR_TOOL) -exit tools/synth_hold.tcl \
+	  > $(SYNTH_DIR)/hold.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/hold.log; exit 1; }
 	python3 tools/synth_summary.py $(SYNTH_DIR) | tee $(SYNTH_DIR)/summary.txt
+endef
+
+# Layout unit by unit: gatesyn, then laypnr under the stock flow with
+# syn/config.mk. UNIT=name picks one unit. Every unit is tried, and the table
+# fails on a unit that did not finish or missed a target.
+PNR_UNITS := vy_link_rx vy_aligner vy_tower_cond vy_spy vy_jet_out vy_menu \
+             vy_throttle vy_ctrl vy_jet_finder vy_jet_calib vy_jet_sort \
+             vy_energy_sums vy_pair_mass
+PNR_THREADS ?= 4
+define pnr_cmd
+	@mkdir -p $(BUILD)/pnr
+	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  tools/pnr_unit.sh $$unit $(BUILD) $(PNR_THREADS) || status=1; \
+	done; \
+	python3 scripts/layout_report.py $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS)) \
+	  > $(BUILD)/pnr/summary.txt; report=$$?; \
+	cat $(BUILD)/pnr/summary.txt; \
+	test $$report -eq 0 -a $$status -eq 0
 endef

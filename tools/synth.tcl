@@ -4,6 +4,7 @@ set root [file normalize [file join [file dirname [info script]] ..]]
 set out [file normalize [lindex $argv 0]]
 set top [expr {[llength $argv] > 1 ? [lindex $argv 1] : "vy_l1t_top"}]
 file mkdir $out
+set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
 
 set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
