@@ -227,6 +227,8 @@ port              dir  type                  use
 ``sums_o``        out  ``sums_t``            sums, held until the next pulse
 ================  ===  ====================  ==============================================
 
+``sums_tag_o`` and ``sums_o`` read zero from reset until the first pulse.
+
 Pipeline
 ~~~~~~~~
 

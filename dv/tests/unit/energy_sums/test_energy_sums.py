@@ -174,3 +174,31 @@ async def reset_mid_event(dut):
         await bench.send(jets, 0, r)
         await skip(dut, 12)
     await bench.finish()
+
+
+@cocotb.test()
+async def outputs_zero_after_reset(dut):
+    """The sums and tag ports read zero from reset until the first pulse, also after a reset in traffic."""
+    bench = await setup(dut)
+    r = rng()
+
+    async def check_zero(clocks, when):
+        for _ in range(clocks):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            bench.fail.check(resolved(dut.sums_o) == 0, f"{when}: sums_o not zero")
+            bench.fail.check(resolved(dut.sums_tag_o) == 0, f"{when}: sums_tag_o not zero")
+        await RisingEdge(dut.clk_i)
+
+    await check_zero(LAT_SUMS + 4, "after the first reset")
+    bench.banks = [sums_settings(r, random_list(r)), sums_settings(r, random_list(r))]
+    dut.settings_i.value = pack_banks(*bench.banks)
+    for _ in range(4):
+        jets = [Jet(1, 0, 10 + k, 3 * k, 900 + k) for k in range(12)]
+        await bench.send(jets, 0, r)
+        await skip(dut, 12)
+    await bench.finish()
+    await reset(dut, 2)
+    await check_zero(LAT_SUMS + 4, "after a reset in traffic")
+    bench.fail.done()
+
