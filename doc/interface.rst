@@ -169,6 +169,10 @@ offset  name                access  reset         fields
 0x0048  ``SPY_DATA``        RO      none          31:0 spy buffer word at ``SPY_ADDR``
 ======  ==================  ======  ============  ===============================================
 
+``ID`` holds the block identifier 0x5659 ("VY") in bits 31:16 and the
+version in bits 15:0, the major number in 15:8 and the minor in 7:0. This
+block described here is version 1.0.
+
 ``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units
 (0 after reset), ``COMMIT_PENDING`` as ``COMMIT`` reads, and ``ACTIVE_BANK``
 as the bank that the next event to start its release will carry (0 after
@@ -222,7 +226,8 @@ offset                                   name                         counts
 0x0A80 + 4 * item                        ``ITEM_ACCEPTED[item]``      accepted decisions with the item eligible
 =======================================  ===========================  ===============================================
 
-Lane is 0 to 35 and kind 0 to 4, and offsets with kind 5 to 7 are unmapped.
+Lane is 0 to 35, kind 0 to 4, cause 0 to 3 and item 0 to 31. Offsets with
+kind 5 to 7 are unmapped.
 The tower counters add the per-event figures of the conditioner. A veto
 counter counts a decision that has at least one fired item and no accept,
 once in every cause bit that is set in it.

@@ -2,6 +2,7 @@
 #define VY_L1T_REGS_H
 
 /* Byte offsets on the APB bus. Every register is 32 bits. */
+/* A _RESET value is given where the reset value is not zero. */
 
 /* CONTROL AND STATUS */
 #define VY_ID                      0x0000u
@@ -26,6 +27,18 @@
 
 #define VY_ID_VALUE                0x56590100u
 
+#define VY_RESYNC_MASK             0x1u
+#define VY_COMMIT_MASK             0x1u
+#define VY_COUNTER_CLEAR_MASK      0x1u
+#define VY_HOT_CLEAR_MASK          0x1u
+#define VY_LANE_ENABLE_HI_MASK     0xFu
+#define VY_SLOT_MASK               0xFu
+#define VY_ORBIT_MASK              0xFFFu
+#define VY_CFG_ERROR_HI_MASK       0x1u
+#define VY_SPY_BCID_MASK           0xFFFu
+#define VY_SPY_EVENT_MASK          0xFFFFu
+#define VY_SPY_ADDR_MASK           0xFFFu
+
 #define VY_CONTROL_RUN             (1u << 0)
 #define VY_STATUS_INIT_DONE        (1u << 0)
 #define VY_STATUS_LOCKED           (1u << 1)
@@ -43,6 +56,23 @@
 #define VY_LANE_ENABLE_HI_RESET    0x0000000Fu
 #define VY_ORBIT_RESET             3564u
 
+/* SIZES */
+#define VY_N_LANES                 36u
+#define VY_N_ROWS                  56u
+#define VY_N_PHI                   72u
+#define VY_N_ITEMS                 32u
+#define VY_N_BUCKETS               33u
+#define VY_N_HT_THRESHOLDS         4u
+#define VY_N_MHT2_THRESHOLDS       4u
+#define VY_N_WINDOWS               8u
+#define VY_N_JET_CONDS             8u
+#define VY_N_RULES                 4u
+#define VY_N_ERR_KINDS             5u
+#define VY_N_VETO_CAUSES           4u
+#define VY_N_MASK_WORDS            3u
+#define VY_N_ETA_BINS              16u
+#define VY_N_ET_BINS               32u
+
 /* COUNTERS */
 #define VY_ERR_LENGTH              0u
 #define VY_ERR_HEADER              1u
@@ -50,6 +80,7 @@
 #define VY_ERR_OVERFLOW            3u
 #define VY_ERR_LATE                4u
 #define VY_LANE_ERR(lane, kind)    (0x0400u + 0x20u * (lane) + 4u * (kind))
+#define VY_LANE_ERR_MASK           0xFFFFu
 
 #define VY_PARITY_ERRORS           0x0900u
 #define VY_SATURATED_TOWERS        0x0904u
@@ -104,6 +135,52 @@
 
 #define VY_GLOBAL_BUCKET           32u
 
+/* STAGING FIELDS AND RESET VALUES */
+#define VY_ETA_SCALE_MASK          0x3FFu
+#define VY_ETA_SCALE_RESET         0x100u
+#define VY_CALIB_BIN_MASK          0xFu
+#define VY_CALIB_BIN_RESET(row)    ((16u * (row)) / 56u)
+#define VY_ZS_THRESHOLD_MASK       0x3FFu
+#define VY_HOT_ENABLE_MASK         0x1u
+#define VY_HOT_THRESHOLD_MASK      0x3FFu
+#define VY_HOT_THRESHOLD_RESET     0x3E8u
+#define VY_HOT_RISE_MASK           0xFFu
+#define VY_HOT_RISE_RESET          0x10u
+#define VY_HOT_FALL_MASK           0xFFu
+#define VY_HOT_FALL_RESET          0x01u
+#define VY_HOT_MASK_LEVEL_MASK     0xFFu
+#define VY_HOT_MASK_LEVEL_RESET    0x80u
+#define VY_HOT_RELEASE_LEVEL_MASK  0xFFu
+#define VY_HOT_RELEASE_LEVEL_RESET 0x40u
+#define VY_SEED_THRESHOLD_MASK     0x3FFu
+#define VY_HT_JET_THRESHOLD_MASK   0xFFFFu
+#define VY_HT_ETA_MIN_MASK         0x3Fu
+#define VY_HT_ETA_MAX_MASK         0x3Fu
+#define VY_HT_ETA_MAX_RESET        0x37u
+#define VY_COST_BASE_MASK          0xFFFFu
+#define VY_COST_PER_TOWER_MASK     0xFFu
+#define VY_HT_THRESHOLD_MASK       0xFFFFFu
+#define VY_HT_THRESHOLD_RESET      0xFFFFFu
+#define VY_MHT2_THRESHOLD_LO_RESET 0xFFFFFFFFu
+#define VY_MHT2_THRESHOLD_HI_MASK  0x1FFu
+#define VY_MHT2_THRESHOLD_HI_RESET 0x1FFu
+#define VY_WIN_M2_LOW_MASK         0xFFFFFFu
+#define VY_WIN_M2_HIGH_MASK        0xFFFFFFu
+#define VY_WIN_M2_HIGH_RESET       0xFFFFFFu
+#define VY_WIN_DETA_LOW_MASK       0x3Fu
+#define VY_WIN_DETA_HIGH_MASK      0x3Fu
+#define VY_WIN_DETA_HIGH_RESET     0x37u
+#define VY_JET_ET_MASK             0xFFFFu
+#define VY_JET_ETA_MIN_MASK        0x3Fu
+#define VY_JET_ETA_MAX_MASK        0x3Fu
+#define VY_JET_ETA_MAX_RESET       0x37u
+#define VY_ITEM_VETO_MASK_MASK     0xFFFFu
+#define VY_ITEM_PRESCALE_MASK      0xFFFFFFu
+#define VY_ITEM_PRESCALE_RESET     0x100u
+#define VY_BUCKET_CREDIT_MASK      0xFFFFu
+#define VY_BUCKET_DEPTH_MASK       0xFFFFFFu
+#define VY_RULE_RESET              0x00010100u
+
 /* ITEM_TERMS fields */
 #define VY_TERMS_USE_JET           (1u << 0)
 #define VY_TERMS_USE_HT            (1u << 1)
@@ -127,6 +204,10 @@
 #define VY_LUT_MULT(bin, etbin)    (0x4000u + 256u * (bin) + 8u * (etbin))
 #define VY_LUT_OFFSET(bin, etbin)  (0x4004u + 256u * (bin) + 8u * (etbin))
 #define VY_HOT_TOWER(row, phi)     (0x8000u + 512u * (row) + 4u * (phi))
+
+#define VY_MASK_LAST_WORD_MASK     0xFFu
+#define VY_LUT_MULT_MASK           0x3FFFFu
+#define VY_LUT_OFFSET_MASK         0xFFFFu
 
 #define VY_HOT_COUNT_MASK          0xFFu
 #define VY_HOT_AUTO_MASK           (1u << 8)
