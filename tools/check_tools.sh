@@ -2,6 +2,6 @@
 # Fails on the first tool of the CI run that is not on PATH.
 set -euo pipefail
 
-for tool in verilator verilator_coverage slang make sby yosys eqy poppy gatesyn; do
+for tool in verilator verilator_coverage slang make gcc sby yosys eqy poppy gatesyn; do
   command -v "$tool" >/dev/null || { echo "missing tool: $tool"; exit 1; }
 done
