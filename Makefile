@@ -38,8 +38,9 @@ model-check:
 	python3 -m pytest -q dv/model
 
 # COVERAGE
-# The ci suite again under Verilator for line and branch coverage; fails on
-# a failed test or build and below the 90% targets.
+# The ci suite again under Verilator for line and branch coverage and the
+# cover points of the test plan; fails on a failed test or build, below the
+# 90% targets and on any cover point not hit and not excluded.
 coverage:
 	python3 dv/sim/coverage.py --suite ci --jobs $(JOBS) --build $(BUILD)/coverage
 
@@ -59,7 +60,14 @@ formal:
 # MUTANTS
 # Every row of the table, each on a copy of the tree against its own test.
 mutants:
-	python3 scripts/mutants/run.py --jobs $(JOBS)
+	python3 scripts/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants
+
+# SIGN-OFF (outside CI)
+# equiv proves each routed unit netlist equal to the RTL (EQUIV_NETLISTS,
+# EQUIV_UNITS); gls runs the netlist test and the start from unknown state on
+# the netlist of make synth with the same BUILD.
+include tools/equiv.mk
+include tools/gls.mk
 
 # ELABORATION CHECK
 elab:
@@ -69,6 +77,12 @@ elab:
 # SYNTHESIS (outside CI)
 synth:
 	$(call synth_cmd)
+
+# LAYOUT (outside CI)
+# Each unit of the top alone, or UNIT=name for one.
+.PHONY: pnr
+pnr:
+	$(call pnr_cmd)
 
 clean:
 	rm -rf $(BUILD)

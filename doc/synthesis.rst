@@ -20,15 +20,15 @@ Totals
 =============================================  ===================
 figure                                         value
 =============================================  ===================
-cells                                          770,302
-registers                                      145,426
-area                                           179,227 um²
+cells                                          778,309
+registers                                      147,623
+area                                           180,552 um²
 macros (``fakeram7_64x256``)                   42
-setup slack, estimate of the layout            +13 ps
-worst setup slack, ideal clocks                +118 ps
+setup slack, estimate of the layout            +53 ps
+worst setup slack, ideal clocks                +99 ps
 total negative setup slack, ideal clocks       0
 worst hold slack, fast corner, ideal clocks    -40.5 ps
-total negative hold slack, fast corner         -1,325,725 ps
+total negative hold slack, fast corner         -1,351,960 ps
 =============================================  ===================
 
 Hold is timed under ideal clocks and without wires, before any hold repair,
@@ -65,23 +65,29 @@ before hold repair.
 ==================  ==============  =========  =============  ================
 instance            setup WC (ps)   endpoints  hold BC (ps)   hold failing
 ==================  ==============  =========  =============  ================
-``u_menu``          118             986        -17.2          624
-``u_energy_sums``   320             2,384      -28.3          1,369
-``u_throttle``      390             1,808      -19.2          386
-``g_lane`` (x36)    443             25,884     -27.7          23,369
-``u_pair_mass``     466             31,663     -28.3          12,422
-``u_jet_finder``    481             34,849     -38.8          28,165
-``u_ctrl``          627             21,966     -31.4          11,043
-``u_jet_out``       647             9,064      -18.0          8,802
-``u_aligner``       649             6,177      -23.8          3,494
-``u_tower_cond``    719             10,417     -40.5          8,574
-``u_jet_sort``      775             4,344      -28.3          2,208
-``u_jet_calib``     993             4,172      -33.0          2,357
-``u_spy``           1,490           1,385      -38.5          1,296
+``u_menu``          99              1,754      -17.2          992
+``u_energy_sums``   315             2,384      -28.3          1,331
+``u_aligner``       395             6,177      -19.2          3,798
+``u_jet_sort``      447             4,344      -28.3          2,268
+``u_pair_mass``     487             31,663     -28.3          12,411
+``u_jet_finder``    501             34,849     -38.8          28,385
+``g_lane`` (x36)    560             25,884     -30.7          23,378
+``u_ctrl``          678             21,966     -28.5          11,319
+``u_throttle``      703             3,237      -19.2          1,566
+``u_tower_cond``    744             10,417     -40.5          8,446
+``u_jet_out``       802             9,064      -18.0          8,792
+``u_jet_calib``     993             4,172      -28.3          2,317
+``u_spy``           1,156           1,385      -38.2          1,297
 ==================  ==============  =========  =============  ================
 
 The output ports meet hold without repair (at least +9.4 ps), and the reset
 synchronizer misses by 19.2 ps like the other short register paths.
+
+The menu stays under a tenth of the period in this run (+99 ps on its jet
+count from the list tag), although it has +638 ps at the slow corner once
+laid out (``make pnr``, *Layout results*). Synthesis trades
+spare time for area, so a path with room to spare can come out close to the
+clock. We take the routed figure as the one that counts.
 
 History
 -------
@@ -91,6 +97,14 @@ maximum delays, and leave set and clear pins untimed before layout, because
 the reset is one unbuffered net until placement. With those, and the RTL of
 the time, the worst setup slack under ideal clocks went from +14 ps to
 +118 ps and the estimate of the layout from +1 ps to +13 ps.
+
+With the port delays, the menu and the throttle fell under a tenth of the
+period when synthesized alone, because a settings port fed a 25-bit carry
+chain and a cost multiply. They now register the settings
+and cost operands at the tick. The jet finder, calibration, pair masses,
+sums and sorter were restructured inside their stages (three-way row maximum,
+carry-save products with the final adds a clock later, split compares), with
+the latency unchanged at 118 clocks.
 
 The first run missed the clock in the pair-mass engine by 341 ps under ideal
 clocks. The 24x18 mantissa multiply reduced its partial products and

@@ -1,0 +1,175 @@
+Sign-off runs
+=============
+
+Before release the netlists are checked in three ways, all outside CI. Each
+routed unit netlist is proved equal to its RTL by the equivalence checker
+(``make equiv``). The synthesized netlist of the whole top runs one top-level
+test against the reference model, and it is started once from unknown state
+to show that reset alone brings every control output to a known value
+(``make gls``, after ``make synth`` with the same ``BUILD``). The tool
+commands are in ``tools/``.
+
+Equivalence of the routed units
+-------------------------------
+
+Each unit of the top is synthesized and laid out alone, as *Layout results*
+describes, and ``make equiv`` takes the routed netlist of every unit
+in ``EQUIV_UNITS`` from ``EQUIV_NETLISTS`` (default ``build/layout/pnr``). A
+unit without a finished netlist fails the target. The checker compares the
+netlist with a reference written from the RTL of the work tree at the time of
+the run, with the same defines as synthesis. The setup is:
+
+* the SRAM macros are black boxes, compared at their pins,
+* registers need not pair one to one, and both designs start from a reset
+  (``rst_ni`` low for 2 clocks of ``clk_i``, the only clock),
+* a value that the RTL leaves undefined (a constant ``x``, a read past the
+  end of an array or of an unwritten memory word) may take any value in the
+  netlist. The reference lists each such place, and the table names the
+  units that have one,
+* the synthesis stages of the same run guide the search, and nothing in them
+  is taken as true.
+
+Only a proof passes. A difference, no answer within the wall budget, a
+time-out or a crash fails the unit. The wall budget is 900 s unless a unit
+is given a larger one, as the large units are. The table gives the budget of
+each unit in the run.
+
+The table gives the last full run of ``make equiv``, on the RTL as it now
+stands. The only RTL change since is in an assertion of the calibration,
+which synthesis does not read. Every netlist is the routed one,
+``build/layout/pnr/U/final/U.v``, and each had been synthesized from the same
+RTL files as the reference read, by the checksums kept beside it. Cells are
+the instances of the routed netlist. Times are wall times on 1 thread, two
+units at a time.
+
+==================  =======  ======  ========  ==========  =========
+unit                cells    result  time (s)  budget (s)  note
+==================  =======  ======  ========  ==========  =========
+``vy_link_rx``      4,049    proved  3         900
+``vy_aligner``      35,613   proved  26        3,600       undefined
+``vy_tower_cond``   72,239   proved  105       3,600       undefined
+``vy_spy``          10,812   proved  4         900
+``vy_jet_finder``   172,117  proved  129       2,100
+``vy_jet_calib``    40,747   proved  56        1,500       undefined
+``vy_jet_sort``     46,113   proved  45        3,600
+``vy_energy_sums``  34,541   proved  39        900
+``vy_pair_mass``    313,290  proved  354       2,100
+``vy_menu``         26,598   proved  18        900
+``vy_throttle``     27,448   proved  27        900
+``vy_jet_out``      53,561   proved  27        1,800       undefined
+``vy_ctrl``         123,049  proved  116       1,800       undefined
+==================  =======  ======  ========  ==========  =========
+
+All 13 units are proved (``make equiv``, 11 minutes for the run).
+
+Units marked "undefined" have a place where the RTL leaves a value as ``x``:
+an explicit ``x`` constant (aligner, output buffer, control block), a read of
+a memory word that may be unwritten (tower conditioner, output buffer) or an
+index past the end of the calibration bin array (calibration, rows 56 to 63
+of a 6-bit row index). The checker lets the netlist take any value there, so
+these places are not covered by the proof.
+
+Two earlier runs are worth noting. At first the menu and throttle netlists
+failed with a difference at ``menu_fired_o``, because both units had been
+laid out before the RTL change that registers the prescaler excess a clock
+earlier, and before the throttle's operand registers. Laid out again from the
+current RTL, both prove.
+
+Gate-level test of the top
+--------------------------
+
+The netlist of ``make synth`` (about 740,000 cells and 42 macros) runs on the
+simulator with the ASAP7 functional cell models, without timing, and with
+the macro models of ``rtl/common/macro_models``. The harness of the
+top-level tests (``dv/tests/top/tb/vy_tb_top.sv``) is used unchanged with the
+netlist in place of the RTL. Neither the harness nor the tests reach an
+internal signal of the design. Only the lane mode that drives every lane
+through its own stream source reads the ports of ``u_dut`` and the
+``g_lane`` signals of the harness, and the netlist test does not use it.
+
+The test (``dv/tests/gls/test_gls_top.py``) sends 11 events on all 36 lanes
+with spread skews, with CRC, marker, short, missing-``tlast`` and missing
+frames in the events after the lock search, and pauses the jet stream on
+30 % of the clocks. Every decision and every record is compared with the
+reference model, as in the top-level tests of *Veery-L1T verification*. It
+also requires at least 3 decided events, one of them flagged with a lane
+error, in one run of decisions. The run starts from random register state,
+as the RTL suite does. It is in neither the ci nor the long suite.
+
+A netlist clock takes about a second of wall time through the cocotb
+interface, about a hundred times longer than without it (``make gls``), so
+the test skips the read-back of the counters. The run covers 1,953 clocks.
+
+========================  =====================================================
+netlist                   synthesized from the RTL of commit ``080b5c7``, with
+                          no uncommitted change (738,660 cells, 42 macros)
+events sent, decided      11 sent, 7 decided after the lock at clock 981
+lane errors               in 5 of the 7 decided events (CRC, header, length
+                          and late verdicts)
+records                   7 of 7, none dropped, at 30 % backpressure
+result                    pass, every decision and record as the model
+wall time                 1,670 s (``make gls``)
+========================  =====================================================
+
+The same test also passes on the RTL of the work tree at the time, in 14 s,
+with the same lock clock and the same 7 decisions.
+
+After the timing changes of the jet and trigger units we synthesized the top
+again, from the RTL of commit ``2522a3b`` with uncommitted changes outside
+``rtl/jet`` and ``rtl/trig`` (778,309 cells, 42 macros), and started
+``make gls`` on it once. Its gate-level test had not finished when this note
+was written, so the result above comes from the netlist of commit
+``080b5c7`` only.
+
+Start from unknown state
+------------------------
+
+The harness ``dv/tests/gls/vy_tb_xstart.sv`` runs the same netlist without
+cocotb, four-state, with every flop and every macro word unknown at the
+start. The inputs are idle and known, ``rst_ni`` is held low for 8 clocks
+and then released. In each of the 600 clocks after the release the
+following outputs must be known:
+
+* ``lane_tready_o`` of all 36 lanes,
+* ``jet_tvalid_o`` and ``jet_tlast_o``,
+* ``dec_valid_o`` and ``dec_accept_o``,
+* ``pready_o`` and ``pslverr_o``.
+
+During the first 300 clocks ``STATUS`` is read every 24 clocks or so, from
+the first clock after the release, and must read known, without error, with
+``INIT_DONE`` set by the end. ``RUN`` is then set, so the lock search runs
+with idle lanes for the rest of the check. A spare flop that is never clocked
+and a spare macro read at an unwritten address, built from the same models,
+must read unknown, which shows that the run really started from unknown
+state.
+
+========================  =====================================================
+netlist                   synthesized from the RTL of commit ``080b5c7``
+clocks checked            600 after the release, none with an unknown control
+                          output
+``STATUS``                known on every read, ``INIT_DONE`` set
+spare flop and macro      unknown, so the run started from unknown state
+result                    pass
+wall time                 9 s to 16 s (``make gls``)
+========================  =====================================================
+
+We also checked that the harness can fail. Started without any reset pulse,
+every control output but ``lane_tready_o`` is unknown from the first clock,
+and the run fails. With the flops set to 0 at the start, the spare flop
+reads known and the run fails as no X start.
+
+On the netlist synthesized again from the RTL of commit ``2522a3b`` (see
+above) the run passes the same way, in 4 s (``make gls``).
+
+Not run
+-------
+
+* The top is not proved equal to its RTL as a whole, only unit by unit. The
+  36 lane receivers are proved as one ``vy_link_rx`` with ``LANE`` at 0, as
+  it is laid out, and the parameter is not proved for the other lanes.
+* The gate-level test runs one seed, and without timing (no delays and no
+  timing checks). It reads back no counters, and it runs on the synthesized
+  netlist, not on the routed units.
+* The start from unknown state is run with idle lanes and one ``RUN`` write,
+  not with traffic.
+* Neither gate-level run is part of CI or of the long suite.
