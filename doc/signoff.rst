@@ -114,12 +114,9 @@ wall time                 1,670 s (``make gls``)
 The same test also passes on the RTL of the work tree at the time, in 14 s,
 with the same lock clock and the same 7 decisions.
 
-After the timing changes of the jet and trigger units we synthesized the top
-again, from the RTL of commit ``2522a3b`` with uncommitted changes outside
-``rtl/jet`` and ``rtl/trig`` (778,309 cells, 42 macros), and started
-``make gls`` on it once. Its gate-level test had not finished when this note
-was written, so the result above comes from the netlist of commit
-``080b5c7`` only.
+The same test passes on the netlist of the RTL as it now stands (778,309
+cells, 42 macros): lock at clock 981, 7 events decided with lane errors in 5
+of them, 7 of 7 records matching the model, 1,322 s (``make gls``).
 
 Start from unknown state
 ------------------------
@@ -158,8 +155,8 @@ every control output but ``lane_tready_o`` is unknown from the first clock,
 and the run fails. With the flops set to 0 at the start, the spare flop
 reads known and the run fails as no X start.
 
-On the netlist synthesized again from the RTL of commit ``2522a3b`` (see
-above) the run passes the same way, in 4 s (``make gls``).
+On the netlist of the RTL as it now stands the run passes the same way, in
+7 s (``make gls``).
 
 Not run
 -------
