@@ -6,9 +6,11 @@ with the same cocotb testbenches that run on the simulator. ``make
 coverage`` runs ``dv/sim/coverage.py``. It runs every test directory of the
 suite, with all its seeds, through ``dv/sim/run_verilator.sh``, merges the
 coverage files and prints the figures of every file under ``rtl/`` and the
-totals. The run fails when a model does not build, a test fails, no coverage
-data appears, or the total line or branch coverage is below 90%
-(``--min-line`` and ``--min-branch``).
+totals, then the cover points of the test plan. The run fails when a model
+does not build, a test fails, no coverage data appears, the total line or
+branch coverage is below 90% (``--min-line`` and ``--min-branch``), or a
+cover point fails as described below. ``--report-only`` reports the coverage
+files of an earlier run again.
 
 Test directories with the same toplevel and file list share one Verilator
 model. A ``test.cfg`` may hold ``verilator = no`` with a reason in
@@ -27,6 +29,37 @@ How points are counted
   36 lane receivers count once.
 * Only files under ``rtl/`` count. There are no exclusions.
 
+Cover points
+------------
+
+The cover points are the ``VY_COVER`` lines of the coverage modules in
+``dv/cover``, which *Veery-L1T verification* lists under *Cover points*. The
+file lists of the top-level testbench and of the unit testbenches include the
+modules, so both the simulator and Verilator build them, and
+``--coverage-user`` turns every line into a point of the coverage file. The
+script takes its list of points from the source, named ``module.label``, and
+matches it with the user points under ``dv/cover`` in the data of all runs,
+merged by that name over every instance and every test. The run fails when:
+
+* a point of the source list is missing from the data,
+* the data hold a point that the source list lacks, or no point of
+  ``dv/cover`` at all,
+* a point is not hit and ``dv/cover/exclusions.txt`` does not list it with a
+  reason, or the exclusion list names a point that does not exist.
+
+Verilator keeps a single point for a cover line inside a generate loop, for
+every iteration together, so the script refuses such a line, and the
+per-bucket and per-window points are written out one line each. Verilator
+does not check the sequence operators ``or``, ``within`` and ``[->N]``, so
+the points use single conditions, with any state they need kept in the
+coverage module.
+
+Every point not hit, excluded or missing is printed, and
+``cover_points.txt`` in the build folder lists every point with its hit count
+and the test directories that hit it. The cover properties inside the RTL
+(``VY_COVER`` in the aligner and the register block) are printed with their
+count but do not decide the run.
+
 Start state
 -----------
 
@@ -42,30 +75,60 @@ tested there.
 Results
 -------
 
-The ci suite ran 18 seed runs in 15 test directories under Verilator 5.052,
-and every test passed.
+The ci suite ran 21 seed runs in 18 test directories under Verilator 5.052
+(``make coverage`` in the CI run of this version), and every test passed.
 
 ==========  =================  =================
 total       covered            points
 ==========  =================  =================
-lines       96.6%              626 of 648
-branches    97.2%              622 of 640
+lines       96.1%              671 of 698
+branches    96.1%              642 of 668
 ==========  =================  =================
 
 Files below 90% in lines or branches:
 
-===============================  ===============  ===============  =================================================
-file                             lines            branches         points not reached
-===============================  ===============  ===============  =================================================
-``rtl/common/vy_ram_1p.sv``      75.0% (3/4)      100% (2/2)       zero read data for an address past the last word
-``rtl/pkg/vy_reg_pkg.sv``        52.0% (13/25)    50.0% (4/8)      the functions ``counter_mapped``, ``item_words``,
-                                                                   ``rule_word`` and ``stage_from_settings``, none
-                                                                   of which runs during the tests
-``rtl/top/vy_l1t_top.sv``        88.9% (8/9)      100% (8/8)       body of the property ``p_decision_at_latency``
-``rtl/trig/vy_pair_mass.sv``     80.0% (4/5)      100% (6/6)       ``pair_index``, which only sets local parameters
-``rtl/trig/vy_trigger_rule.sv``  100% (6/6)       66.7% (4/6)      an age already at its maximum, a limit above the
-                                                                   history depth
-===============================  ===============  ===============  =================================================
+================================  ===============  ===============  =================================================
+file                              lines            branches         points not reached
+================================  ===============  ===============  =================================================
+``rtl/common/vy_ram_1p.sv``       75.0% (3/4)      100% (2/2)       zero read data for an address past the last word
+``rtl/ctrl/vy_ctrl_counters.sv``  100% (49/49)     77.3% (34/44)    a counter at its 16-bit or 32-bit limit, and the
+                                                                    same limits in the reference counts of the
+                                                                    assertions. The limits are proved at reduced
+                                                                    widths (``make formal``)
+``rtl/pkg/vy_reg_pkg.sv``         52.0% (13/25)    50.0% (4/8)      the functions ``counter_mapped``, ``item_words``,
+                                                                    ``rule_word`` and ``stage_from_settings``, none
+                                                                    of which runs during the tests
+``rtl/top/vy_l1t_top.sv``         88.9% (8/9)      100% (8/8)       body of the property ``p_decision_at_latency``
+``rtl/trig/vy_energy_sums.sv``    90.9% (50/55)    87.5% (14/16)    the bodies of ``quarter_table``, which only sets
+                                                                    local parameters, and of ``biased``, which
+                                                                    Verilator reports unreached although the unit
+                                                                    test sends every phi. We have not traced the
+                                                                    second further
+``rtl/trig/vy_pair_mass.sv``      80.0% (4/5)      100% (6/6)       ``pair_index``, which only sets local parameters
+``rtl/trig/vy_trigger_rule.sv``   100% (6/6)       66.7% (4/6)      an age already at its maximum, a limit above the
+                                                                    history depth
+================================  ===============  ===============  =================================================
 
-The run takes about 11 minutes on 8 cores and about 16 on 2, most of it in
-the 11 model builds.
+Of the 185 cover points, 184 were hit and one is excluded:
+
+=======================================  ============================================================
+point                                    reason for the exclusion
+=======================================  ============================================================
+``vy_aligner_cover.c_verdict_overflow``  No lane input, legal or broken, fills the 16-word skew FIFO.
+                                         A lane holds at most 15 rows of the frame it takes, which
+                                         the skew FIFO proof of ``make formal`` shows for every input
+                                         sequence. The verdict logic stays as a guard.
+=======================================  ============================================================
+
+The directed tests of ``dv/tests/top/corners`` are the only ones that reach
+``c_rule2_at_limit`` and ``c_rule3_at_limit``. Most bucket and window points
+are otherwise hit only by the unit tests of the throttle and the pair masses.
+Two points are hit by unit tests alone: ``c_calib_clamp_zero`` and
+``c_prescale_ratio_below_one``.
+
+The run took about 11 minutes on 8 cores and about 16 on 2 before the cover
+points, most of it in the 11 model builds. With the cover points it has not
+been timed on an idle machine. In the CI run of this version it took about
+25 minutes, with a long suite sharing the machine. The four directed tests
+take 56 seconds of simulation under Verilator and 26 seconds in the
+simulator.

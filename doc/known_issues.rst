@@ -15,17 +15,34 @@ Targets
 -------
 
 Every figure of the requirements that the tests measure is met (see the
-README). The synthesis slack is an estimate before layout, with 1 ps to spare
-by the layout estimate of synthesis, so the layout may still miss the clock.
+README). Every unit meets setup at the slow corner and hold at the fast
+corner after layout (``make pnr``, see *Layout results*).
+
+- The whole top is not laid out in one piece. At about 770,000 cells it does
+  not fit the build machine's memory and time, so every unit is laid out
+  alone at full size. Paths between units are timed only through the port
+  budgets of the SDC (a third of the period on each side), not through real
+  wires.
+- The hold margin at the fast corner is thin in two routed units:
+  ``vy_jet_finder`` (+1.0 ps) and ``vy_jet_out`` (+1.1 ps).
+- Synthesis of the whole top reports hold at the fast corner before any
+  repair, with ideal clocks and no wires (worst -40.5 ps, ``make synth``).
+  The repair is made in layout, which the top has not had.
 
 Not built or not run
 --------------------
 
-- Place and route (``make pnr``), the equivalence check of the synthesized
-  and routed netlists, and the simulation of the netlist from unknown state
-  have not been run. There are no targets for them yet.
-- The cover points of the test plan are not collected. ``make coverage``
-  measures line and branch coverage only.
+- The equivalence check proves the routed units one by one. The 36 lane
+  receivers are proved as one ``vy_link_rx`` with ``LANE`` at 0, and places
+  where the RTL leaves a value undefined are not covered by the proof (see
+  *Sign-off runs*).
+- The gate-level test runs one seed of a few events on the synthesized
+  netlist of the top, without timing, and reads back no counters. It runs on
+  no routed netlist.
+- The CI run (``.ci/run``) has not been timed on an idle machine. Its last
+  run took 2,847 s on 8 cores while a long suite, a synthesis and a
+  gate-level run shared them, against the half hour it aims at. Formal
+  proofs and coverage take most of it.
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
@@ -33,20 +50,20 @@ Not built or not run
 Weaknesses
 ----------
 
-- The overflow verdict of a lane cannot be reached by legal lane traffic, so
-  no test reaches it. The tests only check that it never appears.
-- Counters are not run to their 32-bit limit. The 16-bit lane error counter
-  limit is tested in the long suite only.
-- A counter clear while events are in flight, table accesses that race an
-  event (the order is free there), and spy buffer reads while it is armed are
-  not tested.
-- The unit tests of the throttle hold DAQ busy steady near each decision. The
-  sampling clock of busy is checked at the top level only.
+- Counters reach their limits only in proofs at reduced widths
+  (``make formal``). The 16-bit lane error counter limit is also tested in
+  the long suite.
+- ``COUNTER_CLEAR`` with events in flight is tested only at clear clocks
+  outside the counting ranges, and no spy buffer read has been served during
+  the release of the captured event.
+- Table accesses that race an event (the order is free there) are not
+  tested.
 - An APB access phase that a master holds through a reset is carried out
   after the release, because the register block cannot tell it from an access
   that starts in the first clock after the reset (the interface states both
   outcomes). A master on the same reset never does this.
-- Changes of the lane enables or ``SLOT`` while locked, ``RESYNC`` during a
-  search and the wrap of the 16-bit event number are not tested.
-- The synthesis run is at the slow corner only and before layout. Hold time
-  and the fast corner are not checked.
+- The wrap of the 16-bit event number runs in the long suite only, in the
+  aligner unit testbench (about half an hour). ``ORBIT`` changes while locked
+  and enable or ``SLOT`` changes during a lock search are not tested.
+- The overflow verdict of a lane is proved unreachable for every lane input
+  (``make formal``), and its logic is kept as a guard. No test reaches it.

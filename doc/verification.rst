@@ -64,9 +64,6 @@ the test passes only if the design lands inside it:
   restarts anywhere from ``q`` = 324 to 405, which the specification leaves
   open. After ``RESYNC`` the next search starts 1 clock before to 3 clocks
   after the end of the last release (phase 128 of the last started event).
-* A length error found between phase 70 and 72 may or may not reach the
-  verdict. The model refuses such stimulus, and the generators never produce
-  it. Completion itself is exact (trailer by phase 69).
 * A ``RESYNC`` or ``RUN`` clear that reaches the aligner within a clock of a
   phase 0 may or may not let that event start.
 * An event whose release starts within 2 or 3 clocks of the settings copy
@@ -152,27 +149,216 @@ spy ``test_spy_rearm_while_reading``               ci 1            ARM again in 
                                                                    the next capture holds the new event
 spy ``test_spy_read_after_reset``                  ci 1            an SPY_DATA read in the first clock after reset completes,
                                                                    SPY_STATUS and SPY_EVENT read 0, SPY_ADDR advances
+control ``test_counter_clear_in_flight``           ci 1            COUNTER_CLEAR at phases 30, 102 and 165 of an event (eight
+                                                                   phases long), each in a run with lane errors, parity,
+                                                                   saturation, masks set and released in every event and
+                                                                   dropped records: every counter matches the model's totals
+                                                                   from the clear on, by the counting phases of the interface
+control ``test_lane_enable_while_locked``          ci 1            lane enables written while locked before and after phase 72
+                                                                   of events, a lane of the upper word, every lane off for one
+                                                                   event: verdicts follow the values at phase 72, lock kept
+control ``test_slot_while_locked``                 ci 1            SLOT written at phase 38 of the event whose frames first
+                                                                   carry it, after phase 72, to a wrong value for two events and
+                                                                   back at phase 7 among the headers: verdicts follow SLOT at
+                                                                   phase 72 on every lane, lock kept
+control ``test_resync_during_search``              ci 1            RESYNC at q 40, 120, 200, 300 and 370 of successive searches
+                                                                   (every 37 long), STATUS shows SEARCHING and not LOCKED in
+                                                                   every read, the lock follows the last restart
+control ``test_spy_read_while_armed``              ci 1            ARM with MODE for an event eight ahead of a first capture:
+                                                                   reads before its release return the previous capture, reads
+                                                                   started in it old or new words, and after CAPTURED the new
+hardening ``test_stuck_valid_random_words``        ci 1            tvalid held high with random words on three lanes (ending on
+                                                                   tlast, ending without it after a good frame, and at skew 12
+                                                                   from phase 70): the other 35 lanes good, touched events not
+                                                                   good, the lane good again at the first clean frame after a
+                                                                   tlast (four repeats long)
+hardening ``test_back_to_back_frames``             ci 1            well-formed frames with no gap, crossing IDs running per frame
+                                                                   or per window: good, header and late as the rules give, a frame
+                                                                   at skew 12 behind an excess frame good, a longer run judged by
+                                                                   the touch rule
+hardening ``test_over_long_frame``                 ci 1            frames of 400 and 100 words (the queued frame goes out late),
+                                                                   and of 70 words with word 57 at phase 69 (length) and phase 70
+                                                                   (late), and a frame late from row 9 that ends by phase 69
+                                                                   (length wins over late)
+hardening ``test_two_frames_in_one_event``         ci 1            a repeated frame, the next event's frame at phase 60, a short
+                                                                   frame then a good one, a frame at phase -3, a lone word with
+                                                                   tlast at phase -2 (length) and at -3 (excess): excess frames
+                                                                   count in no verdict or counter
+hardening ``test_missing_tlast_many_words``        ci 1            tlast dropped on three frames, and 250 words that stop without
+                                                                   tlast: the first clean frame is lost, the next one good
+hardening ``test_broken_lanes_during_search``      ci 1            random words on one lane and frames back to back on another
+                                                                   through the lock search and after it: the lock and every other
+                                                                   lane as without them, both lanes good again afterwards
+hardening ``test_random_broken_lanes``             ci 1            broken stretches of every kind on 1 to 3 lanes at random skews,
+                                                                   queued frames late behind them (16 events, 70 long). Every
+                                                                   hardening test also reads the verdicts of every third event or
+                                                                   so from the spy buffer and all counters
 =================================================  ==============  ================================================================
 
 The long suite runs ``dv/tests/top/long``, which holds all four modules with
-the plusarg ``+vy_long``.
+the plusarg ``+vy_long``, ``dv/tests/top/control/long`` and
+``dv/tests/top/hardening/long``.
+
+Cover points
+------------
+
+The cover points of the test plan are ``cover property`` lines in coverage
+modules under ``dv/cover``, one module per unit, bound to the unit's module,
+so that the unit testbench and the top-level tests both reach them. They read
+the ports of the unit (the lock search at the ports of ``vy_link_lock``, the
+prescalers at those of ``vy_prescaler``). Some points rebuild state from
+those ports: the throttle module keeps every bucket's level from the credits,
+the cost and the decisions, the menu module forms the five terms of every
+item, and the jet-finder and calibration modules keep the input rows to match
+them with the output rows. The simulator builds the same modules, so every
+run of ``make test`` elaborates them too. ``make coverage`` collects the
+points under Verilator and fails on any point not hit (see *Line and branch
+coverage*, section *Cover points*).
+
+A row with ``NN`` stands for 32 points, one per item bucket (00 to 31), a row
+with ``W`` for 8 points, one per mass window (0 to 7), and a row with ``R``
+for 4 points, one per trigger rule. Lock cases (a) to (d) are those of
+*Veery-L1T design review*. The last column names the tests we expect to hit
+the point.
+
+=================================  ==================================================  ================================================
+point                              hit when                                            expected from
+=================================  ==================================================  ================================================
+``c_verdict_good``                 an event has a good lane                            every top-level test
+``c_verdict_disabled``             an event has a disabled lane                        link ``test_disabled_lanes_and_orbit``
+``c_verdict_length``               an event has a length verdict                       link ``test_frame_errors``
+``c_verdict_header``               an event has a header verdict                       link ``test_frame_errors``
+``c_verdict_crc``                  an event has a CRC verdict                          link ``test_frame_errors``
+``c_verdict_overflow``             an event has an overflow verdict                    none: excluded, no lane input reaches it
+``c_verdict_late``                 an event has a late verdict                         link ``test_missing_frames``
+``c_wrong_bcid_mid_run``           locked, a lane good in one event has a header       link ``test_wrong_crossing_id_mid_run``
+                                   verdict in the next with marker, lane number and
+                                   slot right
+``c_lock_no_lane``                 ``locked`` rises with no lane enabled               link ``test_no_lane_enabled``
+``c_lock_retry``                   a search ends without a majority                    link ``test_bad_crc_while_searching``
+``c_lock_lane_far_late``           lock case (a): a valid record lags the winner's     link ``test_lock_one_lane_far_late``
+                                   phase 0 by 13 to 40 clocks
+``c_lock_earliest_lane_bad``       lock case (b): the first header of window A is not  link ``test_lock_earliest_lane_bad_crc``
+                                   a valid record
+``c_lock_earliest_lane_outvoted``  lock case (c): the first header of window A is a    link ``test_lock_first_lane_wrong_crossing_id``
+                                   valid record at another h than the winner's
+``c_lock_lane_window_b_only``      lock case (d): a lane has a valid window-B record   unit/aligner ``test_lock_cases``, spy (not link
+                                   and no header in window A                           ``test_lock_first_lane_misses_search_frame``,
+                                                                                       whose lane still has a header in window A)
+``c_hot_mask_set``                 an auto-mask bit is set                             unit/tower_cond, e2e
+                                                                                       ``test_hot_tower_and_manual_mask``
+``c_hot_released_quiet``           an auto-mask bit is released with no clear request  unit/tower_cond, corners
+                                   in the three events before, so the tower went       ``test_hot_tower_goes_quiet``
+                                   quiet
+``c_hot_released_by_clear``        an auto-mask bit is released by ``HOT_CLEAR``       e2e ``test_hot_tower_and_manual_mask``
+``c_auto_masked_event``            an event carries the auto_masked flag               e2e ``test_hot_tower_and_manual_mask``
+``c_capture_next_event``           a capture with ``MODE`` clear                       spy ``test_spy_next_and_chosen_event``
+``c_capture_chosen_bcid``          a capture with ``MODE`` set                         spy ``test_spy_next_and_chosen_event``
+``c_jet_straddles_phi0``           a candidate at phi 0 to 3 or 68 to 71               unit/jet_finder, corners
+``c_jet_eta_first_row``            a candidate in row 0                                unit/jet_finder, corners
+``c_jet_eta_last_row``             a candidate in row 55                               unit/jet_finder, corners
+``c_tie_phi_earlier_wins``         a candidate whose tower at the next phi has the     unit/jet_finder, corners
+                                   same ET
+``c_tie_eta_earlier_wins``         a candidate whose tower in the next row has the     unit/jet_finder, corners
+                                   same ET
+``c_calib_clamp_high``             an unsaturated candidate calibrates to 65,535 with  unit/jet_calib, e2e ``test_latency_every_event``
+                                   the flag
+``c_calib_clamp_zero``             a candidate above 0 calibrates to 0                 unit/jet_calib
+``c_calib_saturated_bypass``       a saturated candidate leaves with 65,535 and the    unit/jet_calib, every top-level test directory
+                                   flag
+``c_m2_saturated_at_max_deta``     a pair code of all ones at dEta 55                  unit/pair_mass, corners
+``c_windowW_m2_at_low``            a pair code equals ``M2_LOW`` inside the dEta cut   unit/pair_mass, corners
+                                                                                       ``test_window_limits_and_jet_edges``
+``c_windowW_m2_at_high``           a pair code equals a programmed ``M2_HIGH`` (not    unit/pair_mass, corners
+                                   all ones) inside the dEta cut                       ``test_window_limits_and_jet_edges``
+``c_windowW_deta_at_low``          a pair inside the mass limits has dEta              unit/pair_mass, corners
+                                   ``DETA_LOW``, programmed above 0                    ``test_window_limits_and_jet_edges``
+``c_windowW_deta_at_high``         a pair inside the mass limits has dEta              unit/pair_mass, corners
+                                   ``DETA_HIGH``, programmed below 55                  ``test_window_limits_and_jet_edges``
+``c_jet_term_passes``              an item's jet term holds and every other enabled    unit/menu
+                                   term of the item holds
+``c_jet_term_fails``               an item's jet term fails and every other enabled    unit/menu
+                                   term of the item holds
+``c_ht_term_passes``               the same for the HT term                            unit/menu
+``c_ht_term_fails``                the same for the HT term                            unit/menu
+``c_mht_term_passes``              the same for the MHT term                           unit/menu
+``c_mht_term_fails``               the same for the MHT term                           unit/menu
+``c_mass_term_passes``             the same for the mass term                          unit/menu
+``c_mass_term_fails``              the same for the mass term                          unit/menu
+``c_veto_term_passes``             the same for the veto term                          unit/menu
+``c_veto_term_fails``              the same for the veto term                          unit/menu
+``c_prescale_holds``               a true item is held back by its prescaler           unit/menu
+``c_prescale_wraps``               a prescaler passes after holding, its count having  unit/menu
+                                   wrapped past the ratio
+``c_prescale_ratio_below_one``     a true item has a ratio below 256                   unit/menu
+``c_veto_busy``                    a vetoed event has the busy cause                   unit/throttle, e2e ``test_busy_sampling``
+``c_veto_rule``                    a vetoed event has the rule cause                   unit/throttle, corners
+``c_veto_global``                  a vetoed event has the global-bucket cause          unit/throttle, corners
+``c_veto_no_item``                 a vetoed event has the no-eligible-item cause       unit/throttle
+``c_itemNN_empty``                 an accept leaves the bucket at 0                    unit/throttle, corners
+                                                                                       ``test_buckets_empty_full_and_clamped``
+``c_global_empty``                 the same for the global bucket                      unit/throttle, corners
+                                                                                       ``test_buckets_empty_full_and_clamped``
+``c_itemNN_at_depth``              the credit brings the bucket to its depth           unit/throttle, corners
+                                                                                       ``test_buckets_empty_full_and_clamped``
+``c_global_at_depth``              the same for the global bucket                      unit/throttle, corners
+                                                                                       ``test_buckets_empty_full_and_clamped``
+``c_itemNN_clamps``                the credit would take the bucket above its depth    unit/throttle, corners
+                                                                                       ``test_buckets_empty_full_and_clamped``
+``c_global_clamps``                the same for the global bucket                      unit/throttle, corners
+                                                                                       ``test_buckets_empty_full_and_clamped``
+``c_ruleR_at_limit``               a rule veto with rule R (0 to 3) the only rule      corners ``test_rules_at_limit``, rules 0 and 1
+                                   enabled and its limit above 0                       also unit/throttle
+``c_record_dropped``               a record is dropped                                 e2e ``test_record_drops``
+``c_drop_bit_sent``                a record goes out with the drop bit                 e2e ``test_record_drops``
+``c_commit_waits``                 a ``COMMIT`` write waits for the pending copy       e2e ``test_commit_storm``
+``c_commit_under_traffic``         the settings bank switches while an event is in     e2e ``test_thresholds_under_traffic``
+                                   flight
+=================================  ==================================================  ================================================
+
+The directed tests in ``dv/tests/top/corners`` reach the points that the
+other tests leave. Each runs the usual top-level check of every decision and
+record against the model.
+
+==============================================================  ========  ================================================================
+test                                                            ci seeds  checks
+==============================================================  ========  ================================================================
+unit/throttle, corners ``test_buckets_empty_full_and_clamped``  ci 1      every item true, cost 1,000, credit 250 and depth 1,000 in all
+                                                                          33 buckets: DAQ busy for the first events fills every bucket to
+                                                                          its depth and clamps it, then every fourth event is accepted and
+                                                                          empties them all
+corners ``test_rules_at_limit``                                 ci 1      every item true with ample buckets, each rule in turn the only
+                                                                          one enabled (N of 1, 1, 1 and 2, W of 2 to 5), switched by
+                                                                          commits under traffic
+corners ``test_window_limits_and_jet_edges``                    ci 1      three single-tower jets whose pair codes, from the model, set
+                                                                          the mass and dEta limits of every window, alternating with
+                                                                          saturated jets in rows 0 and 55, equal towers in phi, in eta and
+                                                                          across phi 0, and a jet across phi 0
+corners ``test_hot_tower_goes_quiet``                           ci 1      a tower fires in every event until it is auto-masked, then goes
+                                                                          quiet: the mask is released once its count falls to the release
+                                                                          level, and all counters match
+==============================================================  ========  ================================================================
 
 Run times
 ---------
 
-Measured on the build machine with the RTL of this landing, two runs at a
-time. The ci set of this note and of the front-half units takes about
-2 minutes 50 seconds of CPU, or 85 seconds on 2 cores:
+Measured in one ``make test`` on the build machine (8 cores), eight runs at
+a time while a long suite and a gate-level run shared the machine, so the
+figures are upper bounds.
 
 =====================  ===========================
 run                    wall time of one seed
 =====================  ===========================
-unit/jet_finder        5 s
-unit/tower_cond        6 s
-top/link               43 s
-top/run_control        19 s
-top/e2e                39 s
-top/spy                40 s
+unit/jet_finder        20 s
+unit/tower_cond        24 s
+unit/aligner           173 s to 218 s
+top/link               225 s
+top/run_control        139 s
+top/e2e                219 s
+top/spy                235 s
+top/control            173 s
+top/hardening          141 s
+top/corners            100 s
 =====================  ===========================
 
 One long seed of ``dv/tests/top/long`` takes about 8 minutes, and one long seed
@@ -181,16 +367,20 @@ of a front-half unit about one minute.
 Not covered
 -----------
 
-* The overflow verdict, which no legal lane traffic reaches. Every top-level
-  test would fail if a lane showed it.
-* Length errors found between phase 70 and 72, stops within a clock of a
-  phase 0, and release starts within 2 or 3 clocks of a settings copy (see
-  above).
+* The overflow verdict, which no lane input, legal or broken, reaches (the
+  skew FIFO proof of ``make formal``). The hardening tests check that it never
+  appears.
+* Stops within a clock of a phase 0, and release starts within 2 or 3 clocks
+  of a settings copy (see above).
 * Jitter during the lock search is covered by one directed test only. The
   other searches see the lanes at their plain skews.
-* Counter saturation, and ``COUNTER_CLEAR`` while events are in flight.
-* The content read from the spy buffer while it is armed (the specification
-  leaves it open) and before the first capture.
+* Counter saturation in simulation. Every counter is proved to saturate or
+  wrap at its limit at reduced widths (``make formal``). ``COUNTER_CLEAR`` with
+  events in flight is tested at clear clocks outside the counting ranges only,
+  where the outcome is exact.
+* Spy buffer reads served during the release of the captured event. The reads
+  started in that release were all served after it, and the content before
+  the first capture is not defined.
 * Table accesses while an event updates the same entry (the order is free).
 * Line and branch coverage. These runs do not measure it, because the
   simulator does not count it. ``make coverage`` runs the same tests under

@@ -136,6 +136,18 @@ not come from it:
 * the ET bin edges, the identity LUT clamp of a raw ET of 82,782 (DR7), the
   record layout and the register map round trip.
 
+``dv/model/tests/test_register_map.py`` reads the register map independently
+from three sources: the register tables of *Veery-L1T interface*, the defines
+of the C header, and the localparams of ``vy_pkg`` and ``vy_reg_pkg`` as slang
+evaluates them. It fails on a register, field, array size or enumerated kind
+that one source lacks, on any difference in offset, bit position, width,
+access or reset value, and on a table row, define or localparam it cannot
+read. It also compiles the header with ``gcc -std=c99 -Wall -Wextra -Werror``
+and checks that ``ID`` reads "VY" version 1.0 in all three. The header
+carries no access type, and the package holds neither the access nor the
+reset value of a live control register, so the check reads those from the
+decode, read-back and reset of the register block.
+
 Running
 ~~~~~~~
 
@@ -218,6 +230,11 @@ Throttle (``dv/tests/unit/throttle``):
 * ``random_buckets`` and ``bucket_bounds_fixed`` run random costs, credits,
   depths, rules, busy and items, and check accepted bytes over windows of
   1 to 500 events against credit times T plus depth.
+* ``busy_every_clock_near_decision`` drives DAQ busy clock by clock from 5
+  clocks before to 5 after each decision: one-clock pulses and one-clock gaps
+  at every offset, both alternating patterns and 60 random ones (300 long).
+  The model takes busy from the clock three before the decision, phase 172 at
+  the top level, so a wrong sampling clock changes the accepts.
 * ``reset_restarts_buckets`` resets after one accept under a rule of one
   accept in 300 events. The next accept must come 124 events after the
   release, which needs empty buckets and an empty rule history, and a menu
@@ -286,7 +303,7 @@ unit                tests  ci time (s)  long time (s)
 ==================  =====  ===========  ==============
 ``vy_pair_mass``    4      32           240
 ``vy_jet_sort``     4      19           55
-``vy_throttle``     7      34           85
+``vy_throttle``     8      52           85
 ``vy_jet_calib``    6      24           15
 ``vy_energy_sums``  4      14           10
 ``vy_menu``         5      27           30
@@ -303,9 +320,9 @@ table at dPhi 1.
 
 Not covered by these tests:
 
-* DAQ busy changing within a few clocks of the decision. The unit tests hold
-  busy steady from 8 clocks before each menu result, because the clock at
-  which the synchronized level is taken is fixed only at the top level.
+* DAQ busy changing near the decision is covered by
+  ``busy_every_clock_near_decision`` only. The other unit tests hold busy
+  steady from 8 clocks before each menu result.
 * Saturation of the 32-bit counters. The 16-bit lane counter limit runs in
   the long suite.
 * The back half as one chain. The top-level tests run ``Backend`` on the
@@ -326,10 +343,8 @@ and ``LaneFrame`` in ``dv/tests/top/vytb/top.py``). The words that each lane
 actually took go to ``link.py``, which gives the lock, the lane verdicts and
 the released towers.
 
-``link.py`` predates two rules of the specification, so the bench adds them
-in ``alignbench.py``: a header that reaches the lane input after phase 69
-makes the lane late, and so does a length error shown after phase 69 unless
-the header was wrong.
+``alignbench.py`` wraps the model for the bench. The rules for headers and
+length errors after phase 69 are in ``link.py`` itself.
 
 Checks
 ~~~~~~
@@ -395,6 +410,19 @@ test                         stimulus
 ``random_traffic``           jitter of up to 2 clocks, random frame errors on 2 % of the frames,
                              random bank changes, RUN clears, RESYNCs and resets (6 actions, 40 in
                              the long suite)
+``resync_during_search``     RESYNC at q 30, 100, 190, 280 and 350 of successive searches (every 23
+                             in the long suite): each restart is taken after the delay of the RUN
+                             start, ``searching_o`` stays high in every clock, the lock and every
+                             row follow the last restart
+``enable_while_locked``      ``lane_enable_i`` changed at phase 70 (applies to the event), 73, 74,
+                             76 and 80 (the next event), a lane of the upper word, every lane off
+                             for one event, lock kept
+``slot_while_locked``        ``slot_i`` changed at phase 40 of the event whose frames first carry
+                             it, at phases 70 and 73, and at phase 5 among the headers: verdicts
+                             follow ``slot_i`` at phase 72 on every lane, lock kept
+``event_number_wrap``        long suite only (``dv/tests/unit/aligner/wrap``, seed 11): no lane
+                             enabled, 65,544 events, row 0 of every event and every row of the 12
+                             events around the wrap, event number from 65,535 to 0
 ===========================  =====================================================================
 
 Results
@@ -407,6 +435,12 @@ assertion message. The RTL shows ``link_stats_o`` at phase 73 and
 ``searching_o`` rising 1 clock after RUN and 1 or 2 clocks after the end of a
 release.
 
+The three tests of RESYNC during a search and of ``lane_enable_i`` and
+``slot_i`` while locked add about 35 s a ci seed (about 200 s a seed on the
+whole module with the machine loaded). ``event_number_wrap`` runs in the long
+suite only and took 27 minutes (5.3 million clocks) on a loaded machine, close
+to the 30-minute limit of one simulator run.
+
 ``run_clear_and_set_again`` found that a RUN clear undone before the next
 phase 0 was lost, so the events went on with the old lock. The aligner now
 holds the clear until that phase 0, as it does a RESYNC.
@@ -415,9 +449,8 @@ Not covered:
 
 * The overflow verdict. Legal lane traffic cannot reach it, and the bench
   has no way to fill a skew FIFO from the ports.
-* RESYNC during a search. The specification does not give the clock at
-  which ``q`` restarts, so the tests keep RESYNC out of searches.
-* Changes of ``lane_enable_i``, ``slot_i`` and ``orbit_i`` while locked.
-  They are held for each run.
-* The wrap of the 16-bit event number, which needs 65,536 events.
+* Changes of ``orbit_i`` while locked, and of ``lane_enable_i`` and
+  ``slot_i`` during a search.
+* The wrap of the 16-bit event number runs in the long suite only, since it
+  needs 65,536 events (5.3 million clocks).
 * Line and branch coverage, which needs the Verilator run.

@@ -70,28 +70,43 @@ The ports, registers and C header are in `doc/interface.rst` and
 
 ## Measured results
 
+Every figure below was measured on the RTL of this version by the make target
+named beside it.
+
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks on every event, clean, corrupt and saturated | `make test` (top/e2e) |
 | throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and record present | `make test` (top/e2e) |
-| m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.14 of 2^-11) over the random lists of the pair-mass test | `make test` (unit/pair_mass) |
+| m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.135 of 2^-11) over the random lists of the pair-mass test | `make test` (unit/pair_mass) |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
-| line and branch coverage of the RTL | 90% each | 96.6% of lines, 97.2% of branches over the ci suite (`doc/coverage.rst`) | `make coverage` |
-| formal proofs | aligner latency and bucket bounds at small sizes | both proved by k-induction (unbounded), with cover traces | `make formal` |
-| mutants | 30 one-line faults, each caught or proved equivalent | 27 caught, 1 proved equivalent, 2 waived as equivalent with reasons | `make mutants` |
-| synthesis at the ASAP7 slow corner | 2,772 ps clock | met: worst slack +14 ps under ideal clocks, +1 ps by the layout estimate; 735,216 cells, 42 SRAM macros (`doc/synthesis.rst`) | `make synth` |
+| broken lanes | only the broken lane zeroed, L unchanged, recovery at the next clean frame | met for stuck valid, back-to-back, over-long, doubled and unterminated frames | `make test` (top/hardening) |
+| line and branch coverage of the RTL | 90% each | 96.1% of lines, 96.1% of branches over the ci suite (`doc/coverage.rst`) | `make coverage` |
+| cover points of the test plan | every point hit | 184 of 185 hit, the overflow verdict excluded because it is proved unreachable (`doc/coverage.rst`) | `make coverage` |
+| formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded): aligner release timing, bucket bounds, skew FIFO never full for any lane input, every counter at its limit, spy address wrap, settings banks in flight, each with cover traces | `make formal` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 27 caught, 1 proved equivalent, 2 waived as equivalent with reasons (`dv/mutants`) | `make mutants` |
+| long random suite | every seed passes | 37 of 37 runs clean, 305 tests on every seed of every long test directory, the event number wrap over 65,544 events included; 4,884 decisions and 4,850 records checked against the model at the top, every event decided, records dropped only where a test holds `tready` low on purpose | `make test-long` |
+| synthesis of the whole top | 2,772 ps at the slow corner | met: +99 ps under ideal clocks, +53 ps by the layout estimate; 778,309 cells, 42 SRAM macros; fast-corner hold before repair -40.5 ps (`doc/synthesis.rst`) | `make synth` |
+| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 13 units: worst setup +433 ps (slow), worst hold +1.0 ps (fast) (`doc/layout.rst`) | `make pnr` |
+| equivalence of the routed units | each proved equal to its RTL | 13 of 13 proved (`doc/signoff.rst`) | `make equiv` |
+| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 7 events with lane errors and backpressure, every decision and record as the model; from unknown state, every control output known in all 600 clocks after reset (`doc/signoff.rst`) | `make gls` |
+
+The whole top is not laid out in one piece. At about 770,000 cells it does
+not fit the build machine, so each of the 13 units of the top (one lane
+receiver for the 36) is laid out alone at full size from the same
+configuration and constraints (`syn/`).
 
 ## Layout of the repository
 
 | folder | content |
 | --- | --- |
 | `rtl/` | RTL, one module per file, with `.f` file lists (`rtl/vy_l1t.f` is the whole design) |
-| `dv/` | reference model (`dv/model`), cocotb tests (`dv/tests`), mutant table (`dv/mutants`) |
-| `doc/` | specification, interface, microarchitecture, verification, review, known issues |
-| `syn/` | timing constraints |
+| `dv/` | reference model (`dv/model`), cocotb tests (`dv/tests`), cover points (`dv/cover`), mutant table (`dv/mutants`) |
+| `formal/` | formal proofs, each a SymbiYosys configuration and its harness |
+| `doc/` | specification, interface, microarchitecture, verification, coverage, synthesis, layout, sign-off, review, known issues |
+| `syn/` | timing constraints and the layout configuration |
 | `sw/` | C register header |
-| `scripts/` | table generators and the mutant scripts |
+| `scripts/` | table generators, the mutant scripts and the layout report |
 | `tools/` | everything that names a particular simulator or synthesis tool (see `tools/README.rst`) |
 
 ## Running
@@ -100,14 +115,20 @@ The ports, registers and C header are in `doc/interface.rst` and
 make lint     # Verilator -Wall and slang, flop and macro builds
 make test     # reference-model checks and the cocotb suite on fixed seeds
 make elab     # synthesis elaboration: no latch, loop, undriven or multiply driven net
-make formal   # SymbiYosys proofs of the aligner timing and the bucket bounds
-make coverage # the ci suite under Verilator for line and branch coverage
+make formal   # SymbiYosys proofs: aligner timing, bucket bounds, skew FIFO, counters
+make coverage # the ci suite under Verilator: line and branch coverage, cover points
 make mutants  # one-line faults against the unit tests
-make synth    # synthesis at the ASAP7 slow corner (outside CI)
+make synth    # synthesis at the ASAP7 slow corner, hold at the fast corner (outside CI)
+make pnr      # layout of every unit, or UNIT=name (outside CI)
+make equiv    # equivalence of the routed units (outside CI, after make pnr)
+make gls      # gate-level runs of the synthesized top (outside CI, after make synth)
+make test-long  # the long random suite (outside CI)
 ```
 
 CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt`
-and runs lint, test, elab, formal, coverage and mutants. The longer random suites run with
-`make test-long`.
+and runs lint, test, elab, formal, coverage and mutants. The longer random
+suites run with `make test-long`. The commands of the simulator, synthesis,
+the router and the equivalence checker are kept in `tools/` (see
+`tools/README.rst`).
 
 Open items and failing checks are listed in `doc/known_issues.rst`.
