@@ -8,6 +8,9 @@ finds 9x9 jets with pile-up subtraction, keeps the 12 hardest, evaluates all
 66 pair masses, forms 32 trigger items and throttles accepts with byte-based
 leaky buckets, at one fixed latency whatever the input.
 
+This is version 1.0 of the block. Its `ID` register reads 0x56590100 ("VY",
+version 1.0).
+
 ## Block diagram
 
 ```
@@ -90,6 +93,25 @@ named beside it.
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 13 units: worst setup +433 ps (slow), worst hold +1.0 ps (fast) (`doc/layout.rst`) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 13 of 13 proved (`doc/signoff.rst`) | `make equiv` |
 | gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 7 events with lane errors and backpressure, every decision and record as the model; from unknown state, every control output known in all 600 clocks after reset (`doc/signoff.rst`) | `make gls` |
+
+Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
+DRC violations and 0 unrouted nets in each):
+
+| unit | cells | setup, slow corner | hold, fast corner | equivalence (`make equiv`) |
+| --- | --- | --- | --- | --- |
+| `vy_link_rx` (lane 0 of 36) | 4,049 | +1,117.9 ps | +9.7 ps | proved |
+| `vy_aligner` | 35,603 | +473.2 ps | +5.8 ps | proved |
+| `vy_tower_cond` | 72,233 | +800.9 ps | +5.9 ps | proved |
+| `vy_spy` | 10,807 | +1,041.8 ps | +7.1 ps | proved |
+| `vy_jet_finder` | 172,101 | +940.9 ps | +1.0 ps | proved |
+| `vy_jet_calib` | 40,742 | +967.9 ps | +8.2 ps | proved |
+| `vy_jet_sort` | 46,113 | +1,236.8 ps | +8.5 ps | proved |
+| `vy_energy_sums` | 34,541 | +433.0 ps | +9.3 ps | proved |
+| `vy_pair_mass` | 313,290 | +708.7 ps | +8.0 ps | proved |
+| `vy_menu` | 26,598 | +638.4 ps | +6.3 ps | proved |
+| `vy_throttle` | 27,448 | +824.3 ps | +6.9 ps | proved |
+| `vy_jet_out` | 53,561 | +1,234.5 ps | +1.1 ps | proved |
+| `vy_ctrl` | 123,049 | +1,079.3 ps | +4.0 ps | proved |
 
 The whole top is not laid out in one piece. At about 770,000 cells it does
 not fit the build machine, so each of the 13 units of the top (one lane
