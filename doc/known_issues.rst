@@ -39,10 +39,11 @@ Not built or not run
 - The gate-level test runs one seed of a few events on the synthesized
   netlist of the top, without timing, and reads back no counters. It runs on
   no routed netlist.
-- The CI run (``.ci/run``) has not been timed on an idle machine. Its last
-  run took 2,847 s on 8 cores while a long suite, a synthesis and a
-  gate-level run shared them, against the half hour it aims at. Formal
-  proofs and coverage take most of it.
+- The CI run (``.ci/run``) misses its half-hour aim. On a clean clone with
+  an empty ``HOME`` and an otherwise idle 8-core machine it took 2,410 s.
+  Coverage is the longest step (about 24 minutes), and its longest run is
+  the pair-mass unit test under Verilator (248 s against 31 s in the
+  simulator).
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.

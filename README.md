@@ -8,8 +8,7 @@ finds 9x9 jets with pile-up subtraction, keeps the 12 hardest, evaluates all
 66 pair masses, forms 32 trigger items and throttles accepts with byte-based
 leaky buckets, at one fixed latency whatever the input.
 
-This is version 1.0 of the block. Its `ID` register reads 0x56590100 ("VY",
-version 1.0).
+The `ID` register reads 0x56590100 ("VY", version 1.0).
 
 ## Block diagram
 
