@@ -27,6 +27,10 @@ module vy_ram_1p #(
     // Tile the array on 256-bit wide macros. Depths up to 64 use the 64-word
     // macro, deeper arrays the 256-word one.
     localparam int unsigned MACRO_W = 256;
+    localparam int unsigned SMALL_DEPTH = 64;
+    localparam int unsigned LARGE_DEPTH = 256;
+    localparam int unsigned SMALL_ADDR_W = $clog2(SMALL_DEPTH);
+    localparam int unsigned LARGE_ADDR_W = $clog2(LARGE_DEPTH);
     localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
     localparam int unsigned PAD_W = COLS * MACRO_W;
 
@@ -39,10 +43,10 @@ module vy_ram_1p #(
     assign wdata_pad = PAD_W'(wdata_i);
 
     for (genvar col = 0; col < COLS; col++) begin : g_col
-      if (DEPTH <= 64) begin : g_64
+      if (DEPTH <= SMALL_DEPTH) begin : g_64
         fakeram7_64x256 u_macro (
             .rd_out (rdata_pad[col*MACRO_W+:MACRO_W]),
-            .addr_in(6'(addr_i)),
+            .addr_in(SMALL_ADDR_W'(addr_i)),
             .we_in  (we_i),
             .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
             .clk    (clk_i),
@@ -51,7 +55,7 @@ module vy_ram_1p #(
       end else begin : g_256
         fakeram7_256x256 u_macro (
             .rd_out (rdata_pad[col*MACRO_W+:MACRO_W]),
-            .addr_in(8'(addr_i)),
+            .addr_in(LARGE_ADDR_W'(addr_i)),
             .we_in  (we_i),
             .wd_in  (wdata_pad[col*MACRO_W+:MACRO_W]),
             .clk    (clk_i),
@@ -62,7 +66,7 @@ module vy_ram_1p #(
 
     assign rdata_o = rdata_pad[WIDTH-1:0];
 
-    `VY_ASSERT_INIT(a_macro_depth, DEPTH <= 256)
+    `VY_ASSERT_INIT(a_macro_depth, DEPTH <= LARGE_DEPTH)
 
   end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];

@@ -15,16 +15,16 @@ module vy_ctrl
     /* verilator lint_on SYNCASYNCNET */
 
     // APB4
-    input  logic        psel_i,
-    input  logic        penable_i,
-    input  logic        pwrite_i,
-    input  logic [15:0] paddr_i,
-    input  logic [31:0] pwdata_i,
-    input  logic [ 3:0] pstrb_i,
-    input  logic [ 2:0] pprot_i,
-    output logic        pready_o,
-    output logic [31:0] prdata_o,
-    output logic        pslverr_o,
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [APB_STRB_W-1:0] pstrb_i,
+    input  logic [APB_PROT_W-1:0] pprot_i,
+    output logic                  pready_o,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pslverr_o,
 
     // Settings
     output settings_t [1:0] settings_o,
@@ -71,7 +71,7 @@ module vy_ctrl
   // boundary and bank fields of the release row mark an event in flight, and
   // the bank of the captured spy event is not reported.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [2:0] unused_pprot;
+  logic [APB_PROT_W-1:0] unused_pprot;
   row_ctl_t unused_release_ctl;
   logic unused_spy_bank;
   assign unused_pprot = pprot_i;
@@ -86,11 +86,11 @@ module vy_ctrl
   logic stage_read;
   logic counter_read;
   logic [COUNTER_IDX_W-1:0] index;
-  logic [31:0] wdata;
-  logic [31:0] wmask;
-  logic [31:0] ctrl_rdata;
-  logic [31:0] stage_rdata;
-  logic [31:0] counter_rdata;
+  logic [APB_DATA_W-1:0] wdata;
+  logic [APB_DATA_W-1:0] wmask;
+  logic [APB_DATA_W-1:0] ctrl_rdata;
+  logic [APB_DATA_W-1:0] stage_rdata;
+  logic [APB_DATA_W-1:0] counter_rdata;
   logic commit_pending;
   logic [SPY_ADDR_W-1:0] spy_addr_q;
   logic spy_advance;
@@ -133,7 +133,9 @@ module vy_ctrl
   );
 
   // CONTROL REGISTERS
-  logic [15:0] ctrl_addr;
+  localparam int unsigned LANES_HI_W = N_LANES - APB_DATA_W;  // lanes in LANE_ENABLE_HI
+
+  logic [APB_ADDR_W-1:0] ctrl_addr;
   logic pulse_write;
   logic run_q;
   logic resync_q;
@@ -144,7 +146,7 @@ module vy_ctrl
   logic counter_clear_q;
   logic hot_clear_q;
 
-  assign ctrl_addr = 16'({index[CTRL_IDX_W-1:0], 2'b00});
+  assign ctrl_addr = APB_ADDR_W'({index[CTRL_IDX_W-1:0], 2'b00});
   assign pulse_write = ctrl_write && wmask[0] && wdata[0];
   assign commit = pulse_write && (ctrl_addr == REG_COMMIT);
 
@@ -160,11 +162,12 @@ module vy_ctrl
           run_q <= (run_q & ~wmask[CONTROL_RUN]) | (wdata[CONTROL_RUN] & wmask[CONTROL_RUN]);
         end
         REG_LANE_ENABLE_LO: begin
-          lane_enable_q[31:0] <= (lane_enable_q[31:0] & ~wmask) | (wdata & wmask);
+          lane_enable_q[APB_DATA_W-1:0] <= (lane_enable_q[APB_DATA_W-1:0] & ~wmask) |
+              (wdata & wmask);
         end
         REG_LANE_ENABLE_HI: begin
-          lane_enable_q[N_LANES-1:32] <= (lane_enable_q[N_LANES-1:32] & ~wmask[N_LANES-33:0]) |
-              (wdata[N_LANES-33:0] & wmask[N_LANES-33:0]);
+          lane_enable_q[N_LANES-1:APB_DATA_W] <= (lane_enable_q[N_LANES-1:APB_DATA_W] &
+              ~wmask[LANES_HI_W-1:0]) | (wdata[LANES_HI_W-1:0] & wmask[LANES_HI_W-1:0]);
         end
         REG_SLOT: begin
           slot_q <= (slot_q & ~wmask[SLOT_W-1:0]) | (wdata[SLOT_W-1:0] & wmask[SLOT_W-1:0]);
@@ -236,10 +239,10 @@ module vy_ctrl
   // STATUS AND READ
   logic active_bank;
   logic [N_BUCKETS-1:0] cfg_error;
-  logic [31:0] status;
-  logic [31:0] spy_status;
-  logic [31:0] ctrl_rdata_d;
-  logic [31:0] ctrl_rdata_q;
+  logic [APB_DATA_W-1:0] status;
+  logic [APB_DATA_W-1:0] spy_status;
+  logic [APB_DATA_W-1:0] ctrl_rdata_d;
+  logic [APB_DATA_W-1:0] ctrl_rdata_q;
 
   always_comb begin
     status = '0;
@@ -261,12 +264,12 @@ module vy_ctrl
       REG_CONTROL: ctrl_rdata_d = 32'(run_q);
       REG_COMMIT: ctrl_rdata_d = 32'(commit_pending);
       REG_STATUS: ctrl_rdata_d = status;
-      REG_LANE_ENABLE_LO: ctrl_rdata_d = lane_enable_q[31:0];
-      REG_LANE_ENABLE_HI: ctrl_rdata_d = 32'(lane_enable_q[N_LANES-1:32]);
+      REG_LANE_ENABLE_LO: ctrl_rdata_d = lane_enable_q[APB_DATA_W-1:0];
+      REG_LANE_ENABLE_HI: ctrl_rdata_d = 32'(lane_enable_q[N_LANES-1:APB_DATA_W]);
       REG_SLOT: ctrl_rdata_d = 32'(slot_q);
       REG_ORBIT: ctrl_rdata_d = 32'(orbit_q);
-      REG_CFG_ERROR_LO: ctrl_rdata_d = cfg_error[31:0];
-      REG_CFG_ERROR_HI: ctrl_rdata_d = 32'(cfg_error[N_BUCKETS-1:32]);
+      REG_CFG_ERROR_LO: ctrl_rdata_d = cfg_error[APB_DATA_W-1:0];
+      REG_CFG_ERROR_HI: ctrl_rdata_d = 32'(cfg_error[N_BUCKETS-1:APB_DATA_W]);
       REG_SPY_CONTROL: ctrl_rdata_d = 32'(spy_mode_q) << SPY_CONTROL_MODE;
       REG_SPY_BCID: ctrl_rdata_d = 32'(spy_bcid_q);
       REG_SPY_STATUS: ctrl_rdata_d = spy_status;
@@ -334,11 +337,12 @@ module vy_ctrl
 `ifdef VY_ASSERTIONS_ON
   // SPY_ADDR wraps from 4,095 to 0
   logic [SPY_ADDR_W-1:0] spy_addr_wrap;
+  logic spy_addr_step;
 
   assign spy_addr_wrap = (spy_addr_q == SPY_ADDR_W'(4095)) ? '0 : spy_addr_q + 1'b1;
+  assign spy_addr_step = spy_advance && !spy_addr_write;
 
-  `VY_ASSERT(a_spy_addr_advance,
-             spy_advance && !spy_addr_write |=> spy_addr_q == $past(spy_addr_wrap))
+  `VY_ASSERT(a_spy_addr_advance, spy_addr_step |=> spy_addr_q == $past(spy_addr_wrap))
   `VY_ASSERT(a_spy_addr_held, !spy_advance && !spy_addr_write |=> $stable(spy_addr_q))
 `endif
   `VY_ASSERT_KNOWN(a_outputs_known, {run_o, resync_o, lane_enable_o, slot_o, orbit_o, active_bank_o

@@ -9,15 +9,15 @@ module vy_ctrl_apb
     input logic rst_ni,
 
     // APB4
-    input  logic        psel_i,
-    input  logic        penable_i,
-    input  logic        pwrite_i,
-    input  logic [15:0] paddr_i,
-    input  logic [31:0] pwdata_i,
-    input  logic [ 3:0] pstrb_i,
-    output logic        pready_o,
-    output logic [31:0] prdata_o,
-    output logic        pslverr_o,
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [APB_STRB_W-1:0] pstrb_i,
+    output logic                  pready_o,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pslverr_o,
 
     // Register targets
     input  logic                     init_done_i,
@@ -28,11 +28,11 @@ module vy_ctrl_apb
     output logic                     stage_read_o,
     output logic                     counter_read_o,
     output logic [COUNTER_IDX_W-1:0] index_o,
-    output logic [             31:0] wdata_o,
-    output logic [             31:0] wmask_o,
-    input  logic [             31:0] ctrl_rdata_i,
-    input  logic [             31:0] stage_rdata_i,
-    input  logic [             31:0] counter_rdata_i,
+    output logic [   APB_DATA_W-1:0] wdata_o,
+    output logic [   APB_DATA_W-1:0] wmask_o,
+    input  logic [   APB_DATA_W-1:0] ctrl_rdata_i,
+    input  logic [   APB_DATA_W-1:0] stage_rdata_i,
+    input  logic [   APB_DATA_W-1:0] counter_rdata_i,
 
     // Table windows
     output tbl_req_t mask_req_o,
@@ -53,9 +53,9 @@ module vy_ctrl_apb
   apb_state_e state_d;
 
   // TRANSFER CAPTURE
-  logic [15:0] addr_q;
-  logic [31:0] wdata_q;
-  logic [3:0] strb_q;
+  logic [APB_ADDR_W-1:0] addr_q;
+  logic [APB_DATA_W-1:0] wdata_q;
+  logic [APB_STRB_W-1:0] strb_q;
   logic write_q;
   logic capture;
 
@@ -74,7 +74,7 @@ module vy_ctrl_apb
     end else if (capture) begin
       addr_q  <= paddr_i;
       wdata_q <= pwdata_i;
-      strb_q  <= pwrite_i ? pstrb_i : 4'h0;
+      strb_q  <= pwrite_i ? pstrb_i : '0;
       write_q <= pwrite_i;
     end
   end
@@ -95,7 +95,7 @@ module vy_ctrl_apb
     index_d = '0;
     tbl_addr_d = '0;
 
-    if (addr_q < 16'(4 * CTRL_WORDS)) begin
+    if (addr_q < APB_ADDR_W'(4 * CTRL_WORDS)) begin
       region_d = REGION_CTRL;
       index_d = COUNTER_IDX_W'(addr_q[2+:CTRL_IDX_W]);
       mapped_d = 1'b1;
@@ -174,12 +174,12 @@ module vy_ctrl_apb
   logic access_error;
   logic write_blocked;
   logic tbl_ack;
-  logic [31:0] tbl_rdata;
+  logic [APB_DATA_W-1:0] tbl_rdata;
 
   assign is_table = (region_q == REGION_MASK) || (region_q == REGION_LUT) ||
       (region_q == REGION_HOT) || (region_q == REGION_SPY);
   assign access_error = !mapped_q || (write_q && read_only_q) ||
-      (write_q && is_table && strb_q != 4'hF);
+      (write_q && is_table && strb_q != '1);
   assign write_blocked = commit_wait_q && commit_pending_i;
 
   always_comb begin
@@ -302,7 +302,7 @@ module vy_ctrl_apb
   assign spy_advance_o = spy_advance_q;
 
   // RESPONSE
-  logic [31:0] prdata_q;
+  logic [APB_DATA_W-1:0] prdata_q;
   logic pslverr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

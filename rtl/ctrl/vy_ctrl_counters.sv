@@ -16,7 +16,7 @@ module vy_ctrl_counters
     input  logic                     clear_i,
     input  logic                     read_i,
     input  logic [COUNTER_IDX_W-1:0] index_i,
-    output logic [             31:0] rdata_o,
+    output logic [   APB_DATA_W-1:0] rdata_o,
 
     // Statistics
     input link_stats_t link_stats_i,
@@ -222,12 +222,12 @@ module vy_ctrl_counters
   // Each counter group registers its word at the read strobe, and the group
   // is picked by the still stable index in the next clock, when the slave
   // takes the data.
-  lane_count_t [2**LANE_W-1:0][7:0] lane_err_view;
+  lane_count_t [2**LANE_W-1:0][2**ERR_KIND_W-1:0] lane_err_view;
   lane_count_t lane_rdata_q;
-  logic [31:0] fired_rdata_q;
-  logic [31:0] item_accepted_rdata_q;
-  logic [31:0] event_rdata_d;
-  logic [31:0] event_rdata_q;
+  logic [APB_DATA_W-1:0] fired_rdata_q;
+  logic [APB_DATA_W-1:0] item_accepted_rdata_q;
+  logic [APB_DATA_W-1:0] event_rdata_d;
+  logic [APB_DATA_W-1:0] event_rdata_q;
 
   // Lane counters are padded to a power of two in both dimensions, so that an
   // unmapped index reads zero instead of running past the array.
@@ -264,16 +264,16 @@ module vy_ctrl_counters
       item_accepted_rdata_q <= '0;
       event_rdata_q <= '0;
     end else if (read_i) begin
-      lane_rdata_q <= lane_err_view[index_i[3+:LANE_W]][index_i[2:0]];
-      fired_rdata_q <= 32'(fired_count_q[index_i[4:0]]);
-      item_accepted_rdata_q <= 32'(item_accepted_count_q[index_i[4:0]]);
+      lane_rdata_q <= lane_err_view[index_i[ERR_KIND_W+:LANE_W]][index_i[ERR_KIND_W-1:0]];
+      fired_rdata_q <= APB_DATA_W'(fired_count_q[index_i[ITEM_IDX_W-1:0]]);
+      item_accepted_rdata_q <= APB_DATA_W'(item_accepted_count_q[index_i[ITEM_IDX_W-1:0]]);
       event_rdata_q <= event_rdata_d;
     end
   end
 
   always_comb begin
     if (index_i < CNT_PARITY) begin
-      rdata_o = 32'(lane_rdata_q);
+      rdata_o = APB_DATA_W'(lane_rdata_q);
     end else if (index_i >= CNT_ITEM_ACCEPTED) begin
       rdata_o = item_accepted_rdata_q;
     end else if (index_i >= CNT_ITEM_FIRED) begin

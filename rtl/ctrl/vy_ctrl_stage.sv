@@ -12,9 +12,9 @@ module vy_ctrl_stage
     input  logic                   write_i,
     input  logic                   read_i,
     input  logic [STAGE_IDX_W-1:0] index_i,
-    input  logic [           31:0] wdata_i,
-    input  logic [           31:0] wmask_i,
-    output logic [           31:0] rdata_o,
+    input  logic [ APB_DATA_W-1:0] wdata_i,
+    input  logic [ APB_DATA_W-1:0] wmask_i,
+    output logic [ APB_DATA_W-1:0] rdata_o,
 
     // Commit
     input  logic                      commit_i,
@@ -37,7 +37,7 @@ module vy_ctrl_stage
 
   for (genvar i = 0; i < STAGE_WORDS; i++) begin : g_stage
     if (STAGE_IMPL[i] != '0) begin : g_word
-      logic [31:0] word_q;
+      logic [APB_DATA_W-1:0] word_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -60,10 +60,10 @@ module vy_ctrl_stage
   localparam int unsigned READ_GROUPS = 8;
   localparam int unsigned GROUP_IDX_W = STAGE_IDX_W - $clog2(READ_GROUPS);
 
-  logic [READ_GROUPS-1:0][31:0] group_rdata_q;
+  logic [READ_GROUPS-1:0][APB_DATA_W-1:0] group_rdata_q;
 
   for (genvar g = 0; g < READ_GROUPS; g++) begin : g_read_group
-    logic [2**GROUP_IDX_W-1:0][31:0] group_words;
+    logic [2**GROUP_IDX_W-1:0][APB_DATA_W-1:0] group_words;
 
     assign group_words = stage_words[g*(2**GROUP_IDX_W)+:2**GROUP_IDX_W];
 
@@ -168,7 +168,7 @@ module vy_ctrl_stage
 
   for (genvar b = 0; b < 2; b++) begin : g_depth_check
     logic [COST_W-1:0] tower_cost_q;
-    logic [15:0] base_cost_q;
+    logic [COST_BASE_W-1:0] base_cost_q;
     logic [COST_W-1:0] max_cost_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -84,6 +84,7 @@ module vy_jet_finder
     end
   end
 
+  // The check looks back over the whole unit latency on purpose.
   /* verilator lint_off TICKCOUNT */
   `VY_ASSERT(a_row_latency, (settled_q == SETTLED) |-> (row_ctl_o == $past(row_ctl_i, LAT_WINLM)))
   /* verilator lint_on TICKCOUNT */

@@ -229,6 +229,7 @@ module vy_local_max
   assign settled = (settled_q == SETTLED);
   assign settled_row = settled && win_ctl_i.valid;
 
+  // Both checks look back over the whole window latency on purpose.
   /* verilator lint_off TICKCOUNT */
   `VY_ASSERT(a_window_valid, settled |-> (win_ctl_i.valid == $past(row_ctl_i.valid, WINDOW_LAT)))
   `VY_ASSERT(a_window_row, settled_row |-> (win_ctl_i.row == $past(row_ctl_i.row, WINDOW_LAT)))

@@ -10,8 +10,9 @@ package vy_link_pkg;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned INDEX_W = 6;  // word index in a frame, 0 to 57
   localparam logic [INDEX_W-1:0] INDEX_TRAILER = INDEX_W'(FRAME_WORDS - 1);
-  localparam logic [31:0] CRC_POLY = 32'hEDB88320;  // zlib polynomial, reflected
-  localparam logic [31:0] CRC_INIT = 32'hFFFFFFFF;
+  localparam int unsigned CRC_W = 32;
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB88320;  // zlib polynomial, reflected
+  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
 
   typedef enum logic [1:0] {
     PARSE_HEADER,
@@ -94,8 +95,9 @@ package vy_link_pkg;
   } lane_state_t;
 
   // HELPERS
-  function automatic logic [31:0] crc32_word(input logic [31:0] crc, input logic [WORD_W-1:0] data);
-    logic [31:0] value;
+  function automatic logic [CRC_W-1:0] crc32_word(input logic [CRC_W-1:0] crc,
+                                                  input logic [WORD_W-1:0] data);
+    logic [CRC_W-1:0] value;
     value = crc ^ data;
     for (int b = 0; b < WORD_W; b++) begin
       value = value[0] ? ((value >> 1) ^ CRC_POLY) : (value >> 1);

@@ -61,8 +61,8 @@ module vy_link_rx
   parse_e parse_d;
   logic [INDEX_W-1:0] index_q;
   logic [INDEX_W-1:0] index_d;
-  logic [31:0] crc_q;
-  logic [31:0] crc_d;
+  logic [CRC_W-1:0] crc_q;
+  logic [CRC_W-1:0] crc_d;
   // The reserved header bits are not checked.
   /* verilator lint_off UNUSEDSIGNAL */
   header_t header;

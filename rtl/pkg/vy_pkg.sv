@@ -1,7 +1,8 @@
 // Shared widths, records and settings of the Veery-L1T trigger.
-// Not every build uses every constant of the package.
-/* verilator lint_off UNUSEDPARAM */
 package vy_pkg;
+
+  // Not every build uses every constant of the package.
+  /* verilator lint_off UNUSEDPARAM */
 
   // GEOMETRY
   localparam int unsigned N_LANES = 36;
@@ -32,7 +33,7 @@ package vy_pkg;
 
   // LATENCY BUDGET (clocks from a row entering a unit to the same row leaving)
   localparam int unsigned LAT_COND = 3;
-  localparam int unsigned LAT_WINLM = 16;  // window 11 incl. flush rows, local max 5
+  localparam int unsigned LAT_WINLM = 16;  // window 12 incl. flush rows, local max 4
   localparam int unsigned LAT_CALIB = 4;
   localparam int unsigned LAT_SORT_ROW = 4;
   localparam int unsigned LAT_SORT_MERGE = 3;  // last sorted row to event list
@@ -114,6 +115,7 @@ package vy_pkg;
   } verdict_e;
 
   localparam int unsigned N_ERR_KINDS = 5;  // length, header, crc, overflow, late
+  localparam int unsigned ERR_KIND_W = $clog2(N_ERR_KINDS);
   localparam int unsigned QFLAG_W = 16;
   localparam int unsigned QF_LANE_ERROR = 0;
   localparam int unsigned QF_LATE = 1;
@@ -245,6 +247,7 @@ package vy_pkg;
 
   // MENU AND THROTTLE
   localparam int unsigned N_ITEMS = 32;
+  localparam int unsigned ITEM_IDX_W = $clog2(N_ITEMS);
   localparam int unsigned N_JET_CONDS = 8;
   localparam int unsigned JET_COUNT_W = 4;  // 0 to 12
   localparam int unsigned JET_SEL_W = $clog2(N_JET_CONDS);
@@ -353,6 +356,12 @@ package vy_pkg;
     rule_cfg_t [N_RULES-1:0] rule;
   } settings_t;
 
+  // REGISTER BUS
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
+
   // Direct table access from the register block (calibration LUT, mask
   // array, hot-tower memory). A request is held until acknowledged.
   localparam int unsigned TBL_ADDR_W = 14;
@@ -428,5 +437,6 @@ package vy_pkg;
     return sum[BCID_W-1:0];
   endfunction
 
+  /* verilator lint_on UNUSEDPARAM */
+
 endpackage
-/* verilator lint_on UNUSEDPARAM */

@@ -3,15 +3,16 @@
 
 module vy_l1t_top
   import vy_pkg::*;
+  import vy_link_pkg::WORD_W;
 (
     input logic clk_i,
     input logic rst_ni,
 
     // Lanes
-    input  logic [N_LANES-1:0]       lane_tvalid_i,
-    output logic [N_LANES-1:0]       lane_tready_o,
-    input  logic [N_LANES-1:0][31:0] lane_tdata_i,
-    input  logic [N_LANES-1:0]       lane_tlast_i,
+    input  logic [N_LANES-1:0]             lane_tvalid_i,
+    output logic [N_LANES-1:0]             lane_tready_o,
+    input  logic [N_LANES-1:0][WORD_W-1:0] lane_tdata_i,
+    input  logic [N_LANES-1:0]             lane_tlast_i,
 
     // Jet record stream
     output logic             jet_tvalid_o,
@@ -27,16 +28,16 @@ module vy_l1t_top
     input  logic                daq_busy_i,
 
     // APB4 registers
-    input  logic        psel_i,
-    input  logic        penable_i,
-    input  logic        pwrite_i,
-    input  logic [15:0] paddr_i,
-    input  logic [31:0] pwdata_i,
-    input  logic [ 3:0] pstrb_i,
-    input  logic [ 2:0] pprot_i,
-    output logic        pready_o,
-    output logic [31:0] prdata_o,
-    output logic        pslverr_o
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [APB_STRB_W-1:0] pstrb_i,
+    input  logic [APB_PROT_W-1:0] pprot_i,
+    output logic                  pready_o,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pslverr_o
 );
 
   logic rst_n;

@@ -42,8 +42,8 @@ module vy_spy
 
   // INITIAL CLEAR
   // The buffer is cleared after reset so that it reads zero before the first
-  // capture. Rows cannot arrive this early, because the aligner waits for
-  // the longer initialization of the other tables.
+  // capture. No row can arrive during the clear, because rows are released
+  // only after the aligner has locked, at least 405 clocks after reset.
   row_t sweep_addr;
   logic clear_done;
 
