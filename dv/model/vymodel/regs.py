@@ -1,5 +1,8 @@
+import itertools
+
 from .settings import Settings, N_ROWS, N_HT_THR, N_MHT_THR, N_WINDOWS, N_JET_CONDS, N_ITEMS, \
     N_BUCKETS, N_RULES
+from .towers import CRC, HEADER, LATE, LENGTH, OVERFLOW
 
 # CONTROL AND STATUS
 ID = 0x0000
@@ -362,6 +365,84 @@ def counted_after_clear(phase0, clear_clock, group):
     if clear_clock > phase0 + last:
         return False
     return None
+
+
+def counter_groups():
+    """Counter addresses by group, in address order."""
+    groups = {}
+    for addr in counter_addresses():
+        groups.setdefault(counter_group(addr), []).append(addr)
+    return groups
+
+
+def event_counts(verdicts, cond, masks_set, masks_released, result, dropped):
+    """What one decided event adds to every counter, as {address: amount}.
+
+    cond is the conditioner's outcome of the event, result the decision, and dropped
+    tells whether its record was dropped at the output buffer.
+    """
+    kinds = [LENGTH, HEADER, CRC, OVERFLOW, LATE]
+    add = {}
+    for lane in range(N_LANES):
+        for index, verdict in enumerate(kinds):
+            add[lane_err(lane, index)] = int(verdicts[lane] == verdict)
+    add[PARITY_ERRORS] = cond.parity_errors
+    add[SATURATED_TOWERS] = cond.saturated
+    add[MASKS_SET] = masks_set
+    add[MASKS_RELEASED] = masks_released
+    add[EVENTS_DECIDED] = 1
+    add[EVENTS_ACCEPTED] = int(result.accept)
+    add[RECORDS_DROPPED] = int(dropped)
+    vetoed = bool(result.fired) and not result.accept
+    for cause in range(4):
+        add[veto(cause)] = int(vetoed and bool(result.veto >> cause & 1))
+    for item in range(N_ITEMS):
+        add[item_fired(item)] = result.fired >> item & 1
+        add[item_accepted(item)] = int(bool(result.accept) and bool(result.eligible >> item & 1))
+    return add
+
+
+def allowed_after_clear(events, clear_clocks, read_clock=None):
+    """Every set of counter values a COUNTER_CLEAR allows, per group.
+
+    events holds (phase 0 clock, event_counts) of every decided event, and the clear
+    completed in one of clear_clocks. An event whose group counts at or after read_clock
+    is left out of that group. Returns per group the list of {address: value} sets and the
+    phase 0 clocks of the events that may go either way.
+    """
+    options = {}
+    open_events = {}
+    for group, addrs in counter_groups().items():
+        last = COUNT_PHASES[group][1]
+        sure = dict.fromkeys(addrs, 0)
+        either = []
+        for phase0, add in events:
+            if read_clock is not None and phase0 + last >= read_clock:
+                continue
+            outcomes = {counted_after_clear(phase0, clock, group) for clock in clear_clocks}
+            if outcomes == {True}:
+                for addr in addrs:
+                    sure[addr] += add[addr]
+            elif outcomes != {False} and any(add[addr] for addr in addrs):
+                either.append((phase0, add))
+
+        # each open event counted whole or not at all
+        sets = []
+        for pick in itertools.product((0, 1), repeat=len(either)):
+            sets.append({addr: sure[addr] + sum(taken * add[addr] for taken, (_, add) in zip(pick, either))
+                         for addr in addrs})
+        options[group] = sets
+        open_events[group] = [phase0 for phase0, _ in either]
+    return options, open_events
+
+
+def clear_mismatch(sets, got):
+    """Where the counters read (got) differ from the first allowed set, or [] when they
+    match any of the sets."""
+    if any(all(got[addr] == value for addr, value in values.items()) for values in sets):
+        return []
+    want = sets[0]
+    return [f"{addr:#06x} reads {got[addr]}, model {want[addr]}" for addr in sorted(want) if got[addr] != want[addr]]
 
 
 # LIVE LANE SETTINGS

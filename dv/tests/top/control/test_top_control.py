@@ -1,10 +1,8 @@
-import itertools
-
 import cocotb
 from cocotb.triggers import RisingEdge
 
 import vytb  # noqa: F401
-from vymodel import link, regs, towers
+from vymodel import regs, spy, towers
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
 from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, LaneFrame, assert_clean, check_run,
@@ -58,71 +56,22 @@ def clear_settings():
     return s
 
 
-def event_figures(exp, dropped):
-    """What one event adds to every counter, by group."""
-    add = {}
-    kinds = [towers.LENGTH, towers.HEADER, towers.CRC, towers.OVERFLOW, towers.LATE]
-    for lane in range(N_LANES):
-        for index, verdict in enumerate(kinds):
-            add[regs.lane_err(lane, index)] = int(exp.verdicts[lane] == verdict)
-    add[regs.PARITY_ERRORS] = exp.cond.parity_errors
-    add[regs.SATURATED_TOWERS] = exp.cond.saturated
-    add[regs.MASKS_SET] = exp.masks_set
-    add[regs.MASKS_RELEASED] = exp.masks_released
-    r = exp.result
-    add[regs.EVENTS_DECIDED] = 1
-    add[regs.EVENTS_ACCEPTED] = int(r.accept)
-    add[regs.RECORDS_DROPPED] = int(dropped)
-    vetoed = bool(r.fired) and not r.accept
-    for cause in range(4):
-        add[regs.veto(cause)] = int(vetoed and bool(r.veto >> cause & 1))
-    for item in range(32):
-        add[regs.item_fired(item)] = r.fired >> item & 1
-        add[regs.item_accepted(item)] = int(bool(r.accept) and bool(r.eligible >> item & 1))
-    return add
-
-
-def totals_after_clear(result, clear_done):
-    """Per counter group: the counter values that the model allows after a clear that
-    completed in clock clear_done (the testbench sees the end of the write one clock late
-    at most, so the clock before counts too)."""
-    groups = {}
-    for addr in counter_addresses():
-        groups.setdefault(regs.counter_group(addr), []).append(addr)
-    options = {}
-    splits = {}
-    for group, addrs in groups.items():
-        sure = {addr: 0 for addr in addrs}
-        either = []
-        for exp, dropped in zip(result.expected, result.dropped):
-            outcomes = {regs.counted_after_clear(exp.phase0, clock, group) for clock in (clear_done - 1, clear_done)}
-            add = event_figures(exp, dropped)
-            if outcomes == {True}:
-                for addr in addrs:
-                    sure[addr] += add[addr]
-            elif outcomes != {False}:
-                either.append(add)
-        sets = []
-        for pick in itertools.product((0, 1), repeat=len(either)):
-            sets.append({addr: sure[addr] + sum(p * add[addr] for p, add in zip(pick, either)) for addr in addrs})
-        options[group] = sets
-        splits[group] = len(either)
-    return options, splits
-
-
 async def check_counters_after_clear(tb, result, clear_done):
-    options, splits = totals_after_clear(result, clear_done)
+    """Counters read after a clear that completed in clock clear_done, against the model. The
+    testbench sees the end of the write one clock late at most, so the clock before counts too."""
+    events = [(exp.phase0, regs.event_counts(exp.verdicts, exp.cond, exp.masks_set, exp.masks_released,
+                                             exp.result, dropped))
+              for exp, dropped in zip(result.expected, result.dropped)]
+    options, open_events = regs.allowed_after_clear(events, (clear_done - 1, clear_done))
     got = {addr: await tb.read(addr) for addr in counter_addresses()}
     errors = []
     for group, sets in options.items():
-        if any(all(got[addr] == want for addr, want in values.items()) for values in sets):
-            continue
-        values = sets[0]
-        bad = [f"{addr:#06x} reads {got[addr]}, model {values[addr]}" for addr in sorted(values)
-               if got[addr] != values[addr]]
-        errors.append(f"{group} counters after the clear at clock {clear_done}: " + "; ".join(bad[:6])
-                      + (f" (or {len(sets) - 1} other choices)" if len(sets) > 1 else ""))
-    return errors, got
+        bad = regs.clear_mismatch(sets, got)
+        if bad:
+            errors.append(f"{group} counters after the clear at clock {clear_done}: " + "; ".join(bad[:6])
+                          + (f" (or {len(sets) - 1} other choices)" if len(sets) > 1 else ""))
+    splits = {group: len(phases) for group, phases in open_events.items()}
+    return errors, got, splits
 
 
 CLEAR_PHASES = [5, 30, 50, 102, 120, 165, 174, 179] if LONG else [30, 102, 165]
@@ -151,10 +100,9 @@ async def test_counter_clear_in_flight(dut):
         await tb.drain()
         result = check_run(tb)
         assert_clean(dut, result)
-        errors, got = await check_counters_after_clear(tb, result, done)
+        errors, got, splits = await check_counters_after_clear(tb, result, done)
         for text in errors:
             dut._log.error(text)
-        _, splits = totals_after_clear(result, done)
         in_flight = [(e.phase0, done - e.phase0) for e in result.expected if 0 <= done - e.phase0 <= 190]
         dut._log.info(f"clear at phase {done - target_p0} of the event with phase 0 at {target_p0}: events in "
                       f"flight at phases {[p for _, p in in_flight]}, {len(result.expected)} decided, "
@@ -355,19 +303,6 @@ SPY_CAPTURED = 2
 SPY_PROBES = [0, 64 * 10 + 5, 64 * 27 + 17, 64 * 55 + 35, 3584, 3587, 3588]
 
 
-def spy_words(model, exp):
-    """Every word of a capture of the event, from the model."""
-    raw = link.event_towers(model.lane_frames, exp.phase0, exp.verdicts)
-    words = {}
-    for row in range(56):
-        for w in range(64):
-            words[64 * row + w] = (int(raw[row, 2 * w]) | int(raw[row, 2 * w + 1]) << 16) if w < 36 else 0
-    for k in range(4):
-        words[3584 + k] = sum(exp.verdicts[10 * k + i] << (3 * i) for i in range(10) if 10 * k + i < 36)
-    words[3588] = exp.bcid | exp.front.event_num << 16
-    return words
-
-
 async def spy_read(tb, addr):
     """One SPY_DATA read of addr: (clock the read started, clock it completed, value)."""
     await tb.write(regs.SPY_ADDR, addr)
@@ -435,7 +370,9 @@ async def test_spy_read_while_armed(dut):
     def capture_of(bcid, what):
         match = [exp for exp in result.expected if exp.bcid == bcid]
         assert match, f"{what}: crossing ID {bcid} was not decided"
-        return match[0], spy_words(result.model, match[0])
+        exp = match[0]
+        return exp, spy.event_image(result.model.lane_frames, exp.phase0, exp.verdicts, exp.bcid,
+                                    exp.front.event_num)
     old_exp, old_words = capture_of(old_bcid, "first capture")
     new_exp, new_words = capture_of(new_status >> 16 & 0xFFF, "capture while armed")
     assert new_exp.bcid == target_bcid and new_exp.phase0 == target_p0, (

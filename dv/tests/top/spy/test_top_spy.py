@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import vytb  # noqa: F401
-from vymodel import link
+from vymodel import spy
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
 from vytb.top import LaneFrame, assert_clean, check_run
 
@@ -13,7 +13,6 @@ SPY_STATUS = 0x003C
 SPY_EVENT = 0x0040
 SPY_ADDR = 0x0044
 SPY_DATA = 0x0048
-WORDS = 3589
 ARMED = 1
 CAPTURED = 2
 
@@ -26,12 +25,12 @@ async def read_block(tb, first, count):
 async def read_capture(tb, full):
     """Every word of the buffer, or rows 0, 1, 27, 54 and 55 with the verdicts and the tag."""
     if full:
-        words = await read_block(tb, 0, WORDS)
+        words = await read_block(tb, 0, spy.USED_WORDS)
         return dict(enumerate(words))
     out = {}
     for row in (0, 1, 27, 54, 55):
         out.update(zip(range(64 * row, 64 * row + 64), await read_block(tb, 64 * row, 64)))
-    out.update(zip(range(3584, WORDS), await read_block(tb, 3584, 5)))
+    out.update(zip(range(spy.VERDICT_BASE, spy.USED_WORDS), await read_block(tb, spy.VERDICT_BASE, 5)))
     return out
 
 
@@ -43,18 +42,6 @@ async def wait_captured(tb, budget=400):
     raise AssertionError("nothing captured")
 
 
-def expected_words(model, exp):
-    raw = link.event_towers(model.lane_frames, exp.phase0, exp.verdicts)
-    words = {}
-    for row in range(56):
-        for w in range(64):
-            words[64 * row + w] = (int(raw[row, 2 * w]) | int(raw[row, 2 * w + 1]) << 16) if w < 36 else 0
-    for k in range(4):
-        words[3584 + k] = sum(exp.verdicts[10 * k + i] << (3 * i) for i in range(10) if 10 * k + i < 36)
-    words[3588] = exp.bcid | exp.front.event_num << 16
-    return words
-
-
 def compare_capture(dut, result, capture, what, allowed_bcids=None):
     status, event_word, words = capture
     bcid = (status >> 16) & 0xFFF
@@ -64,7 +51,7 @@ def compare_capture(dut, result, capture, what, allowed_bcids=None):
     if allowed_bcids is not None:
         assert bcid in allowed_bcids, f"{what}: captured crossing ID {bcid}, expected one of {sorted(allowed_bcids)}"
     assert event_word == exp.front.event_num, f"{what}: SPY_EVENT {event_word}, model {exp.front.event_num}"
-    want = expected_words(result.model, exp)
+    want = spy.event_image(result.model.lane_frames, exp.phase0, exp.verdicts, exp.bcid, exp.front.event_num)
     bad = [addr for addr, got in words.items() if got != want[addr]]
     for addr in bad[:8]:
         dut._log.error(f"{what}: word {addr} reads {words[addr]:#010x}, model {want[addr]:#010x}")
