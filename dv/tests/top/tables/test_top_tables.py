@@ -1,0 +1,372 @@
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+import vytb  # noqa: F401
+from race_model import PHASE_DECISION, RaceModel, hot_read_options
+from vymodel import frames, regs
+from vymodel.calib import et_bin
+from vytb.clock import cycle
+from vytb.scenario import Scenario, menu_settings, spread_skews
+from vytb.top import EVENT_CLKS, LaneFrame, assert_clean, check_run
+
+N_ROWS = 56
+N_PHI = 72
+
+
+# STIMULUS
+def tower_map(placed):
+    """Raw tower words with the given {(row, phi): ET} on an empty calorimeter."""
+    raw = np.zeros((N_ROWS, N_PHI), dtype=np.int64)
+    for (row, phi), et in placed.items():
+        raw[row, phi] = frames.make_tower(int(et))
+    return raw.astype(np.uint16)
+
+
+def bins_by_row_mod4(settings):
+    """Spread every eta bin over the whole event: row r uses bin r mod 4."""
+    settings.calib_bin = [row % 4 for row in range(N_ROWS)]
+    return settings
+
+
+async def wait_decisions(tb, count, budget=20000):
+    for _ in range(budget):
+        if len(tb.decisions.seen) >= count:
+            return tb.decisions.seen[count - 1]
+        await RisingEdge(tb.dut.clk_i)
+    raise AssertionError(f"fewer than {count} decisions within {budget} clocks")
+
+
+class TableRun:
+    """One locked run with table accesses placed at phases of chosen events."""
+
+    def __init__(self, dut, budget):
+        self.dut = dut
+        self.sc = Scenario(dut, backpressure=0.1, budget=budget)
+        self.tb = self.sc.tb
+        self.race = RaceModel(self.tb)
+        self.reads = []            # (table, start, done, addr, value, expected or None)
+        self.first_event = None
+
+    async def start(self, settings, n_events, towers_of):
+        await self.sc.start(settings)
+        skews = spread_skews(self.sc.rng)
+        self.sc.send(n_events, lambda k, lane: LaneFrame(skew=skews[lane]), towers_of=towers_of)
+
+    async def lock(self):
+        await self.sc.run_at(0, 10)
+        first = await wait_decisions(self.tb, 1)
+        offset = first.cycle - PHASE_DECISION - self.sc.base
+        assert offset % EVENT_CLKS == 0, f"first decision at {first.cycle} is off the sender's event grid"
+        self.first_event = offset // EVENT_CLKS
+
+    def phase0(self, index):
+        """Phase 0 of the event index events after the second one decided."""
+        return self.sc.phase0(self.first_event + 2 + index)
+
+    async def at(self, index, phase):
+        """Wait for a phase of an event. An access that waited for the rows to pass can push the
+        next one past its phase, which is logged; every check uses the clocks seen."""
+        target = self.phase0(index) + phase
+        if cycle() > target:
+            self.dut._log.info(f"phase {phase} of event {index} already passed, issued at phase "
+                               f"{cycle() - self.phase0(index)}")
+        await self.tb.wait_cycle(target)
+
+    async def write(self, table, addr, value):
+        start = cycle()
+        done = await self.tb.write(addr, value)
+        self.race.log_write(table, addr, value, start, done)
+        return start, done
+
+    async def read(self, table, addr):
+        """Read a table word. LUT and mask words must read as written, since no event changes them."""
+        start = cycle()
+        value = await self.tb.read(addr)
+        expected = self.race.chains[table].read(addr) if table in self.race.chains else None
+        self.reads.append((table, start, cycle(), addr, value, expected))
+        return value
+
+    async def finish(self, races_needed, tables):
+        tb = self.tb
+        await tb.drain()
+        result = check_run(tb, prepare_model=self.race.install)
+        errors = list(self.race.errors)
+        for table, start, done, addr, value, expected in self.reads:
+            if table == "hot":
+                row, phi = (addr - 0x8000) // 512, (addr % 512) // 4
+                options = hot_read_options(self.race.hot_states, start, done, row, phi)
+                if value not in options.values():
+                    errors.append(f"hot-tower word ({row}, {phi}) read at clocks {start} to {done} is "
+                                  f"{value:#x}, the model allows {sorted(options.items())} (after event index)")
+                else:
+                    after = [index for index, option in options.items() if option == value]
+                    self.dut._log.info(f"hot-tower word ({row}, {phi}) read at clocks {start} to {done}: "
+                                       f"{value:#x}, the content after event {after} of {sorted(options)}")
+            elif value != expected:
+                errors.append(f"{table} word {addr:#06x} read at clocks {start} to {done} is {value:#x}, "
+                              f"last written {expected:#x}")
+        result.errors = errors + result.errors
+        self.report(tables)
+        assert_clean(self.dut, result)
+        races = [o for o in self.race.outcomes if any(o.choice[t] or o.bounds[t][0] < o.bounds[t][1]
+                                                      for t in tables)]
+        assert len(races) >= races_needed, (f"only {len(races)} events had a write of {tables} in flight, "
+                                            f"the plan needs {races_needed}")
+        return result
+
+    def unseen_writes(self, table):
+        """Writes whose value no event was bound to see, leaving out the first of two writes to
+        one word back to back."""
+        writes = self.race.chains[table].writes
+        unseen = []
+        for index, write in enumerate(writes):
+            later = [j for j in range(index + 1, len(writes)) if writes[j].addr == write.addr]
+            replaced = later[0] if later else len(writes)
+            if replaced == index + 1 < len(writes) and writes[replaced].start <= write.done + 2:
+                continue
+            if not any(must > index and may <= replaced for must, may in
+                       (o.bounds[table] for o in self.race.outcomes)):
+                unseen.append(index)
+        return unseen
+
+    def report(self, tables):
+        log = self.dut._log
+        for o in self.race.outcomes:
+            parts = []
+            for table in tables:
+                must, may = o.bounds[table]
+                if must == may and not o.choice[table]:
+                    continue
+                seen = o.choice[table]
+                parts.append(f"{table} writes {must} sure, {may} possible, rows saw {seen or must}")
+            if parts:
+                log.info(f"event at phase 0 {o.phase0}: " + "; ".join(parts)
+                         + (f" ({o.options} contents fit)" if o.options > 1 else ""))
+        for table in tables:
+            for index, w in enumerate(self.race.chains[table].writes):
+                log.info(f"{table} write {index}: {w.addr:#06x} = {w.value:#x} at clocks {w.start} to {w.done}")
+        for table, start, done, addr, value, _ in self.reads:
+            log.info(f"{table} read {addr:#06x} at clocks {start} to {done}: {value:#x}")
+
+
+# CALIBRATION LUT
+LUT_BIN = 2
+LUT_ET_BIN = 14                # raw ET 256 to 383
+LUT_ROWS = [2, 10, 18, 26, 34, 42, 50]
+LUT_PHIS = [5, 20, 35, 50, 65, 8, 23]
+LUT_CONTROLS = {(3, 40): (256, 384), (6, 60): (384, 512), (0, 30): (256, 384)}
+MULTIPLIERS = [1536, 700, 1900, 1024, 1300, 850, 2200, 1111, 760, 1650, 980, 1420, 2047, 900, 1234]
+OFFSETS = [37, -41, 120, 0, -7, 64, -90, 15, 201, -3, 55, -66, 8, 99, -25]
+
+
+def lut_towers(rng):
+    placed = {(row, phi): rng.integers(256, 384) for row, phi in zip(LUT_ROWS, LUT_PHIS)}
+    for position, (low, high) in LUT_CONTROLS.items():
+        placed[position] = rng.integers(low, high)
+    return tower_map(placed)
+
+
+# (event index, issue phase, action): M multiplier, O offset, MO both back to back,
+# MM the multiplier twice back to back. A word is written again only after an
+# event that is bound to see its last value, so that a lost write shows.
+LUT_PLAN = [
+    (0, 30, "M"), (3, 70, "O"), (6, 78, "M"), (9, 88, "MO"), (12, 96, "M"), (15, 104, "O"),
+    (18, 112, "MM"), (21, 120, "M"), (24, 130, "MO"), (27, 142, "O"), (30, 158, "M"), (34, 20, "MM"),
+    (37, 100, "MO"), (40, 174, "M"),
+]
+
+
+@cocotb.test()
+async def test_lut_writes_race_events(dut):
+    """Calibration LUT words written at clocks spread over events, before, during and after the
+    rows of the written eta bin pass calibration: every jet takes the old or the new entry in
+    stream order, every event released after a write takes the new one, and the rest of every
+    record matches the model for the content seen."""
+    run = TableRun(dut, budget=16000)
+    settings = bins_by_row_mod4(menu_settings())
+    rng = np.random.default_rng(71)
+    assert et_bin(256) == et_bin(383) == LUT_ET_BIN and et_bin(384) == LUT_ET_BIN + 1
+    n_events = 54
+    await run.start(settings, n_events, lambda k: lut_towers(rng))
+    await run.lock()
+    assert run.first_event + 2 + LUT_PLAN[-1][0] + 4 < n_events
+    values = {0: iter(MULTIPLIERS), 1: iter(OFFSETS)}
+    for index, phase, action in LUT_PLAN:
+        await run.at(index, phase)
+        for k in {"M": [0], "O": [1], "MO": [0, 1], "MM": [0, 0]}[action]:
+            value = next(values[k]) & (0x3FFFF if k == 0 else 0xFFFF)
+            start, done = await run.write("lut", regs.lut_addr(LUT_BIN, LUT_ET_BIN, k), value)
+            dut._log.info(f"LUT {'offset' if k else 'multiplier'} {value:#x} issued at phase {phase} of event "
+                          f"{index}, done at phase {done - run.phase0(index)}")
+    result = await run.finish(races_needed=8, tables=["lut"])
+    unseen = run.unseen_writes("lut")
+    assert not unseen, f"no event was bound to see LUT writes {unseen}, so their loss would pass"
+    seen = {(c.row, c.phi) for exp in result.expected for c in exp.front.candidates}
+    assert set(zip(LUT_ROWS, LUT_PHIS)) <= seen, "a LUT test tower is not a jet candidate"
+
+
+# MANUAL MASK ARRAY
+# toggled tower and the bits held in the same word, per written row
+MASK_WORDS = {
+    4: {"toggle": 12, "held": {25: 1}},       # word 0: phi 12 toggled, phi 25 held masked
+    19: {"toggle": 45, "held": {60: 0}},      # word 1: phi 45 toggled, phi 60 held open
+    34: {"toggle": 64, "held": {70: 1}},      # word 2: phi 64 toggled, phi 70 held masked
+    49: {"toggle": 30, "held": {3: 0}},       # word 0: phi 30 toggled, phi 3 held open
+}
+MASK_CONTROL = (27, 50)
+
+
+def mask_towers(rng):
+    placed = {MASK_CONTROL: rng.integers(100, 900)}
+    for row, spec in MASK_WORDS.items():
+        placed[(row, spec["toggle"])] = rng.integers(100, 1000)
+        for phi in spec["held"]:
+            placed[(row, phi)] = rng.integers(100, 1000)
+    return tower_map(placed)
+
+
+def mask_value(row, toggled):
+    spec = MASK_WORDS[row]
+    bits = {spec["toggle"]: int(toggled), **spec["held"]}
+    return sum(bit << (phi % 32) for phi, bit in bits.items())
+
+
+# (event index, issue phase, rows written in that order). A word is written again
+# only after an event that is bound to see its last value.
+MASK_PLAN = [
+    (0, 40, [4]), (1, 78, [19]), (2, 100, [34]), (3, 118, [49]), (4, 74, [4]), (5, 90, [19]),
+    (6, 106, [34]), (7, 124, [49]), (10, 60, [4, 19, 34, 49]), (13, 100, [49, 34, 19, 4]),
+    (16, 112, [4, 19, 34, 49]), (19, 100, [49, 34, 19, 4]), (22, 130, [4, 34]), (25, 160, [19, 49]),
+]
+
+
+@cocotb.test()
+async def test_mask_writes_race_events(dut):
+    """Manual mask words written while events are conditioned, with towers above threshold under
+    the toggled bits and held bits beside them: each row is masked by the old or the new word in
+    stream order, writes show in APB order, every event released after a write takes it."""
+    run = TableRun(dut, budget=14000)
+    settings = menu_settings()
+    rng = np.random.default_rng(72)
+    n_events = 40
+    await run.start(settings, n_events, lambda k: mask_towers(rng))
+    toggled = {row: False for row in MASK_WORDS}
+    for row, spec in MASK_WORDS.items():
+        await run.write("mask", regs.mask_addr(row, spec["toggle"] // 32), mask_value(row, False))
+    await run.lock()
+    assert run.first_event + 2 + MASK_PLAN[-1][0] + 4 < n_events
+    for index, phase, rows in MASK_PLAN:
+        await run.at(index, phase)
+        for row in rows:
+            toggled[row] = not toggled[row]
+            start, done = await run.write("mask", regs.mask_addr(row, MASK_WORDS[row]["toggle"] // 32),
+                                          mask_value(row, toggled[row]))
+            dut._log.info(f"mask row {row} {'set' if toggled[row] else 'cleared'} at phases "
+                          f"{start - run.phase0(index)} to {done - run.phase0(index)} of event {index}")
+    result = await run.finish(races_needed=8, tables=["mask"])
+    unseen = run.unseen_writes("mask")
+    assert not unseen, f"no event was bound to see mask writes {unseen}, so their loss would pass"
+    for row, spec in MASK_WORDS.items():
+        got = await run.tb.read(regs.mask_addr(row, spec["toggle"] // 32))
+        assert got == mask_value(row, toggled[row]), f"mask row {row} reads {got:#x} at the end"
+    open_rows = [(row, spec["toggle"]) for row, spec in MASK_WORDS.items()]
+    seen = {(c.row, c.phi) for exp in result.expected for c in exp.front.candidates}
+    assert set(open_rows) <= seen, "a toggled tower never made a jet candidate"
+
+
+# BACK-TO-BACK WRITES AND READS DURING EVENTS
+B2B_MASK_ROW = 12
+B2B_MASK_PHIS = (44, 58)       # both in word 1
+B2B_MASK_STEPS = [(1, 0), (1, 1), (0, 1), (0, 0)]
+HOT_EVERY = (30, 36)           # fires in every event
+HOT_ALTERNATE = (46, 50)       # fires in odd events
+
+
+def b2b_towers(rng, k):
+    placed = {(row, phi): rng.integers(256, 384) for row, phi in zip(LUT_ROWS, LUT_PHIS)}
+    for phi in B2B_MASK_PHIS:
+        placed[(B2B_MASK_ROW, phi)] = rng.integers(100, 700)
+    placed[(44, 66)] = rng.integers(100, 700)
+    placed[HOT_EVERY] = 900
+    placed[HOT_ALTERNATE] = 850 if k % 2 else 100
+    return tower_map(placed)
+
+
+def b2b_mask_value(step):
+    return sum(bit << (phi % 32) for phi, bit in zip(B2B_MASK_PHIS, B2B_MASK_STEPS[step % 4]))
+
+
+@cocotb.test()
+async def test_back_to_back_writes_and_reads(dut):
+    """One LUT word and one mask word written twice back to back at phases spread over events
+    (old, first, second in order, then the second for good), LUT and mask words read back while
+    their rows pass (the last written value), and hot-tower words read while events update them
+    (the content before or after the update of any event in flight)."""
+    run = TableRun(dut, budget=14000)
+    settings = bins_by_row_mod4(menu_settings())
+    settings.hot_enable = 1
+    settings.hot_threshold = 800
+    settings.hot_rise = 16
+    settings.hot_fall = 4
+    settings.hot_mask_level = 250
+    settings.hot_release_level = 40
+    rng = np.random.default_rng(73)
+    n_events = 40
+    await run.start(settings, n_events, lambda k: b2b_towers(rng, k))
+    await run.lock()
+    lut_m = regs.lut_addr(LUT_BIN, LUT_ET_BIN, 0)
+    lut_o = regs.lut_addr(LUT_BIN, LUT_ET_BIN, 1)
+    mask_word = regs.mask_addr(B2B_MASK_ROW, B2B_MASK_PHIS[0] // 32)
+    hot_every = regs.hot_addr(*HOT_EVERY)
+    hot_alternate = regs.hot_addr(*HOT_ALTERNATE)
+    multipliers = iter(MULTIPLIERS)
+    offsets = iter(OFFSETS)
+    mask_step = [0]
+
+    async def lut_pair(addr, values):
+        for value in (next(values), next(values)):
+            await run.write("lut", addr, value & (0x3FFFF if addr == lut_m else 0xFFFF))
+        await run.read("lut", addr)
+
+    async def mask_pair():
+        for _ in range(2):
+            await run.write("mask", mask_word, b2b_mask_value(mask_step[0]))
+            mask_step[0] += 1
+        await run.read("mask", mask_word)
+
+    plan = [
+        (0, 40, lambda: lut_pair(lut_m, multipliers)),
+        (1, 70, lambda: run.read("hot", hot_every)),
+        (1, 86, lambda: lut_pair(lut_m, multipliers)),
+        (3, 70, lambda: run.read("hot", hot_alternate)),
+        (3, 80, mask_pair),
+        (4, 96, lambda: run.read("lut", lut_m)),
+        (4, 160, lambda: run.read("hot", hot_every)),
+        (5, 100, lambda: lut_pair(lut_m, multipliers)),
+        (6, 90, mask_pair),
+        (6, 150, lambda: run.read("hot", hot_every)),
+        (7, 68, lambda: run.read("hot", hot_alternate)),
+        (7, 100, lambda: run.read("hot", hot_every)),
+        (7, 112, lambda: run.read("mask", mask_word)),
+        (7, 140, lambda: run.read("lut", lut_m)),
+        (8, 90, lambda: lut_pair(lut_o, offsets)),
+        (9, 72, lambda: run.read("hot", hot_every)),
+        (9, 102, lambda: run.read("hot", hot_alternate)),
+        (10, 60, mask_pair),
+        (11, 70, lambda: run.read("hot", hot_alternate)),
+        (11, 110, lambda: run.read("hot", hot_every)),
+        (12, 150, lambda: lut_pair(lut_m, multipliers)),
+        (13, 90, mask_pair),
+        (14, 66, lambda: run.read("hot", hot_every)),
+    ]
+    assert run.first_event + 2 + plan[-1][0] + 4 < n_events
+    for index, phase, action in plan:
+        await run.at(index, phase)
+        await action()
+    await run.finish(races_needed=8, tables=["lut", "mask"])
+    last_m = await run.tb.read(lut_m)
+    assert last_m == run.race.chains["lut"].read(lut_m), f"LUT multiplier reads {last_m:#x} at the end"
+    hot_reads = [(start, done, value) for table, start, done, _, value, _ in run.reads if table == "hot"]
+    values = {value for _, _, value in hot_reads}
+    assert len(values) >= 4, f"hot-tower reads {sorted(values)}: too few distinct contents to mean anything"
