@@ -5,25 +5,25 @@ module vy_link_lock_cover
   import vy_pkg::*;
   import vy_link_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                search_i,
-    input logic  [N_LANES-1:0] lane_enable_i,
-    input logic  [N_LANES-1:0] header_i,
-    input logic  [N_LANES-1:0] header_good_i,
-    input logic  [N_LANES-1:0] frame_end_i,
-    input logic  [N_LANES-1:0] frame_good_i,
-    input logic  [    Q_W-1:0] q_o,
-    input logic                decide_o,
-    input logic                lock_o,
-    input logic  [    H_W-1:0] phase0_h_o
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               search_i,
+    input logic [N_LANES-1:0] search_enable_q,
+    input logic [N_LANES-1:0] header_i,
+    input logic [N_LANES-1:0] header_good_i,
+    input logic [N_LANES-1:0] frame_end_i,
+    input logic [N_LANES-1:0] frame_good_i,
+    input logic [    Q_W-1:0] q_o,
+    input logic               decide_o,
+    input logic               lock_o,
+    input logic [    H_W-1:0] phase0_h_o
 );
 
   localparam int unsigned LAG_MAX = EVENT_CLKS / 2;
 
   // SEARCH RECORDS
-  // Each enabled lane's first header in window A and in window B, its h and
-  // whether its frame ended good.
+  // Each lane's first header in window A and in window B, its h and whether
+  // its frame ended good. The lanes of the search enables take part.
   logic [1:0] in_window;
   logic [N_LANES-1:0][1:0] seen_q;
   logic [N_LANES-1:0][1:0] open_q;
@@ -57,18 +57,18 @@ module vy_link_lock_cover
             open_q[l][w] <= 1'b0;
             good_q[l][w] <= good_q[l][w] && frame_good_i[l] && q_o < Q_W'(LOCK_RECORD_END);
           end
-          if (header_i[l] && lane_enable_i[l] && in_window[w] && !seen_q[l][w]) begin
+          if (header_i[l] && in_window[w] && !seen_q[l][w]) begin
             seen_q[l][w] <= 1'b1;
             open_q[l][w] <= 1'b1;
             good_q[l][w] <= header_good_i[l];
             h_q[l][w]    <= h_now;
           end
         end
-        if (header_i[l] && lane_enable_i[l] && in_window[0] && !first_seen_q) begin
+        if (header_i[l] && in_window[0] && !first_seen_q) begin
           first_lane_q <= LANE_W'(l);
         end
       end
-      if ((header_i & lane_enable_i) != '0 && in_window[0]) first_seen_q <= 1'b1;
+      if (header_i != '0 && in_window[0]) first_seen_q <= 1'b1;
     end
   end
 
@@ -87,15 +87,19 @@ module vy_link_lock_cover
       for (int w = 0; w < 2; w++) begin
         lag = (h_q[l][w] >= phase0_h_o) ? h_q[l][w] - phase0_h_o
             : H_W'(EVENT_CLKS) - phase0_h_o + h_q[l][w];
-        if (seen_q[l][w] && !open_q[l][w] && good_q[l][w] && lag > H_W'(SKEW_MAX)
-            && lag <= H_W'(LAG_MAX)) begin
+        if (search_enable_q[l] && seen_q[l][w] && !open_q[l][w] && good_q[l][w]
+            && lag > H_W'(SKEW_MAX) && lag <= H_W'(LAG_MAX)) begin
           late_lane = 1'b1;
         end
       end
-      if (!seen_q[l][0] && seen_q[l][1] && good_q[l][1] && !open_q[l][1]) b_only_lane = 1'b1;
+      if (search_enable_q[l] && !seen_q[l][0] && seen_q[l][1] && good_q[l][1] && !open_q[l][1]) begin
+        b_only_lane = 1'b1;
+      end
     end
-    earliest_bad = first_seen_q && !open_q[first_lane_q][0] && !good_q[first_lane_q][0];
-    earliest_outvoted = first_seen_q && good_q[first_lane_q][0] && !open_q[first_lane_q][0]
+    earliest_bad = first_seen_q && search_enable_q[first_lane_q] && !open_q[first_lane_q][0]
+        && !good_q[first_lane_q][0];
+    earliest_outvoted = first_seen_q && search_enable_q[first_lane_q] && good_q[first_lane_q][0]
+        && !open_q[first_lane_q][0]
         && h_q[first_lane_q][0] != phase0_h_o;
   end
 

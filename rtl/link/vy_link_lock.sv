@@ -28,6 +28,7 @@ module vy_link_lock
 
   localparam int unsigned MODULUS_W = LOCK_E_W + BCID_W;
   localparam int unsigned COUNT_W = LANE_W + 1;
+  localparam int unsigned ENABLE_LOAD_Q = LOCK_RECORD_END - 1 - RX_DELAY;  // q = 323 at the lane input
 
   // SEARCH COUNTER
   // Words leave the receivers two clocks after the lane input, so the
@@ -102,10 +103,9 @@ module vy_link_lock
       logic pending;
       logic reduce;
 
-      assign capture = search_i && header_i[lane] && lane_enable_i[lane] && in_window[w]
-          && !seen_q[lane][w];
+      assign capture = search_i && header_i[lane] && in_window[w] && !seen_q[lane][w];
       assign pending = header_i[lane] ? capture : pending_q[lane][w];
-      assign reduce = reduce_step && !modulus_high && e_q[lane][w] >= modulus_q[LOCK_E_W-1:0];
+      assign reduce  = reduce_step && !modulus_high && e_q[lane][w] >= modulus_q[LOCK_E_W-1:0];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -138,6 +138,25 @@ module vy_link_lock
           end
         end
       end
+    end
+  end
+
+  // SEARCH LANES
+  // The enables are taken once, in the clock the lane input is at q = 323,
+  // and held through the candidate loop and the decision, so a write during
+  // the loop cannot count candidates over different sets of lanes.
+  logic [N_LANES-1:0] search_enable_q;
+  logic enable_load;
+  logic enable_hold;
+
+  assign enable_load = search_i && !clear && q_q == Q_W'(ENABLE_LOAD_Q);
+  assign enable_hold = search_i && !clear && q_q > Q_W'(ENABLE_LOAD_Q) && q_q < Q_W'(LOCK_DECIDE_Q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_enable_q <= '0;
+    end else if (enable_load) begin
+      search_enable_q <= lane_enable_i;
     end
   end
 
@@ -182,7 +201,7 @@ module vy_link_lock
     cand_e = '0;
     for (int l = 0; l < N_LANES; l++) begin
       if (cand_lane == LANE_W'(l)) begin
-        cand_valid = valid_q[l][cand_window] && lane_enable_i[l];
+        cand_valid = valid_q[l][cand_window] && search_enable_q[l];
         cand_h = h_q[l][cand_window];
         cand_e = e_q[l][cand_window][BCID_W-1:0];
       end
@@ -203,7 +222,7 @@ module vy_link_lock
           && e_q[lane][w][BCID_W-1:0] == (wraps ? c2_e_prev_q : c2_e_q);
     end
 
-    assign lane_hit[lane] = lane_enable_i[lane] && (belongs != '0);
+    assign lane_hit[lane] = search_enable_q[lane] && (belongs != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -270,7 +289,7 @@ module vy_link_lock
   end
 
   // DECISION
-  assign enabled_count = lane_count(lane_enable_i);
+  assign enabled_count = lane_count(search_enable_q);
   assign lock_o = enabled_count == '0 || {best_count_q, 1'b0} > {1'b0, enabled_count};
   assign phase0_h_o = enabled_count == '0 ? '0 : best_h_q;
   assign bcid_o = enabled_count == '0 ? '0 : best_e_q;
@@ -278,8 +297,10 @@ module vy_link_lock
   // ASSERTIONS
   `VY_ASSERT_INIT(a_decide_before_start, LOCK_DECIDE_Q + 1 < LOCK_FIRST_Q)
   `VY_ASSERT_INIT(a_loop_after_reduction, LOCK_REDUCE_Q + LOCK_REDUCE_STEPS <= LOCK_CAND_Q)
+  `VY_ASSERT_INIT(a_enables_before_loop, ENABLE_LOAD_Q < LOCK_CAND_Q)
   `VY_ASSERT(a_pipeline_idle_at_decision,
              decide_o |-> !c1_valid_q && !c2_valid_q && !c3_valid_q && !c4_valid_q)
+  `VY_ASSERT(a_search_enable_held, enable_hold |=> $stable(search_enable_q))
   `VY_ASSERT(a_winner_below_orbit, decide_o && best_count_q != '0 |-> best_e_q < orbit_i)
   `VY_ASSERT(a_best_bounded, best_count_q <= COUNT_W'(N_LANES))
   `VY_ASSERT_KNOWN(a_decision_known, {decide_o, lock_o})

@@ -1,7 +1,9 @@
 from dataclasses import dataclass, field
+from numbers import Integral
 
 from vymodel.frames import (BCID_STEP, FRAME_WORDS, HEADER_MARKER, N_LANES, N_ROWS,
                             ORBIT_DEFAULT, frame_crc, header_fields)
+from vymodel.regs import live_values
 from vymodel.towers import CRC, DISABLED, GOOD, HEADER, LATE, LENGTH, OVERFLOW
 
 # EVENT TIMEBASE
@@ -183,6 +185,49 @@ def event_towers(lane_frames, phase0, verdicts):
 
 
 # LOCK
+# An enable write that completes by q = 321 counts for the search, one from
+# q = 324 on does not, and one in between may do either.
+ENABLE_SURE = 321
+ENABLE_TAKEN = 323
+ALL_LANES = (1 << N_LANES) - 1
+
+
+class Register:
+    """A live register: its value before the run and every write with the clock
+    it completed in, which is also the first clock with the new value."""
+
+    def __init__(self, initial, writes=()):
+        self.initial = initial
+        self.writes = list(writes)
+
+    def log(self, done, value):
+        self.writes.append((done, value))
+
+    def at(self, clock):
+        value = self.initial
+        for done, new in self.writes:
+            if done <= clock:
+                value = new
+        return value
+
+    def for_event(self, phase0):
+        """Values an event may take at its phase 72."""
+        return live_values(self.writes, phase0, self.initial)
+
+    def quiet(self, clock, margin):
+        """True when no write completes within margin clocks of clock."""
+        return all(abs(done - clock) > margin for done, _ in self.writes)
+
+
+def value_at(register, clock):
+    """A constant, a Register or a function of the clock, read at clock."""
+    if isinstance(register, Integral):
+        return register
+    if hasattr(register, "at"):
+        return register.at(clock)
+    return register(clock)
+
+
 @dataclass
 class LockRecord:
     lane: int
@@ -200,24 +245,30 @@ class Lock:
     count: int = 0
     first_event: int = None  # clock of phase 0 of the first event
     first_bcid: int = 0
+    orbit: int = ORBIT_DEFAULT   # taken at q = 0
+    lanes: int = None            # lanes taking part, enabled at q = 323
 
-    def bcid_at(self, clock, orbit=ORBIT_DEFAULT):
+    def bcid_at(self, clock, orbit=None):
         q = clock - self.q0
         assert q % EVENT_CLKS == self.h
-        return (self.b + BCID_STEP * (q // EVENT_CLKS)) % orbit
+        return (self.b + BCID_STEP * (q // EVENT_CLKS)) % (self.orbit if orbit is None else orbit)
 
 
-def lock_records(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
+def search_records(lane_frames, q0, slot, orbit=ORBIT_DEFAULT):
+    """Valid records of every lane, enabled or not, for a search from q0.
+
+    The slot of a header is compared with SLOT in the clock the header reaches
+    the lane input, and b is taken modulo ORBIT as it was at q = 0.
+    """
+    orbit = value_at(orbit, q0)
     records = []
     for lane in range(N_LANES):
-        if not enable_mask >> lane & 1:
-            continue
         for window, start in ((0, WINDOW_A), (1, WINDOW_B)):
             for frame in lane_frames[lane]:
                 q = frame.header_clock - q0
                 if start <= q < start + EVENT_CLKS:
                     ended = frame.end_clock is not None and frame.end_clock - q0 < RECORD_END
-                    if ended and frame_valid_for_lock(frame, slot):
+                    if ended and frame_valid_for_lock(frame, value_at(slot, frame.header_clock)):
                         bcid = header_fields(frame.header)["bcid"]
                         records.append(LockRecord(lane, window, q % EVENT_CLKS,
                                                   (bcid - BCID_STEP * (q // EVENT_CLKS)) % orbit))
@@ -225,12 +276,25 @@ def lock_records(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
     return records
 
 
+def lock_records(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
+    """Valid records of the lanes taking part in a search from q0."""
+    taking = value_at(enable_mask, q0 + ENABLE_TAKEN)
+    return [rec for rec in search_records(lane_frames, q0, slot, orbit) if taking >> rec.lane & 1]
+
+
 def predict_lock(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
-    """One search that started with q = 0 at clock q0."""
-    n_enabled = bin(enable_mask & ((1 << N_LANES) - 1)).count("1")
+    """One search that started with q = 0 at clock q0.
+
+    slot, enable_mask and orbit are each a constant, a Register or a function of
+    the clock. SLOT is read at every header, the enables at q = 323 and ORBIT
+    at q = 0.
+    """
+    orbit = value_at(orbit, q0)
+    taking = value_at(enable_mask, q0 + ENABLE_TAKEN) & ALL_LANES
+    n_enabled = bin(taking).count("1")
     if n_enabled == 0:
-        return Lock(True, q0, 0, 0, 0, q0 + START_MIN, 0)
-    records = lock_records(lane_frames, q0, slot, enable_mask, orbit)
+        return Lock(True, q0, 0, 0, 0, q0 + START_MIN, 0, orbit, taking)
+    records = lock_records(lane_frames, q0, slot, taking, orbit)
     best = None
     for cand in records:
         lanes = set()
@@ -242,9 +306,23 @@ def predict_lock(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
         if best is None or len(lanes) > best[0]:
             best = (len(lanes), cand)
     if best is None or 2 * best[0] <= n_enabled:
-        return Lock(False, q0, count=0 if best is None else best[0])
+        return Lock(False, q0, count=0 if best is None else best[0], orbit=orbit, lanes=taking)
     count, win = best
     q = START_MIN + (win.h - START_MIN) % EVENT_CLKS
-    lock = Lock(True, q0, win.h, win.b, count, q0 + q)
-    lock.first_bcid = lock.bcid_at(lock.first_event, orbit)
+    lock = Lock(True, q0, win.h, win.b, count, q0 + q, orbit=orbit, lanes=taking)
+    lock.first_bcid = lock.bcid_at(lock.first_event)
     return lock
+
+
+def enable_readings(enable_mask, q0):
+    """The enables a search from q0 may take: a write that completes at q = 322
+    or 323 may count or not."""
+    if isinstance(enable_mask, Integral):
+        return [enable_mask]
+    return sorted({value_at(enable_mask, q0 + q) for q in range(ENABLE_SURE, ENABLE_TAKEN + 1)})
+
+
+def search_outcomes(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
+    """Every result the specification allows for a search from q0, one per
+    reading of the enables."""
+    return [predict_lock(lane_frames, q0, slot, mask, orbit) for mask in enable_readings(enable_mask, q0)]

@@ -383,30 +383,41 @@ class TopModel:
         self.backend = Backend()
         self.manual = np.zeros((N_ROWS, N_PHI), dtype=bool)
         self.hot_clears = []      # clocks at which a HOT_CLEAR write completed
+        self.slot = None          # link.Register of a run that writes it, else the bench's value
+        self.enable = None
+        self.orbit = None
 
     def lock_options(self, q0_range, restarts=4, restart_delay=range(0, 82)):
         """Locks the model allows for a search that started at one of q0_range.
 
         A search without a majority starts again with q reset once its records
         are final. The specification leaves the clock open, so any restart
-        from q = 324 to q = 405 of the failed search is allowed.
+        from q = 324 to q = 405 of the failed search is allowed. Every search,
+        the restarts included, reads SLOT at each header, the enables at
+        q = 323 and ORBIT at q = 0. An enable write that completes at q = 322
+        or 323 may count or not, so the locks of both readings are allowed.
         """
+        slot, enable, orbit = self.search_registers()
         out = {}
         starts = {q0: q0 for q0 in q0_range}
         for _ in range(restarts + 1):
             failed = {}
             for q0, origin in starts.items():
-                lock = link.predict_lock(self.lane_frames, q0, self.bench.slot, self.bench.enable,
-                                         self.bench.orbit)
-                if lock.locked:
-                    key = (lock.first_event, lock.first_bcid)
-                    lock.origins = out[key].origins + [origin] if key in out else [origin]
-                    out[key] = lock
-                else:
-                    for delay in restart_delay:
-                        failed[q0 + link.RECORD_END + delay] = origin
+                for lock in link.search_outcomes(self.lane_frames, q0, slot, enable, orbit):
+                    if lock.locked:
+                        key = (lock.first_event, lock.first_bcid)
+                        lock.origins = out[key].origins + [origin] if key in out else [origin]
+                        out[key] = lock
+                    else:
+                        for delay in restart_delay:
+                            failed[q0 + link.RECORD_END + delay] = origin
             starts = failed
         return out
+
+    def search_registers(self):
+        """SLOT, the enables and ORBIT of the searches, the run's registers where given."""
+        return tuple(getattr(self.bench, name) if live is None else live
+                     for name, live in (("slot", self.slot), ("enable", self.enable), ("orbit", self.orbit)))
 
     def event(self, phase0, bcid, event_num, settings, busy=0):
         start = phase0 + 73
@@ -475,17 +486,19 @@ def split_segments(decisions):
 
 
 def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max_errors=30,
-              q0_window=(-1, 4), search_starts=None, prepare_model=None):
+              q0_window=(-1, 4), search_starts=None, prepare_model=None, slot=None, enable=None, orbit=None):
     """Compare every decision and record of a run with the model.
 
     Decisions split into segments, one per lock. search_starts gives for each
     segment the cycle near which its search started (default: the RUN writes
     and, after a segment, the end of its last release). settings_options(e)
     gives the settings sets that event e may use (default: the last committed
-    set).
+    set). slot, enable and orbit give the link.Register of each that the run
+    writes, for the searches (default: the bench's value throughout).
     """
     errors = list(bench.decisions.errors)
     model = TopModel(bench)
+    model.slot, model.enable, model.orbit = slot, enable, orbit
     if prepare_model:
         prepare_model(model)
     decs = bench.decisions.seen
@@ -518,7 +531,7 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
                        f"to {max(lock.origins) - t_start} clocks after the RUN write would give")
         for i, dec in enumerate(seg):
             p0 = phase0 + EVENT_CLKS * i
-            bcid = (lock.first_bcid + 9 * i) % bench.orbit
+            bcid = (lock.first_bcid + 9 * i) % lock.orbit
             choices = settings_options(e) if settings_options else [bench.settings]
             busy = busy_of(p0 + PHASE_DECISION) if busy_of else 0
             try:

@@ -1,0 +1,412 @@
+import cocotb
+
+import vytb  # noqa: F401
+from livesearch import check_rule_decides, events_take
+from vymodel import link, regs, towers
+from vytb.scenario import Scenario, menu_settings, physics_towers
+from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, assert_clean, check_counters, check_run,
+                      frame_words, split_segments)
+
+ALL = (1 << N_LANES) - 1
+GOOD = towers.GOOD
+SLOT_A = 5
+SLOT_B = 11
+SKEWS = [lane % 13 for lane in range(N_LANES)]
+LAST_RELEASE = 128
+
+
+def sender_index(sc, phase0):
+    return (phase0 - sc.base + 40) // EVENT_CLKS
+
+
+def send(sc, k, bcid, skews=SKEWS, slot_of=lambda lane: SLOT_A, bcid_of=None):
+    """Frames of sender event k on every lane, each at its own skew, slot and crossing ID."""
+    tb = sc.tb
+    raw = physics_towers(sc.rng)
+    tb.events[k] = (sc.phase0(k), bcid, raw)
+    for lane in range(N_LANES):
+        lane_bcid = bcid if bcid_of is None else bcid_of(lane)
+        tb.lanes.add_words(lane, sc.phase0(k) + skews[lane], frame_words(raw, lane, lane_bcid, slot_of(lane)))
+
+
+async def write_at(tb, addr, value, target):
+    """Start a write so that it completes close to clock target; return the clock it completed."""
+    await tb.wait_cycle(target - 6)
+    return await tb.write(addr, value)
+
+
+async def write_enable(tb, enable, value, target):
+    """LANE_ENABLE_LO near target, then LANE_ENABLE_HI where it changes, each logged with the
+    enables it leaves; return the clock of the first write."""
+    now = enable.writes[-1][1] if enable.writes else enable.initial
+    done = await write_at(tb, regs.LANE_ENABLE_LO, value & 0xFFFFFFFF, target)
+    now = (now & ~0xFFFFFFFF) | (value & 0xFFFFFFFF)
+    enable.log(done, now)
+    if value >> 32 != now >> 32:
+        enable.log(await tb.write(regs.LANE_ENABLE_HI, value >> 32), value)
+    return done
+
+
+async def expect_status(tb, locked, what):
+    status = await tb.read(regs.STATUS)
+    want = regs.STATUS_LOCKED if locked else regs.STATUS_SEARCHING
+    got = status & (regs.STATUS_LOCKED | regs.STATUS_SEARCHING)
+    assert got == want, f"STATUS {status:#x} {what}"
+
+
+def last_started(phase0, stop_done):
+    """Phase-0 clocks that the last started event may have when a stop that completed at
+    stop_done reaches the aligner in the next clock (within a clock of a phase 0 either)."""
+    arrive = stop_done + 1
+    k = (arrive - phase0) // EVENT_CLKS
+    last = phase0 + EVENT_CLKS * k
+    allowed = {last}
+    if arrive - last <= 1:
+        allowed.add(last - EVENT_CLKS)
+    if last + EVENT_CLKS - arrive <= 1:
+        allowed.add(last + EVENT_CLKS)
+    return allowed
+
+
+def check_intent(sc, result, n_sent, wanted_verdict, wanted_bcid=None):
+    """The model must agree with what the stimulus was built for, so that a match with
+    the model also means the design did what the test is about."""
+    decided = set()
+    for exp in result.expected:
+        k = sender_index(sc, exp.phase0)
+        if k >= n_sent:
+            continue
+        decided.add(k)
+        if wanted_bcid is not None:
+            assert exp.bcid == wanted_bcid(k), (f"sender event {k}: model crossing ID {exp.bcid}, "
+                                                f"test built for {wanted_bcid(k)}")
+        for lane, got in enumerate(exp.verdicts):
+            want = wanted_verdict(k, lane)
+            assert got == want, (f"sender event {k} lane {lane}: model verdict {towers.VERDICT_NAMES[got]}, "
+                                 f"test built for {towers.VERDICT_NAMES[want]}")
+    return decided
+
+
+async def check_all(dut, tb, result):
+    if not result.errors:
+        result.errors += await check_counters(tb, result)
+    assert_clean(dut, result)
+    dut._log.info(f"{len(tb.decisions.seen)} decisions and {len(tb.records)} records match the model, "
+                  f"lock phase 0 at {[lock.first_event for lock in result.locks]}")
+
+
+# ORBIT
+ORBIT_RUN1 = 1000
+ORBIT_RUN2 = 720
+ORBIT_IN_SEARCH = 2000
+ORBIT_RUN3 = 1500
+ORBIT_SENT = 37
+
+
+def orbit_bcid(k):
+    """Crossing IDs as sent: run 1 wraps at 1,000 after sender event 9, run 2 at 720
+    after 20 and run 3 at 1,500 after 33. Frames between runs already count in the
+    orbit of the next one."""
+    if k < 12:
+        return (913 + 9 * k) % ORBIT_RUN1
+    if k < 24:
+        return (641 + 9 * (k - 12)) % ORBIT_RUN2
+    return (1412 + 9 * (k - 24)) % ORBIT_RUN3
+
+
+@cocotb.test()
+async def test_orbit_write_waits_for_next_search(dut):
+    """ORBIT written while locked and during a search acts only from the next search:
+    run 1 keeps wrapping at 1,000 after a write of 720 and RESYNC brings 720, run 2 keeps
+    720 after writes of 2,000 during its search and 1,500 while locked, and RUN cleared and
+    set brings 1,500."""
+    sc = Scenario(dut, backpressure=0.2, budget=9000)
+    await sc.start(menu_settings(), orbit=ORBIT_RUN1)
+    tb = sc.tb
+    for k in range(ORBIT_SENT):
+        send(sc, k, orbit_bcid(k))
+    orbit = link.Register(ORBIT_RUN1)
+    run1 = await sc.run_at(0, 40)
+
+    # run 1, first event is sender event 6
+    await tb.wait_cycle(sc.phase0(8))
+    await expect_status(tb, True, "before the ORBIT write of run 1")
+    done = await write_at(tb, regs.ORBIT, ORBIT_RUN2, sc.phase0(8) + 30)
+    orbit.log(done, ORBIT_RUN2)
+    readback = await tb.read(regs.ORBIT)
+    assert readback == ORBIT_RUN2, f"ORBIT reads {readback} after a write of {ORBIT_RUN2}"
+    dut._log.info(f"ORBIT {ORBIT_RUN2} written at phase {done - sc.phase0(8)} of sender event 8")
+    resync = await write_at(tb, regs.RESYNC, 1, sc.phase0(11) + 30)
+
+    # run 2, search from the end of the release of event 11, first event 18
+    done = await write_at(tb, regs.ORBIT, ORBIT_IN_SEARCH, sc.phase0(15) + 40)
+    orbit.log(done, ORBIT_IN_SEARCH)
+    await expect_status(tb, False, "after the ORBIT write during the search of run 2")
+    dut._log.info(f"ORBIT {ORBIT_IN_SEARCH} written at q about {done - sc.phase0(11) - LAST_RELEASE}")
+    await tb.wait_cycle(sc.phase0(20))
+    await expect_status(tb, True, "before the ORBIT write of run 2")
+    orbit.log(await write_at(tb, regs.ORBIT, ORBIT_RUN3, sc.phase0(20) + 30), ORBIT_RUN3)
+    await tb.wait_cycle(sc.phase0(23) + 30 - 6)
+    await tb.set_run(0)
+
+    # run 3
+    run3 = await sc.run_at(25, 40)
+    await tb.drain()
+
+    segments = split_segments(tb.decisions.seen)
+    assert segments, "no decision seen"
+    starts = [run1, segments[0][-1].cycle - PHASE_DECISION + LAST_RELEASE, run3]
+    result = check_run(tb, search_starts=starts, orbit=orbit)
+    assert [lock.orbit for lock in result.locks] == [ORBIT_RUN1, ORBIT_RUN2, ORBIT_RUN3], \
+        f"searches took ORBIT {[lock.orbit for lock in result.locks]} in the model"
+    await check_all(dut, tb, result)
+    assert len(result.segments) == 3, f"{len(result.segments)} runs of decisions, expected 3"
+    got = result.segments[0][-1].cycle - PHASE_DECISION
+    assert got in last_started(sc.phase0(0), resync), f"run 1 ends with phase 0 at {got} after RESYNC at {resync}"
+    decided = check_intent(sc, result, ORBIT_SENT, lambda k, lane: GOOD, orbit_bcid)
+    planned = set(range(6, 12)) | set(range(18, 24)) | set(range(31, ORBIT_SENT))
+    assert decided == planned, f"sender events decided {sorted(decided)}, planned {sorted(planned)}"
+
+
+# LANE ENABLE DURING A SEARCH
+ENABLE_AT_RUN = (1 << 24) - 1
+FAR_LATE = set(range(30, 36))
+ENABLE_PLAN = [                                           # (q, enable)
+    (150, ALL),                                           # between the window-A and window-B headers
+    (207, ALL & ~(1 << 5 | 1 << 17 | 1 << 33)),           # among the window-B headers
+    (300, ALL & ~(1 << 5 | 1 << 17 | 1 << 29)),           # after window B, before the records close
+]
+SEARCH_SENT = 11
+
+
+@cocotb.test()
+async def test_lane_enable_during_search(dut):
+    """Lane enables written three times during a search (lanes 24 to 35 on, some of them sending
+    30 clocks late, then lanes 5, 17, 33 off, then 33 on and 29 off), all before q = 321: the
+    search locks on the lanes enabled at q = 323, and every event takes the enables in force."""
+    sc = Scenario(dut, backpressure=0.2, budget=7000)
+    await sc.start(menu_settings(), enable=ENABLE_AT_RUN)
+    tb = sc.tb
+    skews = [30 if lane in FAR_LATE else skew for lane, skew in enumerate(SKEWS)]
+    for k in range(SEARCH_SENT):
+        send(sc, k, (3000 + 9 * k) % 3564, skews)
+    enable = link.Register(ENABLE_AT_RUN)
+    slot = link.Register(SLOT_A)
+    run = await sc.run_at(0, 40)
+    for q, value in ENABLE_PLAN:
+        done = await write_enable(tb, enable, value, run + q)
+        dut._log.info(f"LANE_ENABLE {value:#011x} written at q about {done - run}")
+        await expect_status(tb, False, f"after the enable writes at q about {q}")
+    await tb.drain()
+
+    result = check_run(tb, prepare_model=events_take(enable, slot), enable=enable, slot=slot)
+    await check_all(dut, tb, result)
+    assert len(result.segments) == 1, f"{len(result.segments)} runs of decisions"
+    off = {lane for lane in range(N_LANES) if not ENABLE_PLAN[-1][1] >> lane & 1}
+
+    def wanted(k, lane):
+        if lane in off:
+            return towers.DISABLED
+        return towers.LATE if lane in FAR_LATE else GOOD
+    decided = check_intent(sc, result, SEARCH_SENT, wanted)
+    assert decided == set(range(6, SEARCH_SENT)), f"sender events decided {sorted(decided)}"
+
+
+# SLOT DURING A SEARCH
+EARLY_SLOT = {10, 11, 12, 13}
+
+
+@cocotb.test()
+async def test_slot_during_search(dut):
+    """SLOT written between the search windows, as the senders move to the new slot (four
+    lanes one frame early): the search locks, and every lane is good with the new slot once
+    locked."""
+    sc = Scenario(dut, backpressure=0.2, budget=7000)
+    await sc.start(menu_settings())
+    tb = sc.tb
+
+    def slot_of(k):
+        return lambda lane: SLOT_B if k >= 3 or (k == 2 and lane in EARLY_SLOT) else SLOT_A
+    for k in range(SEARCH_SENT):
+        send(sc, k, (3000 + 9 * k) % 3564, slot_of=slot_of(k))
+    enable = link.Register(ALL)
+    slot = link.Register(SLOT_A)
+    run = await sc.run_at(0, 40)
+    done = await write_at(tb, regs.SLOT, SLOT_B, run + 150)
+    slot.log(done, SLOT_B)
+    dut._log.info(f"SLOT {SLOT_B} written at q about {done - run}")
+    await expect_status(tb, False, "after the SLOT write")
+    await tb.drain()
+
+    result = check_run(tb, prepare_model=events_take(enable, slot), enable=enable, slot=slot)
+    await check_all(dut, tb, result)
+    assert len(result.segments) == 1, f"{len(result.segments)} runs of decisions"
+    decided = check_intent(sc, result, SEARCH_SENT, lambda k, lane: GOOD)
+    assert decided == set(range(6, SEARCH_SENT)), f"sender events decided {sorted(decided)}"
+
+
+# ENABLES AND SLOT THAT DECIDE THE LOCK
+# Lanes 0 to 19 send the crossing IDs of the events and lanes 20 to 35 those one event
+# ahead, so the lock tells which group had the majority of the lanes taking part.
+FIRST = range(20)
+SECOND_OFFSET = 9
+RULE_SENT = 11
+BCID0 = 3000
+
+
+def lanes(group):
+    return sum(1 << lane for lane in group)
+
+
+def plain_bcid(k):
+    return (BCID0 + 9 * k) % 3564
+
+
+async def enable_search(dut, enable_at_run, plan, n_sent=RULE_SENT, orbit_plan=(), bcid0=BCID0, orbit_sent=3564):
+    """Send the two groups, set RUN, write the enables and ORBIT at the planned q ((q, value)
+    each) and drain. Return the scenario, the clock of the RUN write, the frames taken and
+    the registers as written."""
+    sc = Scenario(dut, backpressure=0.2, budget=9000)
+    await sc.start(menu_settings(), enable=enable_at_run)
+    tb = sc.tb
+    for k in range(n_sent):
+        send(sc, k, (bcid0 + 9 * k) % orbit_sent,
+             bcid_of=lambda lane, k=k: (bcid0 + 9 * k + SECOND_OFFSET * (lane not in FIRST)) % orbit_sent)
+    enable = link.Register(enable_at_run)
+    slot = link.Register(SLOT_A)
+    orbit = link.Register(3564)
+    run = await sc.run_at(0, 40)
+    writes = sorted([(q, "enable", value) for q, value in plan] + [(q, "orbit", value) for q, value in orbit_plan])
+    for q, name, value in writes:
+        if name == "enable":
+            done = await write_enable(tb, enable, value, run + q)
+        else:
+            done = await write_at(tb, regs.ORBIT, value, run + q)
+            orbit.log(done, value)
+        dut._log.info(f"{name} {value:#x} written at q about {done - run}")
+        await expect_status(tb, False, f"after the {name} write at q about {q}")
+    await tb.drain()
+    lane_frames = link.parse_lanes(tb.lanes.taken)
+    return sc, run, lane_frames, dict(enable=enable, slot=slot, orbit=orbit)
+
+
+@cocotb.test()
+async def test_enable_off_before_close_moves_lock(dut):
+    """Six lanes of the larger group off at q 250 and on again at q 345: 14 of the 30 lanes
+    taking part against 16, so the smaller group takes the lock, which no reading of the
+    enables at q = 0 or at the first event gives."""
+    plan = [(250, ALL & ~lanes(range(6))), (345, ALL)]
+    sc, run, lane_frames, live = await enable_search(dut, ALL, plan)
+    check_rule_decides(lane_frames, range(run - 1, run + 4), live["slot"], live["enable"], live["orbit"],
+                       ["enables at q = 0", "enables at the first event"])
+    result = check_run(sc.tb, prepare_model=events_take(live["enable"], live["slot"]), **live)
+    await check_all(dut, sc.tb, result)
+    decided = check_intent(sc, result, RULE_SENT,
+                           lambda k, lane: towers.HEADER if lane in FIRST else GOOD,
+                           lambda k: plain_bcid(k) + SECOND_OFFSET)
+    assert decided == set(range(6, RULE_SENT)), f"sender events decided {sorted(decided)}"
+
+
+@cocotb.test()
+async def test_enable_on_by_close_counts(dut):
+    """Lanes 0 to 9 off at every header of the search and on at q 290, lanes 0 to 5 off at
+    q 345: the records of lanes 0 to 9 count and the larger group takes the lock with 20 of
+    36, where the enables at q = 0, at the first event or at each header give another lock."""
+    start = ALL & ~lanes(range(10))
+    plan = [(290, ALL), (345, ALL & ~lanes(range(6)))]
+    sc, run, lane_frames, live = await enable_search(dut, start, plan)
+    check_rule_decides(lane_frames, range(run - 1, run + 4), live["slot"], live["enable"], live["orbit"],
+                       ["enables at q = 0", "enables at the first event", "records of lanes enabled at the header"])
+    result = check_run(sc.tb, prepare_model=events_take(live["enable"], live["slot"]), **live)
+    await check_all(dut, sc.tb, result)
+
+    def wanted(k, lane):
+        if lane < 6:
+            return towers.DISABLED
+        return GOOD if lane in FIRST else towers.HEADER
+    decided = check_intent(sc, result, RULE_SENT, wanted, plain_bcid)
+    assert decided == set(range(6, RULE_SENT)), f"sender events decided {sorted(decided)}"
+
+
+@cocotb.test()
+async def test_no_lane_enabled_at_close(dut):
+    """Every lane off at q 300 and on again at q 345: no lane takes part, so the lock comes at
+    q = 405 with crossing ID 0, and every lane has a wrong crossing ID once locked."""
+    plan = [(300, 0), (345, ALL)]
+    sc, run, lane_frames, live = await enable_search(dut, ALL, plan)
+    check_rule_decides(lane_frames, range(run - 1, run + 4), live["slot"], live["enable"], live["orbit"],
+                       ["enables at q = 0", "enables at the first event"])
+    result = check_run(sc.tb, prepare_model=events_take(live["enable"], live["slot"]), **live)
+    await check_all(dut, sc.tb, result)
+    lock = result.locks[0]
+    assert lock.first_event - lock.q0 == link.START_MIN and lock.first_bcid == 0 and lock.lanes == 0, \
+        f"model lock at q = {lock.first_event - lock.q0} with crossing ID {lock.first_bcid}"
+    first = sender_index(sc, lock.first_event)
+    decided = check_intent(sc, result, RULE_SENT - 1, lambda k, lane: towers.HEADER, lambda k: 9 * (k - first))
+    assert decided == set(range(first, RULE_SENT - 1)), f"sender events decided {sorted(decided)}"
+
+
+ORBIT_NEW = 1000
+ORBIT_LATE = 2000
+WRAP_BCID0 = 886      # crossing IDs wrap at 1,000 from sender event 13
+WRAP_SENT = 16
+
+
+@cocotb.test()
+async def test_enable_off_fails_search_orbit_retaken(dut):
+    """ORBIT 1,000 written at q 200, four lanes of the larger group off at q 250 (16 of 32 on
+    each side, no majority) and on again at q 345: the search starts again, takes ORBIT 1,000
+    and every enable, and locks on the larger group with crossing IDs that wrap at 1,000.
+    ORBIT 2,000 written during the second search is not taken."""
+    plan = [(250, ALL & ~lanes(range(4))), (345, ALL)]
+    orbit_plan = [(200, ORBIT_NEW), (600, ORBIT_LATE)]
+    sc, run, lane_frames, live = await enable_search(dut, ALL, plan, WRAP_SENT, orbit_plan, WRAP_BCID0, ORBIT_NEW)
+    check_rule_decides(lane_frames, range(run - 1, run + 4), live["slot"], live["enable"], live["orbit"],
+                       ["enables at q = 0", "enables at the first event"])
+    result = check_run(sc.tb, prepare_model=events_take(live["enable"], live["slot"]), **live)
+    await check_all(dut, sc.tb, result)
+    assert result.locks[0].q0 - run >= link.RECORD_END, "the model locks in the first search"
+    assert result.locks[0].orbit == ORBIT_NEW, f"the second search took ORBIT {result.locks[0].orbit} in the model"
+    decided = check_intent(sc, result, WRAP_SENT, lambda k, lane: GOOD if lane in FIRST else towers.HEADER,
+                           lambda k: (WRAP_BCID0 + 9 * k) % ORBIT_NEW)
+    assert {13, 14, 15} <= decided and min(decided) >= 10, f"sender events decided {sorted(decided)}"
+
+
+SLOT_C = 2
+
+
+@cocotb.test()
+async def test_slot_between_windows_decides_lock(dut):
+    """Lanes 0 to 9 send SLOT_A, lanes 10 to 19 SLOT_B and the rest a third slot until the
+    search is over, and SLOT goes from SLOT_A to SLOT_B between the headers of window A and
+    window B: window A of lanes 0 to 9 and window B of lanes 10 to 19 are valid, 20 of 36,
+    so the first search locks. SLOT read at q = 0, at the frame end or at q = 324 leaves
+    10 lanes and no lock."""
+    sc = Scenario(dut, backpressure=0.2, budget=7000)
+    await sc.start(menu_settings())
+    tb = sc.tb
+
+    def slot_of(k):
+        if k >= 4:
+            return lambda lane: SLOT_B
+        return lambda lane: SLOT_A if lane < 10 else SLOT_B if lane < 20 else SLOT_C
+    for k in range(RULE_SENT):
+        send(sc, k, plain_bcid(k), slot_of=slot_of(k))
+    enable = link.Register(ALL)
+    slot = link.Register(SLOT_A)
+    run = await sc.run_at(0, 40)
+    done = await write_at(tb, regs.SLOT, SLOT_B, run + 168)
+    slot.log(done, SLOT_B)
+    dut._log.info(f"SLOT {SLOT_B} written at q about {done - run}")
+    await expect_status(tb, False, "after the SLOT write")
+    await tb.drain()
+
+    lane_frames = link.parse_lanes(tb.lanes.taken)
+    headers = [frame.header_clock for frames in lane_frames for frame in frames]
+    assert all(slot.quiet(clock, 8) for clock in headers), "SLOT written within 8 clocks of a header"
+    check_rule_decides(lane_frames, range(run - 1, run + 4), slot, enable, 3564,
+                       ["SLOT at q = 0", "SLOT at the frame end", "SLOT at q = 324"])
+    result = check_run(tb, prepare_model=events_take(enable, slot), enable=enable, slot=slot)
+    await check_all(dut, tb, result)
+    decided = check_intent(sc, result, RULE_SENT, lambda k, lane: GOOD, plain_bcid)
+    assert decided == set(range(6, RULE_SENT)), f"sender events decided {sorted(decided)}"
