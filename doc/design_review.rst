@@ -1,11 +1,12 @@
-Design review
-=============
+Veery-L1T design review
+=======================
 
 The plan of the block was reviewed twice before design work, by reviewers who
 had only the requirements and the plan. Each finding below is a concrete case
 that broke the plan, worked through step by step. The specification carries
-every fix, and the last column names the test that covers it (test directory
-under ``dv/tests`` and test name).
+every fix, and the last column names the tests that cover it (test directory
+under ``dv/tests`` and test name). The lock cases of the second review are
+labelled (a) to (d), and the verification notes refer to them so.
 
 First review
 ------------
@@ -28,7 +29,8 @@ First review
      - Superseded by the majority lock of the second review (R2, R3): phase 0
        is the earliest arrival among the agreeing lanes over two observation
        windows, wherever the search starts.
-     - ``top/link`` test_run_at_every_phase, test_bad_crc_while_searching
+     - ``top/link`` test_run_at_every_phase, test_bad_crc_while_searching,
+       ``unit/aligner`` test_run_at_many_clocks
    * - DR2
      - A resync while event k releases row 27 restarts the phases, so rows go
        downstream twice or row 55 never comes and event k has no decision.
@@ -36,7 +38,8 @@ First review
      - RUN clear and RESYNC act at the next phase 0. Every started event is
        released and decided, and a new search waits for the last release.
      - ``top/run_control`` test_resync_at_release_rows,
-       test_run_clear_at_release_rows
+       test_run_clear_at_release_rows, ``unit/aligner``
+       test_stop_at_release_rows
    * - DR3
      - A stale row in the line buffer, from the previous run or from power-up,
        is subtracted nine rows later and leaves a column sum wrong for good.
@@ -50,7 +53,8 @@ First review
        receiver needs a registered stage, so an on-time lane is zeroed.
      - medium
      - Row ``r`` is due at phase ``1 + r + 12 + 2``, release still at 73.
-     - ``top/link`` test_skew_limits
+     - ``top/link`` test_skew_limits, ``unit/aligner``
+       test_skew_limits_and_tag
    * - DR5
      - A LUT write in the first cycles after reset is overwritten by the
        identity sweep.
@@ -91,7 +95,7 @@ First review
      - high
      - Two settings banks. An event carries its bank in its tag and every unit
        reads that bank.
-     - ``top/e2e`` test_thresholds_under_traffic
+     - ``top/e2e`` test_thresholds_under_traffic, test_commit_storm
 
 Second review
 -------------
@@ -114,23 +118,24 @@ Second review
        jet energy.
      - ``unit/jet_finder`` test_directed (lone tower, plateau)
    * - R2
-     - One enabled lane 40 clocks late leaves no common gap, so the lock never
-       arms. An earliest lane with a CRC error in every frame makes every lock
-       attempt fail on it.
+     - (a) One enabled lane 40 clocks late leaves no common gap, so the lock
+       never arms. (b) An earliest lane with a CRC error in every frame makes
+       every lock attempt fail on it.
      - high
      - The lock counts agreeing CRC-good records over two windows and needs a
        majority of enabled lanes, whichever lane arrives first.
      - ``top/link`` test_lock_one_lane_far_late,
-       test_lock_earliest_lane_bad_crc
+       test_lock_earliest_lane_bad_crc, ``unit/aligner`` test_lock_cases
    * - R3
-     - The first lane has a wrong crossing ID with a good CRC and becomes the
-       reference, so 35 lanes fail every header check. A lane missing once
-       during the lock becomes 5 clocks early for good and overflows.
+     - (c) The first lane has a wrong crossing ID with a good CRC and becomes
+       the reference, so 35 lanes fail every header check. (d) A lane missing
+       once during the lock becomes 5 clocks early for good and overflows.
      - high
      - The crossing ID comes from the majority, and phase 0 from the earliest
        agreeing arrival over both windows.
      - ``top/link`` test_lock_first_lane_wrong_crossing_id,
-       test_lock_first_lane_misses_search_frame
+       test_lock_first_lane_misses_search_frame, ``unit/aligner``
+       test_lock_cases
    * - R4
      - A channel stuck at saturation with ET 0 makes a full-scale jet in every
        event, but never reaches the hot threshold, so it is never masked.
@@ -141,6 +146,36 @@ Second review
      - Staging writes made while a commit is pending are copied with it, so
        the next event sees a mixture of two sets.
      - medium
-     - Staging writes and ``COMMIT`` wait (``PREADY`` low) while a commit is
+     - Staging writes and ``COMMIT`` wait (``pready_o`` low) while a commit is
        pending.
      - ``unit/ctrl`` commit_while_pending
+
+Review of later changes
+-----------------------
+
+A read of the lock search before release worked a register write through the
+candidate loop. The finding and its fix went through the same table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - Twenty of 36 lanes agree on one crossing and 16 on the next. Software
+       disables 18 of the 20 while the candidates are compared, after the
+       20-lane candidate was counted. The best count stays 20 against 18
+       enabled lanes, so the search locks on a crossing that only 2 enabled
+       lanes carry, and the other 16 enabled lanes fail the crossing-ID check
+       in every event.
+     - medium
+     - Records are taken for every lane, and the lanes enabled at ``q`` = 323
+       take part. The candidate loop and the decision read one register
+       loaded there, so no write during the loop changes the count.
+     - ``top/run_changes`` test_enable_off_before_close_moves_lock,
+       test_enable_on_by_close_counts, test_no_lane_enabled_at_close,
+       test_enable_off_fails_search_orbit_retaken

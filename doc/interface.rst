@@ -17,7 +17,7 @@ port               dir    width        meaning
 ``clk_i``          in     1            clock
 ``rst_ni``         in     1            asynchronous reset, active low
 ``lane_tvalid_i``  in     36           lane ``l`` word valid
-``lane_tready_o``  out    36           lane ``l`` ready, high outside reset
+``lane_tready_o``  out    36           lane ``l`` ready, high from clock 3 after reset
 ``lane_tdata_i``   in     36 x 32      lane ``l`` word
 ``lane_tlast_i``   in     36           lane ``l`` last word of a frame
 ``jet_tvalid_o``   out    1            record word valid
@@ -49,8 +49,10 @@ Lanes
 The frame, header and tower word formats, the CRC, and the receiver rules for
 length and header errors are those of *Veery-L1T functional specification*,
 section *Lanes and frames*. The timing that a lane must meet to be on time is
-in its section *Event timebase*. Every receiver holds ``tready`` high outside
-reset, so a lane never sees backpressure. A lane that breaks the protocol
+in its section *Event timebase*. Every receiver holds ``tready`` high from the
+third rising clock edge after ``rst_ni`` rises until the next reset, so a lane
+never sees backpressure. A word offered in the first two clocks after the
+release is not taken. A lane that breaks the protocol
 changes only its own verdict, and only in the events its words reach (see the
 specification's section *Broken lanes*).
 
@@ -107,10 +109,13 @@ The rules are:
   ``pstrb_i`` zero changes nothing and completes without error.
 * A register marked W1P acts when its byte 0 strobe is set and bit 0 of the
   written data is 1. It reads as zero.
+* ``COMMIT``, marked RW1, acts on a write like a W1P register and reads 1
+  while its commit is pending.
 * ``pslverr_o`` is set, and nothing is changed, for an unmapped or unaligned
   address (holes inside a block included), a write to a read-only register or
   to the hot-tower window, and a write to a table window with ``pstrb_i`` other
-  than ``0xF``. An error is answered without waiting.
+  than ``0xF``. An error is answered after the 2 clocks above, without
+  waiting for a commit or for ``INIT_DONE``.
 * While a commit is pending (``STATUS.COMMIT_PENDING``), a write to a staging
   register or to ``COMMIT`` waits with ``pready_o`` low until the copy is
   made. Reads never wait for a commit.
@@ -171,7 +176,7 @@ offset  name                access  reset         fields
 
 ``ID`` holds the block identifier 0x5659 ("VY") in bits 31:16 and the
 version in bits 15:0, the major number in 15:8 and the minor in 7:0. This
-block described here is version 1.0.
+note describes version 1.0.
 
 ``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units
 (0 after reset), ``COMMIT_PENDING`` as ``COMMIT`` reads, and ``ACTIVE_BANK``
@@ -335,7 +340,13 @@ The manual mask array, the calibration LUT and the hot-tower memory are not
 banked. An access to a window is passed to the unit that holds the table and
 waits until that unit answers. A write takes effect between rows or between
 events, so an event in flight can see the old or the new content of the
-entries touched.
+entries touched. Writes take effect in APB order, and once a row sees a
+write, every later row and every later event sees it too. An event whose
+release starts after the write's ``pready_o`` sees the new content. The
+multiplier and the offset of a LUT entry are separate words, so an event can
+see a new multiplier with the old offset. A mask or LUT read returns the last
+value written. A hot-tower read returns the content before or after the
+update of an event in flight.
 
 ==========  ===================================  ======  ====================================================
 window      offset of entry                      access  data
@@ -411,9 +422,9 @@ staging write and commit copy                  cannot meet: the write waits whil
 event release start and commit copy            the event keeps the old bank (see *Settings banks*)
 decision freeing a bank and commit copy        the copy is made no earlier than 2 clocks after the decision
 read of a staging register while pending       returns the staging value, without waiting
-counter increment and ``COUNTER_CLEAR``        the clear wins. Statistics that reach the counter ports before the
-                                               clock in which ``pready_o`` completes the clear are cleared, those
-                                               of that clock and later are counted. The phases at which an
+counter increment and ``COUNTER_CLEAR``        statistics that reach the counter ports before the clock in which
+                                               ``pready_o`` completes the clear are cleared, those of that clock
+                                               and later are counted. The phases at which an
                                                event's figures arrive are in *Counters*.
 counter increment at the largest value         the counter holds its largest value
 table write and an event reading that entry    order free: the event sees the old or the new content

@@ -12,8 +12,9 @@ every event leaves a constant number of clocks after its nominal trailer.
 Errors change data and flags, never timing.
 
 This note gives every rule and number that the reference model and the tests
-need. Ports and registers are in *Veery-L1T interface*. The unit structure is
-in *Veery-L1T microarchitecture*.
+need. Ports and registers are in *Veery-L1T interface*. The structure of the
+units is in the microarchitecture notes, from *Link receivers and aligner* to
+*Register block and record output*.
 
 Event timebase
 --------------
@@ -84,8 +85,9 @@ bits      field               use
 Receivers
 ~~~~~~~~~
 
-Every receiver is always ready (``tready`` high) outside reset. It takes the
-first word after reset, or after a frame has ended, as a header. A frame ends
+Every receiver is always ready (``tready`` high) from the third rising clock
+edge after ``rst_ni`` rises, the two clocks of the reset synchronizer and one
+of its own. It takes the first word after reset, or after a frame has ended, as a header. A frame ends
 at the word that carries ``tlast``. The frame has a length error when
 ``tlast`` comes on a word before word 57, or word 57 arrives without it.
 After a missing ``tlast`` the receiver discards words up to and including the
@@ -115,20 +117,23 @@ enabled lanes, so that no single lane can stop or misplace it.
 #. The search starts when ``RUN`` is set, the tables are initialized and no
    event is being released. A search counter ``q`` starts at 0.
 #. Window A is ``q`` from 81 to 161 and window B from 162 to 242. For every
-   enabled lane and window the first header that reaches the lane input inside
-   the window is recorded with ``h = q mod 81`` and
+   lane and window the first header that reaches the lane input inside the
+   window is recorded with ``h = q mod 81`` and
    ``b = (crossing ID - 9 * floor(q / 81)) mod ORBIT``. The record is valid
    when its frame ends with a good CRC, marker, lane number, slot and length
-   before ``q`` = 324. The crossing ID is not checked here.
-#. Every valid record ``i`` is a candidate. Record ``j`` of another or the
-   same lane belongs to it when ``d = (h_j - h_i) mod 81`` is at most
+   before ``q`` = 324. The slot is compared with ``SLOT`` as it is in the
+   clock the header reaches the lane input. The crossing ID is not checked
+   here.
+#. The lanes enabled at ``q`` = 323, the last clock of the records, take
+   part in the rest of the search. Every valid record ``i`` of such a lane is
+   a candidate. Record ``j`` of another or the same lane belongs to it when ``d = (h_j - h_i) mod 81`` is at most
    ``SKEW_MAX`` and ``b_j = b_i - 9 * [h_j < h_i]`` (mod ``ORBIT``). The
-   candidate's count is the number of lanes with at least one record that
-   belongs to it.
+   candidate's count is the number of taking part lanes with at least one
+   record that belongs to it.
 #. The candidate with the highest count wins, and on equal counts the one
    found first, in the order lane 0 window A, lane 0 window B, lane 1 window
    A and so on. The lock is taken when the winning count is more than half
-   the number of enabled lanes. Otherwise the search starts again from step 2,
+   the number of lanes taking part. Otherwise the search starts again from step 2,
    with ``q`` at 0 in the clock after the decision.
 #. Phase 0 is then every clock with ``q mod 81 = h`` of the winner, and the
    expected crossing ID at such a clock is ``b + 9 * floor(q / 81)`` of the
@@ -139,12 +144,20 @@ The search counter ``q`` is 0 at the lane input in the first clock in which
 ``searching`` is high. ``locked`` rises in the clock after phase 0 of the
 first event, and ``searching`` stays high until then.
 
-With no lane enabled, the lock is taken at ``q`` = 405 with phase 0 there and
-an expected crossing ID of 0. Once locked, the counter runs free, and the
-expected crossing ID advances by 9 per event modulo ``ORBIT`` (default
-3,564). ``ORBIT`` is taken when a search starts and held until the next
-search, so a write to it while locked acts only after ``RESYNC`` or after
-``RUN`` is cleared and set again. Events run with every lane zeroed if all lanes stop.
+With no lane enabled at ``q`` = 323, the lock is taken at ``q`` = 405 with
+phase 0 there and an expected crossing ID of 0. A write to the lane enables,
+``SLOT`` or ``ORBIT`` never restarts a search. An enable write that completes
+by ``q`` = 321 of a search counts for it, one that completes from ``q`` = 324
+on does not, and one in between may do either. A later write acts from the
+next search or, once the lock is taken, as the rule for a locked block below
+says.
+
+Once locked, the counter runs free, and the expected crossing ID advances by
+9 per event modulo ``ORBIT`` (default 3,564). ``ORBIT`` is taken when a
+search starts, also when it starts again after no majority, and held until
+the next search, so a write to it while locked acts only after ``RESYNC`` or
+after ``RUN`` is cleared and set again. Events run with every lane zeroed if
+all lanes stop.
 
 Clearing ``RUN`` or writing ``RESYNC`` takes effect at the next phase 0: no
 new event starts, and every event already started is assembled, released and
@@ -211,6 +224,29 @@ carries a tag: the expected crossing ID, a 16-bit event number that counts
 released events from reset and wraps from 65,535 to 0, and the settings
 bank.
 
+Event quality word
+~~~~~~~~~~~~~~~~~~
+
+The quality word holds one bit per lane (set for every verdict other than
+good, disabled included) and 16 flag bits:
+
+=====  ===============  ===================================================
+bit    name             set when
+=====  ===============  ===================================================
+0      lane_error       a lane verdict is length, header, crc, overflow or late
+1      late             a lane verdict is late
+2      crc              a lane verdict is crc
+3      header           a lane verdict is header
+4      length           a lane verdict is length
+5      overflow         a lane verdict is overflow
+6      parity           a tower had a parity error
+7      saturated        a tower was saturated after conditioning
+8      auto_masked      a tower of the event had its auto-mask bit set with
+                        ``HOT_ENABLE`` set (towers of zeroed lanes and with
+                        parity errors included)
+15:9   reserved         zero
+=====  ===============  ===================================================
+
 Broken lanes
 ~~~~~~~~~~~~
 
@@ -236,29 +272,6 @@ and follows a word with ``tlast``, because only then is its first word taken
 as a header. After a stretch that ends without ``tlast`` the first clean frame
 is taken into the broken frame or its discard and is lost, so the lane is late
 in that event and good from the next one.
-
-Event quality word
-~~~~~~~~~~~~~~~~~~
-
-The quality word holds one bit per lane (set for every verdict other than
-good, disabled included) and 16 flag bits:
-
-=====  ===============  ===================================================
-bit    name             set when
-=====  ===============  ===================================================
-0      lane_error       a lane verdict is length, header, crc, overflow or late
-1      late             a lane verdict is late
-2      crc              a lane verdict is crc
-3      header           a lane verdict is header
-4      length           a lane verdict is length
-5      overflow         a lane verdict is overflow
-6      parity           a tower had a parity error
-7      saturated        a tower was saturated after conditioning
-8      auto_masked      a tower of the event had its auto-mask bit set with
-                        ``HOT_ENABLE`` set (towers of zeroed lanes and with
-                        parity errors included)
-15:9   reserved         zero
-=====  ===============  ===================================================
 
 Tower conditioning
 ------------------
@@ -291,14 +304,15 @@ raw saturation bit is set. For every tower of an event:
 * the mask bit is set when the new count is at least ``HOT_MASK_LEVEL`` and
   cleared when it is at most ``HOT_RELEASE_LEVEL``, and kept otherwise.
 
-When the new count reaches ``HOT_MASK_LEVEL`` and is also at most
-``HOT_RELEASE_LEVEL`` (a level pair that should not be programmed), the mask
-bit is set. The mask bits used to condition event ``k`` are those left by
-event ``k-1``.
-With ``HOT_ENABLE`` clear, counts and mask bits are held and no tower is
-auto-masked. A tower firing in every event is masked from event
+The mask bits used to condition event ``k`` are those left by event ``k-1``.
+A tower firing in every event is masked from event
 ``ceil(HOT_MASK_LEVEL / HOT_RISE) + 1`` after it starts firing, the second
 event after the programmed window.
+
+With ``HOT_ENABLE`` clear, counts and mask bits are held and no tower is
+auto-masked. When the new count reaches ``HOT_MASK_LEVEL`` and is also at most
+``HOT_RELEASE_LEVEL`` (a level pair that should not be programmed), the mask
+bit is set.
 
 A clear request makes the next event that starts its conditioning after the
 request write zero to every count and mask bit, even with ``HOT_ENABLE``
@@ -365,11 +379,11 @@ selects one of 32 ET bins:
 
 Each LUT entry holds an 18-bit unsigned multiplier ``M`` (1,024 is 1.0) and a
 16-bit two's complement offset ``O``. The calibrated ET is
-``floor(raw * M / 1024) + O``. A result below zero becomes zero, and the jet stays valid with ET 0. A result
-above 65,535 becomes 65,535 and sets the jet's saturation flag. A saturated
-candidate bypasses the LUT and takes ET 65,535 with its flag. After reset
-every entry is identity (``M`` = 1,024, ``O`` = 0), so a raw ET above 65,535
-saturates.
+``floor(raw * M / 1024) + O``. A result below zero becomes zero, and the jet
+stays valid with ET 0. A result above 65,535 becomes 65,535 and sets the jet's
+saturation flag. A saturated candidate bypasses the LUT and takes ET 65,535
+with its flag. After reset every entry is identity (``M`` = 1,024, ``O`` = 0),
+so a raw ET above 65,535 saturates.
 
 Sorting
 -------
@@ -433,8 +447,8 @@ of table values are ``floor(x + 0.5)``.
 
 Codes order as the values do, so thresholds are programmed as codes and
 compared as unsigned integers. The engine reports every pair's code and dEta,
-the maximum code over the valid pairs (0 when no pair is valid), and for each of 8 windows the number
-of valid pairs with ``M2_LOW <= code <= M2_HIGH`` and
+the maximum code over the valid pairs (0 when no pair is valid), and for each
+of 8 windows the number of valid pairs with ``M2_LOW <= code <= M2_HIGH`` and
 ``DETA_LOW <= dEta <= DETA_HIGH``.
 
 For jets at least 5 rows or 5 phi apart the factor is at least 0.0937, and
@@ -479,9 +493,9 @@ Throttle
 Every bucket (32 item buckets and one global bucket) is the byte-based leaky
 bucket of Yoshigoe and Christensen's rate control for IEEE 802.3. A bucket has
 a level, a credit per tick and a depth. The tick is one crossing of this chip.
-The chip processes one crossing in nine, so its tick comes once per event. At every event,
-before the decision, ``level = min(level + CREDIT, DEPTH)``. Levels are zero
-after reset.
+The chip processes one crossing in nine, so its tick comes once per event. At
+every event, before the decision, ``level = min(level + CREDIT, DEPTH)``.
+Levels are zero after reset.
 
 The event cost is ``COST_BASE + COST_PER_TOWER * zs_count``. A fired item is
 eligible when its bucket level is at least the cost. The event is accepted
@@ -589,8 +603,10 @@ address            content
 =================  ===========================================================
 
 Other addresses read zero. ``SPY_ADDR`` wraps from 4,095 to 0, and reads of
-the buffer do not wait for ``INIT_DONE``. Reads are served between the rows of events, so a
-read can wait up to one event.
+the buffer do not wait for ``INIT_DONE``. A read waits only while a row of
+the captured event is being stored, so it can wait up to one event. At other
+times, during the rows of events that are not captured too, it is answered
+without that wait.
 
 Arming does not clear the buffer. While it is armed, a read returns the
 previous capture until the captured event starts its release. During that
@@ -607,9 +623,10 @@ Software writes settings into a staging copy. Writing 1 to ``COMMIT`` copies
 the staging copy into the bank that the events in flight do not use, and the
 next event to start its release carries that bank's index and reads every
 setting from it in every unit. An event is in flight from the release of its
-row 0 to its decision, the clock of the decision pulse included. While another event still names the other bank, the
-commit is pending, ``COMMIT`` reads 1, and every write to a staging register
-or to ``COMMIT`` waits (``PREADY`` low) until the copy is made.
+row 0 to its decision, the clock of the decision pulse included. While another
+event still names the other bank, the commit is pending, ``COMMIT`` reads 1,
+and every write to a staging register or to ``COMMIT`` waits (``pready_o`` low)
+until the copy is made.
 
 The manual mask array, the calibration LUT and the hot-tower counters are not
 banked. Their writes are carried out between rows or between events, and an

@@ -5,7 +5,7 @@ The whole design is synthesized at the ASAP7 slow corner (RVT, SS libraries)
 with one 2,772 ps clock, the constraints of ``syn/vy_l1t.sdc`` and the memory
 wrappers mapped to the PDK's one-port macros. ``make synth`` runs it, times
 hold of the netlist at the fast corner (RVT, FF libraries), and prints the
-figures below into ``build/synth/summary.txt``. The whole top is not laid
+figures below into ``BUILD/synth/summary.txt``. The whole top is not laid
 out, so every slack here is an estimate. The units are laid out one by one
 (*Layout results*).
 
@@ -44,8 +44,8 @@ Macros
 memory                                              macros  size
 ==================================================  ======  ===========================
 frame store (two banks by event parity)             10      2 x 56 x 1,152 bits
-window strip delay line (two banks by row parity)   10      strip sums of the delay
-window line buffer (two banks by row parity)        6       5 + 4 rows of 720 bits
+window strip delay line (two banks by row parity)   10      2 x 6 rows of 1,080 bits
+window line buffer (two banks by row parity)        6       2 x 5 rows of 720 bits
 hot-tower counters (two banks by row parity)        6       2 x 28 rows of 648 bits
 calibration LUT                                     5       16 x 1,088 bits
 spy buffer                                          5       56 x 1,152 bits
@@ -96,18 +96,19 @@ The constraints now give every port but the clock separate minimum and
 maximum delays, and leave set and clear pins untimed before layout, because
 the reset is one unbuffered net until placement. With those, and the RTL of
 the time, the worst setup slack under ideal clocks went from +14 ps to
-+118 ps and the estimate of the layout from +1 ps to +13 ps.
++118 ps and the estimate of the layout from +1 ps to +13 ps (``make synth``).
 
 With the port delays, the menu and the throttle fell under a tenth of the
-period when synthesized alone, because a settings port fed a 25-bit carry
-chain and a cost multiply. They now register the settings
-and cost operands at the tick. The jet finder, calibration, pair masses,
-sums and sorter were restructured inside their stages (three-way row maximum,
+period when synthesized alone (the synthesis script run by hand with the unit
+as top, for which there is no make target), because a settings port fed a
+25-bit carry chain and a cost multiply. They now register the settings and
+cost operands at the tick. The jet finder, calibration, pair masses, sums and
+sorter were restructured inside their stages (three-way row maximum,
 carry-save products with the final adds a clock later, split compares), with
 the latency unchanged at 118 clocks.
 
-The first run missed the clock in the pair-mass engine by 341 ps under ideal
-clocks. The 24x18 mantissa multiply reduced its partial products and
-propagated the 42-bit carry in one stage. The reduction to sum and carry rows
-and the final add now sit in separate stages, inside the engine's 11 clocks,
-and every path meets the clock.
+The first run of ``make synth`` missed the clock in the pair-mass engine by
+341 ps under ideal clocks. The 24x18 mantissa multiply reduced its partial
+products and propagated the 42-bit carry in one stage. The reduction to sum
+and carry rows and the final add now sit in separate stages, inside the
+engine's 11 clocks, and every path meets the clock.

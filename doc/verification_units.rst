@@ -47,8 +47,8 @@ and compare every output row in the clock the latency constants of
 ``vy_pkg`` give. Every test runs in the ci suite on seeds 1 and 2 and in the
 long suite with the plusarg ``+vy_long`` (``dv/tests/unit/jet_finder/long`` on
 seeds 11 to 14, ``dv/tests/unit/tower_cond/long`` on seeds 11 to 13), where
-the random tests take more events. A ci seed takes about 7 s for the jet
-finder and 9 s for the conditioner.
+the random tests take more events. The run times of ``make test`` are in
+*Veery-L1T verification*, section *Run times*.
 
 ================================================  ===================  ===============================================================
 test                                              ci seeds             checks
@@ -76,6 +76,132 @@ tower_cond ``test_hot_disable_and_clear``         ci 1, 2              HOT_ENABL
 tower_cond ``test_reset_mid_traffic``             ci 1, 2              reset in the middle of an event, mask writes right after init,
                                                                        events with random verdicts
 ================================================  ===================  ===============================================================
+
+Aligner
+-------
+
+We verify the 36 link receivers and the aligner together in
+``dv/tests/unit/aligner``. The harness ``vy_aligner_tb`` connects them as the
+top level does, with the reset taken straight from ``rst_ni``, and the test
+drives ``run_i``, ``resync_i``, ``lane_enable_i``, ``slot_i``, ``orbit_i``,
+``init_done_i`` and ``active_bank_i`` directly, so that a RUN clear, a RESYNC
+or a bank change can fall on any clock. The lanes are driven word by word on
+exact clocks with the frame builder of the top-level bench (``frame_words``
+and ``LaneFrame`` in ``dv/tests/top/vytb/top.py``). The words that each lane
+actually took go to ``link.py``, which gives the lock, the lane verdicts and
+the released towers.
+
+``alignbench.py`` wraps the model for the bench. The rules for headers and
+length errors after phase 69 are in ``link.py`` itself.
+
+Checks
+~~~~~~
+
+Every output is compared in every clock from the end of reset:
+
+=========================  ===================================================================
+output                     rule
+=========================  ===================================================================
+``row_ctl_o``              row ``r`` of every event exactly at phase 73 + ``r``, with the first
+                           and last flags, and no row in any other clock
+tag                        crossing ID of the lock advancing by 9 modulo ``ORBIT``, event
+                           number counting released events from 0 after reset, bank equal to
+                           ``active_bank_i`` in the clock of row 0 or the one before
+``row_towers_o``           the frame words of every good lane, zero for every other lane
+``quality_o``              lane bits and flags 5:0 from the verdicts, in the clock of every row
+``link_stats_o``           one pulse per event from phase 72 to 152 carrying the 36 verdicts,
+                           at the same phase for every event
+``searching_o``            high from the first clock of a search to phase 0 of the first event
+``locked_o``               high from the clock after phase 0 of the first event
+``lane_tready_o``          low in every clock of reset, all ones in every other clock
+=========================  ===================================================================
+
+The specification gives no clock for the start of a search, so the bench
+accepts ``searching_o`` rising 0 to 4 clocks after RUN, ``INIT_DONE`` and the
+end of the last release all allow it, and falling at most 4 clocks after a
+RUN clear during a search. A failed search restarts at a clock the
+specification leaves open, and the bench accepts any restart from ``q`` =
+324 to 410 that yields the lock seen. An event whose phase 0 falls in the
+first clock of a stop may start or not.
+
+The harness also asserts that ``tready`` is high outside reset, that no row
+or statistics pulse is valid in reset, that a release is 56 back-to-back rows
+in order under one tag, and that the statistics pulse lasts one clock.
+
+Tests
+~~~~~
+
+===========================  =====================================================================
+test                         stimulus
+===========================  =====================================================================
+``skew_limits_and_tag``      lanes at skews -2, -1, 0 and 12 good and 13 late (DR4), ``ORBIT`` 1,000
+                             with a wrap, a bank change in every event, RUN before ``INIT_DONE``,
+                             one lane sending its crossing ID plus ``ORBIT``, and two events after
+                             the lanes stop
+``frame_errors``             CRC, marker, lane number, slot, crossing ID, short and long frames,
+                             missing ``tlast``, a stray word, a missing frame, a row one clock late,
+                             a header 3 clocks early, a wrong header at phase 69 and at phase 70,
+                             and a trailer or length error at phase 70
+``run_at_many_clocks``       RUN set at 8 clocks of a skewed event stream (every other clock in
+                             the long suite), each run stopped after a few events, and a search
+                             stopped by RUN clear (DR1)
+``lock_cases``               one lane 40 clocks late, the earliest lane with a bad CRC, a first
+                             lane with a wrong crossing ID, a lane missing its frame in window A,
+                             no majority in the first search, disabled lanes, ``ORBIT`` 9, and
+                             no lane enabled (lock at ``q`` = 405 with crossing ID 0)
+``stop_at_release_rows``     RUN clear and RESYNC at release rows 0, 7, 8, 9, 31 and 55 (every
+                             row in the long suite), each with one release per started event and,
+                             for RESYNC, a new lock after the last release (DR2)
+``run_clear_and_set_again``  RUN cleared at phase 10 and set again at phase 40 of an event
+``reset_mid_traffic``        reset during a release, a word on every lane in the first clock
+                             after it, idle until RUN, then a lock with event numbers from 0
+``random_traffic``           jitter of up to 2 clocks, random frame errors on 2 % of the frames,
+                             random bank changes, RUN clears, RESYNCs and resets (6 actions, 40 in
+                             the long suite)
+``resync_during_search``     RESYNC at q 30, 100, 190, 280 and 350 of successive searches (every 23
+                             in the long suite): each restart is taken after the delay of the RUN
+                             start, ``searching_o`` stays high in every clock, the lock and every
+                             row follow the last restart
+``enable_while_locked``      ``lane_enable_i`` changed at phase 70 (applies to the event), 73, 74,
+                             76 and 80 (the next event), a lane of the upper word, every lane off
+                             for one event, lock kept
+``slot_while_locked``        ``slot_i`` changed at phase 40 of the event whose frames first carry
+                             it, at phases 70 and 73, and at phase 5 among the headers: verdicts
+                             follow ``slot_i`` at phase 72 on every lane, lock kept
+``event_number_wrap``        long suite only (``dv/tests/unit/aligner/wrap``, seed 11): no lane
+                             enabled, 65,544 events, row 0 of every event and every row of the 12
+                             events around the wrap, event number from 65,535 to 0
+===========================  =====================================================================
+
+Results
+~~~~~~~
+
+The ci suite runs seeds 1 and 2 (``make test``). The long suite
+(``dv/tests/unit/aligner/long``, ``+vy_long``) runs seeds 11 and 12 and takes
+about 4.5 minutes a seed (``make test-long``). Every test passed on all four
+seeds with no assertion message. The RTL shows ``link_stats_o`` at phase 73 and
+``searching_o`` rising 1 clock after RUN and 1 or 2 clocks after the end of a
+release.
+
+``event_number_wrap`` runs in the long suite only and took 27 minutes (5.3
+million clocks, ``make test-long``) on a loaded machine. Its directory sets a
+time limit of 90 minutes.
+
+``run_clear_and_set_again`` found that a RUN clear undone before the next
+phase 0 was lost, so the events went on with the old lock. The aligner now
+holds the clear until that phase 0, as it does a RESYNC.
+
+Not covered:
+
+* The overflow verdict. No lane traffic, legal or broken, reaches it (the
+  skew FIFO proof of ``make formal``), so the bench cannot fill a skew FIFO
+  from the ports.
+* Changes of ``orbit_i`` while locked, and of ``lane_enable_i`` and
+  ``slot_i`` during a search.
+* The wrap of the 16-bit event number runs in the long suite only, since it
+  needs 65,536 events (5.3 million clocks).
+* Line and branch coverage. ``make coverage`` measures it by running these
+  tests under Verilator (*Line and branch coverage*).
 
 Back-half units
 ---------------
@@ -264,8 +390,9 @@ Energy sums, menu, record output and register block:
 * ``vy_energy_sums``: full-scale lists, one jet at every phi, opposite jets,
   the ET threshold and eta range at their edges, and random lists with the
   HT and MHT2 thresholds on, just below and just above the actual sums, in
-  both banks, with lists 2 to 13 clocks apart, and a reset with lists in
-  the pipeline.
+  both banks, with lists 2 to 13 clocks apart, a reset with lists in
+  the pipeline, and outputs that read zero from reset until the first pulse,
+  also after a reset in traffic.
 * ``vy_menu``: random conditions and items in both banks, every term alone
   at its edge, 32 prescaler ratios (whole, fractional and below 256) with
   exact pass counts, ratios changed by a bank switch while the
@@ -293,10 +420,10 @@ Energy sums, menu, record output and register block:
 Results
 ~~~~~~~
 
-All back-half tests pass on the RTL as it stands, in the ci suite on seed 1
-and in the long suite on seeds 2 and 3 (the register block on seed 2), with
-no assertion message. The times are wall-clock times of one seed on a
-shared machine.
+All back-half tests passed in the ci suite on seed 1 (``make test``) and in
+the long suite on seeds 2 and 3 (``make test-long``, the register block on
+seed 2), with no assertion message. The times are wall-clock times of one
+seed on a shared machine, from those runs.
 
 ==================  =====  ===========  ==============
 unit                tests  ci time (s)  long time (s)
@@ -305,18 +432,19 @@ unit                tests  ci time (s)  long time (s)
 ``vy_jet_sort``     4      19           55
 ``vy_throttle``     8      52           85
 ``vy_jet_calib``    6      24           15
-``vy_energy_sums``  4      14           10
+``vy_energy_sums``  5      14           10
 ``vy_menu``         5      27           30
 ``vy_jet_out``      5      22           15
 ``vy_ctrl``         13     36           45
 ==================  =====  ===========  ==============
 
 The worst relative error of the pair-mass engine for pairs 5 or more rows or
-phi apart is 6.7e-5 over 1,000 lists on the ci seed and 6.8e-5 over 20,000
-lists on each long seed, 0.14 of the 2^-11 target. The DR8 pair is decoded
-at 224.854 against 224.861 (3.5e-5). Pairs closer than 5 rows and 5 phi have
-no target, and their worst error is 1.5e-3, set by the rounding of the cos
-table at dPhi 1.
+phi apart is 6.6e-5 (0.135 of the 2^-11 target) over 1,000 lists on the ci
+seed (``make test``) and 6.8e-5 (0.139 of the target) over 20,000 lists on
+each long seed (``make test-long``). The DR8 pair is decoded at 224.854
+against 224.861 (3.5e-5). Pairs closer than 5 rows and 5 phi have no target,
+and their worst error is 1.5e-3, set by the rounding of the cos table at
+dPhi 1.
 
 Not covered by these tests:
 
@@ -324,133 +452,13 @@ Not covered by these tests:
   ``busy_every_clock_near_decision`` only. The other unit tests hold busy
   steady from 8 clocks before each menu result.
 * Saturation of the 32-bit counters. The 16-bit lane counter limit runs in
-  the long suite.
+  the long suite, and every counter limit is proved at reduced widths
+  (``make formal``).
 * The back half as one chain. The top-level tests run ``Backend`` on the
   events of the front-half model.
-* Line and branch coverage, which needs the Verilator run.
-
-Aligner
--------
-
-We verify the 36 link receivers and the aligner together in
-``dv/tests/unit/aligner``. The harness ``vy_aligner_tb`` connects them as the
-top level does, with the reset taken straight from ``rst_ni``, and the test
-drives ``run_i``, ``resync_i``, ``lane_enable_i``, ``slot_i``, ``orbit_i``,
-``init_done_i`` and ``active_bank_i`` directly, so that a RUN clear, a RESYNC
-or a bank change can fall on any clock. The lanes are driven word by word on
-exact clocks with the frame builder of the top-level bench (``frame_words``
-and ``LaneFrame`` in ``dv/tests/top/vytb/top.py``). The words that each lane
-actually took go to ``link.py``, which gives the lock, the lane verdicts and
-the released towers.
-
-``alignbench.py`` wraps the model for the bench. The rules for headers and
-length errors after phase 69 are in ``link.py`` itself.
-
-Checks
-~~~~~~
-
-Every output is compared in every clock from the end of reset:
-
-=========================  ===================================================================
-output                     rule
-=========================  ===================================================================
-``row_ctl_o``              row ``r`` of every event exactly at phase 73 + ``r``, with the first
-                           and last flags, and no row in any other clock
-tag                        crossing ID of the lock advancing by 9 modulo ``ORBIT``, event
-                           number counting released events from 0 after reset, bank equal to
-                           ``active_bank_i`` in the clock of row 0 or the one before
-``row_towers_o``           the frame words of every good lane, zero for every other lane
-``quality_o``              lane bits and flags 5:0 from the verdicts, in the clock of every row
-``link_stats_o``           one pulse per event from phase 72 to 152 carrying the 36 verdicts,
-                           at the same phase for every event
-``searching_o``            high from the first clock of a search to phase 0 of the first event
-``locked_o``               high from the clock after phase 0 of the first event
-``lane_tready_o``          low in every clock of reset, all ones in every other clock
-=========================  ===================================================================
-
-The specification gives no clock for the start of a search, so the bench
-accepts ``searching_o`` rising 0 to 4 clocks after RUN, ``INIT_DONE`` and the
-end of the last release all allow it, and falling at most 4 clocks after a
-RUN clear during a search. A failed search restarts at a clock the
-specification leaves open, and the bench accepts any restart from ``q`` =
-324 to 410 that yields the lock seen. An event whose phase 0 falls in the
-first clock of a stop may start or not.
-
-The harness also asserts that ``tready`` is high outside reset, that no row
-or statistics pulse is valid in reset, that a release is 56 back-to-back rows
-in order under one tag, and that the statistics pulse lasts one clock.
-
-Tests
-~~~~~
-
-===========================  =====================================================================
-test                         stimulus
-===========================  =====================================================================
-``skew_limits_and_tag``      lanes at skews -2, -1, 0 and 12 good and 13 late (DR4), ``ORBIT`` 1,000
-                             with a wrap, a bank change in every event, RUN before ``INIT_DONE``,
-                             one lane sending its crossing ID plus ``ORBIT``, and two events after
-                             the lanes stop
-``frame_errors``             CRC, marker, lane number, slot, crossing ID, short and long frames,
-                             missing ``tlast``, a stray word, a missing frame, a row one clock late,
-                             a header 3 clocks early, a wrong header at phase 69 and at phase 70,
-                             and a trailer or length error at phase 70
-``run_at_many_clocks``       RUN set at 8 clocks of a skewed event stream (every other clock in
-                             the long suite), each run stopped after a few events, and a search
-                             stopped by RUN clear (DR1)
-``lock_cases``               one lane 40 clocks late, the earliest lane with a bad CRC, a first
-                             lane with a wrong crossing ID, a lane missing its frame in window A,
-                             no majority in the first search, disabled lanes, ``ORBIT`` 9, and
-                             no lane enabled (lock at ``q`` = 405 with crossing ID 0)
-``stop_at_release_rows``     RUN clear and RESYNC at release rows 0, 7, 8, 9, 31 and 55 (every
-                             row in the long suite), each with one release per started event and,
-                             for RESYNC, a new lock after the last release (DR2)
-``run_clear_and_set_again``  RUN cleared at phase 10 and set again at phase 40 of an event
-``reset_mid_traffic``        reset during a release, a word on every lane in the first clock
-                             after it, idle until RUN, then a lock with event numbers from 0
-``random_traffic``           jitter of up to 2 clocks, random frame errors on 2 % of the frames,
-                             random bank changes, RUN clears, RESYNCs and resets (6 actions, 40 in
-                             the long suite)
-``resync_during_search``     RESYNC at q 30, 100, 190, 280 and 350 of successive searches (every 23
-                             in the long suite): each restart is taken after the delay of the RUN
-                             start, ``searching_o`` stays high in every clock, the lock and every
-                             row follow the last restart
-``enable_while_locked``      ``lane_enable_i`` changed at phase 70 (applies to the event), 73, 74,
-                             76 and 80 (the next event), a lane of the upper word, every lane off
-                             for one event, lock kept
-``slot_while_locked``        ``slot_i`` changed at phase 40 of the event whose frames first carry
-                             it, at phases 70 and 73, and at phase 5 among the headers: verdicts
-                             follow ``slot_i`` at phase 72 on every lane, lock kept
-``event_number_wrap``        long suite only (``dv/tests/unit/aligner/wrap``, seed 11): no lane
-                             enabled, 65,544 events, row 0 of every event and every row of the 12
-                             events around the wrap, event number from 65,535 to 0
-===========================  =====================================================================
-
-Results
-~~~~~~~
-
-The ci suite runs seeds 1 and 2 and takes about 40 s a seed. The long suite
-(``dv/tests/unit/aligner/long``, ``+vy_long``) runs seeds 11 and 12 and takes
-about 4.5 minutes a seed. Every test passes on all four seeds with no
-assertion message. The RTL shows ``link_stats_o`` at phase 73 and
-``searching_o`` rising 1 clock after RUN and 1 or 2 clocks after the end of a
-release.
-
-The three tests of RESYNC during a search and of ``lane_enable_i`` and
-``slot_i`` while locked add about 35 s a ci seed (about 200 s a seed on the
-whole module with the machine loaded). ``event_number_wrap`` runs in the long
-suite only and took 27 minutes (5.3 million clocks) on a loaded machine, close
-to the 30-minute limit of one simulator run.
-
-``run_clear_and_set_again`` found that a RUN clear undone before the next
-phase 0 was lost, so the events went on with the old lock. The aligner now
-holds the clear until that phase 0, as it does a RESYNC.
-
-Not covered:
-
-* The overflow verdict. Legal lane traffic cannot reach it, and the bench
-  has no way to fill a skew FIFO from the ports.
-* Changes of ``orbit_i`` while locked, and of ``lane_enable_i`` and
-  ``slot_i`` during a search.
-* The wrap of the 16-bit event number runs in the long suite only, since it
-  needs 65,536 events (5.3 million clocks).
-* Line and branch coverage, which needs the Verilator run.
+* The earliest start of a record, word 0 50 clocks after the decision pulse
+  in *Veery-L1T interface*. The record output test checks only that word 0
+  comes no earlier than 3 clocks after it, and prints the start it sees (50
+  clocks on the ci seed).
+* Line and branch coverage. ``make coverage`` measures it by running these
+  tests under Verilator (*Line and branch coverage*).

@@ -159,8 +159,8 @@ proof                design and size                         property           
 ===================  ======================================  ============================  ==========================
 
 A proof by k-induction holds for every depth. The three files took about 9
-minutes together on a loaded machine, most of it in the counter proof and
-the in-flight cover.
+minutes together in ``make formal`` on a loaded machine, most of it in the
+counter proof and the in-flight cover.
 
 We take the counter proof at small widths to stand for the product widths,
 because the same code builds the increment from chunks at any width and the
@@ -211,7 +211,9 @@ Timing
 
 Each unit was synthesized alone on the ASAP7 RVT slow-corner libraries at
 2.772 ns, with a third of the period on every port, at low and medium effort.
-These are unit results without layout, not sign-off.
+The synthesis script was run by hand with the unit as top, since no make
+target synthesizes a single unit. These are unit results of an earlier RTL,
+without layout.
 
 ==============  ============  =========================  ================================
 unit            registers     worst slack (low/medium)   latest path by layout estimate
@@ -224,16 +226,17 @@ The synthesis layout estimate leaves 156 ps (low) and 132 ps (medium) for
 ``vy_ctrl`` and 74 ps and 132 ps for ``vy_jet_out``, whose two record slots
 are in flops inside the RAM wrapper. The ``vy_ctrl`` margin moves with small
 RTL changes, and one earlier medium build left only 9 ps on the
-``COUNTER_CLEAR`` pulse, which fans out to about 5,300 counter flops. If that
-path shows up in the full build, the clear should be registered once more per
-counter group.
+``COUNTER_CLEAR`` pulse, which fans out to about 5,300 counter flops. The
+path did not come back in the whole design (*Synthesis results*,
+``make synth``) or in the layout of either unit (*Layout results*,
+``make pnr``), so the clear is registered once.
 
 Checks
 ------
 
 Both units pass Verilator ``-Wall`` and slang alone and in the top level, and
 the structural check of synthesis finds no latch, loop or undriven net. The
-unit tests in ``dv/tests/unit/ctrl`` and ``dv/tests/unit/jet_out`` cover them,
+unit tests in ``dv/tests/unit/ctrl`` and ``dv/tests/unit/jet_out`` test them,
 and the top-level tests in ``dv/tests/top`` run them with every assertion
 below enabled.
 

@@ -215,26 +215,27 @@ Checks
 
 * Lint with Verilator (``-Wall``) and slang reports no warning, for the flop
   build and for the build on PDK macros.
-* Synthesis of the unit alone at the slow corner, with the line buffer and
-  strip delay macros as black boxes carrying their timing models, gives about
-  99,000 cells, 31,000 of them registers, in a build traded for area. The
-  unit has not yet been placed and routed.
 * The unit testbench in ``dv/tests/unit/jet_finder`` compares every candidate
   row with the reference model, and the top-level tests in ``dv/tests/top``
-  run the unit inside the chip. Under Verilator these tests reach every line
-  and branch coverage point of the five files of the unit.
+  run the unit inside the chip. In ``make coverage`` no file of the unit is
+  below 90% of its lines or branches (*Line and branch coverage*).
+* The synthesis figures of the unit are in *Synthesis results*
+  (``make synth``, instance ``u_jet_finder``), and its layout is in *Layout
+  results* (``make pnr``).
 
-The worst register-to-register slack under ideal clocks, before and after
-the three-way pick of the row maximum, is given below. The unit alone is
-synthesized with the synthesis script of the project and the unit as top.
+The three-way pick of the row maximum was made for timing. The worst
+register-to-register slack under ideal clocks, before and after it, is given
+below. The unit-alone runs used the synthesis script of the project with the
+unit as top, run by hand, since no make target synthesizes a single unit.
 
-==============================  ===========  ==========
-run                             before (ps)  after (ps)
-==============================  ===========  ==========
-unit alone                      131          518
-whole design (``make synth``)   14 to 44     474
-==============================  ===========  ==========
+====================================  ===========  ==========
+run                                   before (ps)  after (ps)
+====================================  ===========  ==========
+unit alone (by hand)                  131          518
+whole design (``make synth``)         14 to 44     474
+====================================  ===========  ==========
 
-The whole-design figure of the old build moved with changes elsewhere in the
-design. The latest path is now the row maximum into its register. The early
-test (661 ps in the unit alone) and the largest strip (723 ps) follow.
+Both columns are from the RTL of the time, and the whole-design figure also
+moved with changes elsewhere in the design. In the unit-alone run after the
+change, the latest path was the row maximum into its register, followed by
+the early test (661 ps) and the largest strip (723 ps).

@@ -321,27 +321,16 @@ assertion                         check
 Status
 ------
 
-Each unit passes Verilator ``-Wall`` and slang with the file lists above,
-apart from Verilator's unused-parameter warnings on the shared package. The
+Each unit passes Verilator ``-Wall`` and slang with the file lists above. The
 waivers in the RTL are inline with their reasons.
 
 The unit testbenches ``dv/tests/unit/jet_calib``, ``dv/tests/unit/jet_sort``
-and ``dv/tests/unit/energy_sums`` cover the three units, and the top-level
-tests in ``dv/tests/top`` run them end to end. The verification documents
-list what each test covers.
+and ``dv/tests/unit/energy_sums`` test the three units, and the top-level
+tests in ``dv/tests/top`` run them end to end. *Veery-L1T unit verification*
+lists what each test checks.
 
-Synthesis of each unit alone at the ASAP7 slow corner (RVT cells, 2.772 ns,
-LUT macros from their Liberty model) met the clock by the layout estimate:
-
-===================  ======  =========  =============================================
-unit                 cells   registers  latest path
-===================  ======  =========  =============================================
-``vy_jet_calib``     31,100  3,270      upper rows add, floor and clamp
-``vy_jet_sort``      33,900  4,510      final merge, accumulator select to compare bits
-``vy_energy_sums``   26,400  2,690      MHT x and y to the partial squares
-===================  ======  =========  =============================================
-
-The builds trade spare time for area. The estimate gives about 1.4 ns of
-slack for each unit in a build aimed at speed. No layout, equivalence check,
-gate-level simulation, coverage run or formal proof has been done on these
-units.
+The three units are synthesized as part of the whole design
+(*Synthesis results*, ``make synth``, instances ``u_jet_calib``,
+``u_jet_sort`` and ``u_energy_sums``), laid out one by one (*Layout
+results*, ``make pnr``) and checked against their RTL after layout
+(*Sign-off runs*, ``make equiv``). No formal proof covers them.

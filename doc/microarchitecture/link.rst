@@ -148,8 +148,8 @@ events arrive 2 clocks late, its counter holds ``q`` of the words now leaving
 the receivers. It starts at -2 and all windows and deadlines are compared with
 it directly.
 
-* Records. For each enabled lane and window the first header event inside the
-  window stores ``h = q mod 81``, the header result (marker, lane number, slot)
+* Records. For each lane and window, enabled or not, the first header event
+  inside the window stores ``h = q mod 81``, the header result (marker, lane number, slot)
   and ``e = crossing ID + 45 - 9 * floor(q / 81)``. The record becomes valid
   when the frame-end event of that frame is seen with ``q`` below 324 and
   neither a length nor a CRC error.
@@ -160,15 +160,25 @@ it directly.
   every ``q`` from 405 to 485). The relation between records is unchanged by
   the common offset, and the winner's ``e`` is the expected crossing ID of the
   first event.
+* Search lanes. When the counter is at 321 (``q`` = 323 at the lane input)
+  the lane enables are copied into ``search_enable_q``. This happens in every
+  search, also after a decision without a majority and after ``RESYNC``, and
+  the register holds until the next search loads it. The candidate select,
+  the match and the decision read only this register, so every candidate of
+  a search is counted over the same lanes. A write whose ``pready_o`` is high
+  by ``q`` = 323 is in the register, one from ``q`` = 324 on is not.
+  ``a_search_enable_held`` checks that the register holds from its load to
+  the decision.
 * Candidates. From ``q`` = 324 one candidate per clock is taken, record
   ``i = q - 324`` in the order lane 0 window A, lane 0 window B, lane 1 window
   A and so on. A four-stage pipeline selects it, forms ``e - 9`` modulo
-  ``ORBIT``, compares it with all 72 records at once and counts the enabled
-  lanes with a matching record.
+  ``ORBIT``, compares it with all 72 records at once and counts the lanes of
+  ``search_enable_q`` with a matching record.
 * Decision. When the counter reaches 400 (``q`` = 402 at the lane input) the
-  best count (the first of equal counts) is compared with the number of
-  enabled lanes. The lock is taken when twice the count is above that number,
-  and always when no lane is enabled (then ``h`` = 0 and the crossing ID 0).
+  best count (the first of equal counts) is compared with the number of lanes
+  in ``search_enable_q``. The lock is taken when twice the count is above that
+  number, and always when that register is zero (then ``h`` = 0 and the
+  crossing ID 0).
   Otherwise the search starts again with ``q`` = 0 in the next clock.
 
 On a lock the phase counter is set so that phase 0 falls where ``q mod 81``
@@ -304,10 +314,11 @@ ages it states:
 Further assertions tie the phase counter, the arrival flag, the state and
 the read pipeline to the ages, which makes the properties inductive. The
 ``prove`` task passes by k-induction with k = 4, which is a proof for every
-depth (about 2 s). The ``cover`` task reaches the release of row 0 (step 76)
-and a release during the drain after a stop (step 85) within a depth of 90
-(about 80 s), which shows that the assumptions leave the properties work to
-do. The proof is run from its folder with ``sby -f aligner.sby``. It reads
+depth (about 2 s in ``make formal``). The ``cover`` task reaches the release
+of row 0 (step 76) and a release during the drain after a stop (step 85)
+within a depth of 90 (about 80 s), which shows that the assumptions leave the
+properties work to do. ``make formal`` runs it, and so does
+``sby -f aligner.sby`` in its folder. It reads
 internal names of ``vy_aligner`` (``event_start``, ``state_q``, ``phase_q``,
 ``arrival_q`` and the read registers), which must be kept in step with it.
 
@@ -330,10 +341,12 @@ Checks
 ------
 
 Lint with Verilator ``-Wall`` and slang is clean for ``vy_aligner`` and
-``vy_link_rx`` apart from unused parameters of the shared package. The
-design-rule lint of synthesis finds no latch, loop or undriven net.
+``vy_link_rx``, and the structural check of synthesis (``make elab``) finds no
+latch, loop or undriven net in the whole design.
 
-The unit has no testbench of its own. The top-level tests cover it:
+The receivers and the aligner have their own testbench in
+``dv/tests/unit/aligner`` (*Veery-L1T unit verification*, section
+*Aligner*). The top-level tests run them again:
 
 * ``dv/tests/top/link``: skew limits, the trailer deadline, missing frames,
   a wrong crossing ID in mid-run, frame errors, RUN set at every phase, the
@@ -341,14 +354,14 @@ The unit has no testbench of its own. The top-level tests cover it:
   and the lock without enabled lanes,
 * ``dv/tests/top/run_control``: RESYNC and RUN clear at each release row, and
   a reset in mid-traffic,
+* ``dv/tests/top/hardening``: lanes that break the protocol, during the
+  search and once locked,
+* ``dv/tests/top/control``: lane enables and ``SLOT`` written while locked,
+  and RESYNC during a search,
 * ``dv/tests/top/e2e``: latency of every event, back-to-back throughput and
   random traffic through the whole chain.
 
-The formal proof above completes with both tasks passing.
-
-A synthesis of the 36 receivers and the aligner at the slow corner (RVT
-cells, frame store on the 64 x 256 macros) gave about 122,000 cells, 29,500
-of them flops, and met 2.772 ns with about 220 ps to spare by the layout
-estimate, the worst paths being a lane enable input (500 ps input delay)
-into the lock records and the take decision into the FIFO write enables. No
-layout has been run.
+``make formal`` runs both proofs above. The synthesis figures of the
+receivers and the aligner are in *Synthesis results* (``make synth``,
+instances ``g_lane`` and ``u_aligner``), and their layout as units
+``vy_link_rx`` and ``vy_aligner`` is in *Layout results* (``make pnr``).

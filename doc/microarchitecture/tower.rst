@@ -301,24 +301,16 @@ Checks
 
 Verilator ``-Wall`` and slang report no warnings on ``vy_tower.f`` (top
 ``vy_tower_cond``) and on ``vy_spy.f`` (top ``vy_spy``), in the flop build and
-with the ASAP7 macro models. The structural check of synthesis finds no latch,
-loop, or undriven or multiply driven net in either unit.
+with the ASAP7 macro models. The structural check of synthesis (``make elab``)
+finds no latch, loop, or undriven or multiply driven net in the whole design.
 
-Synthesis of each unit alone at the ASAP7 slow corner (RVT cells, macros from
-their Liberty models) meets the 2.772 ns clock by its layout estimate:
+The synthesis figures of both units are in *Synthesis results*
+(``make synth``, instances ``u_tower_cond`` and ``u_spy``), and their layout
+is in *Layout results* (``make pnr``).
 
-=================  =======  =========  ==================================================
-unit               cells    registers  latest path
-=================  =======  =========  ==================================================
-``vy_tower_cond``  48,700   9,100      eta scale register through the scale multipliers
-``vy_spy``         2,600    194        armed flag to the macro address
-=================  =======  =========  ==================================================
-
-For ``vy_tower_cond`` the estimate suggests about 1.2 ns of slack in a build
-aimed at speed. No layout has been run.
-
-The unit tests in ``dv/tests/unit/tower_cond`` cover the conditioner and the
+The unit tests in ``dv/tests/unit/tower_cond`` test the conditioner and the
 monitor (random events, a corrupt lane inside the hot-tower window, a stuck
 saturation bit, ``HOT_ENABLE`` clear and the clear request, and a reset in
-mid-traffic). The spy buffer is covered at the top level by
-``dv/tests/top/spy``.
+mid-traffic). The spy buffer has no unit test. The top-level tests in
+``dv/tests/top/spy`` test it, and so do the spy reads of
+``dv/tests/top/control`` and ``dv/tests/top/hardening``.

@@ -190,11 +190,11 @@ bits are set only for an event with at least one fired item that was not
 accepted. Each bit shows one cause that held (busy, rule, global bucket, no
 eligible item), and several can be set together.
 
-Choices where the specification is open
----------------------------------------
+Choices made in the design
+--------------------------
 
-We made these choices. Each is also raised as an open question on the
-specification.
+The specification first left these cases open. We made the choices below,
+and the specification now states each of them.
 
 * ``RULE_MAX`` of 0 on an enabled rule blocks every accept. A value above 16
   acts as 16, so a rule never lets more through than programmed.
@@ -261,21 +261,24 @@ It proves, for every reachable state:
 The byte bound alone is not inductive. The harness therefore also proves it
 for the newest 1, 2 and 3 events with the level added
 (``level + charged <= (j + 1) * CREDIT + DEPTH``), and with those the proof
-closes by k-induction at depth 2 in about 30 seconds. The ``cover`` task
-shows a charge that empties a full bucket and a window that takes more bytes
-than the depth. The depth rule
-of the specification is not needed for these bounds, so the harness does not
-assume it.
+closes by k-induction at depth 2 in about 30 seconds (``make formal``). The
+``cover`` task shows a charge that empties a full bucket and a window that
+takes more bytes than the depth. The depth rule of the specification is not
+needed for these bounds, so the harness does not assume it.
 
 Checks
 ------
 
-Verilator ``-Wall`` and slang report nothing in these files. The warnings
-left in a unit-level Verilator run are unused parameters of ``vy_pkg``.
+Verilator ``-Wall`` and slang report nothing in these files, alone or in a
+unit-level run.
 
-Each unit was synthesized alone with the project synthesis script (ASAP7
-slow corner, RVT, 2,772 ps, ideal clocks). Synthesis traded spare time for
-area. The slack column is the worst endpoint.
+Each unit was synthesized alone with the project synthesis script run by hand
+with the unit as top (ASAP7 slow corner, RVT, 2,772 ps, ideal clocks), since
+no make target synthesizes a single unit. Synthesis traded spare time for
+area. The slack column is the worst endpoint. The menu and throttle rows
+predate the operand registers described above. The figures of the current
+RTL are in *Synthesis results* (``make synth``) and *Layout results*
+(``make pnr``).
 
 ===============================  ========  =========  ==========
 unit                             cells     registers  slack (ps)
@@ -294,8 +297,10 @@ row of the ET product and the wider registers of clocks 3 and 4, less the dEta
 registers that are no longer carried down the pipeline.
 
 The unit testbenches in ``dv/tests/unit/pair_mass``, ``dv/tests/unit/menu``
-and ``dv/tests/unit/throttle`` pass in the ci suite (seed 1) and the long
-suite (seeds 2 and 3). They cover the smallest mass pair, the saturated pair
-at dEta 55, lists 11 clocks apart, prescaler ratio changes, the 125-event
-steady state, depth and credit edges, trigger rules, busy and the veto causes,
-and a reset in mid-event for each unit. Coverage has not been measured.
+and ``dv/tests/unit/throttle`` run in the ci suite (seed 1, ``make test``) and
+the long suite (seeds 2 and 3, ``make test-long``). They test the smallest
+mass pair, the saturated pair at dEta 55, lists 11 clocks apart, prescaler
+ratio changes, the 125-event steady state, depth and credit edges, trigger
+rules, busy and the veto causes, and a reset in mid-event for each unit. The
+line and branch coverage of these files is in *Line and branch coverage*
+(``make coverage``).
