@@ -3,3 +3,4 @@ common/vy_ram_1p.sv
 common/vy_sync2.sv
 common/vy_rst_sync.sv
 common/vy_init_sweep.sv
+common/vy_csa_tree.sv

@@ -68,10 +68,6 @@ module vy_jet_calib
     return bin;
   endfunction
 
-  function automatic logic [1:0][SUM_W-1:0] compress(input sum_t a, input sum_t b, input sum_t c);
-    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
-  endfunction
-
   function automatic calib_word_t identity_word();
     calib_word_t word;
     for (int b = 0; b < N_ET_BINS; b++) begin
@@ -229,57 +225,59 @@ module vy_jet_calib
 
   assign lut_rsp_o = rsp_q;
 
-  // ET BIN AND LUT READ
-  row_ctl_t ctl1_q;
-  logic [N_SLOTS-1:0] slot_valid1_q;
-  logic [N_SLOTS-1:0] sat1_q;
-  phi_t [N_SLOTS-1:0] phi1_q;
-  raw_et_t [N_SLOTS-1:0] et1_q;
-  et_bin_t [N_SLOTS-1:0] et_bin1_q;
+  // ROW PIPE
+  // The row control, the slot valid bits and the fields that bypass the
+  // product move down one stage a clock beside the data.
+  localparam int unsigned SLOT_STAGES = LAT_CALIB - 1;
+
+  logic [N_SLOTS-1:0] cand_valid;
+  logic [N_SLOTS-1:0] cand_sat;
+  phi_t [N_SLOTS-1:0] cand_phi;
+  row_ctl_t [LAT_CALIB:1] ctl_q;
+  logic [SLOT_STAGES:1][N_SLOTS-1:0] slot_valid_q;
+  logic [SLOT_STAGES:1][N_SLOTS-1:0] sat_q;
+  phi_t [SLOT_STAGES:1][N_SLOTS-1:0] phi_q;
+
+  always_comb begin
+    for (int s = 0; s < N_SLOTS; s++) begin
+      cand_valid[s] = cands_i[s].valid;
+      cand_sat[s]   = cands_i[s].sat;
+      cand_phi[s]   = cands_i[s].phi;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl1_q <= '0;
-      slot_valid1_q <= '0;
+      ctl_q <= '0;
+      slot_valid_q <= '0;
     end else begin
-      ctl1_q <= row_ctl_i;
-      for (int s = 0; s < N_SLOTS; s++) begin
-        slot_valid1_q[s] <= cands_i[s].valid;
-      end
+      ctl_q <= {ctl_q[LAT_CALIB-1:1], row_ctl_i};
+      slot_valid_q <= {slot_valid_q[SLOT_STAGES-1:1], cand_valid};
     end
   end
 
   always_ff @(posedge clk_i) begin
+    sat_q <= {sat_q[SLOT_STAGES-1:1], cand_sat};
+    phi_q <= {phi_q[SLOT_STAGES-1:1], cand_phi};
+  end
+
+  // ET BIN AND LUT READ
+  raw_et_t [N_SLOTS-1:0] et1_q;
+  et_bin_t [N_SLOTS-1:0] et_bin1_q;
+
+  always_ff @(posedge clk_i) begin
     for (int s = 0; s < N_SLOTS; s++) begin
-      sat1_q[s] <= cands_i[s].sat;
-      phi1_q[s] <= cands_i[s].phi;
       et1_q[s] <= cands_i[s].et;
       et_bin1_q[s] <= et_bin(cands_i[s].et);
     end
   end
 
   // ENTRY SELECT
-  row_ctl_t ctl2_q;
-  logic [N_SLOTS-1:0] slot_valid2_q;
-  logic [N_SLOTS-1:0] sat2_q;
-  phi_t [N_SLOTS-1:0] phi2_q;
   raw_et_t [N_SLOTS-1:0] et2_q;
   calib_entry_t [N_SLOTS-1:0] entry2_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl2_q <= '0;
-      slot_valid2_q <= '0;
-    end else begin
-      ctl2_q <= ctl1_q;
-      slot_valid2_q <= slot_valid1_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    sat2_q <= sat1_q;
-    phi2_q <= phi1_q;
-    et2_q  <= et1_q;
+    et2_q <= et1_q;
     for (int s = 0; s < N_SLOTS; s++) begin
       entry2_q[s] <= ram_rdata[et_bin1_q[s]];
     end
@@ -287,14 +285,10 @@ module vy_jet_calib
 
   // PARTIAL PRODUCTS AND OFFSET IN CARRY-SAVE FORM
   // The 18 partial products and the offset, at weight 1,024, are reduced to
-  // a sum and a carry row with explicit 3:2 compressors. The low 18 bits of
-  // the rows are added here, and the add of the upper rows waits for the
-  // next stage. Two 17x9 products with their own adders in one stage left
-  // too little slack.
-  row_ctl_t ctl3_q;
-  logic [N_SLOTS-1:0] slot_valid3_q;
-  logic [N_SLOTS-1:0] sat3_q;
-  phi_t [N_SLOTS-1:0] phi3_q;
+  // a sum and a carry row without carry propagation. The low 18 bits of the
+  // rows are added here, and the add of the upper rows waits for the next
+  // stage. Two 17x9 products with their own adders in one stage left too
+  // little slack.
   high_t [N_SLOTS-1:0] sum3_q;
   high_t [N_SLOTS-1:0] carry3_q;
   logic [N_SLOTS-1:0] low_carry3_q;
@@ -302,12 +296,8 @@ module vy_jet_calib
 
   for (genvar s = 0; s < N_SLOTS; s++) begin : g_product
     sum_t [TERMS-1:0] term;
-    sum_t [12:0] level1;
-    sum_t [8:0] level2;
-    sum_t [5:0] level3;
-    sum_t [3:0] level4;
-    sum_t [2:0] level5;
-    sum_t [1:0] level6;
+    sum_t row_sum;
+    sum_t row_carry;
     low_t low;
 
     always_comb begin
@@ -315,48 +305,25 @@ module vy_jet_calib
         term[i] = entry2_q[s].mult[i] ? sum_t'(et2_q[s]) << i : '0;
       end
       term[CALIB_MULT_W] = sum_t'($signed(entry2_q[s].offset)) << CALIB_SHIFT;
-
-      for (int g = 0; g < 6; g++) begin
-        level1[2*g+:2] = compress(term[3*g], term[3*g+1], term[3*g+2]);
-      end
-      level1[12] = term[TERMS-1];
-      for (int g = 0; g < 4; g++) begin
-        level2[2*g+:2] = compress(level1[3*g], level1[3*g+1], level1[3*g+2]);
-      end
-      level2[8] = level1[12];
-      for (int g = 0; g < 3; g++) begin
-        level3[2*g+:2] = compress(level2[3*g], level2[3*g+1], level2[3*g+2]);
-      end
-      for (int g = 0; g < 2; g++) begin
-        level4[2*g+:2] = compress(level3[3*g], level3[3*g+1], level3[3*g+2]);
-      end
-      level5[1:0] = compress(level4[0], level4[1], level4[2]);
-      level5[2]   = level4[3];
-      level6      = compress(level5[0], level5[1], level5[2]);
-      low         = low_t'(level6[0][LOW_W-1:0]) + low_t'(level6[1][LOW_W-1:0]);
     end
 
+    vy_csa_tree #(
+        .ROWS (TERMS),
+        .WIDTH(SUM_W)
+    ) u_tree (
+        .rows_i (term),
+        .sum_o  (row_sum),
+        .carry_o(row_carry)
+    );
+
+    assign low = low_t'(row_sum[LOW_W-1:0]) + low_t'(row_carry[LOW_W-1:0]);
+
     always_ff @(posedge clk_i) begin
-      sum3_q[s]       <= level6[0][SUM_W-1:LOW_W];
-      carry3_q[s]     <= level6[1][SUM_W-1:LOW_W];
+      sum3_q[s]       <= row_sum[SUM_W-1:LOW_W];
+      carry3_q[s]     <= row_carry[SUM_W-1:LOW_W];
       low_carry3_q[s] <= low[LOW_W];
       low3_q[s]       <= low[LOW_W-1:CALIB_SHIFT];
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl3_q <= '0;
-      slot_valid3_q <= '0;
-    end else begin
-      ctl3_q <= ctl2_q;
-      slot_valid3_q <= slot_valid2_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    sat3_q <= sat2_q;
-    phi3_q <= phi2_q;
   end
 
   // FINAL ADD, FLOOR, CLAMP AND BYPASS
@@ -373,10 +340,10 @@ module vy_jet_calib
       high = sum3_q[s] + carry3_q[s] + high_t'(low_carry3_q[s]);
       cal = {high, low3_q[s]};
       jets_d[s] = '0;
-      if (slot_valid3_q[s]) begin
+      if (slot_valid_q[SLOT_STAGES][s]) begin
         jets_d[s].valid = 1'b1;
-        jets_d[s].phi   = phi3_q[s];
-        if (sat3_q[s]) begin
+        jets_d[s].phi   = phi_q[SLOT_STAGES][s];
+        if (sat_q[SLOT_STAGES][s]) begin
           jets_d[s].sat = 1'b1;
           jets_d[s].et  = JET_ET_FULL;
         end else if (cal[CAL_W-1]) begin
@@ -391,24 +358,20 @@ module vy_jet_calib
     end
   end
 
-  row_ctl_t  ctl4_q;
   cjet_row_t jets4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl4_q  <= '0;
       jets4_q <= '0;
     end else begin
-      ctl4_q  <= ctl3_q;
       jets4_q <= jets_d;
     end
   end
 
-  assign row_ctl_o = ctl4_q;
+  assign row_ctl_o = ctl_q[LAT_CALIB];
   assign jets_o = jets4_q;
 
   // ASSERTIONS
-  `VY_ASSERT_INIT(a_tree_fits, TERMS == 19)
   `VY_ASSERT(a_ram_one_op, !(ram_rd && ram_wr))
   `VY_ASSERT(a_row_latency_fwd, row_ctl_i.valid |-> ##LAT_CALIB row_ctl_o == $past(row_ctl_i,
                                                                                    LAT_CALIB))
@@ -442,7 +405,7 @@ module vy_jet_calib
       exact_q <= cal_t'(exact >> CALIB_SHIFT);
     end
 
-    `VY_ASSERT(a_carry_save_exact, slot_valid3_q[s] |-> (rows == exact_q))
+    `VY_ASSERT(a_carry_save_exact, slot_valid_q[SLOT_STAGES][s] |-> (rows == exact_q))
   end
 `endif
 

@@ -156,85 +156,6 @@ module vy_energy_sums
     tag_q <= {tag_q[N_STAGES-1:1], list_tag_i};
   end
 
-  function automatic logic [1:0][PROD_W-1:0] compress_product(input prod_t a, input prod_t b,
-                                                              input prod_t c);
-    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
-  endfunction
-
-  function automatic logic [1:0][SUM_W-1:0] compress_sum(input sum_t a, input sum_t b,
-                                                         input sum_t c);
-    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
-  endfunction
-
-  function automatic logic [1:0][MHT_W-1:0] compress_high(input high_t a, input high_t b,
-                                                          input high_t c);
-    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
-  endfunction
-
-  // The product of one jet, ET times a biased table entry, as a sum and a
-  // carry row.
-  function automatic logic [1:0][PROD_W-1:0] product_rows(input jet_et_t et, input biased_t entry);
-    prod_t [JET_ET_W-1:0] partial;
-    prod_t [        10:0] level1;
-    prod_t [         7:0] level2;
-    prod_t [         5:0] level3;
-    prod_t [         3:0] level4;
-    prod_t [         2:0] level5;
-    for (int i = 0; i < JET_ET_W; i++) begin
-      partial[i] = et[i] ? prod_t'(entry) << i : '0;
-    end
-    for (int g = 0; g < 5; g++) begin
-      level1[2*g+:2] = compress_product(partial[3*g], partial[3*g+1], partial[3*g+2]);
-    end
-    level1[10] = partial[15];
-    for (int g = 0; g < 3; g++) begin
-      level2[2*g+:2] = compress_product(level1[3*g], level1[3*g+1], level1[3*g+2]);
-    end
-    level2[7:6] = level1[10:9];
-    for (int g = 0; g < 2; g++) begin
-      level3[2*g+:2] = compress_product(level2[3*g], level2[3*g+1], level2[3*g+2]);
-    end
-    level3[5:4] = level2[7:6];
-    for (int g = 0; g < 2; g++) begin
-      level4[2*g+:2] = compress_product(level3[3*g], level3[3*g+1], level3[3*g+2]);
-    end
-    level5[1:0] = compress_product(level4[0], level4[1], level4[2]);
-    level5[2]   = level4[3];
-    return compress_product(level5[0], level5[1], level5[2]);
-  endfunction
-
-  // The 24 product rows of one axis reduced to a sum and a carry row.
-  function automatic logic [1:0][SUM_W-1:0] sum_rows(
-      input logic [N_PRODUCT_ROWS-1:0][PROD_W-1:0] rows);
-    sum_t [15:0] level1;
-    sum_t [10:0] level2;
-    sum_t [ 7:0] level3;
-    sum_t [ 5:0] level4;
-    sum_t [ 3:0] level5;
-    sum_t [ 2:0] level6;
-    for (int g = 0; g < 8; g++) begin
-      level1[2*g+:2] = compress_sum(sum_t'(rows[3*g]), sum_t'(rows[3*g+1]), sum_t'(rows[3*g+2]));
-    end
-    for (int g = 0; g < 5; g++) begin
-      level2[2*g+:2] = compress_sum(level1[3*g], level1[3*g+1], level1[3*g+2]);
-    end
-    level2[10] = level1[15];
-    for (int g = 0; g < 3; g++) begin
-      level3[2*g+:2] = compress_sum(level2[3*g], level2[3*g+1], level2[3*g+2]);
-    end
-    level3[7:6] = level2[10:9];
-    for (int g = 0; g < 2; g++) begin
-      level4[2*g+:2] = compress_sum(level3[3*g], level3[3*g+1], level3[3*g+2]);
-    end
-    level4[5:4] = level3[7:6];
-    for (int g = 0; g < 2; g++) begin
-      level5[2*g+:2] = compress_sum(level4[3*g], level4[3*g+1], level4[3*g+2]);
-    end
-    level6[1:0] = compress_sum(level5[0], level5[1], level5[2]);
-    level6[2]   = level5[3];
-    return compress_sum(level6[0], level6[1], level6[2]);
-  endfunction
-
   // JET SELECTION
   jet_et_t ht_jet_threshold;
   row_t ht_eta_min;
@@ -305,20 +226,72 @@ module vy_energy_sums
   // each axis to one sum and one carry row, all without carry propagation.
   logic [N_PRODUCT_ROWS-1:0][PROD_W-1:0] x_products;
   logic [N_PRODUCT_ROWS-1:0][PROD_W-1:0] y_products;
+  sum_t [N_PRODUCT_ROWS-1:0] x_terms;
+  sum_t [N_PRODUCT_ROWS-1:0] y_terms;
+  logic [1:0][SUM_W-1:0] x_rows;
+  logic [1:0][SUM_W-1:0] y_rows;
   logic [1:0][SUM_W-1:0] x_rows4_q;
   logic [1:0][SUM_W-1:0] y_rows4_q;
   logic [HT_W-1:0] ht4_q;
 
+  for (genvar k = 0; k < N_JETS; k++) begin : g_product
+    prod_t [JET_ET_W-1:0] x_partial;
+    prod_t [JET_ET_W-1:0] y_partial;
+
+    always_comb begin
+      for (int i = 0; i < JET_ET_W; i++) begin
+        x_partial[i] = et3_q[k][i] ? prod_t'(cos3_q[k]) << i : '0;
+        y_partial[i] = et3_q[k][i] ? prod_t'(sin3_q[k]) << i : '0;
+      end
+    end
+
+    vy_csa_tree #(
+        .ROWS (JET_ET_W),
+        .WIDTH(PROD_W)
+    ) u_x_tree (
+        .rows_i (x_partial),
+        .sum_o  (x_products[2*k]),
+        .carry_o(x_products[2*k+1])
+    );
+
+    vy_csa_tree #(
+        .ROWS (JET_ET_W),
+        .WIDTH(PROD_W)
+    ) u_y_tree (
+        .rows_i (y_partial),
+        .sum_o  (y_products[2*k]),
+        .carry_o(y_products[2*k+1])
+    );
+  end
+
   always_comb begin
-    for (int k = 0; k < N_JETS; k++) begin
-      x_products[2*k+:2] = product_rows(et3_q[k], cos3_q[k]);
-      y_products[2*k+:2] = product_rows(et3_q[k], sin3_q[k]);
+    for (int r = 0; r < N_PRODUCT_ROWS; r++) begin
+      x_terms[r] = sum_t'(x_products[r]);
+      y_terms[r] = sum_t'(y_products[r]);
     end
   end
 
+  vy_csa_tree #(
+      .ROWS (N_PRODUCT_ROWS),
+      .WIDTH(SUM_W)
+  ) u_x_sum_tree (
+      .rows_i (x_terms),
+      .sum_o  (x_rows[0]),
+      .carry_o(x_rows[1])
+  );
+
+  vy_csa_tree #(
+      .ROWS (N_PRODUCT_ROWS),
+      .WIDTH(SUM_W)
+  ) u_y_sum_tree (
+      .rows_i (y_terms),
+      .sum_o  (y_rows[0]),
+      .carry_o(y_rows[1])
+  );
+
   always_ff @(posedge clk_i) begin
-    x_rows4_q <= sum_rows(x_products);
-    y_rows4_q <= sum_rows(y_products);
+    x_rows4_q <= x_rows;
+    y_rows4_q <= y_rows;
     ht4_q <= HT_W'(ht3_q[0]) + HT_W'(ht3_q[1]) + HT_W'(ht3_q[2]);
   end
 
@@ -341,11 +314,22 @@ module vy_energy_sums
       (TRIG_SHIFT + 1)'(x_rows4_q[1][TRIG_SHIFT-1:0]);
   assign y_low = (TRIG_SHIFT + 1)'(y_rows4_q[0][TRIG_SHIFT-1:0]) +
       (TRIG_SHIFT + 1)'(y_rows4_q[1][TRIG_SHIFT-1:0]);
-  assign x_high = compress_high(
-      x_rows4_q[0][TRIG_SHIFT+:MHT_W], x_rows4_q[1][TRIG_SHIFT+:MHT_W], ~high_t'(ht4_q)
+  vy_csa_tree #(
+      .ROWS (3),
+      .WIDTH(MHT_W)
+  ) u_x_high_tree (
+      .rows_i ({~high_t'(ht4_q), x_rows4_q[1][TRIG_SHIFT+:MHT_W], x_rows4_q[0][TRIG_SHIFT+:MHT_W]}),
+      .sum_o  (x_high[0]),
+      .carry_o(x_high[1])
   );
-  assign y_high = compress_high(
-      y_rows4_q[0][TRIG_SHIFT+:MHT_W], y_rows4_q[1][TRIG_SHIFT+:MHT_W], ~high_t'(ht4_q)
+
+  vy_csa_tree #(
+      .ROWS (3),
+      .WIDTH(MHT_W)
+  ) u_y_high_tree (
+      .rows_i ({~high_t'(ht4_q), y_rows4_q[1][TRIG_SHIFT+:MHT_W], y_rows4_q[0][TRIG_SHIFT+:MHT_W]}),
+      .sum_o  (y_high[0]),
+      .carry_o(y_high[1])
   );
 
   always_ff @(posedge clk_i) begin

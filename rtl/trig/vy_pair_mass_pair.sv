@@ -41,11 +41,6 @@ module vy_pair_mass_pair
   // carry row here and added in the next stage, beside the factor.
   typedef logic [PRODUCT_W-1:0] et_row_t;
 
-  function automatic logic [1:0][PRODUCT_W-1:0] compress_et(input et_row_t a, input et_row_t b,
-                                                            input et_row_t c);
-    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
-  endfunction
-
   logic                      pair_valid;
   logic    [      ROW_W-1:0] row_diff;
   logic    [      PHI_W-1:0] phi_diff;
@@ -73,36 +68,23 @@ module vy_pair_mass_pair
   assign dphi_index = pair_valid ? phi_wrapped : '0;
 
   et_row_t [JET_ET_W-1:0] et_partial;
-  et_row_t [        10:0] et_level1;
-  et_row_t [         7:0] et_level2;
-  et_row_t [         5:0] et_level3;
-  et_row_t [         3:0] et_level4;
-  et_row_t [         2:0] et_level5;
-  et_row_t [         1:0] et_level6;
+  et_row_t                et_sum;
+  et_row_t                et_carry;
 
   always_comb begin
     for (int i = 0; i < JET_ET_W; i++) begin
       et_partial[i] = jet_b_i.et[i] ? et_row_t'(jet_a_i.et) << i : '0;
     end
-    for (int g = 0; g < 5; g++) begin
-      et_level1[2*g+:2] = compress_et(et_partial[3*g], et_partial[3*g+1], et_partial[3*g+2]);
-    end
-    et_level1[10] = et_partial[15];
-    for (int g = 0; g < 3; g++) begin
-      et_level2[2*g+:2] = compress_et(et_level1[3*g], et_level1[3*g+1], et_level1[3*g+2]);
-    end
-    et_level2[7:6] = et_level1[10:9];
-    for (int g = 0; g < 2; g++) begin
-      et_level3[2*g+:2] = compress_et(et_level2[3*g], et_level2[3*g+1], et_level2[3*g+2]);
-    end
-    et_level3[5:4] = et_level2[7:6];
-    for (int g = 0; g < 2; g++) begin
-      et_level4[2*g+:2] = compress_et(et_level3[3*g], et_level3[3*g+1], et_level3[3*g+2]);
-    end
-    et_level5[1:0] = compress_et(et_level4[0], et_level4[1], et_level4[2]);
-    et_level5[2]   = et_level4[3];
-    et_level6      = compress_et(et_level5[0], et_level5[1], et_level5[2]);
   end
+
+  vy_csa_tree #(
+      .ROWS (JET_ET_W),
+      .WIDTH(PRODUCT_W)
+  ) u_et_tree (
+      .rows_i (et_partial),
+      .sum_o  (et_sum),
+      .carry_o(et_carry)
+  );
 
   always_ff @(posedge clk_i) begin
     s1_sat_q           <= jet_a_i.sat || jet_b_i.sat;
@@ -111,8 +93,8 @@ module vy_pair_mass_pair
     s1_cosh_mant_q     <= COSH_MANT[deta_index];
     s1_cosh_exp_q      <= COSH_EXP[deta_index];
     s1_cos_q           <= COS_TERM[dphi_index];
-    s1_product_sum_q   <= et_level6[0];
-    s1_product_carry_q <= et_level6[1];
+    s1_product_sum_q   <= et_sum;
+    s1_product_carry_q <= et_carry;
   end
 
   // STAGE 2: ET PRODUCT AND ANGULAR FACTOR
@@ -133,122 +115,106 @@ module vy_pair_mass_pair
 
   // STAGE 3: COARSE NORMALIZE
   // Both normalizing shifts take their wide steps here and their last
-  // FINE_STEPS steps (4, 2 and 1) in the next stage.
-  logic      [      PRODUCT_W-1:0] product_shifted;
-  logic      [PRODUCT_ZEROS_W-1:0] product_zeros;
-  logic      [       FACTOR_W-1:0] factor_shifted;
-  logic      [ FACTOR_ZEROS_W-1:0] factor_zeros;
-  logic                            s3_valid_q;
-  logic                            s3_force_zero_q;
-  logic                            s3_force_ones_q;
-  logic      [      PRODUCT_W-1:0] s3_product_q;
-  logic      [       FACTOR_W-1:0] s3_factor_q;
-  code_exp_t                       s3_exp_q;
+  // FINE_STEPS steps (4, 2 and 1) in the next stage. The product enters the
+  // shift left-aligned in the wider factor field, so both take one function.
+  localparam int unsigned NORM_W = FACTOR_W;
+  localparam int unsigned ZEROS_W = FACTOR_ZEROS_W;
+  localparam int unsigned PRODUCT_PAD = NORM_W - PRODUCT_W;
+  localparam logic [ZEROS_W-1:0] FINE_STEP_SET = ZEROS_W'((1 << FINE_STEPS) - 1);
+  // A zero product is forced to a zero code, so the product needs no shift
+  // by its full width.
+  localparam logic [ZEROS_W-1:0] PRODUCT_STEP_SET = ZEROS_W'((1 << (PRODUCT_ZEROS_W - 1)) - 1);
+  localparam logic [ZEROS_W-1:0] FACTOR_STEP_SET = ZEROS_W'((1 << FACTOR_ZEROS_W) - 1);
+  localparam logic [ZEROS_W-1:0] PRODUCT_COARSE_SET = PRODUCT_STEP_SET & ~FINE_STEP_SET;
+  localparam logic [ZEROS_W-1:0] FACTOR_COARSE_SET = FACTOR_STEP_SET & ~FINE_STEP_SET;
 
-  always_comb begin
-    product_shifted = s2_product_q;
-    product_zeros   = '0;
-    for (int step = PRODUCT_ZEROS_W - 2; step >= FINE_STEPS; step--) begin
-      if ((product_shifted >> (PRODUCT_W - (1 << step))) == '0) begin
-        product_shifted = product_shifted << (1 << step);
-        product_zeros   = product_zeros + PRODUCT_ZEROS_W'(1 << step);
+  typedef logic [NORM_W-1:0] norm_t;
+
+  typedef struct packed {
+    norm_t              value;
+    logic [ZEROS_W-1:0] zeros;
+  } normalized_t;
+
+  // Bit n of steps enables the shift by 2^n, widest first
+  function automatic normalized_t normalize(input norm_t value, input logic [ZEROS_W-1:0] steps);
+    normalized_t result;
+    result.value = value;
+    result.zeros = '0;
+    for (int step = ZEROS_W - 1; step >= 0; step--) begin
+      if (steps[step] && (result.value >> (NORM_W - (1 << step))) == '0) begin
+        result.value = result.value << (1 << step);
+        result.zeros = result.zeros + ZEROS_W'(1 << step);
       end
     end
-    factor_shifted = s2_factor_q;
-    factor_zeros   = '0;
-    for (int step = FACTOR_ZEROS_W - 1; step >= FINE_STEPS; step--) begin
-      if ((factor_shifted >> (FACTOR_W - (1 << step))) == '0) begin
-        factor_shifted = factor_shifted << (1 << step);
-        factor_zeros   = factor_zeros + FACTOR_ZEROS_W'(1 << step);
-      end
-    end
-  end
+    return result;
+  endfunction
+
+  normalized_t                 product_coarse;
+  normalized_t                 factor_coarse;
+  logic                        s3_valid_q;
+  logic                        s3_force_zero_q;
+  logic                        s3_force_ones_q;
+  logic        [PRODUCT_W-1:0] s3_product_q;
+  logic        [ FACTOR_W-1:0] s3_factor_q;
+  code_exp_t                   s3_exp_q;
+
+  assign product_coarse = normalize(norm_t'(s2_product_q) << PRODUCT_PAD, PRODUCT_COARSE_SET);
+  assign factor_coarse  = normalize(s2_factor_q, FACTOR_COARSE_SET);
 
   always_ff @(posedge clk_i) begin
     s3_force_ones_q <= s2_valid_q && s2_sat_q;
     s3_force_zero_q <= !s2_valid_q || s2_product_zero_q || (s2_factor_q == '0);
-    s3_product_q <= product_shifted;
-    s3_factor_q <= factor_shifted;
-    s3_exp_q <= code_exp_t'(EXP_OFFSET) - code_exp_t'(product_zeros) - code_exp_t'(factor_zeros);
+    s3_product_q <= product_coarse.value[NORM_W-1-:PRODUCT_W];
+    s3_factor_q <= factor_coarse.value;
+    s3_exp_q <= code_exp_t'(EXP_OFFSET) - code_exp_t'(product_coarse.zeros) -
+        code_exp_t'(factor_coarse.zeros);
   end
 
   // STAGE 4: FINE NORMALIZE AND CODE EXPONENT
-  logic      [      PRODUCT_W-1:0] product_fine;
-  logic      [PRODUCT_ZEROS_W-1:0] product_fine_zeros;
-  logic      [       FACTOR_W-1:0] factor_fine;
-  logic      [ FACTOR_ZEROS_W-1:0] factor_fine_zeros;
-  logic                            s4_valid_q;
-  logic                            s4_force_zero_q;
-  logic                            s4_force_ones_q;
-  logic      [ PRODUCT_MANT_W-1:0] s4_product_mant_q;
-  logic      [  FACTOR_MANT_W-1:0] s4_factor_mant_q;
-  code_exp_t                       s4_exp_q;
+  normalized_t                      product_fine;
+  normalized_t                      factor_fine;
+  logic                             s4_valid_q;
+  logic                             s4_force_zero_q;
+  logic                             s4_force_ones_q;
+  logic        [PRODUCT_MANT_W-1:0] s4_product_mant_q;
+  logic        [ FACTOR_MANT_W-1:0] s4_factor_mant_q;
+  code_exp_t                        s4_exp_q;
 
-  always_comb begin
-    product_fine       = s3_product_q;
-    product_fine_zeros = '0;
-    factor_fine        = s3_factor_q;
-    factor_fine_zeros  = '0;
-    for (int step = FINE_STEPS - 1; step >= 0; step--) begin
-      if ((product_fine >> (PRODUCT_W - (1 << step))) == '0) begin
-        product_fine       = product_fine << (1 << step);
-        product_fine_zeros = product_fine_zeros + PRODUCT_ZEROS_W'(1 << step);
-      end
-      if ((factor_fine >> (FACTOR_W - (1 << step))) == '0) begin
-        factor_fine       = factor_fine << (1 << step);
-        factor_fine_zeros = factor_fine_zeros + FACTOR_ZEROS_W'(1 << step);
-      end
-    end
-  end
+  assign product_fine = normalize(norm_t'(s3_product_q) << PRODUCT_PAD, FINE_STEP_SET);
+  assign factor_fine  = normalize(s3_factor_q, FINE_STEP_SET);
 
   always_ff @(posedge clk_i) begin
     s4_force_ones_q <= s3_force_ones_q;
     s4_force_zero_q <= s3_force_zero_q;
-    s4_product_mant_q <= product_fine[PRODUCT_W-1-:PRODUCT_MANT_W];
-    s4_factor_mant_q <= factor_fine[FACTOR_W-1-:FACTOR_MANT_W];
-    s4_exp_q <= s3_exp_q - code_exp_t'(product_fine_zeros) - code_exp_t'(factor_fine_zeros);
+    s4_product_mant_q <= product_fine.value[NORM_W-1-:PRODUCT_MANT_W];
+    s4_factor_mant_q <= factor_fine.value[NORM_W-1-:FACTOR_MANT_W];
+    s4_exp_q <= s3_exp_q - code_exp_t'(product_fine.zeros) - code_exp_t'(factor_fine.zeros);
   end
 
   // STAGES 5 AND 6: MANTISSA PRODUCT
-  // The 18 partial products are reduced to a sum and a carry row with
-  // explicit 3:2 compressors, and the carry-propagate add waits for the next
-  // stage. A multiplier with its own final adder in one stage missed the clock.
+  // The 18 partial products are reduced to a sum and a carry row in carry-save
+  // form, and the carry-propagate add waits for the next stage. A multiplier
+  // with its own final adder in one stage missed the clock.
   typedef logic [FULL_W-1:0] product_row_t;
 
-  function automatic logic [1:0][FULL_W-1:0] compress(input product_row_t a, input product_row_t b,
-                                                      input product_row_t c);
-    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
-  endfunction
-
   product_row_t [FACTOR_MANT_W-1:0] partial;
-  product_row_t [             11:0] level1;
-  product_row_t [              7:0] level2;
-  product_row_t [              5:0] level3;
-  product_row_t [              3:0] level4;
-  product_row_t [              2:0] level5;
-  product_row_t [              1:0] level6;
+  product_row_t                     mant_sum;
+  product_row_t                     mant_carry;
 
   always_comb begin
     for (int i = 0; i < FACTOR_MANT_W; i++) begin
       partial[i] = s4_factor_mant_q[i] ? product_row_t'(s4_product_mant_q) << i : '0;
     end
-    for (int g = 0; g < 6; g++) begin
-      level1[2*g+:2] = compress(partial[3*g], partial[3*g+1], partial[3*g+2]);
-    end
-    for (int g = 0; g < 4; g++) begin
-      level2[2*g+:2] = compress(level1[3*g], level1[3*g+1], level1[3*g+2]);
-    end
-    for (int g = 0; g < 2; g++) begin
-      level3[2*g+:2] = compress(level2[3*g], level2[3*g+1], level2[3*g+2]);
-    end
-    level3[5:4] = level2[7:6];
-    for (int g = 0; g < 2; g++) begin
-      level4[2*g+:2] = compress(level3[3*g], level3[3*g+1], level3[3*g+2]);
-    end
-    level5[1:0] = compress(level4[0], level4[1], level4[2]);
-    level5[2]   = level4[3];
-    level6      = compress(level5[0], level5[1], level5[2]);
   end
+
+  vy_csa_tree #(
+      .ROWS (FACTOR_MANT_W),
+      .WIDTH(FULL_W)
+  ) u_mant_tree (
+      .rows_i (partial),
+      .sum_o  (mant_sum),
+      .carry_o(mant_carry)
+  );
 
   product_row_t s5_sum_q;
   product_row_t s5_carry_q;
@@ -263,8 +229,8 @@ module vy_pair_mass_pair
   code_exp_t    s6_exp_q;
 
   always_ff @(posedge clk_i) begin
-    s5_sum_q        <= level6[0];
-    s5_carry_q      <= level6[1];
+    s5_sum_q        <= mant_sum;
+    s5_carry_q      <= mant_carry;
     s5_force_zero_q <= s4_force_zero_q;
     s5_force_ones_q <= s4_force_ones_q;
     s5_exp_q        <= s4_exp_q;
