@@ -1,7 +1,7 @@
 # Equivalence of unit netlists against the RTL with eqcheck, and the
 # gate-level runs of the top with Poppy.
 
-EQUIV_NETLISTS ?= build/layout/pnr
+EQUIV_NETLISTS ?= $(BUILD)/pnr
 EQUIV_UNITS ?= vy_link_rx vy_aligner vy_tower_cond vy_spy vy_jet_finder vy_jet_calib vy_jet_sort \
                vy_energy_sums vy_pair_mass vy_menu vy_throttle vy_jet_out vy_ctrl
 EQUIV_BUDGETS ?=
