@@ -5,9 +5,9 @@ We lay out Veery-L1T unit by unit in the ASAP7 PDK with the stock
 OpenROAD-flow-scripts, from one configuration and one SDC for every unit.
 ``make pnr`` synthesizes each unit at the slow corner, then places, builds
 the clock tree, routes and extracts it, and prints the table below. ``make
-pnr UNIT=name`` runs one unit. The whole top (770,302 cells and 42 macros
-after synthesis) is not laid out in one piece, and we did not try it. The
-largest unit, ``vy_pair_mass``, took 20 minutes on four cores, and the top,
+pnr UNIT=name`` runs one unit. The whole top (778,309 cells and 42 macros
+after synthesis, ``make synth``) is not laid out in one piece, and we did not
+try it. The largest unit, ``vy_pair_mass``, took 13 minutes on four cores, and the top,
 more than twice its size, would not have fitted the time or the memory that
 the shared build machine has to spare.
 
@@ -82,7 +82,7 @@ full size.
 unit                cells    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes
 ==================  =======  ======  ==========  =============  ============  ===  ========  =======
 ``vy_link_rx``      4,049    0       524         +1,117.9       +9.7          0    0         1.3
-``vy_aligner``      35,603   10      20,007      +473.2         +5.8          0    0         2.7
+``vy_aligner``      35,418   10      19,993      +479.4         +7.4          0    0         3.7
 ``vy_tower_cond``   72,233   6       18,475      +800.9         +5.9          0    0         3.8
 ``vy_spy``          10,807   5       8,759       +1,041.8       +7.1          0    0         3.8
 ``vy_jet_out``      53,561   0       6,939       +1,234.5       +1.1          0    0         2.6
@@ -90,14 +90,14 @@ unit                cells    macros  area (um²)  setup WC (ps)  hold BC (ps)  D
 ``vy_throttle``     27,448   0       3,589       +824.3         +6.9          0    0         2.4
 ``vy_ctrl``         123,049  0       17,421      +1,079.3       +4.0          0    0         9.6
 ``vy_jet_finder``   172,101  16      47,711      +940.9         +1.0          0    0         6.8
-``vy_jet_calib``    40,742   5       13,146      +967.9         +8.2          0    0         3.1
+``vy_jet_calib``    40,105   5       13,109      +1,016.4       +8.4          0    0         3.3
 ``vy_jet_sort``     46,113   0       5,895       +1,236.8       +8.5          0    0         3.4
-``vy_energy_sums``  34,541   0       4,334       +433.0         +9.3          0    0         2.3
-``vy_pair_mass``    313,290  0       40,256      +708.7         +8.0          0    0         20.4
+``vy_energy_sums``  34,227   0       4,311       +409.8         +8.8          0    0         2.4
+``vy_pair_mass``    313,290  0       40,256      +708.7         +8.0          0    0         13.2
 ==================  =======  ======  ==========  =============  ============  ===  ========  =======
 
 The other two corners are met as well: setup at the fast corner by at least
-681 ps and hold at the slow corner by at least 27 ps.
+685 ps and hold at the slow corner by at least 27 ps.
 
 The tightest figures are the hold slacks of ``vy_jet_finder`` (+1.0 ps) and
 ``vy_jet_out`` (+1.1 ps). The flow repairs hold to a 10 ps margin on the
@@ -105,7 +105,7 @@ estimated wires, and the extracted wires take part of that margin back.
 
 For the equivalence check, each unit leaves its routed netlist without SDC,
 the synthesized netlist, the intermediate stages of synthesis and the
-checksums of the RTL that was read, under ``build/pnr/<unit>/final``.
+checksums of the RTL that was read, under ``BUILD/pnr/<unit>/final``.
 A ``DONE`` file beside it is written last, when the unit has finished.
 
 History
@@ -133,3 +133,8 @@ History
   second hold repair.
 * ``vy_menu`` and ``vy_throttle`` were laid out again after changes to
   their RTL. The figures above are from the second runs.
+* ``vy_aligner`` was laid out again after the lock search took the lane
+  enables into one register, and ``vy_jet_calib``, ``vy_energy_sums`` and
+  ``vy_pair_mass`` after their carry-save trees became one shared module.
+  The figures above are from those runs. The pair-mass netlist came out of
+  synthesis the same as before.

@@ -14,7 +14,8 @@ Equivalence of the routed units
 
 Each unit of the top is synthesized and laid out alone, as *Layout results*
 describes, and ``make equiv`` takes the routed netlist of every unit
-in ``EQUIV_UNITS`` from ``EQUIV_NETLISTS`` (default ``build/layout/pnr``). A
+in ``EQUIV_UNITS`` from ``EQUIV_NETLISTS`` (default ``BUILD/pnr``, where
+``make pnr`` with the same ``BUILD`` leaves them). A
 unit without a finished netlist fails the target. The checker compares the
 netlist with a reference written from the RTL of the work tree at the time of
 the run, with the same defines as synthesis. The setup is:
@@ -34,33 +35,35 @@ time-out or a crash fails the unit. The wall budget is 900 s unless a unit
 is given a larger one, as the large units are. The table gives the budget of
 each unit in the run.
 
-The table gives the last full run of ``make equiv``, on the RTL as it now
-stands. The only RTL change since is in an assertion of the calibration,
-which synthesis does not read. Every netlist is the routed one,
-``build/layout/pnr/U/final/U.v``, and each had been synthesized from the same
-RTL files as the reference read, by the checksums kept beside it. Cells are
-the instances of the routed netlist. Times are wall times on 1 thread, two
-units at a time.
+The table gives the last full run of ``make equiv``, on the RTL of this
+version (``EQUIV_NETLISTS`` pointing at the routed netlists of *Layout
+results*, ``BUILD/pnr/U/final/U.v``). The aligner, calibration, energy-sum
+and pair-mass units were synthesized from the RTL the reference read, by the
+checksums kept beside each netlist. The other nine were laid out before the
+register widths and waiver comments got their names, a change that leaves the
+logic as it was. The checker reads the reference from the RTL of this
+version, so their proofs cover the edited files. Cells are the instances of
+the routed netlist. Times are wall times on 1 thread, two units at a time.
 
 ==================  =======  ======  ========  ==========  =========
 unit                cells    result  time (s)  budget (s)  note
 ==================  =======  ======  ========  ==========  =========
-``vy_link_rx``      4,049    proved  3         900
-``vy_aligner``      35,613   proved  26        3,600       undefined
-``vy_tower_cond``   72,239   proved  105       3,600       undefined
-``vy_spy``          10,812   proved  4         900
-``vy_jet_finder``   172,117  proved  129       2,100
-``vy_jet_calib``    40,747   proved  56        1,500       undefined
+``vy_link_rx``      4,049    proved  5         900
+``vy_aligner``      35,428   proved  27        3,600       undefined
+``vy_tower_cond``   72,239   proved  74        3,600       undefined
+``vy_spy``          10,812   proved  5         900
+``vy_jet_finder``   172,117  proved  163       5,400
+``vy_jet_calib``    40,110   proved  52        900         undefined
 ``vy_jet_sort``     46,113   proved  45        3,600
-``vy_energy_sums``  34,541   proved  39        900
-``vy_pair_mass``    313,290  proved  354       2,100
-``vy_menu``         26,598   proved  18        900
-``vy_throttle``     27,448   proved  27        900
-``vy_jet_out``      53,561   proved  27        1,800       undefined
-``vy_ctrl``         123,049  proved  116       1,800       undefined
+``vy_energy_sums``  34,227   proved  44        900
+``vy_pair_mass``    313,290  proved  313       5,400
+``vy_menu``         26,598   proved  22        900
+``vy_throttle``     27,448   proved  31        900
+``vy_jet_out``      53,561   proved  25        1,800       undefined
+``vy_ctrl``         123,049  proved  88        1,800       undefined
 ==================  =======  ======  ========  ==========  =========
 
-All 13 units are proved (``make equiv``, 11 minutes for the run).
+All 13 units are proved (``make equiv``, 10 minutes for the run).
 
 Units marked "undefined" have a place where the RTL leaves a value as ``x``:
 an explicit ``x`` constant (aligner, output buffer, control block), a read of
@@ -78,7 +81,7 @@ current RTL, both prove.
 Gate-level test of the top
 --------------------------
 
-The netlist of ``make synth`` (about 740,000 cells and 42 macros) runs on the
+The netlist of ``make synth`` (778,067 cells and 42 macros) runs on the
 simulator with the ASAP7 functional cell models, without timing, and with
 the macro models of ``rtl/common/macro_models``. The harness of the
 top-level tests (``dv/tests/top/tb/vy_tb_top.sv``) is used unchanged with the
@@ -101,22 +104,19 @@ interface, about a hundred times longer than without it (``make gls``), so
 the test skips the read-back of the counters. The run covers 1,953 clocks.
 
 ========================  =====================================================
-netlist                   synthesized from the RTL of commit ``080b5c7``, with
-                          no uncommitted change (738,660 cells, 42 macros)
+netlist                   synthesized from the RTL of this version, with no
+                          uncommitted RTL change (778,067 cells, 42 macros)
 events sent, decided      11 sent, 7 decided after the lock at clock 981
 lane errors               in 5 of the 7 decided events (CRC, header, length
                           and late verdicts)
 records                   7 of 7, none dropped, at 30 % backpressure
 result                    pass, every decision and record as the model
-wall time                 1,670 s (``make gls``)
+wall time                 1,343 s (``make gls``)
 ========================  =====================================================
 
-The same test also passes on the RTL of the work tree at the time, in 14 s,
-with the same lock clock and the same 7 decisions.
-
-The same test passes on the netlist of the RTL as it now stands (778,309
-cells, 42 macros): lock at clock 981, 7 events decided with lane errors in 5
-of them, 7 of 7 records matching the model, 1,322 s (``make gls``).
+An earlier netlist (commit ``080b5c7``, 738,660 cells) passed it the same
+way, and so did the RTL of that commit, in 14 s, with the same lock clock and
+the same 7 decisions. The test was not run on the RTL of this version.
 
 Start from unknown state
 ------------------------
@@ -141,22 +141,19 @@ must read unknown, which shows that the run really started from unknown
 state.
 
 ========================  =====================================================
-netlist                   synthesized from the RTL of commit ``080b5c7``
+netlist                   synthesized from the RTL of this version
 clocks checked            600 after the release, none with an unknown control
                           output
 ``STATUS``                known on every read, ``INIT_DONE`` set
 spare flop and macro      unknown, so the run started from unknown state
 result                    pass
-wall time                 9 s to 16 s (``make gls``)
+wall time                 8 s (``make gls``)
 ========================  =====================================================
 
 We also checked that the harness can fail. Started without any reset pulse,
 every control output but ``lane_tready_o`` is unknown from the first clock,
 and the run fails. With the flops set to 0 at the start, the spare flop
 reads known and the run fails as no X start.
-
-On the netlist of the RTL as it now stands the run passes the same way, in
-7 s (``make gls``).
 
 Not run
 -------

@@ -20,15 +20,15 @@ Totals
 =============================================  ===================
 figure                                         value
 =============================================  ===================
-cells                                          778,309
-registers                                      147,623
-area                                           180,552 um²
+cells                                          778,067
+registers                                      147,659
+area                                           180,543 um²
 macros (``fakeram7_64x256``)                   42
-setup slack, estimate of the layout            +53 ps
-worst setup slack, ideal clocks                +99 ps
+setup slack, estimate of the layout            +13 ps
+worst setup slack, ideal clocks                +49.6 ps
 total negative setup slack, ideal clocks       0
 worst hold slack, fast corner, ideal clocks    -40.5 ps
-total negative hold slack, fast corner         -1,351,960 ps
+total negative hold slack, fast corner         -1,353,971 ps
 =============================================  ===================
 
 Hold is timed under ideal clocks and without wires, before any hold repair,
@@ -65,29 +65,34 @@ before hold repair.
 ==================  ==============  =========  =============  ================
 instance            setup WC (ps)   endpoints  hold BC (ps)   hold failing
 ==================  ==============  =========  =============  ================
-``u_menu``          99              1,754      -17.2          992
-``u_energy_sums``   315             2,384      -28.3          1,331
-``u_aligner``       395             6,177      -19.2          3,798
-``u_jet_sort``      447             4,344      -28.3          2,268
-``u_pair_mass``     487             31,663     -28.3          12,411
-``u_jet_finder``    501             34,849     -38.8          28,385
-``g_lane`` (x36)    560             25,884     -30.7          23,378
-``u_ctrl``          678             21,966     -28.5          11,319
-``u_throttle``      703             3,237      -19.2          1,566
-``u_tower_cond``    744             10,417     -40.5          8,446
-``u_jet_out``       802             9,064      -18.0          8,792
-``u_jet_calib``     993             4,172      -28.3          2,317
-``u_spy``           1,156           1,385      -38.2          1,297
+``u_menu``          50              1,754      -17.2          989
+``u_energy_sums``   327             2,384      -28.3          1,365
+``u_jet_finder``    485             34,849     -38.8          28,384
+``u_jet_sort``      485             4,344      -28.3          2,220
+``g_lane`` (x36)    501             25,884     -27.7          23,337
+``u_pair_mass``     507             31,663     -28.3          12,431
+``u_aligner``       636             6,213      -19.2          3,669
+``u_ctrl``          690             21,966     -28.5          11,162
+``u_throttle``      703             3,237      -19.2          1,581
+``u_tower_cond``    727             10,417     -40.5          8,567
+``u_jet_out``       826             9,064      -18.0          8,791
+``u_jet_calib``     993             4,172      -28.3          2,166
+``u_spy``           1,115           1,385      -38.2          1,298
 ==================  ==============  =========  =============  ================
 
 The output ports meet hold without repair (at least +9.4 ps), and the reset
 synchronizer misses by 19.2 ps like the other short register paths.
 
-The menu stays under a tenth of the period in this run (+99 ps on its jet
+The menu stays under a tenth of the period in this run (+49.6 ps on its jet
 count from the list tag), although it has +638 ps at the slow corner once
 laid out (``make pnr``, *Layout results*). Synthesis trades
 spare time for area, so a path with room to spare can come out close to the
-clock. We take the routed figure as the one that counts.
+clock. We take the routed figure as the one that counts. The estimate of the
+layout has its worst path in the tower conditioner (the eta scale product),
+at +13 ps. The previous RTL, before the lock search register and the shared
+carry-save tree, gave +99 ps under ideal clocks and +53 ps by the estimate
+with the same constraints, so these figures move by some tens of
+picoseconds from one run of synthesis to the next.
 
 History
 -------

@@ -67,8 +67,9 @@ every candidate that arrives saturated, gives ET 65,535 with the saturation
 flag.
 
 The sum has 19 terms: the 18 partial products of the 17-bit ET and the
-18-bit multiplier, and the sign-extended offset. Six levels of 3:2
-compressors reduce them to a sum and a carry row of 37 bits. The carry chain
+18-bit multiplier, and the sign-extended offset. The common carry-save tree
+``vy_csa_tree`` reduces them in six levels of 3:2 compressors to a sum and a
+carry row of 37 bits. The carry chain
 is split at bit 18. The low 18 bits of the rows are added in the clock of
 the tree, and the upper 19 bits with the carry out of the low part one clock
 later. The true value lies between -2^25 and 2^35, so the rows added modulo
@@ -260,7 +261,10 @@ The products use ``2^16 - C[phi]`` and ``2^16 - S[phi]``, which lie in 62 to
 ``-sum(ET * C)`` by ``2^16 * HT``, so bits 36:16 of it, less ``HT``, give
 ``MHT_X = floor(-sum(ET * C) / 65536)`` exactly, and likewise ``MHT_Y``. The
 products and the adder tree stay in carry-save form until clock ``c+4``, so
-no clock up to MHT x and y holds a carry chain over 21 bits. MHT2 is added in
+no clock up to MHT x and y holds a carry chain over 21 bits. Each product is
+one ``vy_csa_tree`` of 16 rows (six levels), the 24 rows of each axis a second
+one (seven levels), and the ``-HT`` row joins the upper bits in a third of one
+level. MHT2 is added in
 two halves for the same reason. The first version read a
 72-entry table beside the jet selection, took signed 9x18 products and a tree
 of carry-propagate adders, and ended with a 38-bit three-input add in one

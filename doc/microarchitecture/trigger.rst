@@ -61,7 +61,10 @@ now reduced without carry propagation, and the add shares clock 3 with the
 factor. The tables moved into clock 2 beside the product rows, and the
 normalizing shifts are split over clocks 4 and 5. The shift steps are the same
 as in one log shifter, only registered after the step by 8, so the mantissas
-and zero counts are exactly those of the specification.
+and zero counts are exactly those of the specification. One function takes
+both shifts. The 32-bit product enters it left-aligned in the 33-bit field of
+the factor, and each call names its steps, so the product never takes the
+shift by 32 (a zero product gives code 0 in any case).
 
 The code exponent is formed early. With ``zp`` and ``zf`` the leading-zero
 counts of the 32-bit product and the 33-bit factor, ``E + 16`` is
@@ -81,8 +84,9 @@ rounding or exponent boundary, where float64 and exact evaluation could
 disagree. The closest entry is 8e-4 away.
 
 The 24x18 multiply has its two stages as carry-save reduction and final
-add. The reduction is written as explicit 3:2 compressors (six levels from 18
-rows to 2). A first version with two 24x9 multipliers in one stage and their
+add. The reduction is the common carry-save tree ``vy_csa_tree``, six levels
+of 3:2 compressors from 18 rows to 2, which also reduces the 16 rows of the
+ET product in clock 2. A first version with two 24x9 multipliers in one stage and their
 sum in the next missed the clock by 341 ps in full-chip synthesis, because
 each multiplier carried its own ripple adder. The true product is below
 2^42, so adding the two rows modulo 2^42 is exact.
