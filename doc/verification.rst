@@ -66,6 +66,10 @@ the test passes only if the design lands inside it:
   after the end of the last release (phase 128 of the last started event).
 * A ``RESYNC`` or ``RUN`` clear that reaches the aligner within a clock of a
   phase 0 may or may not let that event start.
+* An enable write that completes at ``q`` = 322 or 323 of a search may count
+  or not, so the model allows the lock of either reading. Every search, a
+  restart included, takes ORBIT at ``q`` = 0, the enables at ``q`` = 323 and
+  SLOT at each header.
 * An event whose release starts within 2 or 3 clocks of the settings copy
   of a commit may carry either settings set, and its record must then match
   one of them whole. The copy clock follows the bank rule of the interface
@@ -195,9 +199,63 @@ hardening ``test_random_broken_lanes``             ci 1            broken stretc
                                                                    so from the spy buffer and all counters
 =================================================  ==============  ================================================================
 
-The long suite runs ``dv/tests/top/long``, which holds all four modules with
-the plusarg ``+vy_long``, ``dv/tests/top/control/long`` and
-``dv/tests/top/hardening/long``.
+The long suite runs ``dv/tests/top/long``, which holds the link,
+run_control, e2e and spy modules with the plusarg ``+vy_long``,
+``dv/tests/top/control/long`` and ``dv/tests/top/hardening/long``.
+
+The tests below, of register and table writes that meet events, searches and
+captures in flight, run in the ci suite only, on seed 1.
+
+==========================================================  ====================================================================
+test                                                        checks
+==========================================================  ====================================================================
+run_changes ``test_orbit_write_waits_for_next_search``      ORBIT written while locked (720 over 1,000), during the next
+                                                            search (2,000) and while locked again (1,500): each run wraps at
+                                                            the ORBIT its search took, RESYNC and RUN cleared and set bring
+                                                            the new value, every lane good, all counters
+run_changes ``test_lane_enable_during_search``              three enable writes before ``q`` = 321, the upper word included:
+                                                            the search locks on the lanes enabled at ``q`` = 323, and events
+                                                            take the enables at phase 72
+run_changes ``test_slot_during_search``                     SLOT written between the search windows as the senders move to
+                                                            it, four lanes a frame early: no restart, every lane good with
+                                                            the new SLOT, all counters
+run_changes ``test_enable_off_before_close_moves_lock``     six lanes of a 20-lane group off at ``q`` 250 and on at 345,
+                                                            against 16 lanes one crossing ahead: the smaller group locks with
+                                                            16 of 30
+run_changes ``test_enable_on_by_close_counts``              lanes disabled at every header and enabled at ``q`` 290 count, a
+                                                            disable at 345 does not: the larger group locks with 20 of 36
+run_changes ``test_no_lane_enabled_at_close``               every lane off at ``q`` 300 and on at 345: lock at ``q`` = 405
+                                                            with crossing ID 0, every lane a header verdict afterwards
+run_changes ``test_enable_off_fails_search_orbit_retaken``  16 against 16 of 32 lanes gives no majority, the restart takes
+                                                            ORBIT 1,000 and all enables, crossing IDs wrap at 1,000, and
+                                                            ORBIT written during the restart is held
+run_changes ``test_slot_between_windows_decides_lock``      SLOT changed between the window A and B headers: window A of
+                                                            lanes 0 to 9 and window B of lanes 10 to 19 are valid, 20 of 36,
+                                                            so the first search locks
+clears ``test_counter_clear_at_counting_phases``            COUNTER_CLEAR at phases 13, 14, 17, 19, 48, 72, 80 and 81 of the
+                                                            fifth event of a run, on the first phase, inside and one clock
+                                                            past the counting range of every group, with every lane verdict,
+                                                            parity, saturation, masks set and released, all four veto causes
+                                                            and a dropped record in flight: every counter as the model from
+                                                            the clear on
+clears ``test_spy_reads_across_capture``                    SPY_DATA reads started at phases 55 to 140 of the captured event,
+                                                            ARM and ARM with MODE in turn: reads done before the release
+                                                            return the previous capture, reads after CAPTURED the new one,
+                                                            reads in between old or new and never old again, each answered
+                                                            within one event, SPY_ADDR advancing once per read
+tables ``test_lut_writes_race_events``                      one LUT entry written 19 times (multiplier, offset, both, and the
+                                                            multiplier twice back to back) at phases 20 to 174: each row sees
+                                                            the old or new word in stream order, events released after a
+                                                            write see it, every write shows in some event, records as the
+                                                            model for the content seen
+tables ``test_mask_writes_race_events``                     four mask words (all three word positions) toggled alone and in
+                                                            groups at phases 40 to 160, towers above threshold under toggled
+                                                            and held bits: the same rule per row, words read back
+tables ``test_back_to_back_writes_and_reads``               a LUT and a mask word written twice back to back and read back at
+                                                            once, LUT and mask words read while their rows pass (last value
+                                                            written), hot-tower words read while events update them (before
+                                                            or after the update of an event in flight)
+==========================================================  ====================================================================
 
 Cover points
 ------------
@@ -318,12 +376,12 @@ point                              hit when                                     
 
 The directed tests in ``dv/tests/top/corners`` reach the points that the
 other tests leave. Each runs the usual top-level check of every decision and
-record against the model.
+record against the model. The corner tests run in the ci suite only.
 
 ==============================================================  ========  ================================================================
 test                                                            ci seeds  checks
 ==============================================================  ========  ================================================================
-unit/throttle, corners ``test_buckets_empty_full_and_clamped``  ci 1      every item true, cost 1,000, credit 250 and depth 1,000 in all
+corners ``test_buckets_empty_full_and_clamped``                 ci 1      every item true, cost 1,000, credit 250 and depth 1,000 in all
                                                                           33 buckets: DAQ busy for the first events fills every bucket to
                                                                           its depth and clamps it, then every fourth event is accepted and
                                                                           empties them all
@@ -376,12 +434,21 @@ Not covered
   other searches see the lanes at their plain skews.
 * Counter saturation in simulation. Every counter is proved to saturate or
   wrap at its limit at reduced widths (``make formal``). ``COUNTER_CLEAR`` with
-  events in flight is tested at clear clocks outside the counting ranges only,
-  where the outcome is exact.
-* Spy buffer reads served during the release of the captured event. The reads
-  started in that release were all served after it, and the content before
-  the first capture is not defined.
-* Table accesses while an event updates the same entry (the order is free).
+  events in flight is tested on the first phase, one phase inside and one
+  clock past the counting range of each group, on one seed, not at every
+  phase of the ranges.
+* Spy buffer reads served in a clock in which a row of the captured event is
+  stored. Reads started in that release wait until after row 55, and the
+  clock at which a row is stored is not specified, so such a read is checked
+  as the old or the new word only.
+* A table write landing between two rows of one event. Every table access
+  waits until the rows of the event passing its unit have gone by, so the
+  tables tests check the row order rule but never reach it, and every
+  hot-tower read was served after the update of the events in flight.
+* Lane-enable writes within a few clocks of ``q`` = 321 to 324, SLOT writes
+  within a few clocks of a header and ORBIT writes at a search start. The
+  model's own checks cover the exact clocks, the top-level tests keep their
+  writes 8 or more clocks away.
 * Line and branch coverage. These runs do not measure it, because the
   simulator does not count it. ``make coverage`` runs the same tests under
   Verilator for that (see *Line and branch coverage*).

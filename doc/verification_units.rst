@@ -274,6 +274,15 @@ carries no access type, and the package holds neither the access nor the
 reset value of a live control register, so the check reads those from the
 decode, read-back and reset of the register block.
 
+``dv/model/tests/test_lock_model.py`` checks the lock search of the model
+against cases worked by hand from the specification: an enable turned off at
+``q`` 321, 322 or 325, a lane disabled at its headers and enabled by
+``q`` = 323, no lane enabled at ``q`` = 323, SLOT changed between two headers
+and ORBIT taken again at a restart. ``dv/model/tests/test_spy_clear_model.py``
+checks the spy buffer word image, the figures each event adds to the counters
+and the counter values allowed after a ``COUNTER_CLEAR``, against values
+worked by hand from the specification.
+
 Running
 ~~~~~~~
 
