@@ -8,6 +8,12 @@ test.cfg may hold `verilator = no` with a reason in `verilator_reason`; such
 directories are listed and not run. The run fails when a build or a test
 fails, or when no coverage data appears.
 
+All models are built side by side and every run starts as soon as its model
+is there, in one pool of --jobs slots. A C++ compile takes as many slots as
+it gives make jobs, and the largest models are compiled first and widest.
+A failed build fails every run of its model. Results are printed in suite
+order once everything has ended.
+
 Coverage is counted in Verilator's coverage points: a line point stands for
 a block of statements, a branch point for one arm of an if or case. Points
 are counted once per source position, so a point is covered when any test
@@ -21,11 +27,11 @@ no point or giving no reason, or a run with no user point at all fails too.
 """
 import argparse
 import collections
-import concurrent.futures
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -45,14 +51,87 @@ def run_job(name, seed, cfg, build, model):
     if "timeout" in cfg:
         env["SIM_TIMEOUT"] = cfg["timeout"]
     env["PYTHONPATH"] = str(cfg_dir(name)) + (":" + env["PYTHONPATH"] if env.get("PYTHONPATH") else "")
-    if model:
-        env["VERILATOR_MODEL"] = str(model)
+    env["VERILATOR_MODEL"] = str(model)
     args = cfg.get("args", "").split()
     start = time.time()
     proc = subprocess.run(
         [str(RUNNER), str(build), cfg["toplevel"], cfg["module"], cfg["filelist"], *args],
         cwd=ROOT, env=env, capture_output=True, text=True)
-    return name, seed, proc.returncode, proc.stdout + proc.stderr, time.time() - start
+    return proc.returncode, proc.stdout + proc.stderr, time.time() - start
+
+
+def build_step(step, cfg, folder, make_jobs=1):
+    """Verilate or compile the model of a toplevel and filelist in folder/obj."""
+    env = dict(os.environ, VERILATOR_BUILD_ONLY=step, VERILATOR_JOBS=str(make_jobs))
+    env.pop("VERILATOR_MODEL", None)
+    start = time.time()
+    proc = subprocess.run(
+        [str(RUNNER), str(folder), cfg["toplevel"], cfg["module"], cfg["filelist"]],
+        cwd=ROOT, env=env, capture_output=True, text=True)
+    return proc.returncode == 0, proc.stdout + proc.stderr, time.time() - start
+
+
+def cxx_bytes(folder):
+    """Size of the C++ that Verilator wrote for a model."""
+    return sum(path.stat().st_size for path in (folder / "obj").glob("*.cpp"))
+
+
+class Task:
+    """One build step or run, with the slots it holds and what it waits for.
+
+    A task with a plan sets its rank and slots when it becomes ready.
+    """
+
+    def __init__(self, rank, slots, work, failed, after=(), plan=None):
+        self.rank = rank
+        self.slots = slots
+        self.work = work
+        self.failed = failed
+        self.after = list(after)
+        self.plan = plan
+        self.result = None
+
+
+def schedule(tasks, slots):
+    """Run every task once the tasks it waits for have ended, lowest rank
+    first, never holding more than the given slots at a time."""
+    lock = threading.Condition()
+    pending = list(tasks)
+    finished = set()
+    free = slots
+    running = 0
+
+    def worker(task):
+        nonlocal free, running
+        try:
+            task.result = task.work()
+        except Exception as exc:  # noqa: BLE001
+            task.result = (task.failed, f"FAIL: {exc!r}", 0.0)
+        finally:
+            with lock:
+                free += task.slots
+                running -= 1
+                finished.add(id(task))
+                lock.notify()
+
+    with lock:
+        while pending or running:
+            ready = [t for t in pending if all(id(a) in finished for a in t.after)]
+            for task in ready:
+                if task.plan:
+                    task.plan(task)
+                    task.plan = None
+            ready.sort(key=lambda task: task.rank)
+            # Strictly in rank order, so that a wide compile is not starved by
+            # narrow tasks. A task wider than the pool runs alone.
+            start = ready[0] if ready else None
+            if start is None or (start.slots > free and running > 0):
+                lock.wait()
+                continue
+            pending.remove(start)
+            free -= start.slots
+            running += 1
+            threading.Thread(target=worker, args=(start,), daemon=True).start()
 
 
 def read_points(path):
@@ -313,29 +392,78 @@ def main():
     build_root = Path(args.build).resolve()
     failures = 0
     dat_files = []
-    os.environ.setdefault("VERILATOR_JOBS", str(max(1, args.jobs)))
-    for (toplevel, _), members in groups.items():
-        first, rest = members[0], members[1:]
-        results = []
 
-        # The first run builds the model, the others reuse it.
-        name, seed, cfg = first
-        build = build_root / name.replace("/", "_") / f"seed{seed}"
-        results.append(run_job(name, seed, cfg, build, None))
-        model_dir = build / "obj"
-        if results[0][2] == 0 or (model_dir / "Vtop").exists():
-            with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-                futures = [
-                    pool.submit(run_job, n, s, c,
-                                build_root / n.replace("/", "_") / f"seed{s}", model_dir)
-                    for n, s, c in rest
-                ]
-                results += [f.result() for f in futures]
-        else:
-            for n, s, _ in rest:
-                results.append((n, s, 1, f"FAIL: model of {toplevel} did not build", 0.0))
+    # BUILDS AND RUNS
+    # Every model is verilated first, one slot each, and no C++ compile
+    # starts before the last one is done. The compiles then go largest first,
+    # each holding one slot per make job: about one job per 8 MB of C++, at
+    # most half the pool, unless VERILATOR_JOBS sets every width. Otherwise
+    # the small models fill the pool while the top is still being verilated,
+    # and the large ones start last and end the run. Runs go last, in group
+    # order, the largest group first.
+    order = sorted(groups, key=lambda key: -len(groups[key]))
+    fixed = os.environ.get("VERILATOR_JOBS")
+    widest = max(1, args.jobs // 2)
+    steps = []
+    builds = {}
+    runs = []
 
-        for name, seed, rc, out, secs in results:
+    def plan_compile(task):
+        if not task.verilate.result[0]:
+            task.rank, task.slots = (1, 0), 1
+            return
+        size = cxx_bytes(task.folder)
+        width = max(1, int(fixed)) if fixed else max(1, min(widest, size // 8_000_000))
+        task.rank, task.slots, task.width = (1, -size), min(width, args.jobs), width
+
+    def compile_work(task, cfg):
+        verilated, out, secs = task.verilate.result
+        if not verilated:
+            return False, out, secs
+        built, more, more_secs = build_step("compile", cfg, task.folder, task.width)
+        built = built and (task.folder / "obj" / "Vtop").is_file()
+        return built, out + more, secs + more_secs
+
+    for position, key in enumerate(order):
+        toplevel, filelist = key
+        members = groups[key]
+        folder = build_root / "model" / (toplevel + "." + filelist.replace("/", "_"))
+        cfg = members[0][2]
+        verilate = Task((0, position), 1,
+                        lambda cfg=cfg, folder=folder: build_step("verilate", cfg, folder), False)
+        build = Task(None, 1, None, False, after=[verilate], plan=plan_compile)
+        build.work = lambda build=build, cfg=cfg: compile_work(build, cfg)
+        build.verilate = verilate
+        build.folder = folder
+        builds[key] = build
+        for index, (name, seed, cfg) in enumerate(members):
+            run_dir = build_root / name.replace("/", "_") / f"seed{seed}"
+
+            def work(name=name, seed=seed, cfg=cfg, run_dir=run_dir, build=build, toplevel=toplevel):
+                if not build.result[0]:
+                    return 1, f"FAIL: model of {toplevel} did not build, see {build.folder}", 0.0
+                return run_job(name, seed, cfg, run_dir, build.folder / "obj")
+
+            task = Task((2, position, index), 1, work, 1, after=[build])
+            task.key = (name, seed)
+            task.group = key
+            runs.append(task)
+        steps.append(verilate)
+    for build in builds.values():
+        build.after = list(steps)
+    schedule(steps + list(builds.values()) + runs, max(1, args.jobs))
+
+    # RESULTS IN SUITE ORDER
+    for key, members in groups.items():
+        build = builds[key]
+        built, out, secs = build.result
+        print(f"== model {key[0]} ({key[1]}): {'built' if built else 'FAILED'} ({secs:.0f} s)")
+        if not built:
+            for line in out.splitlines():
+                print(f"   {line}")
+        for task in (t for t in runs if t.group == key):
+            name, seed = task.key
+            rc, out, secs = task.result
             status = "ok" if rc == 0 else "FAILED"
             print(f"== {name} seed {seed}: {status} ({secs:.0f} s)")
             for line in out.splitlines():

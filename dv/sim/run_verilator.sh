@@ -6,6 +6,8 @@
 # env: SEED (default 1), TESTCASE (optional filter), SIM_TIMEOUT seconds,
 #      VERILATOR_JOBS (C++ build jobs, default 2), VERILATOR_MODEL (the obj
 #      folder of an earlier build of the same toplevel and filelist, reused),
+#      VERILATOR_BUILD_ONLY (1: build BUILD_DIR/obj and stop; verilate or
+#      compile: only that step of the build, then stop),
 #      VERILATOR_RAND_RESET (start values: 0 zero, the default, 2 random)
 set -euo pipefail
 
@@ -36,29 +38,44 @@ rm -f "$COCOTB_RESULTS_FILE" "$build/coverage.dat"
 
 # Build, unless a model is given.
 rc=0
+step=${VERILATOR_BUILD_ONLY:-}
 model=${VERILATOR_MODEL:-$build/obj}
+log=$build/build.log
+if [ "$step" = compile ]; then
+  log=$build/compile.log
+fi
 if [ -z "${VERILATOR_MODEL:-}" ]; then
   (
     cd "$build"
-    rm -rf obj
-    verilator -cc --exe -Mdir obj --top-module "$top" --prefix Vtop -o Vtop \
-      --vpi --public-flat-rw --timescale 1ns/1ps \
-      --assert --coverage-line --coverage-user \
-      --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style \
-      -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
-      -I"$root/rtl/common" -F "$root/$flist" "$main_cpp"
-    make -s -C obj -j "${VERILATOR_JOBS:-2}" -f Vtop.mk
-  ) >"$build/build.log" 2>&1 || rc=$?
+    if [ "$step" != compile ]; then
+      rm -rf obj
+      verilator -cc --exe -Mdir obj --top-module "$top" --prefix Vtop -o Vtop \
+        --vpi --public-flat-rw --timescale 1ns/1ps \
+        --assert --coverage-line --coverage-user \
+        --x-assign unique --x-initial unique \
+        -Wno-fatal -Wno-lint -Wno-style \
+        -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
+        -I"$root/rtl/common" -F "$root/$flist" "$main_cpp"
+    fi &&
+      if [ "$step" != verilate ]; then
+        make -s -C obj -j "${VERILATOR_JOBS:-2}" -f Vtop.mk
+      fi
+  ) >"$log" 2>&1 || rc=$?
   if [ "$rc" -ne 0 ]; then
-    tail -n 20 "$build/build.log"
-    echo "FAIL: Verilator build of $top exited $rc, see $build/build.log"
+    tail -n 20 "$log"
+    echo "FAIL: Verilator build of $top exited $rc, see $log"
     exit 1
   fi
+fi
+if [ "$step" = verilate ]; then
+  exit 0
 fi
 if [ ! -x "$model/Vtop" ]; then
   echo "FAIL: no Verilator model at $model/Vtop"
   exit 1
+fi
+if [ -n "$step" ]; then
+  exit 0
 fi
 
 # Run. Registers start at zero by default. From random start values the
