@@ -46,21 +46,38 @@ coverage:
 
 # FORMAL
 # Every proof and cover task of every configuration; a failed or undecided
-# task fails the target.
+# task fails the target. The configurations run side by side under one job
+# limit, and each prints its log when it ends and leaves its verdict in
+# $(BUILD)/formal/NAME.result for the summary.
 FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
+FORMAL_NAMES := $(basename $(notdir $(FORMAL_SBY)))
 
 formal:
 	@test -n "$(FORMAL_SBY)" || { echo "no formal configuration"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	set -e; for config in $(FORMAL_SBY); do \
-	  name=$$(basename $$config .sby); \
-	  (cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby); \
-	done
+	@rm -f $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix formal-config-,$(FORMAL_NAMES)) || true
+	@failed=; for name in $(FORMAL_NAMES); do \
+	  result=$$(cat $(BUILD)/formal/$$name.result 2>/dev/null || echo "FAIL (no result)"); \
+	  echo "formal $$name: $$result"; \
+	  test "$$result" = PASS || failed="$$failed $$name"; \
+	done; \
+	test -z "$$failed" || { echo "FAIL: formal configurations failed:$$failed"; exit 1; }
+
+formal-config-%:
+	@config=$(filter %/$*.sby,$(FORMAL_SBY)); \
+	if (cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby); then \
+	  echo PASS > $(BUILD)/formal/$*.result; \
+	else \
+	  echo "FAIL (exit $$?)" > $(BUILD)/formal/$*.result; exit 1; \
+	fi
 
 # MUTANTS
 # Every row of the table, each on a copy of the tree against its own test.
+# The times of make test in the same BUILD, when there, put the longest
+# tests first.
 mutants:
-	python3 scripts/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants
+	python3 scripts/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --times $(BUILD)/sim
 
 # SIGN-OFF (outside CI)
 # equiv proves each routed unit netlist equal to the RTL (EQUIV_NETLISTS,

@@ -27,4 +27,5 @@ prep -top vy_aligner_formal
 ../../rtl/link/vy_aligner.sv
 vy_link_lock.sv
 vy_link_store.sv
+../common/vy_aligner_instance.svh
 vy_aligner_formal.sv

@@ -20,7 +20,8 @@ module vy_aligner_formal
   localparam int unsigned RELEASE_LAST = PHASE_RELEASE + ROW_LAST;  // 128
   localparam int unsigned DRAIN_LAST = RELEASE_LAST + 1;  // 129
 
-  align_to_rx_t [N_LANES-1:0] rx_o;
+  rx_to_align_t [N_LANES-1:0] rx;
+  align_to_rx_t [N_LANES-1:0] align;
   logic locked;
   logic searching;
   row_ctl_t row_ctl;
@@ -28,38 +29,9 @@ module vy_aligner_formal
   quality_t quality;
   link_stats_t link_stats;
 
-  vy_aligner u_aligner (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .rx_i         (rx_i),
-      .rx_o         (rx_o),
-      .run_i        (run_i),
-      .resync_i     (resync_i),
-      .lane_enable_i(lane_enable_i),
-      .slot_i       (slot_i),
-      .orbit_i      (orbit_i),
-      .init_done_i  (init_done_i),
-      .active_bank_i(active_bank_i),
-      .locked_o     (locked),
-      .searching_o  (searching),
-      .row_ctl_o    (row_ctl),
-      .row_towers_o (row_towers),
-      .quality_o    (quality),
-      .link_stats_o (link_stats)
-  );
+  assign rx = rx_i;
 
-  // RESET AT THE START
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end
-  end
+  `include "vy_aligner_instance.svh"
 
   // EVENT AGES
   // Clocks since the last event start and since the one before, saturating.

@@ -29,4 +29,5 @@ prep -top vy_link_fifo_formal
 ../../rtl/link/vy_aligner.sv
 ../aligner/vy_link_lock.sv
 ../aligner/vy_link_store.sv
+../common/vy_aligner_instance.svh
 vy_link_fifo_formal.sv
