@@ -6,13 +6,20 @@ A mutant is killed when its test fails (a failed check, an assertion or the
 testbench's cycle watchdog). A build error or a wall-clock time-out is not a
 kill. A survivor listed in equivalence.csv is proved equivalent with eqy on
 the synthesis view of its unit, and at most two others may be waived.
+
+Baselines and mutants share one pool of --jobs workers. Each mutant starts
+once the baseline of its own test has passed, and the longest go first:
+baselines by the times of an earlier suite run given by --times, mutants by
+their baseline's time, with those listed for a proof ahead. A failed
+baseline stops every mutant not yet started.
 """
 import argparse
-import concurrent.futures
 import csv
 import shutil
 import subprocess
 import sys
+import threading
+import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
@@ -88,6 +95,75 @@ def classify(work, test, timeout):
     return "killed"
 
 
+def earlier_times(folder):
+    """Seconds of each test directory in an earlier suite run, from its
+    results files."""
+    times = {}
+    if not folder or not Path(folder).is_dir():
+        return times
+    for results in Path(folder).glob("*/seed*/results.xml"):
+        try:
+            root = ET.parse(results).getroot()
+        except ET.ParseError:
+            continue
+        seconds = sum(float(suite.get("time", 0)) for suite in root.iter("testsuite"))
+        name = results.parent.parent.name
+        times[name] = times.get(name, 0.0) + seconds
+    return times
+
+
+def run_pool(jobs, baselines, after_baseline):
+    """Run the baseline tasks and whatever each passing one releases, the
+    longest first, on at most jobs workers at a time.
+
+    baselines holds (estimate, key, work). after_baseline(key, outcome, secs)
+    returns the (estimate, key, work) tasks released by a finished baseline,
+    or None to stop everything not yet started. Every outcome is returned by
+    key.
+    """
+    lock = threading.Condition()
+    queue = [(estimate, 0, key, work) for estimate, key, work in baselines]
+    results = {}
+    running = 0
+    stopped = False
+
+    def worker(stage, key, work):
+        nonlocal running, stopped
+        start = time.time()
+        try:
+            outcome = work()
+        except Exception as exc:  # noqa: BLE001
+            outcome = f"error: {exc!r}"
+        secs = time.time() - start
+        with lock:
+            results[key] = outcome
+            try:
+                if stage == 0:
+                    released = after_baseline(key, outcome, secs)
+                    if released is None:
+                        stopped = True
+                    else:
+                        queue.extend((estimate, 1, k, w) for estimate, k, w in released)
+            except Exception as exc:  # noqa: BLE001
+                results[key] = f"error: {exc!r}"
+                stopped = True
+            finally:
+                running -= 1
+                lock.notify()
+
+    with lock:
+        while running or (queue and not stopped):
+            if stopped or not queue or running >= jobs:
+                lock.wait()
+                continue
+            # Baselines before mutants, then the longest first, then table order.
+            queue.sort(key=lambda item: (item[1], -item[0]))
+            _, stage, key, work = queue.pop(0)
+            running += 1
+            threading.Thread(target=worker, args=(stage, key, work), daemon=True).start()
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.csv"))
@@ -96,6 +172,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--times", help="build folder of an earlier suite run, to start the longest tests first")
     parser.add_argument("--report")
     parser.add_argument("--waivers", default=str(ROOT / "dv" / "mutants" / "waivers.csv"))
     parser.add_argument("--equivalence", default=str(ROOT / "dv" / "mutants" / "equivalence.csv"))
@@ -127,11 +204,38 @@ def main():
         work.mkdir(parents=True)
         for name in COPY_DIRS:
             shutil.copytree(ROOT / name, work / name, ignore=shutil.ignore_patterns("__pycache__"))
-        return test, classify(work, test, args.timeout)
+        return classify(work, test, args.timeout)
+
+    def one(row):
+        work = build_root / f"m{int(row['id']):03d}"
+        outcome = prepare(row, work) or classify(work, row["test"], args.timeout)
+        if outcome == "survived" and row["id"] in proofs:
+            outcome = prove(row, work, proofs[row["id"]], args.jobs)
+        return outcome
 
     tests = sorted({row["test"] for row in rows})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = dict(pool.map(baseline, tests))
+    known = earlier_times(args.times)
+    mutants_of = {test: [row for row in rows if row["test"] == test] for test in tests}
+
+    # A mutant listed for a proof goes first, because the proof takes longer
+    # than any test.
+    def released(key, outcome, secs):
+        if outcome != "survived":
+            return None
+        return [(secs + (args.timeout if row["id"] in proofs else 0), ("mutant", row["id"]),
+                 lambda row=row: one(row)) for row in mutants_of[key[1]]]
+
+    # Without earlier times the tests with more mutants go first.
+    def baseline_estimate(test):
+        proof = any(row["id"] in proofs for row in mutants_of[test])
+        return (known.get(test.replace("/", "_"), 0.0) + len(mutants_of[test]) / 1000.0
+                + (args.timeout if proof else 0))
+
+    starts = [(baseline_estimate(test), ("baseline", test), lambda test=test: baseline(test))
+              for test in tests]
+    outcomes = run_pool(max(1, args.jobs), starts, released)
+
+    bases = {test: outcomes.get(("baseline", test), "not run") for test in tests}
     broken = [test for test, outcome in bases.items() if outcome != "survived"]
     for test in tests:
         print(f"baseline {test:<18} {'passes' if test not in broken else 'FAILS: ' + bases[test]}")
@@ -139,18 +243,15 @@ def main():
         print("FAIL: mutants need tests that pass on the design: " + ", ".join(broken))
         return 1
 
-    def one(row):
-        work = build_root / f"m{int(row['id']):03d}"
-        outcome = prepare(row, work) or classify(work, row["test"], args.timeout)
-        if outcome == "survived" and row["id"] in proofs:
-            outcome = prove(row, work, proofs[row["id"]], args.jobs)
-        return row, outcome
-
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(one, rows):
-            results.append((row, outcome))
-            print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome}", flush=True)
+    for row in rows:
+        outcome = outcomes.get(("mutant", row["id"]), "not run")
+        results.append((row, outcome))
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome}", flush=True)
+    crashed = [row["id"] for row, outcome in results if outcome == "not run" or outcome.startswith("error")]
+    if crashed:
+        print("FAIL: mutants not run to an outcome: " + ", ".join(crashed))
+        return 1
     report.parent.mkdir(parents=True, exist_ok=True)
     with open(report, "w", newline="") as handle:
         writer = csv.writer(handle)
