@@ -17,6 +17,16 @@ model. A ``test.cfg`` may hold ``verilator = no`` with a reason in
 ``verilator_reason``, and such a directory is listed in the output and not
 run. No directory does so at present.
 
+All models are built side by side in one pool of ``JOBS`` slots. Every model
+is verilated first, one slot each. The C++ compiles follow, largest first,
+and each holds one slot per make job, about one job per 8 MB of generated
+C++ and at most half the pool. Each run starts as soon as its model exists.
+A failed build fails every run of its model. The results are printed in
+suite order once every run has ended, with one line per model build. The
+models are built at Verilator's default C++ optimisation. Built at ``-O1``
+or ``-O2``, the pair-mass model took as long or longer to build and run, and
+at ``-O0`` its run was more than three times slower.
+
 How points are counted
 ----------------------
 
