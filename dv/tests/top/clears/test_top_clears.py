@@ -6,7 +6,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import vytb  # noqa: F401
 from vymodel import regs, spy
 from vytb.clock import cycle
-from vytb.scenario import Scenario, menu_settings, physics_towers, spread_skews
+from vytb.scenario import Scenario, hot_pair_towers, hot_settings, menu_settings, physics_towers, spread_skews
 from vytb.top import EVENT_CLKS, PHASE_DECISION, LaneFrame, assert_clean, check_run, counter_addresses
 
 RELEASE_ROW0 = 73
@@ -90,19 +90,11 @@ async def wait_new_decision(tb, count, budget=2000):
 CLEAR_PHASES = [13, 14, 17, 19, 48, 72, 80, 81]
 RANGE_EVENT = {"lane": 4, "tower": 3, "decision": 2, "drop": 2}
 RUN_EVENTS = 6                  # E0 to E5 decided, RUN cleared at phase 30 of E5
-HOT_A = (10, 20)
-HOT_B = (40, 50)
 
 
 def clear_settings():
     """Hot towers set and release one mask bit each event, and the throttle vetoes for every cause."""
-    s = menu_settings()
-    s.hot_enable = 1
-    s.hot_threshold = 900
-    s.hot_rise = 128
-    s.hot_fall = 128
-    s.hot_mask_level = 128
-    s.hot_release_level = 0
+    s = hot_settings()
     s.cost_base = 1000
     s.cost_per_tower = 0
     for item in range(32):
@@ -114,14 +106,6 @@ def clear_settings():
     s.rule[0].max_accepts = 1
     s.rule[0].window = 2
     return s
-
-
-def clear_towers(sc, k):
-    raw = physics_towers(sc.rng, sat_rate=0.002, parity_rate=0.002)
-    row, phi = HOT_A if k % 2 else HOT_B
-    word = 1000 | (1 << 10)
-    raw[row, phi] = word | ((bin(word).count("1") & 1) << 15)
-    return raw
 
 
 CLEAR_LANE_ERRORS = {3: "crc", 9: "missing", 20: "short", 27: "slot"}
@@ -175,7 +159,7 @@ async def test_counter_clear_at_counting_phases(dut):
         # frames for the search and six events from the next sender event on
         k_first = (cycle() - sc.base) // EVENT_CLKS + 1
         sc.n_sent = k_first
-        sc.send(16, lane_frame, towers_of=lambda k: clear_towers(sc, k))
+        sc.send(16, lane_frame, towers_of=lambda k: hot_pair_towers(sc.rng, k))
         hold[0] = True
         seen = len(tb.decisions.seen)
         run_starts.append(await sc.run_at(k_first, 20))

@@ -1,12 +1,11 @@
 import cocotb
-from cocotb.triggers import RisingEdge
 
 import vytb  # noqa: F401
 from vymodel import regs, spy, towers
 from vytb.clock import cycle
-from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
+from vytb.scenario import LONG, Scenario, hot_pair_towers, hot_settings, menu_settings, physics_towers, spread_skews
 from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, LaneFrame, assert_clean, check_run,
-                      counter_addresses)
+                      counter_addresses, wait_decisions, write_at)
 
 RELEASE_ROW0 = 73
 GOOD = towers.GOOD
@@ -16,46 +15,7 @@ def sender_index(sc, phase0):
     return (phase0 - sc.base + 40) // EVENT_CLKS
 
 
-async def write_at(tb, addr, value, target):
-    """Start a write so that it completes close to clock target; return the clock it completed."""
-    await tb.wait_cycle(target - 6)
-    return await tb.write(addr, value)
-
-
-async def wait_decisions(tb, count, budget=20000):
-    for _ in range(budget):
-        if len(tb.decisions.seen) >= count:
-            return tb.decisions.seen[count - 1]
-        await RisingEdge(tb.dut.clk_i)
-    raise AssertionError(f"fewer than {count} decisions within {budget} clocks")
-
-
 # COUNTER CLEAR
-HOT_A = (10, 20)
-HOT_B = (40, 50)
-
-
-def clear_towers(sc, k):
-    """Physics towers with parity errors, saturation and two towers that fire in turn."""
-    raw = physics_towers(sc.rng, sat_rate=0.002, parity_rate=0.002)
-    row, phi = HOT_A if k % 2 else HOT_B
-    word = 1000 | (1 << 10)
-    parity = bin(word).count("1") & 1
-    raw[row, phi] = word | (parity << 15)
-    return raw
-
-
-def clear_settings():
-    s = menu_settings()
-    s.hot_enable = 1
-    s.hot_threshold = 900
-    s.hot_rise = 128
-    s.hot_fall = 128
-    s.hot_mask_level = 128
-    s.hot_release_level = 0
-    return s
-
-
 async def check_counters_after_clear(tb, result, clear_done):
     """Counters read after a clear that completed in clock clear_done, against the model. The
     testbench sees the end of the write one clock late at most, so the clock before counts too."""
@@ -86,12 +46,12 @@ async def test_counter_clear_in_flight(dut):
     for phase in CLEAR_PHASES:
         sc.tb.clear()
         sc.n_sent = 0
-        await sc.start(clear_settings())
+        await sc.start(hot_settings())
         tb = sc.tb
         n_sent = 11
         sc.send(n_sent, lambda k, lane: LaneFrame(
             skew=skews[lane], error="crc" if lane == 3 else ("missing" if lane == 9 and k % 2 else None)),
-            towers_of=lambda k: clear_towers(sc, k))
+            towers_of=lambda k: hot_pair_towers(sc.rng, k))
         await sc.run_at(0, 10)
         first = await wait_decisions(tb, 1)
         # the event two after the first decided one is well inside the run

@@ -5,7 +5,7 @@ from livesearch import check_rule_decides, events_take
 from vymodel import link, regs, towers
 from vytb.scenario import Scenario, menu_settings, physics_towers
 from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, assert_clean, check_counters, check_run,
-                      frame_words, split_segments)
+                      frame_words, last_started, split_segments, write_at)
 
 ALL = (1 << N_LANES) - 1
 GOOD = towers.GOOD
@@ -29,12 +29,6 @@ def send(sc, k, bcid, skews=SKEWS, slot_of=lambda lane: SLOT_A, bcid_of=None):
         tb.lanes.add_words(lane, sc.phase0(k) + skews[lane], frame_words(raw, lane, lane_bcid, slot_of(lane)))
 
 
-async def write_at(tb, addr, value, target):
-    """Start a write so that it completes close to clock target; return the clock it completed."""
-    await tb.wait_cycle(target - 6)
-    return await tb.write(addr, value)
-
-
 async def write_enable(tb, enable, value, target):
     """LANE_ENABLE_LO near target, then LANE_ENABLE_HI where it changes, each logged with the
     enables it leaves; return the clock of the first write."""
@@ -52,20 +46,6 @@ async def expect_status(tb, locked, what):
     want = regs.STATUS_LOCKED if locked else regs.STATUS_SEARCHING
     got = status & (regs.STATUS_LOCKED | regs.STATUS_SEARCHING)
     assert got == want, f"STATUS {status:#x} {what}"
-
-
-def last_started(phase0, stop_done):
-    """Phase-0 clocks that the last started event may have when a stop that completed at
-    stop_done reaches the aligner in the next clock (within a clock of a phase 0 either)."""
-    arrive = stop_done + 1
-    k = (arrive - phase0) // EVENT_CLKS
-    last = phase0 + EVENT_CLKS * k
-    allowed = {last}
-    if arrive - last <= 1:
-        allowed.add(last - EVENT_CLKS)
-    if last + EVENT_CLKS - arrive <= 1:
-        allowed.add(last + EVENT_CLKS)
-    return allowed
 
 
 def check_intent(sc, result, n_sent, wanted_verdict, wanted_bcid=None):

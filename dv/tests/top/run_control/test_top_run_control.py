@@ -5,7 +5,8 @@ import vytb  # noqa: F401
 from vymodel import regs
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, menu_settings, spread_skews
-from vytb.top import EVENT_CLKS, PHASE_DECISION, LaneFrame, assert_clean, check_counters, check_run, split_segments
+from vytb.top import (EVENT_CLKS, PHASE_DECISION, LaneFrame, assert_clean, check_counters, check_run,
+                      last_started, split_segments, write_at)
 
 RELEASE_ROW0 = 73
 RESYNC_ROWS = list(range(0, 56, 3)) if LONG else [0, 3, 14, 27, 55]
@@ -30,27 +31,6 @@ async def wait_new_run(tb, budget=3000):
                 return dec
         await RisingEdge(tb.dut.clk_i)
     raise AssertionError(f"no new run of decisions within {budget} clocks")
-
-
-async def write_at(tb, addr, value, target):
-    """Start a write so that it completes close to cycle target; return the cycle it completed."""
-    await tb.wait_cycle(target - 6)
-    return await tb.write(addr, value)
-
-
-def last_started(phase0_of_any, write_done):
-    """Phase-0 clocks the last started event may have when a stop reaches the aligner in the
-    clock after write_done. A stop that arrives within a clock of a phase 0 may or may not
-    let that event start."""
-    arrive = write_done + 1
-    k = (arrive - phase0_of_any) // EVENT_CLKS
-    last = phase0_of_any + EVENT_CLKS * k
-    allowed = {last}
-    if arrive - last <= 1:
-        allowed.add(last - EVENT_CLKS)
-    if last + EVENT_CLKS - arrive <= 1:
-        allowed.add(last + EVENT_CLKS)
-    return allowed
 
 
 @cocotb.test()

@@ -1,6 +1,5 @@
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
 
 import vytb  # noqa: F401
 from race_model import PHASE_DECISION, RaceModel, hot_read_options
@@ -8,7 +7,7 @@ from vymodel import frames, regs
 from vymodel.calib import et_bin
 from vytb.clock import cycle
 from vytb.scenario import Scenario, menu_settings, spread_skews
-from vytb.top import EVENT_CLKS, LaneFrame, assert_clean, check_run
+from vytb.top import EVENT_CLKS, LaneFrame, assert_clean, check_run, wait_decisions
 
 N_ROWS = 56
 N_PHI = 72
@@ -27,14 +26,6 @@ def bins_by_row_mod4(settings):
     """Spread every eta bin over the whole event: row r uses bin r mod 4."""
     settings.calib_bin = [row % 4 for row in range(N_ROWS)]
     return settings
-
-
-async def wait_decisions(tb, count, budget=20000):
-    for _ in range(budget):
-        if len(tb.decisions.seen) >= count:
-            return tb.decisions.seen[count - 1]
-        await RisingEdge(tb.dut.clk_i)
-    raise AssertionError(f"fewer than {count} decisions within {budget} clocks")
 
 
 class TableRun:

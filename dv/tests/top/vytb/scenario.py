@@ -61,6 +61,19 @@ def menu_settings(rng=None):
     return s
 
 
+def hot_settings():
+    """menu_settings with a hot-tower monitor that sets a tower's mask bit in the event
+    after it fires and releases it in the event after it goes quiet."""
+    s = menu_settings()
+    s.hot_enable = 1
+    s.hot_threshold = 900
+    s.hot_rise = 128
+    s.hot_fall = 128
+    s.hot_mask_level = 128
+    s.hot_release_level = 0
+    return s
+
+
 def physics_towers(rng, n_jets=None, noise=8, sat_rate=0.0, parity_rate=0.0):
     et = rng.integers(0, noise + 1, size=(56, 72))
     for _ in range(int(rng.integers(1, 10)) if n_jets is None else n_jets):
@@ -78,6 +91,20 @@ def physics_towers(rng, n_jets=None, noise=8, sat_rate=0.0, parity_rate=0.0):
     words = np.where(sat, frames.fix_parity(words | frames.SAT_BIT), words)
     flip = rng.random(et.shape) < parity_rate
     return (words ^ np.where(flip, frames.PARITY_BIT, 0)).astype(np.uint16)
+
+
+HOT_A = (10, 20)
+HOT_B = (40, 50)
+
+
+def hot_pair_towers(rng, k):
+    """Physics towers with parity errors, saturation and two towers above the hot threshold
+    in turn, HOT_A in odd events and HOT_B in even ones."""
+    raw = physics_towers(rng, sat_rate=0.002, parity_rate=0.002)
+    row, phi = HOT_A if k % 2 else HOT_B
+    word = 1000 | (1 << 10)
+    raw[row, phi] = word | ((bin(word).count("1") & 1) << 15)
+    return raw
 
 
 def spread_skews(rng=None):

@@ -438,6 +438,36 @@ class TopModel:
         return Expected(phase0, bcid, verdicts, front, result, settings, cond, masks_set, masks_released)
 
 
+async def write_at(tb, addr, value, target):
+    """Start a write so that it completes close to clock target; return the clock it completed."""
+    await tb.wait_cycle(target - 6)
+    return await tb.write(addr, value)
+
+
+async def wait_decisions(tb, count, budget=20000):
+    """The count-th decision of the run, waiting at most budget clocks for it."""
+    for _ in range(budget):
+        if len(tb.decisions.seen) >= count:
+            return tb.decisions.seen[count - 1]
+        await RisingEdge(tb.dut.clk_i)
+    raise AssertionError(f"fewer than {count} decisions within {budget} clocks")
+
+
+def last_started(phase0, stop_done):
+    """Phase-0 clocks that the last started event may have when a stop that completed at
+    stop_done reaches the aligner in the next clock. A stop that arrives within a clock of a
+    phase 0 may or may not let that event start."""
+    arrive = stop_done + 1
+    k = (arrive - phase0) // EVENT_CLKS
+    last = phase0 + EVENT_CLKS * k
+    allowed = {last}
+    if arrive - last <= 1:
+        allowed.add(last - EVENT_CLKS)
+    if last + EVENT_CLKS - arrive <= 1:
+        allowed.add(last + EVENT_CLKS)
+    return allowed
+
+
 def predict_drops(decision_cycles, handshake_cycles, write_delay=1, slots=2):
     """Which records the two-slot buffer drops, from the decision cycles and the
     observed word-46 handshakes of the records that were kept."""
