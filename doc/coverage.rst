@@ -85,14 +85,14 @@ tested there.
 Results
 -------
 
-The ci suite ran 21 seed runs in 18 test directories under Verilator 5.052
+The ci suite ran 24 seed runs in 21 test directories under Verilator 5.052
 (``make coverage`` in the CI run of this version), and every test passed.
 
 ==========  =================  =================
 total       covered            points
 ==========  =================  =================
-lines       96.1%              671 of 698
-branches    96.1%              642 of 668
+lines       95.4%              641 of 672
+branches    96.1%              636 of 662
 ==========  =================  =================
 
 Files below 90% in lines or branches:
@@ -100,6 +100,8 @@ Files below 90% in lines or branches:
 ================================  ===============  ===============  =================================================
 file                              lines            branches         points not reached
 ================================  ===============  ===============  =================================================
+``rtl/common/vy_csa_tree.sv``     0.0% (0/4)       none             the functions ``rows_at`` and ``level_count``,
+                                                                    which only set local parameters
 ``rtl/common/vy_ram_1p.sv``       75.0% (3/4)      100% (2/2)       zero read data for an address past the last word
 ``rtl/ctrl/vy_ctrl_counters.sv``  100% (49/49)     77.3% (34/44)    a counter at its 16-bit or 32-bit limit, and the
                                                                     same limits in the reference counts of the
@@ -109,7 +111,7 @@ file                              lines            branches         points not r
                                                                     ``rule_word`` and ``stage_from_settings``, none
                                                                     of which runs during the tests
 ``rtl/top/vy_l1t_top.sv``         88.9% (8/9)      100% (8/8)       body of the property ``p_decision_at_latency``
-``rtl/trig/vy_energy_sums.sv``    90.9% (50/55)    87.5% (14/16)    the bodies of ``quarter_table``, which only sets
+``rtl/trig/vy_energy_sums.sv``    88.1% (37/42)    88.9% (16/18)    the bodies of ``quarter_table``, which only sets
                                                                     local parameters, and of ``biased``, which
                                                                     Verilator reports unreached although the unit
                                                                     test sends every phi. We have not traced the
@@ -136,9 +138,8 @@ are otherwise hit only by the unit tests of the throttle and the pair masses.
 Two points are hit by unit tests alone: ``c_calib_clamp_zero`` and
 ``c_prescale_ratio_below_one``.
 
-The run took about 11 minutes on 8 cores and about 16 on 2 before the cover
-points, most of it in the 11 model builds. With the cover points it took
-about 24 minutes in the CI run of this version on an idle 8-core machine,
-the pair-mass unit test alone 248 s. The four directed tests
-take 56 seconds of simulation under Verilator and 26 seconds in the
-simulator.
+The run took 15 minutes in the CI run of this version on an idle 8-core
+machine. The longest chain is the build of the top-level model (461 s),
+then its longest run, top/link (203 s). It has not been timed on 2 cores.
+The corners directory took 65 s under Verilator and 40 s in the simulator
+(``make test``) in the same run.

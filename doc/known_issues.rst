@@ -55,11 +55,10 @@ Not built or not run
 - The gate-level test runs one seed of a few events on the synthesized
   netlist of the top, without timing, and reads back no counters. It runs on
   no routed netlist.
-- The CI run (``.ci/run``) misses its half-hour aim. On a clean clone with
-  an empty ``HOME`` and an otherwise idle 8-core machine it took 2,410 s.
-  Coverage is the longest step (about 24 minutes), and its longest run is
-  the pair-mass unit test under Verilator (248 s against 31 s in the
-  simulator).
+- The CI run (``.ci/run``) takes 1,489 s on a clean clone with an empty
+  ``HOME`` on an otherwise idle 8-core machine. It has not been timed on
+  2 cores, where it will take several times as long. Coverage is the longest
+  step (15 minutes), bound by the build of the top-level Verilator model.
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.

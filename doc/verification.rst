@@ -400,27 +400,31 @@ corners ``test_hot_tower_goes_quiet``                           ci 1      a towe
 Run times
 ---------
 
-Measured in one ``make test`` on the build machine (8 cores), eight runs at
-a time while a long suite and a gate-level run shared the machine, so the
-figures are upper bounds.
+Measured in the ``make test`` of the CI run of this version on an idle
+8-core machine, eight runs at a time.
 
 =====================  ===========================
 run                    wall time of one seed
 =====================  ===========================
-unit/jet_finder        20 s
-unit/tower_cond        24 s
-unit/aligner           173 s to 218 s
-top/link               225 s
-top/run_control        139 s
-top/e2e                219 s
-top/spy                235 s
-top/control            173 s
-top/hardening          141 s
-top/corners            100 s
+unit/jet_finder        10 s to 12 s
+unit/tower_cond        15 s to 17 s
+unit/aligner           97 s to 102 s
+top/link               99 s
+top/run_control        64 s
+top/run_changes        65 s
+top/e2e                92 s
+top/spy                96 s
+top/control            79 s
+top/clears             81 s
+top/tables             46 s
+top/hardening          63 s
+top/corners            40 s
 =====================  ===========================
 
-One long seed of ``dv/tests/top/long`` takes about 8 minutes, and one long seed
-of a front-half unit about one minute.
+In the ``make test-long`` of this version, six runs at a time on the same
+machine, one long seed of ``dv/tests/top/long`` took about 22 minutes, the
+event-number wrap of the aligner 25 minutes, a front-half unit seed about one
+minute, and the whole suite 43 minutes.
 
 Not covered
 -----------

@@ -67,8 +67,9 @@ The `ID` register reads 0x56590100 ("VY", version 1.0).
 - APB4 register block with two settings banks committed at event
   boundaries, error and event counters, and a spy buffer for one event.
 
-The ports, registers and C header are in `doc/interface.rst` and
-`sw/vy_l1t_regs.h`. The rules of operation are in `doc/specification.rst`.
+The ports and registers are specified in *Veery-L1T interface* and the C
+header is `sw/vy_l1t_regs.h`. The rules of operation are in *Veery-L1T
+functional specification*. Both documents are in `doc/`.
 
 ## Measured results
 
@@ -83,15 +84,16 @@ named beside it.
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
 | broken lanes | only the broken lane zeroed, L unchanged, recovery at the next clean frame | met for stuck valid, back-to-back, over-long, doubled and unterminated frames | `make test` (top/hardening) |
-| line and branch coverage of the RTL | 90% each | 96.1% of lines, 96.1% of branches over the ci suite (`doc/coverage.rst`) | `make coverage` |
-| cover points of the test plan | every point hit | 184 of 185 hit, the overflow verdict excluded because it is proved unreachable (`doc/coverage.rst`) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 95.4% of lines, 96.1% of branches over the ci suite (*Line and branch coverage*) | `make coverage` |
+| cover points of the test plan | every point hit | 184 of 185 hit, the overflow verdict excluded because it is proved unreachable (*Line and branch coverage*) | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded): aligner release timing, bucket bounds, skew FIFO never full for any lane input, every counter at its limit, spy address wrap, settings banks in flight, each with cover traces | `make formal` |
-| mutants | 30 one-line faults, each caught or proved equivalent | 27 caught, 1 proved equivalent, 2 waived as equivalent with reasons (`dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | 37 of 37 runs clean, 305 tests on every seed of every long test directory, the event number wrap over 65,544 events included; 4,884 decisions and 4,850 records checked against the model at the top, every event decided, records dropped only where a test holds `tready` low on purpose | `make test-long` |
-| synthesis of the whole top | 2,772 ps at the slow corner | met: +99 ps under ideal clocks, +53 ps by the layout estimate; 778,309 cells, 42 SRAM macros; fast-corner hold before repair -40.5 ps (`doc/synthesis.rst`) | `make synth` |
-| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 13 units: worst setup +433 ps (slow), worst hold +1.0 ps (fast) (`doc/layout.rst`) | `make pnr` |
-| equivalence of the routed units | each proved equal to its RTL | 13 of 13 proved (`doc/signoff.rst`) | `make equiv` |
-| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 7 events with lane errors and backpressure, every decision and record as the model; from unknown state, every control output known in all 600 clocks after reset (`doc/signoff.rst`) | `make gls` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 27 caught, 1 proved equivalent, 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
+| long random suite | every seed passes | 37 of 37 runs clean in 43 minutes, 305 test runs over all seeds of the long test directories, the event number wrap over 65,544 events included; 4,884 decisions and 4,850 records checked against the model at the top, every event decided, records dropped only where a test holds `tready` low on purpose | `make test-long` |
+| synthesis of the whole top | 2,772 ps at the slow corner | met: +49.6 ps under ideal clocks, +13 ps by the layout estimate; 778,067 cells, 42 SRAM macros; fast-corner hold before repair -40.5 ps (*Synthesis results*) | `make synth` |
+| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 13 units: worst setup +410 ps (slow), worst hold +1.0 ps (fast) (*Layout results*) | `make pnr` |
+| equivalence of the routed units | each proved equal to its RTL | 13 of 13 proved (*Sign-off runs*) | `make equiv` |
+| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 7 events with lane errors and backpressure, every decision and record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
+| CI run on a clean clone | within half an hour | 1,489 s on an idle 8-core machine, with an empty `HOME`: lint, 148 tests and 67 model checks, elaboration, every proof, coverage and the 30 mutants | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
@@ -99,20 +101,20 @@ DRC violations and 0 unrouted nets in each):
 | unit | cells | setup, slow corner | hold, fast corner | equivalence (`make equiv`) |
 | --- | --- | --- | --- | --- |
 | `vy_link_rx` (lane 0 of 36) | 4,049 | +1,117.9 ps | +9.7 ps | proved |
-| `vy_aligner` | 35,603 | +473.2 ps | +5.8 ps | proved |
+| `vy_aligner` | 35,418 | +479.4 ps | +7.4 ps | proved |
 | `vy_tower_cond` | 72,233 | +800.9 ps | +5.9 ps | proved |
 | `vy_spy` | 10,807 | +1,041.8 ps | +7.1 ps | proved |
 | `vy_jet_finder` | 172,101 | +940.9 ps | +1.0 ps | proved |
-| `vy_jet_calib` | 40,742 | +967.9 ps | +8.2 ps | proved |
+| `vy_jet_calib` | 40,105 | +1,016.4 ps | +8.4 ps | proved |
 | `vy_jet_sort` | 46,113 | +1,236.8 ps | +8.5 ps | proved |
-| `vy_energy_sums` | 34,541 | +433.0 ps | +9.3 ps | proved |
+| `vy_energy_sums` | 34,227 | +409.8 ps | +8.8 ps | proved |
 | `vy_pair_mass` | 313,290 | +708.7 ps | +8.0 ps | proved |
 | `vy_menu` | 26,598 | +638.4 ps | +6.3 ps | proved |
 | `vy_throttle` | 27,448 | +824.3 ps | +6.9 ps | proved |
 | `vy_jet_out` | 53,561 | +1,234.5 ps | +1.1 ps | proved |
 | `vy_ctrl` | 123,049 | +1,079.3 ps | +4.0 ps | proved |
 
-The whole top is not laid out in one piece. At about 770,000 cells it does
+The whole top is not laid out in one piece. At about 780,000 cells it does
 not fit the build machine, so each of the 13 units of the top (one lane
 receiver for the 36) is laid out alone at full size from the same
 configuration and constraints (`syn/`).
@@ -122,13 +124,13 @@ configuration and constraints (`syn/`).
 | folder | content |
 | --- | --- |
 | `rtl/` | RTL, one module per file, with `.f` file lists (`rtl/vy_l1t.f` is the whole design) |
-| `dv/` | reference model (`dv/model`), cocotb tests (`dv/tests`), cover points (`dv/cover`), mutant table (`dv/mutants`) |
+| `dv/` | reference model (`dv/model`), cocotb tests (`dv/tests`), cover points (`dv/cover`), mutant table (*Mutants*, `dv/mutants`) |
 | `formal/` | formal proofs, each a SymbiYosys configuration and its harness |
 | `doc/` | specification, interface, microarchitecture, verification, coverage, synthesis, layout, sign-off, review, known issues |
 | `syn/` | timing constraints and the layout configuration |
 | `sw/` | C register header |
 | `scripts/` | table generators, the mutant scripts and the layout report |
-| `tools/` | everything that names a particular simulator or synthesis tool (see `tools/README.rst`) |
+| `tools/` | everything that names a particular simulator or synthesis tool (see *Tool flow* in `tools/`) |
 
 ## Running
 
@@ -147,9 +149,10 @@ make test-long  # the long random suite (outside CI)
 ```
 
 CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt`
-and runs lint, test, elab, formal, coverage and mutants. The longer random
+and runs lint, test, elab, formal, coverage and mutants. Each target spreads
+its runs over `JOBS` processes, by default one per core. The longer random
 suites run with `make test-long`. The commands of the simulator, synthesis,
 the router and the equivalence checker are kept in `tools/` (see
-`tools/README.rst`).
+*Tool flow* in `tools/`).
 
-Open items and failing checks are listed in `doc/known_issues.rst`.
+Open items and failing checks are listed in *Known issues*.
