@@ -46,7 +46,11 @@ class Backend:
         self.throttle.reset()
 
     def event(self, front, settings, busy):
-        jets = jet_list(calibrated_jets(front.candidates, settings, self.lut))
+        return self.decide(front, jet_list(calibrated_jets(front.candidates, settings, self.lut)),
+                           settings, busy)
+
+    def decide(self, front, jets, settings, busy):
+        """Sums, masses, menu and throttle of an event whose jet list is given."""
         sums = energy_sums(jets, settings)
         masses = pair_masses(jets, settings)
         menu = self.menu.event(jets, sums, masses, front.quality_flags, settings)

@@ -5,11 +5,8 @@ from dataclasses import dataclass
 import numpy as np
 
 from vymodel import jets, link, towers
-from vymodel.backend import BackendResult
 from vymodel.calib import CalibLut
-from vymodel.mass import pair_masses
 from vymodel.sort import Jet, jet_list
-from vymodel.sums import energy_sums
 from vymodel.types import EventFront
 from vytb.top import Expected
 
@@ -205,7 +202,7 @@ class RaceModel:
         masks_set, masks_released = model.hot.update(raw, verdicts, {k: getattr(settings, k) for k in (
             "hot_enable", "hot_threshold", "hot_rise", "hot_fall", "hot_mask_level", "hot_release_level")})
         self.hot_states.append((phase0, model.hot.count.copy(), model.hot.mask.copy()))
-        result = self._backend(model.backend, front, listed, settings, busy)
+        result = model.backend.decide(front, listed, settings, busy)
         return Expected(phase0, bcid, verdicts, front, result, settings, cond, masks_set, masks_released)
 
     # MODEL STEPS WITH ROW-WISE TABLES
@@ -232,16 +229,6 @@ class RaceModel:
             et, sat = view(c.row).calibrate(c.et, c.sat, settings.calib_bin[c.row])
             out.append(Jet(1, int(sat), c.row, c.phi, et))
         return jet_list(out)
-
-    @staticmethod
-    def _backend(backend, front, listed, settings, busy):
-        sums = energy_sums(listed, settings)
-        masses = pair_masses(listed, settings)
-        menu = backend.menu.event(listed, sums, masses, front.quality_flags, settings)
-        decision = backend.throttle.event(menu.fired, front.zs_count, busy, settings)
-        return BackendResult(front.bcid, front.event_num, front.quality_flags, front.quality_lanes,
-                             listed, sums, masses, menu.counts, menu.true, menu.fired,
-                             decision.eligible, decision.accept, decision.veto, decision.cost)
 
     def _no_fit(self, event_num, bcid, observed, first, raw, verdicts, auto, settings, low, high):
         """Text for an event whose listed jets fit no allowed content, with what would fit."""
