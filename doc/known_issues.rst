@@ -55,7 +55,7 @@ Not built or not run
 - The gate-level test runs one seed of a few events on the synthesized
   netlist of the top, without timing, and reads back no counters. It runs on
   no routed netlist.
-- The CI run (``.ci/run``) takes 1,489 s on a clean clone with an empty
+- The CI run (``.ci/run``) takes 1,408 s on a clean clone with an empty
   ``HOME`` on an otherwise idle 8-core machine. It has not been timed on
   2 cores, where it will take several times as long. Coverage is the longest
   step (15 minutes), bound by the build of the top-level Verilator model.

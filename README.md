@@ -93,7 +93,7 @@ named beside it.
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 13 units: worst setup +410 ps (slow), worst hold +1.0 ps (fast) (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 13 of 13 proved (*Sign-off runs*) | `make equiv` |
 | gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 7 events with lane errors and backpressure, every decision and record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone | within half an hour | 1,489 s on an idle 8-core machine, with an empty `HOME`: lint, 148 tests and 67 model checks, elaboration, every proof, coverage and the 30 mutants | `.ci/run` |
+| CI run on a clean clone | within half an hour | 1,408 s on an idle 8-core machine (1,489 s in the run before), with an empty `HOME`: lint, 148 tests and 67 model checks, elaboration, every proof, coverage and the 30 mutants | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
