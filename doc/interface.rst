@@ -3,7 +3,7 @@ Veery-L1T interface
 
 Veery-L1T has one clock (``clk_i``, 360.72 MHz) and one asynchronous
 active-low reset (``rst_ni``). It takes 36 AXI4-Stream tower lanes, gives one
-decision pulse and one 47-word jet record per event, and is programmed over
+decision pulse and one 59-word record per event, and is programmed over
 APB4. Every port is sampled or driven on the rising edge of ``clk_i``. The
 functions behind the ports are given in *Veery-L1T functional specification*,
 and this note gives what software and a testbench see at the pins.
@@ -23,7 +23,7 @@ port               dir    width        meaning
 ``jet_tvalid_o``   out    1            record word valid
 ``jet_tready_i``   in     1            record word accepted
 ``jet_tdata_o``    out    64           record word
-``jet_tlast_o``    out    1            word 46 of a record
+``jet_tlast_o``    out    1            word 58 of a record
 ``dec_valid_o``    out    1            one-clock decision pulse per event
 ``dec_accept_o``   out    1            event accepted
 ``dec_bcid_o``     out    12           crossing ID of the event
@@ -70,16 +70,16 @@ uses it.
 Jet record stream
 -----------------
 
-Every event gives one record of 47 words of 64 bits in the layout of
+Every event gives one record of 59 words of 64 bits in the layout of
 *Veery-L1T functional specification*, section *Outputs*. Word 0 goes first
-and ``jet_tlast_o`` is set on word 46 only. The stream follows AXI4-Stream:
+and ``jet_tlast_o`` is set on word 58 only. The stream follows AXI4-Stream:
 once ``jet_tvalid_o`` is high it stays high, with ``jet_tdata_o`` and
 ``jet_tlast_o`` stable, until ``jet_tready_i`` is high. Records leave in event
 order, and the words of two records never interleave.
 
 The output buffer holds two whole records. The record of an event takes a
 slot in the clock after its decision pulse, when room is checked, and holds it
-until the handshake of its word 46. The slot is free again from the clock
+until the handshake of its word 58. The slot is free again from the clock
 after that handshake. A record that finds neither slot free is dropped whole,
 the ``RECORDS_DROPPED`` counter counts it, and the next record that takes a
 slot has the drop bit (word 0 bit 27) set. The decision output never waits
@@ -87,8 +87,8 @@ for the record stream.
 
 A record is copied into its slot one word per clock, and its word 0 is
 presented 50 clocks after the decision pulse at the earliest. With
-``jet_tready_i`` held high the 47 words follow back to back and a slot is held
-for 96 clocks, so the two slots keep up with one event every 81 clocks.
+``jet_tready_i`` held high the 59 words follow back to back and a slot is held
+for 108 clocks, so the two slots keep up with one event every 81 clocks.
 
 APB registers
 -------------
@@ -138,6 +138,7 @@ range              content
 0x1000 to 0x17FF   staging settings, banked by ``COMMIT``
 0x2000 to 0x237F   manual mask window
 0x4000 to 0x4FFF   calibration LUT window
+0x5000 to 0x57FF   isolation table windows
 0x8000 to 0xEF1F   hot-tower window, read-only
 =================  ====================================================
 
@@ -151,7 +152,7 @@ These registers act directly and are not banked.
 ======  ==================  ======  ============  ===============================================
 offset  name                access  reset         fields
 ======  ==================  ======  ============  ===============================================
-0x0000  ``ID``              RO      0x56590100    31:0 block identifier and version
+0x0000  ``ID``              RO      0x56590101    31:0 block identifier and version
 0x0004  ``CONTROL``         RW      0x00000000    0 ``RUN``
 0x0008  ``RESYNC``          W1P     0x00000000    0 write 1 to resynchronize (one-clock pulse)
 0x000C  ``COMMIT``          RW1     0x00000000    0 write 1 to commit, reads 1 while pending
@@ -176,7 +177,7 @@ offset  name                access  reset         fields
 
 ``ID`` holds the block identifier 0x5659 ("VY") in bits 31:16 and the
 version in bits 15:0, the major number in 15:8 and the minor in 7:0. This
-note describes version 1.0.
+note describes version 1.1.
 
 ``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units
 (0 after reset), ``COMMIT_PENDING`` as ``COMMIT`` reads, and ``ACTIVE_BANK``
@@ -282,9 +283,13 @@ offset                                   name                         reset     
 0x122C                                   ``ITEM_MASK``                0x00000000    31:0 bit per item
 0x1230                                   ``COST_BASE``                0x00000000    15:0 bytes
 0x1234                                   ``COST_PER_TOWER``           0x00000000    7:0 bytes
+0x1238                                   ``EG_SEED_THRESHOLD``        0x00000000    9:0
+0x123C                                   ``TAU_SEED_THRESHOLD``       0x00000000    9:0
 0x1240 + 4 * n                           ``HT_THRESHOLD[n]``          0x000FFFFF    19:0
 0x1260 + 8 * n                           ``MHT2_THRESHOLD_LO[n]``     0xFFFFFFFF    31:0 threshold bits 31:0
 0x1264 + 8 * n                           ``MHT2_THRESHOLD_HI[n]``     0x000001FF    8:0 threshold bits 40:32
+0x1280                                   ``EG_HAD_FRAC_MAX``          0x00000007    2:0
+0x1284                                   ``EG_FG_VETO``               0x00000000    0
 0x1300 + 0x10 * w                        ``WIN_M2_LOW[w]``            0x00000000    23:0 m² code
 0x1304 + 0x10 * w                        ``WIN_M2_HIGH[w]``           0x00FFFFFF    23:0 m² code
 0x1308 + 0x10 * w                        ``WIN_DETA_LOW[w]``          0x00000000    5:0
@@ -295,15 +300,22 @@ offset                                   name                         reset     
 0x1400 + 0x10 * i                        ``ITEM_TERMS[i]``            0x00000000    see below
 0x1404 + 0x10 * i                        ``ITEM_VETO_MASK[i]``        0x00000000    15:0 quality flags
 0x1408 + 0x10 * i                        ``ITEM_PRESCALE[i]``         0x00000100    23:0 ratio, 16.8 fixed point
+0x140C + 0x10 * i                        ``ITEM_CLUSTER[i]``          0x00000000    see below
 0x1600 + 8 * b                           ``BUCKET_CREDIT[b]``         0x00000000    15:0 bytes per event
 0x1604 + 8 * b                           ``BUCKET_DEPTH[b]``          0x00000000    23:0 bytes
+0x1720 + 4 * c                           ``EG_COND[c]``               0x37000000    see below
+0x1740 + 4 * c                           ``TAU_COND[c]``              0x37000000    see below
 0x1780 + 4 * n                           ``RULE[n]``                  0x00010100    see below
 =======================================  ===========================  ============  ============================
 
 Row is 0 to 55, ``n`` 0 to 3, ``w`` and ``c`` 0 to 7, ``i`` 0 to 31 and ``b``
 0 to 32 (bucket 32 is the global bucket). Offsets 0x138C + 0x10 * c in the jet
-condition block and 0x140C + 0x10 * i in the item block are unmapped. The
-reset value of ``CALIB_BIN[row]`` is ``floor(16 * row / 56)``.
+condition block are unmapped. The reset value of ``CALIB_BIN[row]`` is
+``floor(16 * row / 56)``. ``EG_HAD_FRAC_MAX`` and ``EG_FG_VETO`` give the
+``em`` bit of every tower, and the seed thresholds, conditions and isolation
+tables act as the specification's section *Electron, photon and tau
+candidates* describes. With their reset values no item uses a candidate
+term.
 
 ``ITEM_TERMS[i]`` fields:
 
@@ -323,6 +335,30 @@ bits   name          meaning
 30:24  ``WIN_MIN``   minimum pair count
 =====  ============  =====================================
 
+``ITEM_CLUSTER[i]`` fields:
+
+=====  ============  =====================================
+bits   name          meaning
+=====  ============  =====================================
+0      ``USE_EG``    e/γ term enabled
+1      ``USE_TAU``   tau term enabled
+6:4    ``EG_SEL``    e/γ condition 0 to 7
+11:8   ``EG_MIN``    minimum e/γ count
+14:12  ``TAU_SEL``   tau condition 0 to 7
+19:16  ``TAU_MIN``   minimum tau count
+=====  ============  =====================================
+
+``EG_COND[c]`` and ``TAU_COND[c]`` fields:
+
+=====  ============  =====================================
+bits   name          meaning
+=====  ============  =====================================
+13:0   ``ET``        minimum candidate ET field
+15     ``ISO``       isolated candidates only
+21:16  ``ETA_MIN``   lowest row
+29:24  ``ETA_MAX``   highest row
+=====  ============  =====================================
+
 ``RULE[n]`` fields:
 
 =====  ================  ====================================
@@ -336,8 +372,8 @@ bits   name              meaning
 Table windows
 ~~~~~~~~~~~~~
 
-The manual mask array, the calibration LUT and the hot-tower memory are not
-banked. An access to a window is passed to the unit that holds the table and
+The manual mask array, the calibration LUT, the two isolation tables and the
+hot-tower memory are not banked. An access to a window is passed to the unit that holds the table and
 waits until that unit answers. A write takes effect between rows or between
 events, so an event in flight can see the old or the new content of the
 entries touched. Writes take effect in APB order, and once a row sees a
@@ -354,13 +390,18 @@ window      offset of entry                      access  data
 mask        0x2000 + 16 * row + 4 * w            RW      mask bits ``32w`` to ``32w + 31`` of the row, w 0 to 2
                                                          (word 2 holds phi 64 to 71 in bits 7:0)
 LUT         0x4000 + 256 * bin + 8 * etbin + 4k  RW      k = 0 multiplier in 17:0, k = 1 offset in 15:0
+e/γ iso     0x5000 + 64 * bin + 4 * isobin       RW      threshold in 15:0
+tau iso     0x5400 + 64 * bin + 4 * isobin       RW      threshold in 15:0
 hot tower   0x8000 + 512 * row + 4 * phi         RO      count in 7:0, auto-mask bit in 8
 ==========  ===================================  ======  ====================================================
 
-Row is 0 to 55, phi 0 to 71, bin 0 to 15 and etbin 0 to 31. Mask word 3 of a
+Row is 0 to 55, phi 0 to 71, bin 0 to 15, etbin 0 to 31 and isobin 0 to 15
+(the isolation ET bin). Mask word 3 of a
 row, phi 72 to 127 of a hot-tower row and rows above 55 are unmapped. The
 manual mask array is zero after reset. The LUT is identity (multiplier 1,024,
-offset 0) and the hot-tower memory is zero once ``INIT_DONE`` is set.
+offset 0) and the hot-tower memory is zero once ``INIT_DONE`` is set. Every
+isolation threshold is 65,535 after reset. A threshold write applies to whole
+rows, so the candidates of one row of one kind always see one table state.
 
 Settings banks
 --------------

@@ -5,8 +5,9 @@ Veery-L1T is a calorimeter jet and dijet-mass trigger processor on one
 360.72 MHz clock (``clk_i``). It sees one bunch crossing in nine, so a new
 event arrives every 81 clocks. For every event it takes 4,032 towers
 (56 eta rows by 72 phi columns) over 36 lanes, finds 9x9 jets with pile-up
-subtraction, keeps the 12 hardest, forms all 66 pair masses and 32 trigger
-items, and throttles accepts with byte-based leaky buckets. Every stage after
+subtraction, keeps the 12 hardest, forms all 66 pair masses, finds
+electron, photon and tau candidates and keeps the 12 hardest of each kind,
+forms 32 trigger items, and throttles accepts with byte-based leaky buckets. Every stage after
 the link receivers is a fixed pipeline without stall, so the decision for
 every event leaves a constant number of clocks after its nominal trailer.
 Errors change data and flags, never timing.
@@ -290,6 +291,16 @@ Each tower of a released row is conditioned in this order:
 The zero-suppressed count of an event is the number of conditioned towers with
 ET above ``ZS_THRESHOLD``.
 
+Every conditioned tower also carries an electromagnetic bit
+
+    em = (had_frac <= EG_HAD_FRAC_MAX) and not (fine_grain and EG_FG_VETO)
+
+taken from the fraction code and fine-grain bit of the raw tower word. A tower
+zeroed by one of the first three steps (lane not good, parity error, mask) has
+``em`` clear. ``EG_HAD_FRAC_MAX`` resets to 7 and ``EG_FG_VETO`` to 0, so
+every other tower has ``em`` set until software programs them. Jets do not
+use the bit.
+
 Hot-tower monitor
 ~~~~~~~~~~~~~~~~~
 
@@ -455,6 +466,88 @@ For jets at least 5 rows or 5 phi apart the factor is at least 0.0937, and
 the code is within 2^-11 relative of a float64 evaluation of the formula on
 the same ET, dEta and dPhi.
 
+Electron, photon and tau candidates
+-----------------------------------
+
+Candidates are found on the conditioned towers of the event, beside the jets.
+``E(r, p)`` is the conditioned ET of row ``r`` and phi ``p``. Phi wraps modulo
+72, and rows outside 0 to 55 hold ET zero in every sum below.
+
+Seeds
+~~~~~
+
+A tower ``(c, p)`` is a seed when ``E(c, p)`` is strictly greater than each
+of its earlier neighbours ``(c-1, p-1)``, ``(c-1, p)``, ``(c-1, p+1)`` and
+``(c, p-1)``, and greater than or equal to each of its later neighbours
+``(c, p+1)``, ``(c+1, p-1)``, ``(c+1, p)`` and ``(c+1, p+1)``. This is the tie
+rule of the jets restricted to the 8 neighbours. Neighbours in rows outside 0
+to 55 do not exist and are not compared. A tower of ET 0 is never a seed, and
+two seeds of one row are at least 2 phi apart.
+
+A seed is an e/γ candidate when ``E(c, p) >= EG_SEED_THRESHOLD`` and its
+``em`` bit is set. It is a tau candidate when ``E(c, p) >= TAU_SEED_THRESHOLD``.
+One seed can be both.
+
+Sums
+~~~~
+
+================  ============================================================  ==========
+quantity          value                                                         at most
+================  ============================================================  ==========
+e/γ ET            ``E(c, p)`` plus the largest of ``E(c-1, p)``, ``E(c+1, p)``,  2,046
+                  ``E(c, p-1)`` and ``E(c, p+1)``
+e/γ isolation     sum of ``E`` over rows ``c-2`` to ``c+2`` and phi ``p-2`` to   24,552
+                  ``p+2``, minus the e/γ ET
+tau ET            sum of ``E`` over rows ``c-1`` to ``c+1`` and phi ``p-1`` to   9,207
+                  ``p+1``
+tau isolation     the jet window sum ``S`` of ``(c, p)`` (*Jet finding*), minus  73,656
+                  the tau ET
+================  ============================================================  ==========
+
+An e/γ candidate is saturated when the seed or an edge neighbour with the
+largest ET has the saturation flag. A tau candidate is saturated when any
+tower of its 3x3 has the flag. The isolation sums always use the ET before
+saturation, so they are never negative.
+
+Candidate ET field and bins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ET field of a candidate is 14 bits. A saturated candidate has the field
+16,383, whatever its kind. Otherwise the field is its ET.
+
+The isolation ET bin of a field ``f`` is:
+
+* ``floor(f / 4)`` for ``f`` below 8 (bins 0 and 1);
+* otherwise, with ``m`` the index of the highest set bit of ``f``,
+  ``min(15, 2 * (m - 3) + 2 + bit m-1 of f)``.
+
+Fields from 768 up, and so every saturated candidate, fall in bin 15. The eta
+bin of a candidate is ``CALIB_BIN[c]``, the bin of its row in the calibration
+map.
+
+Isolation
+~~~~~~~~~
+
+Each kind has an isolation table of 16 eta bins by 16 ET bins, with a 16-bit
+threshold per entry. A candidate is isolated when its isolation sum is at most
+the threshold at its eta bin and ET bin. A threshold of 65,535 therefore
+passes every sum, tau sums above 65,535 included, and 65,534 fails the tau
+sums of 65,535 and more. Both tables are 65,535 in every entry after reset, so
+every candidate is isolated until software writes them. Isolation is a flag of
+the candidate and removes nothing. The tables are written like the
+calibration LUT (see *Veery-L1T interface*, section *Table windows*).
+
+Candidate lists
+~~~~~~~~~~~~~~~
+
+Each kind forms its own list in the jet order: ET field higher first, then
+row lower first, then phi lower first. The event list holds the first 12
+candidates in this order, valid candidates first and empty entries (all fields
+zero) after them. A listed candidate has valid, saturation and isolation
+flags, row, phi and ET field. Further candidates are dropped without a flag.
+The found count of a kind is the number of its candidates in the event before
+the list keeps 12, saturating at 1,023.
+
 Trigger menu
 ------------
 
@@ -464,10 +557,14 @@ Shared conditions are formed once per event:
   ``JET_ET`` and row within ``JET_ETA_MIN`` to ``JET_ETA_MAX`` inclusive,
 * ``HT_PASS[3:0]`` and ``MHT_PASS[3:0]``,
 * the 8 window counts,
+* 8 e/γ conditions and 8 tau conditions, each the count of listed
+  candidates of its kind with ET field at least ``ET``, row within
+  ``ETA_MIN`` to ``ETA_MAX`` inclusive and, when its ``ISO`` bit is set, the
+  isolation flag set,
 * the quality flags.
 
-Each of the 32 items has enable bits for five terms. The item is true when at
-least one term is enabled and every enabled term holds:
+Each of the 32 items has enable bits for seven terms. The item is true when
+at least one term is enabled and every enabled term holds:
 
 =========  ====================================================================
 term       holds when
@@ -477,6 +574,8 @@ ht         ``HT_PASS[HT_SEL]``
 mht        ``MHT_PASS[MHT_SEL]``
 mass       count of window ``WIN_SEL`` is at least ``WIN_MIN``
 veto       ``quality flags & VETO_MASK`` is zero
+e/γ        count of e/γ condition ``EG_SEL`` is at least ``EG_MIN``
+tau        count of tau condition ``TAU_SEL`` is at least ``TAU_MIN``
 =========  ====================================================================
 
 A true item passes its prescaler. Each item has a 24-bit accumulator and a
@@ -536,7 +635,7 @@ Outputs
 Every event gives one decision pulse at phase 175 (``L`` = 118) with the
 accept bit, the crossing ID and the fired items.
 
-Every event also gives one jet record of 47 words of 64 bits on the jet output
+Every event also gives one record of 59 words of 64 bits on the jet output
 stream, ``tlast`` on the last word:
 
 ========  ==========  ===========================================================
@@ -547,6 +646,8 @@ word      bits        field
 0         43:28       event number
 0         27          a record was dropped since the previous record
 0         26          accept
+0         19:10       e/γ found count
+0         9:0         tau found count
 1         63:48       quality flags
 1         35:0        quality lane bits
 2 to 7    31:0        jet ``2(w-2)``
@@ -565,13 +666,18 @@ word      bits        field
 13        36:33       veto causes (busy, rule, global, no eligible item)
 14 to 46  31:0        pair ``2(w-14)``: dEta in 29:24, code in 23:0
 14 to 46  63:32       pair ``2(w-14)+1``, same layout
+47 to 52  31:0        e/γ candidate ``2(w-47)``
+47 to 52  63:32       e/γ candidate ``2(w-47)+1``
+53 to 58  31:0        tau candidate ``2(w-53)``
+53 to 58  63:32       tau candidate ``2(w-53)+1``
 ========  ==========  ===========================================================
 
 A jet is 32 bits: valid (31), saturation (30), row (29:24), phi (22:16) and
-ET (15:0). Unused bits are zero.
+ET (15:0). A candidate is 32 bits: valid (31), saturation (30), row (29:24),
+isolated (23), phi (22:16) and ET field (13:0). Unused bits are zero.
 
 The output buffer holds two records. When a new record finds no room for all
-of its 47 words, it is dropped whole, counted, and the next record that is
+of its 59 words, it is dropped whole, counted, and the next record that is
 written carries the drop bit. The decision is never delayed.
 
 Spy buffer
@@ -628,9 +734,10 @@ event still names the other bank, the commit is pending, ``COMMIT`` reads 1,
 and every write to a staging register or to ``COMMIT`` waits (``pready_o`` low)
 until the copy is made.
 
-The manual mask array, the calibration LUT and the hot-tower counters are not
-banked. Their writes are carried out between rows or between events, and an
-event in flight may see the old or the new content of the entries touched.
+The manual mask array, the calibration LUT, the two isolation tables and the
+hot-tower counters are not banked. Their writes are carried out between rows
+or between events, and an event in flight may see the old or the new content
+of the entries touched.
 
 Resets
 ------

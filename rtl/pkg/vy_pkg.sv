@@ -41,11 +41,18 @@ package vy_pkg;
   localparam int unsigned LAT_MENU = 3;
   localparam int unsigned LAT_THROTTLE = 3;  // menu result to decision port
 
+  localparam int unsigned LAT_WSUM = 5;  // conditioned row c in to the 9x9 sums of centre row c out
+  localparam int unsigned LAT_CLUSTER = 8;  // conditioned row in to candidate slots out
+  localparam int unsigned LAT_CLUS_SORT_ROW = 5;  // 36 slots to the top 12 of a row
+
   localparam int unsigned PHASE_COND_ROW0 = PHASE_RELEASE + LAT_COND;  // 76
   localparam int unsigned PHASE_CAND_ROW0 = PHASE_COND_ROW0 + LAT_WINLM;  // 92
   localparam int unsigned PHASE_CALIB_ROW0 = PHASE_CAND_ROW0 + LAT_CALIB;  // 96
   localparam int unsigned PHASE_SORT_ROW0 = PHASE_CALIB_ROW0 + LAT_SORT_ROW;  // 100
   localparam int unsigned PHASE_LIST = PHASE_SORT_ROW0 + N_ROWS - 1 + LAT_SORT_MERGE;  // 158
+  localparam int unsigned PHASE_CLUS_ROW0 = PHASE_COND_ROW0 + LAT_CLUSTER;
+  localparam int unsigned PHASE_CLUS_LIST = PHASE_CLUS_ROW0 + LAT_CLUS_SORT_ROW + N_ROWS - 1 +
+      LAT_SORT_MERGE;
   localparam int unsigned PHASE_MASS = PHASE_LIST + LAT_PAIR;  // 169
   localparam int unsigned PHASE_MENU = PHASE_MASS + LAT_MENU;  // 172
   localparam int unsigned PHASE_DECISION = PHASE_MENU + LAT_THROTTLE;  // 175
@@ -94,6 +101,7 @@ package vy_pkg;
   } tower_t;  // 16 bits, even parity over all bits
 
   typedef struct packed {
+    logic em;  // electromagnetic shape, clear on every zeroed tower
     logic sat;
     tower_et_t et;
   } ctower_t;  // conditioned tower
@@ -208,6 +216,46 @@ package vy_pkg;
 
   typedef calib_entry_t [N_ET_BINS-1:0] calib_word_t;
 
+  // ELECTRON, PHOTON AND TAU CANDIDATES
+  localparam int unsigned N_CLUS_SLOTS = 36;  // one per pair of adjacent phi
+  localparam int unsigned CLUS_SLOT_SPAN = 2;
+  localparam int unsigned N_CLUS = 12;  // list length of each kind
+  localparam int unsigned CLUS_ET_W = 14;
+  localparam logic [CLUS_ET_W-1:0] CLUS_ET_FULL = 14'h3FFF;
+  localparam int unsigned EG_ISO_W = 15;  // 5x5 sum minus e/gamma ET, at most 24,552
+  localparam int unsigned TAU_ISO_W = 17;  // 9x9 sum minus tau ET, at most 73,656
+  localparam int unsigned ISO_THR_W = 16;
+  localparam int unsigned N_ISO_ET_BINS = 16;
+  localparam int unsigned ISO_ET_BIN_W = $clog2(N_ISO_ET_BINS);
+  localparam int unsigned N_CLUS_CONDS = 8;
+  localparam int unsigned CLUS_SEL_W = $clog2(N_CLUS_CONDS);
+  localparam int unsigned CLUS_COUNT_W = 4;  // 0 to 12 in a list
+  localparam int unsigned CLUS_FOUND_W = 10;  // found in an event, saturating
+  localparam logic [CLUS_FOUND_W-1:0] CLUS_FOUND_MAX = '1;
+
+  typedef logic [CLUS_ET_W-1:0] clus_et_t;
+
+  typedef struct packed {
+    logic valid;
+    logic sat;
+    logic iso;
+    phi_t phi;
+    clus_et_t et;
+  } clus_slot_t;  // candidate in a row slot
+
+  typedef struct packed {
+    logic valid;
+    logic sat;
+    logic iso;
+    row_t row;
+    phi_t phi;
+    clus_et_t et;
+  } clus_t;  // listed candidate, 30 bits
+
+  typedef clus_slot_t [N_CLUS_SLOTS-1:0] clus_row_t;
+  typedef clus_t [N_CLUS-1:0] clus_list_t;
+  typedef logic [N_ETA_BINS-1:0][N_ISO_ET_BINS-1:0][ISO_THR_W-1:0] iso_table_t;
+
   // SUMS AND MASSES
   localparam int unsigned HT_W = 20;
   localparam int unsigned MHT_W = 21;
@@ -279,10 +327,12 @@ package vy_pkg;
 
   // OUTPUT RECORD
   localparam int unsigned REC_W = 64;
-  localparam int unsigned REC_WORDS = 47;
+  localparam int unsigned REC_WORDS = 59;
   localparam logic [MARKER_W-1:0] REC_MARKER = 8'hA5;
   localparam int unsigned REC_JET_WORD0 = 2;
   localparam int unsigned REC_PAIR_WORD0 = 14;
+  localparam int unsigned REC_EG_WORD0 = 47;
+  localparam int unsigned REC_TAU_WORD0 = 53;
 
   // SETTINGS (one bank; the control unit holds the staging copy and two banks)
   typedef struct packed {
@@ -299,6 +349,13 @@ package vy_pkg;
   } window_cfg_t;
 
   typedef struct packed {
+    clus_et_t et;
+    row_t eta_min;
+    row_t eta_max;
+    logic iso;  // isolated candidates only
+  } clus_cond_cfg_t;
+
+  typedef struct packed {
     logic use_jet;
     logic [JET_SEL_W-1:0] jet_sel;
     logic [JET_COUNT_W-1:0] jet_min;
@@ -311,6 +368,12 @@ package vy_pkg;
     logic [WIN_COUNT_W-1:0] win_min;
     logic use_veto;
     logic [QFLAG_W-1:0] veto_mask;
+    logic use_eg;
+    logic [CLUS_SEL_W-1:0] eg_sel;
+    logic [CLUS_COUNT_W-1:0] eg_min;
+    logic use_tau;
+    logic [CLUS_SEL_W-1:0] tau_sel;
+    logic [CLUS_COUNT_W-1:0] tau_min;
     logic [PRESCALE_W-1:0] prescale;
   } item_cfg_t;
 
@@ -338,6 +401,13 @@ package vy_pkg;
     // jet finding and calibration
     tower_et_t seed_threshold;
     logic [N_ROWS-1:0][CALIB_BIN_W-1:0] calib_bin;
+    // electron, photon and tau candidates
+    logic [HAD_FRAC_W-1:0] eg_had_frac_max;
+    logic eg_fg_veto;
+    tower_et_t eg_seed_threshold;
+    tower_et_t tau_seed_threshold;
+    clus_cond_cfg_t [N_CLUS_CONDS-1:0] eg_cond;
+    clus_cond_cfg_t [N_CLUS_CONDS-1:0] tau_cond;
     // sums
     jet_et_t ht_jet_threshold;
     row_t ht_eta_min;
@@ -420,6 +490,11 @@ package vy_pkg;
       s.window[w].deta_high = DETA_W'(N_ROWS - 1);
     end
     for (int c = 0; c < N_JET_CONDS; c++) s.jet_cond[c].eta_max = row_t'(N_ROWS - 1);
+    s.eg_had_frac_max = '1;
+    for (int c = 0; c < N_CLUS_CONDS; c++) begin
+      s.eg_cond[c].eta_max  = row_t'(N_ROWS - 1);
+      s.tau_cond[c].eta_max = row_t'(N_ROWS - 1);
+    end
     for (int i = 0; i < N_ITEMS; i++) s.item[i].prescale = PRESCALE_W'(256);
     for (int n = 0; n < N_RULES; n++) begin
       s.rule[n].max_accepts = RULE_MAX_W'(1);
@@ -429,6 +504,20 @@ package vy_pkg;
   endfunction
 
   // HELPERS
+  // Isolation ET bin of a candidate ET field: two bins below 8, then two per
+  // octave, with everything from 768 up (saturated candidates too) in bin 15.
+  function automatic logic [ISO_ET_BIN_W-1:0] iso_et_bin(input clus_et_t et);
+    int unsigned msb;
+    int unsigned bin;
+    if (et < clus_et_t'(8)) return ISO_ET_BIN_W'(et >> 2);
+    msb = 0;
+    for (int b = 0; b < CLUS_ET_W; b++) begin
+      if (et[b]) msb = b;
+    end
+    bin = 2 * (msb - 3) + 2 + 32'(et[msb-1]);
+    return (bin > N_ISO_ET_BINS - 1) ? ISO_ET_BIN_W'(N_ISO_ET_BINS - 1) : ISO_ET_BIN_W'(bin);
+  endfunction
+
   function automatic logic [BCID_W-1:0] bcid_add(
       input logic [BCID_W-1:0] bcid, input logic [BCID_W:0] step, input logic [BCID_W-1:0] orbit);
     logic [BCID_W+1:0] sum;
