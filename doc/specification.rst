@@ -76,9 +76,9 @@ Tower word (16 bits):
 ========  ==================  ==================================================
 bits      field               use
 ========  ==================  ==================================================
-9:0       ET                  jet finding, full scale 1,023
-12:10     hadronic fraction   parity only, kept for later clustering
-13        fine grain          parity only, kept for later clustering
+9:0       ET                  jets and candidates, full scale 1,023
+12:10     hadronic fraction   ``em`` bit (*Tower conditioning*)
+13        fine grain          ``em`` bit (*Tower conditioning*)
 14        saturation          forces full-scale ET and the saturation flag
 15        parity              even parity over all 16 bits
 ========  ==================  ==================================================
@@ -496,7 +496,7 @@ quantity          value                                                         
 ================  ============================================================  ==========
 e/γ ET            ``E(c, p)`` plus the largest of ``E(c-1, p)``, ``E(c+1, p)``,  2,046
                   ``E(c, p-1)`` and ``E(c, p+1)``
-e/γ isolation     sum of ``E`` over rows ``c-2`` to ``c+2`` and phi ``p-2`` to   24,552
+e/γ isolation     sum of ``E`` over rows ``c-2`` to ``c+2`` and phi ``p-2`` to   23,529
                   ``p+2``, minus the e/γ ET
 tau ET            sum of ``E`` over rows ``c-1`` to ``c+1`` and phi ``p-1`` to   9,207
                   ``p+1``
@@ -529,10 +529,10 @@ Isolation
 ~~~~~~~~~
 
 Each kind has an isolation table of 16 eta bins by 16 ET bins, with a 16-bit
-threshold per entry. A candidate is isolated when its isolation sum is at most
-the threshold at its eta bin and ET bin. A threshold of 65,535 therefore
-passes every sum, tau sums above 65,535 included, and 65,534 fails the tau
-sums of 65,535 and more. Both tables are 65,535 in every entry after reset, so
+threshold per entry. A candidate is isolated when its isolation sum, taken as
+65,535 where it is larger, is at most the threshold at its eta bin and ET
+bin. A threshold of 65,535 therefore passes every sum, and 65,534 fails the
+tau sums of 65,535 and more. Both tables are 65,535 in every entry after reset, so
 every candidate is isolated until software writes them. Isolation is a flag of
 the candidate and removes nothing. The tables are written like the
 calibration LUT (see *Veery-L1T interface*, section *Table windows*).

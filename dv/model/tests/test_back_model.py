@@ -11,11 +11,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from vymodel.settings import Settings, SETTINGS_W, pack_banks, field_offsets, GLOBAL_BUCKET
 from vymodel import calib, mass, sums, menu, throttle, record
 from vymodel.sort import Jet, jet_list, EMPTY
+from vymodel.clusters import Candidate
 
 
 # SETTINGS
 def test_settings_width_and_round_trip():
-    assert SETTINGS_W == 5383
+    assert SETTINGS_W == 6351
     rng = random.Random(3)
     s = Settings()
     assert Settings.unpack(s.pack()) == s
@@ -35,6 +36,37 @@ def test_settings_field_offsets_cover_every_bit():
     lsb, width = field_offsets()["eta_scale[55]"]
     assert lsb + width == SETTINGS_W
     assert field_offsets()["rule[0].window"] == (0, 12)
+
+
+def _package_leaves(typ, base, name, out):
+    from vytb import svpack
+    if isinstance(typ, svpack.Struct):
+        shift = base + typ.width
+        for field, sub in typ.fields:
+            shift -= sub.width
+            _package_leaves(sub, shift, f"{name}.{field}" if name else field, out)
+    elif isinstance(typ, svpack.Array):
+        for index in range(typ.count):
+            _package_leaves(typ.elem, base + index * typ.elem.width, f"{name}[{index}]", out)
+    else:
+        out[name] = (base, typ.width)
+    return out
+
+
+def test_settings_mirror_package():
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "tests" / "top"))
+    from vytb import svpack
+    pkg = svpack.package()
+    assert pkg["settings_t"].width == SETTINGS_W
+    assert _package_leaves(pkg["settings_t"], 0, "", {}) == field_offsets()
+    s = Settings()
+    assert (s.eg_had_frac_max, s.eg_fg_veto, s.eg_seed_threshold, s.tau_seed_threshold) == (7, 0, 0, 0)
+    for cond in s.eg_cond + s.tau_cond:
+        assert (cond.et, cond.eta_min, cond.eta_max, cond.iso) == (0, 0, 55, 0)
+    item = s.item[0]
+    assert (item.use_eg, item.eg_sel, item.eg_min, item.use_tau, item.tau_sel, item.tau_min) == (0,) * 6
+    # EG_COND reset 0x37000000 holds ETA_MAX 55 in bits 29:24
+    assert (0x37000000 >> 24) & 0x3F == s.eg_cond[0].eta_max
 
 
 def test_cfg_error_depth_rule():
@@ -226,12 +258,22 @@ def test_record_layout():
     m = mass.Masses()
     m.win_count = list(range(8))
     w = record.record_words(0xABC, 0x1234, True, True, 0x8001, (1 << 35) | 1, jets, z, m, 0xF, 0x3, 0b1010)
-    assert len(w) == 47
+    assert len(w) == 59
     assert w[0] == 0xA5ABC1234C000000
+    assert w[47:] == [0] * 12
     assert w[2] & 0xFFFFFFFF == (1 << 31) | (3 << 24) | (71 << 16) | 1234
     assert (w[8] >> 32) == (1 << 21) - 1
     assert w[12] >> 7 & 0x7F == 1 and w[12] >> 49 == 7
     assert w[13] == 0x3 | (1 << 32) | (0b1010 << 33)
+    # candidates and found counts
+    eg = [Candidate(55, 71, 16383, 1, 1), Candidate(0, 1, 2, 0, 0)] + [None] * 10
+    tau = [None] * 11 + [Candidate(7, 9, 9207, 0, 1)]
+    w = record.record_words(0xABC, 0x1234, False, False, 0, 0, jets, z, m, 0, 0, 0, eg, tau, 1023, 5)
+    assert w[0] == 0xA5ABC12340000000 | (1023 << 10) | 5
+    assert w[47] == 0xF7C73FFF | (0x80010002 << 32)
+    assert w[48:53] == [0] * 5
+    assert w[53:58] == [0] * 5
+    assert w[58] == (0x87890000 | 9207) << 32
 
 
 # REGISTER MAP
@@ -244,8 +286,8 @@ def test_staging_round_trip_and_masks():
         assert regs.settings_from_staging(words) == s
         masks = regs.staging_masks()
         assert all(value & ~masks[addr] == 0 for addr, value in words.items())
-    assert len(regs.staging_masks()) == 360
-    assert regs.region(0x138C) is None and regs.region(0x140C) is None
+    assert len(regs.staging_masks()) == 360 + 2 + 2 + 32 + 16
+    assert regs.region(0x138C) is None and regs.region(0x140C) == "staging"
     assert regs.region(regs.lut_addr(15, 31, 1)) == "lut"
     assert regs.lut_table_addr(15, 31, 1) == (regs.lut_addr(15, 31, 1) - 0x4000) >> 2
 
@@ -272,7 +314,8 @@ def test_backend_event_and_record():
     assert out.fired == 1 and out.accept and out.veto == 0
     assert out.masses.win_count[0] == 6
     words = out.record(drop=True)
-    assert len(words) == 47 and (words[0] >> 27) & 1 and (words[13] >> 32) & 1
+    assert len(words) == 59 and (words[0] >> 27) & 1 and (words[13] >> 32) & 1
+    assert words[0] & 0xFFFFF == 0 and words[47:] == [0] * 12
     assert words[1] >> 48 == 0x80
     busy = back.event(front, s, busy=True)
     assert not busy.accept and busy.veto == 1

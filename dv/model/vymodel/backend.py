@@ -1,6 +1,7 @@
 from dataclasses import dataclass
 
 from .calib import CalibLut
+from .clusters import ClusterEvent, IsoTables, find_candidates
 from .sort import jet_list, calibrated_jets
 from .sums import energy_sums, Sums
 from .mass import pair_masses, Masses
@@ -25,36 +26,59 @@ class BackendResult:
     accept: bool
     veto: int
     cost: int
+    clusters: ClusterEvent = None
+    eg_counts: list = None
+    tau_counts: list = None
 
     def record(self, drop=False):
+        clusters = self.clusters if self.clusters is not None else ClusterEvent.empty()
         return record_words(self.bcid, self.event_num, drop, self.accept, self.quality_flags,
                             self.quality_lanes, self.jets, self.sums, self.masses, self.fired,
-                            self.eligible, self.veto)
+                            self.eligible, self.veto, clusters.eg_list, clusters.tau_list,
+                            clusters.eg_found, clusters.tau_found)
 
 
 class Backend:
-    """Stateful parts: calibration LUT, prescaler accumulators and buckets."""
+    """Stateful parts: calibration LUT, isolation tables, prescaler accumulators and buckets."""
 
     def __init__(self):
         self.lut = CalibLut()
+        self.iso = IsoTables()
         self.menu = Menu()
         self.throttle = Throttle()
 
     def reset(self):
         self.lut.reset()
+        self.iso.reset()
         self.menu.reset()
         self.throttle.reset()
+
+    def clusters(self, front, settings):
+        """Candidates of an event from the conditioned towers it carries (none without them)."""
+        cond = getattr(front, "cond", None)
+        if cond is None:
+            return ClusterEvent.empty()
+        return find_candidates(cond.et, cond.sat, cond.em, settings.calib_bin, settings.eg_seed_threshold,
+                               settings.tau_seed_threshold, self.iso.eg, self.iso.tau)
 
     def event(self, front, settings, busy):
         return self.decide(front, jet_list(calibrated_jets(front.candidates, settings, self.lut)),
                            settings, busy)
 
-    def decide(self, front, jets, settings, busy):
-        """Sums, masses, menu and throttle of an event whose jet list is given."""
+    def decide(self, front, jets, settings, busy, clusters=None):
+        """Sums, masses, menu and throttle of an event whose jet list is given.
+
+        The candidates are found from front.cond with the current isolation
+        tables unless they are given.
+        """
+        if clusters is None:
+            clusters = self.clusters(front, settings)
         sums = energy_sums(jets, settings)
         masses = pair_masses(jets, settings)
-        menu = self.menu.event(jets, sums, masses, front.quality_flags, settings)
+        menu = self.menu.event(jets, sums, masses, front.quality_flags, settings,
+                               eg_list=clusters.eg_list, tau_list=clusters.tau_list)
         decision = self.throttle.event(menu.fired, front.zs_count, busy, settings)
         return BackendResult(front.bcid, front.event_num, front.quality_flags, front.quality_lanes,
                              jets, sums, masses, menu.counts, menu.true, menu.fired,
-                             decision.eligible, decision.accept, decision.veto, decision.cost)
+                             decision.eligible, decision.accept, decision.veto, decision.cost,
+                             clusters, menu.eg_counts, menu.tau_counts)

@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 N_ITEMS = 32
 N_JET_CONDS = 8
+N_CLUS_CONDS = 8
 PRESCALE_ONE = 256
 ACC_W = 24
 
@@ -11,7 +12,16 @@ def jet_counts(jets, settings):
             for c in settings.jet_cond]
 
 
-def item_true(item, counts, sums, masses, quality_flags):
+def cond_counts(candidates, conds):
+    """Count of listed candidates of one kind that meet each of its conditions."""
+    listed = [c for c in (candidates or []) if c is not None]
+    return [sum(1 for c in listed if c.et >= k.et and k.eta_min <= c.row <= k.eta_max and (c.iso or not k.iso))
+            for k in conds]
+
+
+def item_true(item, counts, sums, masses, quality_flags, eg_counts=None, tau_counts=None):
+    eg_counts = eg_counts if eg_counts is not None else [0] * N_CLUS_CONDS
+    tau_counts = tau_counts if tau_counts is not None else [0] * N_CLUS_CONDS
     terms = []
     if item.use_jet:
         terms.append(counts[item.jet_sel] >= item.jet_min)
@@ -23,12 +33,18 @@ def item_true(item, counts, sums, masses, quality_flags):
         terms.append(masses.win_count[item.win_sel] >= item.win_min)
     if item.use_veto:
         terms.append((quality_flags & item.veto_mask) == 0)
+    if item.use_eg:
+        terms.append(eg_counts[item.eg_sel] >= item.eg_min)
+    if item.use_tau:
+        terms.append(tau_counts[item.tau_sel] >= item.tau_min)
     return bool(terms) and all(terms)
 
 
 @dataclass
 class MenuResult:
     counts: list
+    eg_counts: list = field(default_factory=lambda: [0] * N_CLUS_CONDS)
+    tau_counts: list = field(default_factory=lambda: [0] * N_CLUS_CONDS)
     true: int = 0
     passed: int = 0
     fired: int = 0
@@ -54,11 +70,12 @@ class Menu:
         assert self.acc[index] < (1 << ACC_W)
         return passed
 
-    def event(self, jets, sums, masses, quality_flags, settings):
+    def event(self, jets, sums, masses, quality_flags, settings, eg_list=None, tau_list=None):
+        """One event; eg_list and tau_list are the candidate lists (Candidate or None entries)."""
         counts = jet_counts(jets, settings)
-        result = MenuResult(counts)
+        result = MenuResult(counts, cond_counts(eg_list, settings.eg_cond), cond_counts(tau_list, settings.tau_cond))
         for i, item in enumerate(settings.item):
-            if not item_true(item, counts, sums, masses, quality_flags):
+            if not item_true(item, counts, sums, masses, quality_flags, result.eg_counts, result.tau_counts):
                 continue
             result.true |= 1 << i
             if self.prescale(i, item.prescale):

@@ -1,7 +1,12 @@
-REC_WORDS = 47
+from .clusters import candidate_word, N_LIST
+
+REC_WORDS = 59
 REC_MARKER = 0xA5
 JET_WORD0 = 2
 PAIR_WORD0 = 14
+EG_WORD0 = 47
+TAU_WORD0 = 53
+FOUND_W = 10
 MASK64 = (1 << 64) - 1
 
 
@@ -10,9 +15,15 @@ def _u(value, width):
 
 
 def record_words(bcid, event_num, drop, accept, quality_flags, quality_lanes, jets, sums, masses,
-                 fired, eligible, veto):
+                 fired, eligible, veto, eg_list=None, tau_list=None, eg_found=0, tau_found=0):
+    """The 59 words of an event's record; candidate lists hold Candidate or None entries."""
+    eg_list = list(eg_list) if eg_list is not None else [None] * N_LIST
+    tau_list = list(tau_list) if tau_list is not None else [None] * N_LIST
+    assert len(eg_list) == len(tau_list) == N_LIST
+    assert 0 <= eg_found < (1 << FOUND_W) and 0 <= tau_found < (1 << FOUND_W)
     w = [0] * REC_WORDS
     w[0] = (REC_MARKER << 56) | (bcid << 44) | (event_num << 28) | (int(drop) << 27) | (int(accept) << 26)
+    w[0] |= (eg_found << FOUND_W) | tau_found
     w[1] = (quality_flags << 48) | quality_lanes
     for k in range(6):
         w[JET_WORD0 + k] = jets[2 * k].word() | (jets[2 * k + 1].word() << 32)
@@ -26,17 +37,24 @@ def record_words(bcid, event_num, drop, accept, quality_flags, quality_lanes, je
         lo = (masses.deta[2 * k] << 24) | masses.code[2 * k]
         hi = (masses.deta[2 * k + 1] << 24) | masses.code[2 * k + 1]
         w[PAIR_WORD0 + k] = lo | (hi << 32)
+    for word0, entries in ((EG_WORD0, eg_list), (TAU_WORD0, tau_list)):
+        for k in range(N_LIST // 2):
+            w[word0 + k] = candidate_word(entries[2 * k]) | (candidate_word(entries[2 * k + 1]) << 32)
     assert all(0 <= x <= MASK64 for x in w)
     return w
 
 
 def describe_word(index):
     if index == 0:
-        return "header"
+        return "header and found counts"
     if index == 1:
         return "quality"
     if JET_WORD0 <= index < JET_WORD0 + 6:
         return f"jets {2 * (index - 2)},{2 * (index - 2) + 1}"
     if index < PAIR_WORD0:
         return ["ht/mht_x", "mht_y", "mht2", "max/pass/fired", "windows", "decision"][index - 8]
-    return f"pairs {2 * (index - 14)},{2 * (index - 14) + 1}"
+    if index < EG_WORD0:
+        return f"pairs {2 * (index - 14)},{2 * (index - 14) + 1}"
+    if index < TAU_WORD0:
+        return f"e/gamma {2 * (index - EG_WORD0)},{2 * (index - EG_WORD0) + 1}"
+    return f"tau {2 * (index - TAU_WORD0)},{2 * (index - TAU_WORD0) + 1}"

@@ -11,6 +11,8 @@ N_ITEMS = 32
 N_BUCKETS = N_ITEMS + 1
 GLOBAL_BUCKET = N_ITEMS
 N_RULES = 4
+N_CLUS_CONDS = 8
+CLUS_ET_W = 14
 
 
 # FIELD LAYOUT
@@ -40,6 +42,14 @@ class Window:
 
 
 @dataclass
+class ClusCond:
+    et: int = _f(CLUS_ET_W)
+    eta_min: int = _f(6)
+    eta_max: int = _f(6, N_ROWS - 1)
+    iso: int = _f(1)
+
+
+@dataclass
 class Item:
     use_jet: int = _f(1)
     jet_sel: int = _f(3)
@@ -53,6 +63,12 @@ class Item:
     win_min: int = _f(7)
     use_veto: int = _f(1)
     veto_mask: int = _f(16)
+    use_eg: int = _f(1)
+    eg_sel: int = _f(3)
+    eg_min: int = _f(4)
+    use_tau: int = _f(1)
+    tau_sel: int = _f(3)
+    tau_min: int = _f(4)
     prescale: int = _f(24, 256)
 
 
@@ -83,6 +99,13 @@ class Settings:
     # jet finding and calibration
     seed_threshold: int = _f(10)
     calib_bin: list = _arr(N_ROWS, 4, lambda: [(r * N_ETA_BINS) // N_ROWS for r in range(N_ROWS)])
+    # electron, photon and tau candidates
+    eg_had_frac_max: int = _f(3, 7)
+    eg_fg_veto: int = _f(1)
+    eg_seed_threshold: int = _f(10)
+    tau_seed_threshold: int = _f(10)
+    eg_cond: list = _arr(N_CLUS_CONDS, ClusCond, lambda: [ClusCond() for _ in range(N_CLUS_CONDS)])
+    tau_cond: list = _arr(N_CLUS_CONDS, ClusCond, lambda: [ClusCond() for _ in range(N_CLUS_CONDS)])
     # sums
     ht_jet_threshold: int = _f(16)
     ht_eta_min: int = _f(6)
@@ -214,5 +237,5 @@ def field_offsets(kind=Settings, base=0, prefix=""):
     return out
 
 
-__all__ = ["Settings", "JetCond", "Window", "Item", "Bucket", "Rule", "SETTINGS_W",
+__all__ = ["Settings", "JetCond", "Window", "ClusCond", "Item", "Bucket", "Rule", "SETTINGS_W",
            "pack_banks", "field_offsets", "GLOBAL_BUCKET"]

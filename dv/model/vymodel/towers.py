@@ -27,6 +27,7 @@ QF_AUTO_MASKED = 1 << 8
 
 ET_FULL = 1023
 ET_CLAMP = 1022
+HAD_FRAC_MAX_DEFAULT = 7
 LANE_OF_PHI = np.arange(N_PHI) // 2
 
 
@@ -53,6 +54,7 @@ class CondEvent:
     saturated: int
     quality_flags: int
     quality_lanes: int
+    em: np.ndarray = None     # (56, 72) electromagnetic bits
 
 
 def lane_good_mask(verdicts):
@@ -60,7 +62,18 @@ def lane_good_mask(verdicts):
     return np.broadcast_to(good[LANE_OF_PHI], (N_ROWS, N_PHI))
 
 
-def condition(raw, verdicts, manual_mask, auto_mask, hot_enable, eta_scale, zs_threshold):
+def em_bits(raw, live, eg_had_frac_max=HAD_FRAC_MAX_DEFAULT, eg_fg_veto=0):
+    """Electromagnetic bit of every tower from the fraction code and fine-grain bit
+    of its raw word, clear where the tower is not live (lane, parity or mask)."""
+    raw = np.asarray(raw, dtype=np.int64)
+    had_frac = (raw >> 10) & 7
+    fine_grain = ((raw >> 13) & 1).astype(bool)
+    shape_ok = (had_frac <= eg_had_frac_max) & ~(fine_grain & bool(eg_fg_veto))
+    return np.asarray(live, dtype=bool) & shape_ok
+
+
+def condition(raw, verdicts, manual_mask, auto_mask, hot_enable, eta_scale, zs_threshold,
+              eg_had_frac_max=HAD_FRAC_MAX_DEFAULT, eg_fg_veto=0):
     """Tower conditioning of one event in the order of the specification.
 
     raw holds the 16-bit tower words as released (before the zeroing of bad
@@ -98,4 +111,12 @@ def condition(raw, verdicts, manual_mask, auto_mask, hot_enable, eta_scale, zs_t
         saturated=int(saturated.sum()),
         quality_flags=flags,
         quality_lanes=lanes,
+        em=em_bits(raw, live, eg_had_frac_max, eg_fg_veto),
     )
+
+
+def condition_settings(raw, verdicts, manual_mask, auto_mask, settings):
+    """condition() with every setting taken from one settings bank."""
+    return condition(raw, verdicts, manual_mask, auto_mask, settings.hot_enable, settings.eta_scale,
+                     settings.zs_threshold, eg_had_frac_max=settings.eg_had_frac_max,
+                     eg_fg_veto=settings.eg_fg_veto)

@@ -13,3 +13,4 @@ class EventFront:     # what the front half yields per event
     quality_lanes: int   # 36 bits
     zs_count: int
     candidates: list = field(default_factory=list)   # list[Candidate], row-major order
+    cond: object = None   # conditioned towers (towers.CondEvent) for the e/gamma and tau candidates
