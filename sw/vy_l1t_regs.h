@@ -25,7 +25,7 @@
 #define VY_SPY_ADDR                0x0044u
 #define VY_SPY_DATA                0x0048u
 
-#define VY_ID_VALUE                0x56590100u
+#define VY_ID_VALUE                0x56590101u
 
 #define VY_RESYNC_MASK             0x1u
 #define VY_COMMIT_MASK             0x1u
@@ -66,12 +66,14 @@
 #define VY_N_MHT2_THRESHOLDS       4u
 #define VY_N_WINDOWS               8u
 #define VY_N_JET_CONDS             8u
+#define VY_N_CLUS_CONDS            8u
 #define VY_N_RULES                 4u
 #define VY_N_ERR_KINDS             5u
 #define VY_N_VETO_CAUSES           4u
 #define VY_N_MASK_WORDS            3u
 #define VY_N_ETA_BINS              16u
 #define VY_N_ET_BINS               32u
+#define VY_N_ISO_ET_BINS           16u
 
 /* COUNTERS */
 #define VY_ERR_LENGTH              0u
@@ -116,9 +118,13 @@
 #define VY_ITEM_MASK               0x122Cu
 #define VY_COST_BASE               0x1230u
 #define VY_COST_PER_TOWER          0x1234u
+#define VY_EG_SEED_THRESHOLD       0x1238u
+#define VY_TAU_SEED_THRESHOLD      0x123Cu
 #define VY_HT_THRESHOLD(n)         (0x1240u + 4u * (n))
 #define VY_MHT2_THRESHOLD_LO(n)    (0x1260u + 8u * (n))
 #define VY_MHT2_THRESHOLD_HI(n)    (0x1264u + 8u * (n))
+#define VY_EG_HAD_FRAC_MAX         0x1280u
+#define VY_EG_FG_VETO              0x1284u
 #define VY_WIN_M2_LOW(w)           (0x1300u + 0x10u * (w))
 #define VY_WIN_M2_HIGH(w)          (0x1304u + 0x10u * (w))
 #define VY_WIN_DETA_LOW(w)         (0x1308u + 0x10u * (w))
@@ -129,8 +135,11 @@
 #define VY_ITEM_TERMS(i)           (0x1400u + 0x10u * (i))
 #define VY_ITEM_VETO_MASK(i)       (0x1404u + 0x10u * (i))
 #define VY_ITEM_PRESCALE(i)        (0x1408u + 0x10u * (i))
+#define VY_ITEM_CLUSTER(i)         (0x140Cu + 0x10u * (i))
 #define VY_BUCKET_CREDIT(b)        (0x1600u + 8u * (b))
 #define VY_BUCKET_DEPTH(b)         (0x1604u + 8u * (b))
+#define VY_EG_COND(c)              (0x1720u + 4u * (c))
+#define VY_TAU_COND(c)             (0x1740u + 4u * (c))
 #define VY_RULE(n)                 (0x1780u + 4u * (n))
 
 #define VY_GLOBAL_BUCKET           32u
@@ -159,11 +168,16 @@
 #define VY_HT_ETA_MAX_RESET        0x37u
 #define VY_COST_BASE_MASK          0xFFFFu
 #define VY_COST_PER_TOWER_MASK     0xFFu
+#define VY_EG_SEED_THRESHOLD_MASK  0x3FFu
+#define VY_TAU_SEED_THRESHOLD_MASK 0x3FFu
 #define VY_HT_THRESHOLD_MASK       0xFFFFFu
 #define VY_HT_THRESHOLD_RESET      0xFFFFFu
 #define VY_MHT2_THRESHOLD_LO_RESET 0xFFFFFFFFu
 #define VY_MHT2_THRESHOLD_HI_MASK  0x1FFu
 #define VY_MHT2_THRESHOLD_HI_RESET 0x1FFu
+#define VY_EG_HAD_FRAC_MAX_MASK    0x7u
+#define VY_EG_HAD_FRAC_MAX_RESET   0x7u
+#define VY_EG_FG_VETO_MASK         0x1u
 #define VY_WIN_M2_LOW_MASK         0xFFFFFFu
 #define VY_WIN_M2_HIGH_MASK        0xFFFFFFu
 #define VY_WIN_M2_HIGH_RESET       0xFFFFFFu
@@ -179,6 +193,8 @@
 #define VY_ITEM_PRESCALE_RESET     0x100u
 #define VY_BUCKET_CREDIT_MASK      0xFFFFu
 #define VY_BUCKET_DEPTH_MASK       0xFFFFFFu
+#define VY_EG_COND_RESET           0x37000000u
+#define VY_TAU_COND_RESET          0x37000000u
 #define VY_RULE_RESET              0x00010100u
 
 /* ITEM_TERMS fields */
@@ -194,6 +210,20 @@
 #define VY_TERMS_WIN_SEL(x)        (((x) & 0x7u) << 20)
 #define VY_TERMS_WIN_MIN(x)        (((x) & 0x7Fu) << 24)
 
+/* ITEM_CLUSTER fields */
+#define VY_CLUSTER_USE_EG          (1u << 0)
+#define VY_CLUSTER_USE_TAU         (1u << 1)
+#define VY_CLUSTER_EG_SEL(x)       (((x) & 0x7u) << 4)
+#define VY_CLUSTER_EG_MIN(x)       (((x) & 0xFu) << 8)
+#define VY_CLUSTER_TAU_SEL(x)      (((x) & 0x7u) << 12)
+#define VY_CLUSTER_TAU_MIN(x)      (((x) & 0xFu) << 16)
+
+/* EG_COND and TAU_COND fields */
+#define VY_CLUS_COND_ET(x)         (((x) & 0x3FFFu) << 0)
+#define VY_CLUS_COND_ISO           (1u << 15)
+#define VY_CLUS_COND_ETA_MIN(x)    (((x) & 0x3Fu) << 16)
+#define VY_CLUS_COND_ETA_MAX(x)    (((x) & 0x3Fu) << 24)
+
 /* RULE fields */
 #define VY_RULE_ENABLE             (1u << 0)
 #define VY_RULE_MAX_ACCEPTS(x)     (((x) & 0x1Fu) << 8)
@@ -203,11 +233,14 @@
 #define VY_MASK_WORD(row, w)       (0x2000u + 16u * (row) + 4u * (w))
 #define VY_LUT_MULT(bin, etbin)    (0x4000u + 256u * (bin) + 8u * (etbin))
 #define VY_LUT_OFFSET(bin, etbin)  (0x4004u + 256u * (bin) + 8u * (etbin))
+#define VY_EG_ISO(bin, isobin)     (0x5000u + 64u * (bin) + 4u * (isobin))
+#define VY_TAU_ISO(bin, isobin)    (0x5400u + 64u * (bin) + 4u * (isobin))
 #define VY_HOT_TOWER(row, phi)     (0x8000u + 512u * (row) + 4u * (phi))
 
 #define VY_MASK_LAST_WORD_MASK     0xFFu
 #define VY_LUT_MULT_MASK           0x3FFFFu
 #define VY_LUT_OFFSET_MASK         0xFFFFu
+#define VY_ISO_THRESHOLD_MASK      0xFFFFu
 
 #define VY_HOT_COUNT_MASK          0xFFu
 #define VY_HOT_AUTO_MASK           (1u << 8)

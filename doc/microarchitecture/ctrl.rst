@@ -52,6 +52,14 @@ The table request is one ``tbl_req_t`` register whose ``req`` bit is gated
 onto the port of the addressed table. It is dropped in the clock after the
 acknowledge, so a unit never sees one access twice.
 
+The e/γ and tau isolation windows (0x5000 and 0x5400) form one region with
+one table port, ``iso_req_o`` and ``iso_rsp_i``. The decode puts the ET bin in
+table address bits 3:0, the eta bin in 7:4 and the kind in bit 8 (1 for tau,
+from a compare with the tau window base), so the port serves both tables as
+the LUT port serves the multiplier and offset words. The region adds one
+range compare to the decode stage and one input to the acknowledge
+multiplexer, and every access to it sees the same wait states as a LUT access.
+
 Staging words and banks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -62,12 +70,14 @@ the implemented bits of every word are constants built from
 ``settings_default()`` and from an all-ones ``settings_t``, so the register
 layout is written once. Only words with implemented bits get flops, and their
 outputs are masked with the implemented bits, so unused bits have no load
-and are removed in synthesis. The staging copy is 5,383 flops, the same as one
+and are removed in synthesis. The staging copy is 6,351 flops, the same as one
 bank.
 
-Each bank is a ``settings_t`` register of 5,383 flops that loads the unpacked
+Each bank is a ``settings_t`` register of 6,351 flops that loads the unpacked
 staging copy when it is the copy target. Together the register block holds
-about 16,000 settings flops.
+about 19,000 settings flops. Version 1.1 added 968 bits to each copy: the
+seed thresholds, the ``em`` settings, ``ITEM_CLUSTER`` of every item and the
+16 candidate conditions.
 
 Commit
 ~~~~~~
@@ -82,7 +92,7 @@ that bound and that no count underflows, and a formal proof shows it (see
 A ``COMMIT`` write sets ``pending``. The copy is decided in a clock in which
 ``pending`` is set, the inactive bank has no event in flight and no event
 starts its release on it, and is made in the next clock from the registered
-decision (``copy_q``), so the load enable of the 5,383 bank flops starts at a
+decision (``copy_q``), so the load enable of the 6,351 bank flops starts at a
 flop. In the copy clock the inactive bank loads the staging copy,
 ``active_bank`` toggles and ``pending`` clears. The aligner puts
 ``active_bank_o`` of the row 0 clock into the tag, so an event released in
@@ -221,6 +231,12 @@ unit            registers     worst slack (low/medium)   latest path by layout e
 ``vy_ctrl``     22,413        283 ps / 271 ps            counter clear, staging write enable
 ``vy_jet_out``  9,078         669 ps / 550 ps            RAM wrapper read multiplexer
 ==============  ============  =========================  ================================
+
+With the version 1.1 registers and isolation windows, ``vy_ctrl`` alone
+synthesizes with the default settings to 25,320 registers with 712 ps of
+worst slack, or 643 ps by the layout estimate. The 1.0 RTL in the same setup
+gave 22,413 registers, 774 ps and 626 ps. In both the latest path goes from
+the captured byte strobes to the staging words and their read registers.
 
 The synthesis layout estimate leaves 156 ps (low) and 132 ps (medium) for
 ``vy_ctrl`` and 74 ps and 132 ps for ``vy_jet_out``, whose two record slots

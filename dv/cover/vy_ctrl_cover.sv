@@ -5,16 +5,19 @@ module vy_ctrl_cover
   import vy_pkg::*;
   import vy_reg_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        psel_i,
-    input logic        penable_i,
-    input logic        pwrite_i,
-    input logic [15:0] paddr_i,
-    input logic        pready_o,
-    input logic        active_bank_o,
-    input row_ctl_t    release_ctl_i,
-    input decision_t   decision_i
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             psel_i,
+    input logic             penable_i,
+    input logic             pwrite_i,
+    input logic      [15:0] paddr_i,
+    input logic             pready_o,
+    input logic             pslverr_o,
+    input logic             active_bank_o,
+    input tbl_req_t         iso_req_o,
+    input tbl_rsp_t         iso_rsp_i,
+    input row_ctl_t         release_ctl_i,
+    input decision_t        decision_i
 );
 
   // Events between the release of row 0 and the decision.
@@ -28,8 +31,27 @@ module vy_ctrl_cover
     end
   end
 
+  // Completed writes to the candidate staging words
+  logic write_done;
+  logic item_cluster_addr;
+  logic eg_cond_addr;
+  logic tau_cond_addr;
+
+  assign write_done = psel_i && penable_i && pwrite_i && pready_o && !pslverr_o;
+  assign item_cluster_addr = paddr_i >= REG_ITEM_BASE &&
+      paddr_i < REG_ITEM_BASE + 16'(ITEM_STRIDE * N_ITEMS) && paddr_i[3:0] == 4'(ITEM_CLUSTER);
+  assign eg_cond_addr = paddr_i >= REG_EG_COND_BASE &&
+      paddr_i < REG_EG_COND_BASE + 16'(4 * N_CLUS_CONDS);
+  assign tau_cond_addr = paddr_i >= REG_TAU_COND_BASE &&
+      paddr_i < REG_TAU_COND_BASE + 16'(4 * N_CLUS_CONDS);
+
   `VY_COVER(c_commit_waits, psel_i && penable_i && pwrite_i && paddr_i == REG_COMMIT && !pready_o)
   `VY_COVER(c_commit_under_traffic, $past(active_bank_o) != active_bank_o && in_flight_q != '0)
+  `VY_COVER(c_iso_table_write, iso_req_o.req && iso_req_o.write && iso_rsp_i.ack)
+  `VY_COVER(c_iso_table_read, iso_req_o.req && !iso_req_o.write && iso_rsp_i.ack)
+  `VY_COVER(c_item_cluster_write, write_done && item_cluster_addr)
+  `VY_COVER(c_eg_cond_write, write_done && eg_cond_addr)
+  `VY_COVER(c_tau_cond_write, write_done && tau_cond_addr)
 
 endmodule
 

@@ -22,6 +22,7 @@ module vy_ctrl_formal
     input tbl_rsp_t          mask_rsp_i,
     input tbl_rsp_t          hot_rsp_i,
     input tbl_rsp_t          lut_rsp_i,
+    input tbl_rsp_t          iso_rsp_i,
     input logic              spy_armed_i,
     input logic              spy_captured_i,
     input event_tag_t        spy_tag_i,
@@ -42,6 +43,7 @@ module vy_ctrl_formal
   tbl_req_t hot_req;
   logic hot_clear;
   tbl_req_t lut_req;
+  tbl_req_t iso_req;
   logic spy_arm;
   logic spy_match_bcid;
   bcid_t spy_bcid;
@@ -86,6 +88,8 @@ module vy_ctrl_formal
       .hot_clear_o     (hot_clear),
       .lut_req_o       (lut_req),
       .lut_rsp_i       (lut_rsp_i),
+      .iso_req_o       (iso_req),
+      .iso_rsp_i       (iso_rsp_i),
       .spy_arm_o       (spy_arm),
       .spy_match_bcid_o(spy_match_bcid),
       .spy_bcid_o      (spy_bcid),

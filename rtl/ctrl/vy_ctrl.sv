@@ -55,6 +55,8 @@ module vy_ctrl
     output logic     hot_clear_o,
     output tbl_req_t lut_req_o,
     input  tbl_rsp_t lut_rsp_i,
+    output tbl_req_t iso_req_o,
+    input  tbl_rsp_t iso_rsp_i,
 
     // Spy buffer
     output logic       spy_arm_o,
@@ -126,6 +128,8 @@ module vy_ctrl
       .hot_rsp_i       (hot_rsp_i),
       .lut_req_o       (lut_req_o),
       .lut_rsp_i       (lut_rsp_i),
+      .iso_req_o       (iso_req_o),
+      .iso_rsp_i       (iso_rsp_i),
       .spy_addr_i      (spy_addr_q),
       .spy_advance_o   (spy_advance),
       .spy_req_o       (spy_req_o),

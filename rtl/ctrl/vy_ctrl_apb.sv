@@ -41,6 +41,8 @@ module vy_ctrl_apb
     input  tbl_rsp_t hot_rsp_i,
     output tbl_req_t lut_req_o,
     input  tbl_rsp_t lut_rsp_i,
+    output tbl_req_t iso_req_o,
+    input  tbl_rsp_t iso_rsp_i,
 
     // Spy buffer read port
     input  logic     [SPY_ADDR_W-1:0] spy_addr_i,
@@ -130,6 +132,11 @@ module vy_ctrl_apb
       region_d   = REGION_LUT;
       tbl_addr_d = TBL_ADDR_W'(addr_q[WORD_LSB+:LUT_ENTRY_W]);
       mapped_d   = 1'b1;
+    end else if (addr_q >= EG_ISO_WINDOW_BASE && addr_q < ISO_WINDOW_END) begin
+      // kind from the window, eta bin in 9:6, ET bin in 5:2
+      region_d   = REGION_ISO;
+      tbl_addr_d = TBL_ADDR_W'({addr_q >= TAU_ISO_WINDOW_BASE, addr_q[WORD_LSB+:ISO_ENTRY_W-1]});
+      mapped_d   = 1'b1;
     end else if (addr_q >= HOT_WINDOW_BASE && addr_q < HOT_WINDOW_END) begin
       // row in 14:9, phi in 8:2
       region_d = REGION_HOT;
@@ -177,7 +184,7 @@ module vy_ctrl_apb
   logic [APB_DATA_W-1:0] tbl_rdata;
 
   assign is_table = (region_q == REGION_MASK) || (region_q == REGION_LUT) ||
-      (region_q == REGION_HOT) || (region_q == REGION_SPY);
+      (region_q == REGION_ISO) || (region_q == REGION_HOT) || (region_q == REGION_SPY);
   assign access_error = !mapped_q || (write_q && read_only_q) ||
       (write_q && is_table && strb_q != '1);
   assign write_blocked = commit_wait_q && commit_pending_i;
@@ -195,6 +202,10 @@ module vy_ctrl_apb
       REGION_SPY: begin
         tbl_ack   = spy_rsp_i.ack;
         tbl_rdata = spy_rsp_i.rdata;
+      end
+      REGION_ISO: begin
+        tbl_ack   = iso_rsp_i.ack;
+        tbl_rdata = iso_rsp_i.rdata;
       end
       default: begin
         tbl_ack   = lut_rsp_i.ack;
@@ -280,9 +291,11 @@ module vy_ctrl_apb
     mask_req_o = tbl_req_q;
     hot_req_o = tbl_req_q;
     lut_req_o = tbl_req_q;
+    iso_req_o = tbl_req_q;
     mask_req_o.req = tbl_req_q.req && (region_q == REGION_MASK);
     hot_req_o.req = tbl_req_q.req && (region_q == REGION_HOT);
     lut_req_o.req = tbl_req_q.req && (region_q == REGION_LUT);
+    iso_req_o.req = tbl_req_q.req && (region_q == REGION_ISO);
     spy_req_o = tbl_req_q;
     spy_req_o.req = tbl_req_q.req && (region_q == REGION_SPY);
   end
@@ -342,8 +355,10 @@ module vy_ctrl_apb
   `VY_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
   `VY_ASSERT(a_addr_stable, psel_i && (state_q != APB_IDLE) |-> paddr_i == addr_q)
   `VY_ASSERT(a_tbl_req_held, tbl_req_q.req && !tbl_ack |=> tbl_req_q.req && $stable(tbl_req_q))
-  `VY_ASSERT(a_tbl_one_hot, $onehot0({mask_req_o.req, hot_req_o.req, lut_req_o.req, spy_req_o.req}))
-  `VY_ASSERT(a_tbl_after_init, mask_req_o.req || hot_req_o.req || lut_req_o.req |-> init_done_i)
+  `VY_ASSERT(a_tbl_one_hot, $onehot0({mask_req_o.req, hot_req_o.req, lut_req_o.req, iso_req_o.req,
+                                      spy_req_o.req}))
+  `VY_ASSERT(a_tbl_after_init,
+             mask_req_o.req || hot_req_o.req || lut_req_o.req || iso_req_o.req |-> init_done_i)
   `VY_ASSERT(a_no_write_while_pending, stage_write_o |-> !commit_pending_i)
   `VY_ASSERT_KNOWN(a_pready_known, pready_o)
   `VY_COVER(c_write_waits, state_q == APB_EXEC && write_q && write_blocked)

@@ -3,7 +3,7 @@ package vy_reg_pkg;
 
   import vy_pkg::*;
 
-  localparam logic [31:0] ID_VALUE = 32'h5659_0100;  // "VY", version 1.0
+  localparam logic [31:0] ID_VALUE = 32'h5659_0101;  // "VY", version 1.1
 
   // CONTROL AND STATUS
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -75,12 +75,18 @@ package vy_reg_pkg;
   localparam logic [15:0] REG_ITEM_MASK = 16'h122C;
   localparam logic [15:0] REG_COST_BASE = 16'h1230;
   localparam logic [15:0] REG_COST_PER_TOWER = 16'h1234;
+  localparam logic [15:0] REG_EG_SEED_THRESHOLD = 16'h1238;
+  localparam logic [15:0] REG_TAU_SEED_THRESHOLD = 16'h123C;
   localparam logic [15:0] REG_HT_THRESHOLD_BASE = 16'h1240;  // + 4 * n
   localparam logic [15:0] REG_MHT2_THRESHOLD_BASE = 16'h1260;  // + 8 * n, LO then HI
+  localparam logic [15:0] REG_EG_HAD_FRAC_MAX = 16'h1280;
+  localparam logic [15:0] REG_EG_FG_VETO = 16'h1284;
   localparam logic [15:0] REG_WINDOW_BASE = 16'h1300;  // + 0x10 * window
   localparam logic [15:0] REG_JET_COND_BASE = 16'h1380;  // + 0x10 * condition
   localparam logic [15:0] REG_ITEM_BASE = 16'h1400;  // + 0x10 * item
   localparam logic [15:0] REG_BUCKET_BASE = 16'h1600;  // + 8 * bucket
+  localparam logic [15:0] REG_EG_COND_BASE = 16'h1720;  // + 4 * condition
+  localparam logic [15:0] REG_TAU_COND_BASE = 16'h1740;  // + 4 * condition
   localparam logic [15:0] REG_RULE_BASE = 16'h1780;  // + 4 * rule
 
   localparam int unsigned MHT2_STRIDE = 8;
@@ -102,6 +108,7 @@ package vy_reg_pkg;
   localparam int unsigned ITEM_TERMS = 0;
   localparam int unsigned ITEM_VETO_MASK = 4;
   localparam int unsigned ITEM_PRESCALE = 8;
+  localparam int unsigned ITEM_CLUSTER = 12;
   localparam int unsigned BUCKET_CREDIT = 0;
   localparam int unsigned BUCKET_DEPTH = 4;
 
@@ -118,6 +125,20 @@ package vy_reg_pkg;
   localparam int unsigned TERMS_WIN_SEL = 20;  // 22:20
   localparam int unsigned TERMS_WIN_MIN = 24;  // 30:24
 
+  // ITEM_CLUSTER fields
+  localparam int unsigned CLUSTER_USE_EG = 0;
+  localparam int unsigned CLUSTER_USE_TAU = 1;
+  localparam int unsigned CLUSTER_EG_SEL = 4;  // 6:4
+  localparam int unsigned CLUSTER_EG_MIN = 8;  // 11:8
+  localparam int unsigned CLUSTER_TAU_SEL = 12;  // 14:12
+  localparam int unsigned CLUSTER_TAU_MIN = 16;  // 19:16
+
+  // EG_COND and TAU_COND fields
+  localparam int unsigned CLUS_COND_ET = 0;  // 13:0
+  localparam int unsigned CLUS_COND_ISO = 15;
+  localparam int unsigned CLUS_COND_ETA_MIN = 16;  // 21:16
+  localparam int unsigned CLUS_COND_ETA_MAX = 24;  // 29:24
+
   // RULE fields
   localparam int unsigned RULE_ENABLE = 0;
   localparam int unsigned RULE_MAX_ACCEPTS = 8;  // 12:8
@@ -126,6 +147,8 @@ package vy_reg_pkg;
   // TABLE WINDOWS
   localparam logic [15:0] MASK_WINDOW_BASE = 16'h2000;  // + 16 * row + 4 * w
   localparam logic [15:0] LUT_WINDOW_BASE = 16'h4000;  // + 256 * bin + 8 * etbin + 4 * k
+  localparam logic [15:0] EG_ISO_WINDOW_BASE = 16'h5000;  // + 64 * bin + 4 * isobin
+  localparam logic [15:0] TAU_ISO_WINDOW_BASE = 16'h5400;  // + 64 * bin + 4 * isobin
   localparam logic [15:0] HOT_WINDOW_BASE = 16'h8000;  // + 512 * row + 4 * phi
   localparam int unsigned MASK_WORDS_PER_ROW = 3;
 
@@ -135,6 +158,7 @@ package vy_reg_pkg;
   localparam int unsigned MASK_ROW_LSB = WORD_LSB + MASK_WORD_W;  // 9:4 row
   localparam int unsigned MASK_ENTRY_W = MASK_WORD_W + ROW_W;  // tbl addr row * 4 + w
   localparam int unsigned LUT_ENTRY_W = 10;  // tbl addr bin * 64 + etbin * 2 + k
+  localparam int unsigned ISO_ENTRY_W = 9;  // tbl addr kind * 256 + bin * 16 + isobin
   localparam int unsigned HOT_ROW_LSB = WORD_LSB + PHI_W;  // 14:9 row, 8:2 phi
   localparam int unsigned HOT_ENTRY_W = PHI_W + ROW_W;  // tbl addr row * 128 + phi
 
@@ -146,17 +170,19 @@ package vy_reg_pkg;
   localparam logic [15:0] STAGE_END = 16'h1800;
   localparam logic [15:0] MASK_WINDOW_END = 16'h2400;
   localparam logic [15:0] LUT_WINDOW_END = 16'h5000;
+  localparam logic [15:0] ISO_WINDOW_END = 16'h5800;
   localparam logic [15:0] HOT_WINDOW_END = 16'hF000;
 
-  typedef enum logic [2:0] {
-    REGION_NONE    = 3'd0,
-    REGION_CTRL    = 3'd1,
-    REGION_COUNTER = 3'd2,
-    REGION_STAGE   = 3'd3,
-    REGION_MASK    = 3'd4,
-    REGION_LUT     = 3'd5,
-    REGION_HOT     = 3'd6,
-    REGION_SPY     = 3'd7
+  typedef enum logic [3:0] {
+    REGION_NONE    = 4'd0,
+    REGION_CTRL    = 4'd1,
+    REGION_COUNTER = 4'd2,
+    REGION_STAGE   = 4'd3,
+    REGION_MASK    = 4'd4,
+    REGION_LUT     = 4'd5,
+    REGION_HOT     = 4'd6,
+    REGION_SPY     = 4'd7,
+    REGION_ISO     = 4'd8
   } region_e;
 
   typedef enum logic [2:0] {
@@ -206,9 +232,9 @@ package vy_reg_pkg;
     return stage_index(base + 16'(stride * n + field));
   endfunction
 
-  // ITEM_TERMS, ITEM_VETO_MASK and ITEM_PRESCALE of one item
-  function automatic logic [2:0][31:0] item_words(input item_cfg_t item);
-    logic [2:0][31:0] t;
+  // ITEM_TERMS, ITEM_VETO_MASK, ITEM_PRESCALE and ITEM_CLUSTER of one item
+  function automatic logic [3:0][31:0] item_words(input item_cfg_t item);
+    logic [3:0][31:0] t;
     t = '0;
     t[0][TERMS_USE_JET] = item.use_jet;
     t[0][TERMS_USE_HT] = item.use_ht;
@@ -223,7 +249,32 @@ package vy_reg_pkg;
     t[0][TERMS_WIN_MIN+:WIN_COUNT_W] = item.win_min;
     t[1] = 32'(item.veto_mask);
     t[2] = 32'(item.prescale);
+    t[3][CLUSTER_USE_EG] = item.use_eg;
+    t[3][CLUSTER_USE_TAU] = item.use_tau;
+    t[3][CLUSTER_EG_SEL+:CLUS_SEL_W] = item.eg_sel;
+    t[3][CLUSTER_EG_MIN+:CLUS_COUNT_W] = item.eg_min;
+    t[3][CLUSTER_TAU_SEL+:CLUS_SEL_W] = item.tau_sel;
+    t[3][CLUSTER_TAU_MIN+:CLUS_COUNT_W] = item.tau_min;
     return t;
+  endfunction
+
+  function automatic logic [31:0] clus_cond_word(input clus_cond_cfg_t cond);
+    logic [31:0] t;
+    t = '0;
+    t[CLUS_COND_ET+:CLUS_ET_W] = cond.et;
+    t[CLUS_COND_ISO] = cond.iso;
+    t[CLUS_COND_ETA_MIN+:ROW_W] = cond.eta_min;
+    t[CLUS_COND_ETA_MAX+:ROW_W] = cond.eta_max;
+    return t;
+  endfunction
+
+  function automatic clus_cond_cfg_t clus_cond_from_word(input logic [31:0] t);
+    clus_cond_cfg_t cond;
+    cond.et = t[CLUS_COND_ET+:CLUS_ET_W];
+    cond.iso = t[CLUS_COND_ISO];
+    cond.eta_min = t[CLUS_COND_ETA_MIN+:ROW_W];
+    cond.eta_max = t[CLUS_COND_ETA_MAX+:ROW_W];
+    return cond;
   endfunction
 
   function automatic logic [31:0] rule_word(input rule_cfg_t rule);
@@ -257,6 +308,10 @@ package vy_reg_pkg;
     w[stage_index(REG_ITEM_MASK)] = 32'(s.item_mask);
     w[stage_index(REG_COST_BASE)] = 32'(s.cost_base);
     w[stage_index(REG_COST_PER_TOWER)] = 32'(s.cost_per_tower);
+    w[stage_index(REG_EG_SEED_THRESHOLD)] = 32'(s.eg_seed_threshold);
+    w[stage_index(REG_TAU_SEED_THRESHOLD)] = 32'(s.tau_seed_threshold);
+    w[stage_index(REG_EG_HAD_FRAC_MAX)] = 32'(s.eg_had_frac_max);
+    w[stage_index(REG_EG_FG_VETO)] = 32'(s.eg_fg_veto);
     for (int n = 0; n < N_HT_THR; n++) begin
       w[stage_index(REG_HT_THRESHOLD_BASE)+n] = 32'(s.ht_threshold[n]);
     end
@@ -281,15 +336,20 @@ package vy_reg_pkg;
           32'(s.jet_cond[n].eta_max);
     end
     for (int n = 0; n < N_ITEMS; n++) begin
-      logic [2:0][31:0] t;
+      logic [3:0][31:0] t;
       t = item_words(s.item[n]);
       w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_TERMS)] = t[0];
       w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_VETO_MASK)] = t[1];
       w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_PRESCALE)] = t[2];
+      w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_CLUSTER)] = t[3];
     end
     for (int n = 0; n < N_BUCKETS; n++) begin
       w[record_index(REG_BUCKET_BASE, BUCKET_STRIDE, n, BUCKET_CREDIT)] = 32'(s.bucket[n].credit);
       w[record_index(REG_BUCKET_BASE, BUCKET_STRIDE, n, BUCKET_DEPTH)]  = 32'(s.bucket[n].depth);
+    end
+    for (int c = 0; c < N_CLUS_CONDS; c++) begin
+      w[stage_index(REG_EG_COND_BASE)+c]  = clus_cond_word(s.eg_cond[c]);
+      w[stage_index(REG_TAU_COND_BASE)+c] = clus_cond_word(s.tau_cond[c]);
     end
     for (int n = 0; n < N_RULES; n++) begin
       w[stage_index(REG_RULE_BASE)+n] = rule_word(s.rule[n]);
@@ -318,6 +378,10 @@ package vy_reg_pkg;
     s.item_mask = w[stage_index(REG_ITEM_MASK)];
     s.cost_base = w[stage_index(REG_COST_BASE)][COST_BASE_W-1:0];
     s.cost_per_tower = w[stage_index(REG_COST_PER_TOWER)][COST_PER_TOWER_W-1:0];
+    s.eg_seed_threshold = w[stage_index(REG_EG_SEED_THRESHOLD)][TOWER_ET_W-1:0];
+    s.tau_seed_threshold = w[stage_index(REG_TAU_SEED_THRESHOLD)][TOWER_ET_W-1:0];
+    s.eg_had_frac_max = w[stage_index(REG_EG_HAD_FRAC_MAX)][HAD_FRAC_W-1:0];
+    s.eg_fg_veto = w[stage_index(REG_EG_FG_VETO)][0];
     for (int n = 0; n < N_HT_THR; n++) begin
       s.ht_threshold[n] = w[stage_index(REG_HT_THRESHOLD_BASE)+n][HT_W-1:0];
     end
@@ -363,12 +427,23 @@ package vy_reg_pkg;
           w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_VETO_MASK)][QFLAG_W-1:0];
       s.item[n].prescale =
           w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_PRESCALE)][PRESCALE_W-1:0];
+      t = w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_CLUSTER)];
+      s.item[n].use_eg = t[CLUSTER_USE_EG];
+      s.item[n].use_tau = t[CLUSTER_USE_TAU];
+      s.item[n].eg_sel = t[CLUSTER_EG_SEL+:CLUS_SEL_W];
+      s.item[n].eg_min = t[CLUSTER_EG_MIN+:CLUS_COUNT_W];
+      s.item[n].tau_sel = t[CLUSTER_TAU_SEL+:CLUS_SEL_W];
+      s.item[n].tau_min = t[CLUSTER_TAU_MIN+:CLUS_COUNT_W];
     end
     for (int n = 0; n < N_BUCKETS; n++) begin
       s.bucket[n].credit =
           w[record_index(REG_BUCKET_BASE, BUCKET_STRIDE, n, BUCKET_CREDIT)][CREDIT_W-1:0];
       s.bucket[n].depth =
           w[record_index(REG_BUCKET_BASE, BUCKET_STRIDE, n, BUCKET_DEPTH)][DEPTH_W-1:0];
+    end
+    for (int c = 0; c < N_CLUS_CONDS; c++) begin
+      s.eg_cond[c]  = clus_cond_from_word(w[stage_index(REG_EG_COND_BASE)+c]);
+      s.tau_cond[c] = clus_cond_from_word(w[stage_index(REG_TAU_COND_BASE)+c]);
     end
     for (int n = 0; n < N_RULES; n++) begin
       logic [31:0] t;
