@@ -22,7 +22,7 @@ CTRL = ROOT / "rtl" / "ctrl" / "vy_ctrl.sv"
 GCC_FLAGS = ["-std=c99", "-Wall", "-Wextra", "-Werror", "-fsyntax-only"]
 
 ID_BLOCK = 0x5659  # "VY"
-ID_VERSION = (1, 0)
+ID_VERSION = (1, 1)
 
 
 class ParseError(Exception):
@@ -275,10 +275,12 @@ class DocMap:
             raise ParseError("Staging settings: the global bucket is not named")
 
         pending_fields = None
+        name_pattern = r"``[A-Z][A-Z0-9_]*(?:\[\w+\])*``"
         for kind, sub, body in blocks:
             if kind == "para":
-                m = re.fullmatch(r"``([A-Z][A-Z0-9_]*)(?:\[\w+\])*`` fields:", body[1])
-                pending_fields = m.group(1) if m else None
+                # "``A[i]`` fields:" or "``A[c]`` and ``B[c]`` fields:" for one shared layout
+                m = re.fullmatch(rf"({name_pattern}(?:(?:, | and ){name_pattern})*) fields:", body[1])
+                pending_fields = re.findall(r"``([A-Z][A-Z0-9_]*)", m.group(1)) if m else None
                 continue
             header, rows = body["header"], body["rows"]
             if header == ("range", "content"):
@@ -338,15 +340,18 @@ class DocMap:
                     reg.counts = {i: ranges["Staging settings"].get(i) for i in indices}
                     self.add(reg)
             elif header == ("bits", "name", "meaning"):
-                if pending_fields not in self.regs or self.regs[pending_fields].fields is not None:
+                if not pending_fields or any(n not in self.regs or self.regs[n].fields is not None
+                                             for n in pending_fields):
                     raise ParseError(f"line {body['line']}: field table of no register")
-                fields = []
-                for line, (bits, name, _) in rows:
-                    m = re.fullmatch(r"``([A-Z][A-Z0-9_]*)``", name)
-                    if not m:
-                        raise ParseError(f"line {line}: field name {name!r}")
-                    fields.append(Field(m.group(1), *bit_range(bits)))
-                self.regs[pending_fields].fields = fields
+                for target in pending_fields:
+                    fields = []
+                    for line, (bits, name, _) in rows:
+                        m = re.fullmatch(r"``([A-Z][A-Z0-9_]*)``", name)
+                        if not m:
+                            raise ParseError(f"line {line}: field name {name!r}")
+                        fields.append(Field(m.group(1), *bit_range(bits)))
+                    self.regs[target].fields = fields
+                pending_fields = None
             elif header == ("window", "offset of entry", "access", "data"):
                 for line, (window, offset, access, data) in rows:
                     self.read_window(line, window, offset, access, data,
@@ -719,7 +724,8 @@ def ctrl_resets(package):
 # How each register of the interface note is named in the header and the
 # package. A register, field or define that no binding reaches fails.
 
-C_FIELD_PREFIX = {"ITEM_TERMS": "TERMS"}
+C_FIELD_PREFIX = {"ITEM_TERMS": "TERMS", "ITEM_CLUSTER": "CLUSTER", "EG_COND": "CLUS_COND",
+                  "TAU_COND": "CLUS_COND"}
 
 C_COUNTS = {"row": "VY_N_ROWS", "w": "VY_N_WINDOWS", "c": "VY_N_JET_CONDS",
             "i": "VY_N_ITEMS", "b": "VY_N_BUCKETS", "lane": "VY_N_LANES",
@@ -735,6 +741,22 @@ SV_COUNTS = {"row": "N_ROWS", "w": "N_WINDOWS", "c": "N_JET_CONDS", "i": "N_ITEM
 SV_COUNTS_N = {"HT_THRESHOLD": "N_HT_THR", "MHT2_THRESHOLD_LO": "N_MHT_THR",
                "MHT2_THRESHOLD_HI": "N_MHT_THR", "RULE": "N_RULES"}
 
+# an index whose count is not the one its letter gives elsewhere
+C_COUNTS_REG = {("EG_COND", "c"): "VY_N_CLUS_CONDS", ("TAU_COND", "c"): "VY_N_CLUS_CONDS"}
+SV_COUNTS_REG = {("EG_COND", "c"): "N_CLUS_CONDS", ("TAU_COND", "c"): "N_CLUS_CONDS"}
+
+
+def c_count(reg, index):
+    if (reg, index) in C_COUNTS_REG:
+        return C_COUNTS_REG[(reg, index)]
+    return C_COUNTS_N.get(reg) if index == "n" else C_COUNTS.get(index)
+
+
+def sv_count(reg, index):
+    if (reg, index) in SV_COUNTS_REG:
+        return SV_COUNTS_REG[(reg, index)]
+    return SV_COUNTS_N.get(reg) if index == "n" else SV_COUNTS.get(index)
+
 # staging records: register -> (base, stride, word in record)
 SV_RECORDS = {
     "MHT2_THRESHOLD_LO": ("REG_MHT2_THRESHOLD_BASE", "MHT2_STRIDE", "MHT2_LO"),
@@ -749,6 +771,7 @@ SV_RECORDS = {
     "ITEM_TERMS": ("REG_ITEM_BASE", "ITEM_STRIDE", "ITEM_TERMS"),
     "ITEM_VETO_MASK": ("REG_ITEM_BASE", "ITEM_STRIDE", "ITEM_VETO_MASK"),
     "ITEM_PRESCALE": ("REG_ITEM_BASE", "ITEM_STRIDE", "ITEM_PRESCALE"),
+    "ITEM_CLUSTER": ("REG_ITEM_BASE", "ITEM_STRIDE", "ITEM_CLUSTER"),
     "BUCKET_CREDIT": ("REG_BUCKET_BASE", "BUCKET_STRIDE", "BUCKET_CREDIT"),
     "BUCKET_DEPTH": ("REG_BUCKET_BASE", "BUCKET_STRIDE", "BUCKET_DEPTH"),
 }
@@ -780,26 +803,37 @@ SV_INTERNAL = {
     "MASK_WINDOW_END", "LUT_WINDOW_END", "HOT_WINDOW_END", "CNT_PARITY", "CNT_SATURATED",
     "CNT_MASKS_SET", "CNT_MASKS_RELEASED", "CNT_DECIDED", "CNT_ACCEPTED", "CNT_DROPPED",
     "CNT_VETO", "CNT_ITEM_FIRED", "CNT_ITEM_ACCEPTED", "STAGE_RESET", "STAGE_IMPL",
+    "ISO_ENTRY_W", "ISO_WINDOW_END",
 }
 
 C_WINDOWS = {"mask": {"": "VY_MASK_WORD"}, "LUT": {"0": "VY_LUT_MULT", "1": "VY_LUT_OFFSET"},
+             "e/γ iso": {"": "VY_EG_ISO"}, "tau iso": {"": "VY_TAU_ISO"},
              "hot tower": {"": "VY_HOT_TOWER"}}
 C_WINDOW_FIELDS = {("LUT", "0", "multiplier"): "VY_LUT_MULT_MASK",
                    ("LUT", "1", "offset"): "VY_LUT_OFFSET_MASK",
+                   ("e/γ iso", "", "threshold"): "VY_ISO_THRESHOLD_MASK",
+                   ("tau iso", "", "threshold"): "VY_ISO_THRESHOLD_MASK",
                    ("hot tower", "", "count"): "VY_HOT_COUNT_MASK",
                    ("hot tower", "", "auto-mask"): "VY_HOT_AUTO_MASK",
                    ("mask", "", ""): None, ("mask", "last", ""): "VY_MASK_LAST_WORD_MASK"}
 C_WINDOW_COUNTS = {("mask", "row"): "VY_N_ROWS", ("mask", "w"): "VY_N_MASK_WORDS",
                    ("LUT", "bin"): "VY_N_ETA_BINS", ("LUT", "etbin"): "VY_N_ET_BINS",
+                   ("e/γ iso", "bin"): "VY_N_ETA_BINS", ("e/γ iso", "isobin"): "VY_N_ISO_ET_BINS",
+                   ("tau iso", "bin"): "VY_N_ETA_BINS", ("tau iso", "isobin"): "VY_N_ISO_ET_BINS",
                    ("hot tower", "row"): "VY_N_ROWS", ("hot tower", "phi"): "VY_N_PHI"}
-SV_WINDOW_REGIONS = {"mask": "MASK", "LUT": "LUT", "hot tower": "HOT"}
-SV_WINDOWS = {"mask": "MASK_WINDOW_BASE", "LUT": "LUT_WINDOW_BASE", "hot tower": "HOT_WINDOW_BASE"}
+SV_WINDOW_REGIONS = {"mask": "MASK", "LUT": "LUT", "e/γ iso": "ISO", "tau iso": "ISO", "hot tower": "HOT"}
+SV_WINDOWS = {"mask": "MASK_WINDOW_BASE", "LUT": "LUT_WINDOW_BASE", "e/γ iso": "EG_ISO_WINDOW_BASE",
+              "tau iso": "TAU_ISO_WINDOW_BASE", "hot tower": "HOT_WINDOW_BASE"}
 SV_WINDOW_COUNTS = {("mask", "row"): "N_ROWS", ("mask", "w"): "MASK_WORDS_PER_ROW",
                     ("LUT", "bin"): "N_ETA_BINS", ("LUT", "etbin"): "N_ET_BINS",
-                    ("LUT", "k"): None, ("hot tower", "row"): "N_ROWS",
+                    ("LUT", "k"): None, ("e/γ iso", "bin"): "N_ETA_BINS",
+                    ("e/γ iso", "isobin"): "N_ISO_ET_BINS", ("tau iso", "bin"): "N_ETA_BINS",
+                    ("tau iso", "isobin"): "N_ISO_ET_BINS", ("hot tower", "row"): "N_ROWS",
                     ("hot tower", "phi"): "N_PHI"}
 SV_WINDOW_FIELDS = {("LUT", "0", "multiplier"): lambda p: (0, p["CALIB_MULT_W"]),
                     ("LUT", "1", "offset"): lambda p: (0, p["CALIB_OFFSET_W"]),
+                    ("e/γ iso", "", "threshold"): lambda p: (0, p["ISO_THR_W"]),
+                    ("tau iso", "", "threshold"): lambda p: (0, p["ISO_THR_W"]),
                     ("hot tower", "", "count"): lambda p: (0, p["HOT_LEVEL_W"]),
                     ("hot tower", "", "auto-mask"): None,
                     ("mask", "", ""): lambda p: (0, 32),
@@ -945,7 +979,7 @@ def test_header_matches_note(doc, header):
         check_fields(errors, reg.name, reg.fields, header_fields(header, reg, doc.regs),
                      "the header")
         for index, count in reg.counts.items():
-            c_name = C_COUNTS_N.get(reg.name) if index == "n" else C_COUNTS.get(index)
+            c_name = c_count(reg.name, index)
             if not c_name or not header.has(c_name):
                 errors.append(f"{reg.name}[{index}]: count missing in the header ({c_name})")
             elif count is not None and header.const(c_name) != count:
@@ -1063,7 +1097,7 @@ def test_package_matches_note(doc, package):
             errors.append(f"{reg.name}: offset {fmt(reg.base)} {reg.strides} in the interface note, "
                           f"{fmt(base)} {strides} in the package")
         for index, count in reg.counts.items():
-            sv_name = SV_COUNTS_N.get(reg.name) if index == "n" else SV_COUNTS.get(index)
+            sv_name = sv_count(reg.name, index)
             if count is not None and package[sv_name] != count:
                 errors.append(f"{reg.name}[{index}]: {count} values in the interface note, "
                               f"{package[sv_name]} in the package ({sv_name})")
@@ -1080,7 +1114,7 @@ def test_package_matches_note(doc, package):
 
         if stage_base <= reg.base < stage_base + 4 * words:
             # widths and resets of every element from the staging tables
-            sv_counts = {i: package[SV_COUNTS_N.get(reg.name) if i == "n" else SV_COUNTS[i]]
+            sv_counts = {i: package[sv_count(reg.name, i)]
                          for i in reg.counts}
             elements = sample_indices(Reg(reg.name, base, strides, counts=sv_counts))
             for index in elements:
@@ -1190,8 +1224,8 @@ def test_sizes_header_vs_package(doc, header, package):
     pairs = set()
     for reg in doc.regs.values():
         for index in reg.counts:
-            c_name = C_COUNTS_N.get(reg.name) if index == "n" else C_COUNTS[index]
-            sv_name = SV_COUNTS_N.get(reg.name) if index == "n" else SV_COUNTS[index]
+            c_name = c_count(reg.name, index)
+            sv_name = sv_count(reg.name, index)
             pairs.add((f"{reg.name}[{index}]", c_name, sv_name))
     for (window, index), c_name in C_WINDOW_COUNTS.items():
         pairs.add((f"window {window}[{index}]", c_name, SV_WINDOW_COUNTS[(window, index)]))
@@ -1233,7 +1267,7 @@ def test_address_map_covers_registers(doc):
 
 
 def test_id_version(doc, header, package):
-    """ID reads 'VY' and version 1.0 in all three sources."""
+    """ID reads 'VY' and version 1.1 in all three sources."""
     values = {"interface note": doc.regs["ID"].reset, "header": header.const("VY_ID_VALUE"),
               "package": package["ID_VALUE"]}
     comment = re.fullmatch(r'"(\w\w)", version (\d+)\.(\d+)', package.comments["ID_VALUE"])
@@ -1244,3 +1278,153 @@ def test_id_version(doc, header, package):
         assert value is not None, f"no ID value in the {source}"
         assert value >> 16 == ID_BLOCK, f"{source}: ID 0x{value:08X}"
         assert ((value >> 8) & 0xFF, value & 0xFF) == ID_VERSION, f"{source}: ID 0x{value:08X}"
+
+
+# MODEL REGISTER MAP
+# The register block's unit test takes its expected values from vymodel.regs,
+# so that map is held against the interface note here.
+
+MODEL_WINDOW_REGIONS = {"mask": "mask", "LUT": "lut", "e/γ iso": "iso", "tau iso": "iso",
+                        "hot tower": "hot"}
+
+
+def model_regs():
+    import sys
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+    from vymodel import regs
+    from vymodel.settings import Settings
+    return regs, Settings
+
+
+def element_offsets(base, strides, counts):
+    out = [base]
+    for name, stride in strides:
+        out = [a + stride * k for a in out for k in range(counts[name])]
+    return out
+
+
+def window_entries(info):
+    """Every entry address of a window, with its indices."""
+    names = [n for n, _ in info["strides"]]
+    indices = [()]
+    for name in names:
+        indices = [i + (k,) for i in indices for k in range(info["counts"][name])]
+    return [(info["base"] + sum(s * k for (_, s), k in zip(info["strides"], index)), dict(zip(names, index)))
+            for index in indices]
+
+
+def test_model_matches_note(doc):
+    """Addresses, implemented bits, resets and regions of vymodel.regs against the interface note."""
+    regs, Settings = model_regs()
+    errors = []
+    masks = regs.staging_masks()
+    resets = regs.staging_words(Settings())
+    doc_staging = set()
+    doc_counters = set()
+    for reg in doc.regs.values():
+        offsets = element_offsets(reg.base, reg.strides, reg.counts)
+        if reg.base >= 0x1000:
+            bits = 0
+            for f in reg.fields:
+                bits |= bits_of(f.lsb, f.width)
+            for index, addr in zip(sample_indices(reg), offsets):
+                doc_staging.add(addr)
+                want = reg.reset(*index) if callable(reg.reset) else reg.reset
+                label = f"{reg.name}{list(index) if index else ''} ({fmt(addr)})"
+                if addr not in masks:
+                    errors.append(f"{label}: not a staging register of the model")
+                    continue
+                if masks[addr] != bits:
+                    errors.append(f"{label}: implemented bits {fmt(bits)} in the interface note, "
+                                  f"{fmt(masks[addr])} in the model")
+                if resets[addr] != want:
+                    errors.append(f"{label}: reset {fmt(want)} in the interface note, "
+                                  f"{fmt(resets[addr])} in the model")
+        elif reg.base >= 0x0400:
+            doc_counters.update(offsets)
+        else:
+            model = regs.CONTROL_REGS.get(reg.base)
+            if model is None:
+                errors.append(f"{reg.name}: {fmt(reg.base)} is not a control register of the model")
+                continue
+            if (model[0], model[1]) != (reg.access, reg.reset):
+                errors.append(f"{reg.name}: {reg.access} reset {fmt(reg.reset)} in the interface note, "
+                              f"{model[0]} reset {fmt(model[1])} in the model")
+    for addr in sorted(set(masks) - doc_staging):
+        errors.append(f"staging register {fmt(addr)} of the model is not in the interface note")
+    if set(regs.counter_addresses()) != doc_counters:
+        errors.append(f"counters: model has {sorted(set(regs.counter_addresses()) ^ doc_counters)} "
+                      "where the interface note differs")
+    control = {r.base for r in doc.regs.values() if r.base < 0x0400}
+    for addr in sorted(set(regs.CONTROL_REGS) - control):
+        errors.append(f"control register {fmt(addr)} of the model is not in the interface note")
+
+    # windows: entry addresses, table addresses and regions
+    address_of = {"mask": lambda i: regs.mask_addr(i["row"], i["w"]),
+                  "LUT": lambda i: regs.lut_addr(i["bin"], i["etbin"], i["k"]),
+                  "e/γ iso": lambda i: regs.iso_addr(regs.ISO_EG, i["bin"], i["isobin"]),
+                  "tau iso": lambda i: regs.iso_addr(regs.ISO_TAU, i["bin"], i["isobin"]),
+                  "hot tower": lambda i: regs.hot_addr(i["row"], i["phi"])}
+    if set(doc.windows) != set(address_of):
+        errors.append(f"windows {sorted(doc.windows)} in the interface note, {sorted(address_of)} bound")
+    doc_windows = set()
+    for window, info in doc.windows.items():
+        if window not in address_of:
+            continue
+        for addr, index in window_entries(info):
+            doc_windows.add(addr)
+            got = address_of[window](index)
+            if got != addr:
+                errors.append(f"window {window} {index}: {fmt(addr)} in the interface note, {fmt(got)} "
+                              "in the model")
+            if regs.region(addr) != MODEL_WINDOW_REGIONS[window]:
+                errors.append(f"window {window} {fmt(addr)}: model region {regs.region(addr)}")
+            if window.endswith(" iso"):
+                kind = regs.ISO_EG if window == "e/γ iso" else regs.ISO_TAU
+                table = regs.iso_table_addr(kind, index["bin"], index["isobin"])
+                # table port word address: bit 8 kind, 7:4 eta bin, 3:0 isolation ET bin
+                if table != kind * 256 + index["bin"] * 16 + index["isobin"] or table >= 512:
+                    errors.append(f"window {window} {index}: table address {fmt(table)}")
+                if regs.iso_entry(addr) != (kind, index["bin"], index["isobin"]):
+                    errors.append(f"window {window} {fmt(addr)}: model entry {regs.iso_entry(addr)}")
+
+    # whole address space: mapped exactly where the note maps
+    mapped = doc_staging | doc_counters | control | doc_windows
+    wrong = [addr for addr in range(0, 1 << 16, 4) if (regs.region(addr) is not None) != (addr in mapped)]
+    for addr in wrong[:20]:
+        errors.append(f"{fmt(addr)}: model region {regs.region(addr)}, "
+                      f"{'mapped' if addr in mapped else 'unmapped'} in the interface note")
+    if len(wrong) > 20:
+        errors.append(f"... {len(wrong) - 20} more addresses")
+    unaligned = [a for a in (0x0001, 0x1002, 0x140F, 0x5001, 0x5403) if regs.region(a) is not None]
+    if unaligned:
+        errors.append(f"unaligned addresses mapped in the model: {[fmt(a) for a in unaligned]}")
+    if regs.ID_VALUE >> 16 != ID_BLOCK or ((regs.ID_VALUE >> 8) & 0xFF, regs.ID_VALUE & 0xFF) != ID_VERSION:
+        errors.append(f"model ID {fmt(regs.ID_VALUE)}")
+    assert not errors, "\n".join(errors)
+
+
+def test_model_staging_round_trip():
+    """Staging words of random settings unpack to the same settings, including the candidate fields."""
+    import random
+    regs, Settings = model_regs()
+    from vymodel.settings import SETTINGS_W
+    masks = regs.staging_masks()
+    r = random.Random(11)
+    for _ in range(20):
+        s = Settings.unpack(r.getrandbits(SETTINGS_W))
+        words = regs.staging_words(s)
+        assert set(words) == set(masks)
+        assert all(value & ~masks[addr] == 0 for addr, value in words.items())
+        assert regs.settings_from_staging(words) == s
+    s = Settings()
+    s.item[5].use_eg, s.item[5].eg_sel, s.item[5].eg_min = 1, 7, 13
+    s.item[5].use_tau, s.item[5].tau_sel, s.item[5].tau_min = 1, 2, 12
+    s.eg_cond[3].et, s.eg_cond[3].iso, s.eg_cond[3].eta_min, s.eg_cond[3].eta_max = 16383, 1, 4, 54
+    s.tau_cond[7].et, s.tau_cond[7].eta_min = 9207, 55
+    s.eg_seed_threshold, s.tau_seed_threshold, s.eg_had_frac_max, s.eg_fg_veto = 1023, 1, 0, 1
+    words = regs.staging_words(s)
+    assert words[0x140C + 0x10 * 5] == 0x1 | 0x2 | (7 << 4) | (13 << 8) | (2 << 12) | (12 << 16)
+    assert words[0x1720 + 4 * 3] == 16383 | (1 << 15) | (4 << 16) | (54 << 24)
+    assert words[0x1740 + 4 * 7] == 9207 | (55 << 16) | (55 << 24)
+    assert (words[0x1238], words[0x123C], words[0x1280], words[0x1284]) == (1023, 1, 0, 1)

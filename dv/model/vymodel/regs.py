@@ -1,7 +1,7 @@
 import itertools
 
 from .settings import Settings, N_ROWS, N_HT_THR, N_MHT_THR, N_WINDOWS, N_JET_CONDS, N_ITEMS, \
-    N_BUCKETS, N_RULES
+    N_BUCKETS, N_RULES, N_CLUS_CONDS
 from .towers import CRC, HEADER, LATE, LENGTH, OVERFLOW
 
 # CONTROL AND STATUS
@@ -28,7 +28,7 @@ SPY_CONTROL_ARM = 1 << 0
 SPY_CONTROL_MODE = 1 << 1
 SPY_WORDS = 4096
 
-ID_VALUE = 0x56590100
+ID_VALUE = 0x56590101  # "VY", version 1.1
 STATUS_INIT_DONE = 1 << 0
 STATUS_LOCKED = 1 << 1
 STATUS_SEARCHING = 1 << 2
@@ -86,6 +86,10 @@ HT_ETA_MAX = 0x1228
 ITEM_MASK = 0x122C
 COST_BASE = 0x1230
 COST_PER_TOWER = 0x1234
+EG_SEED_THRESHOLD = 0x1238
+TAU_SEED_THRESHOLD = 0x123C
+EG_HAD_FRAC_MAX = 0x1280
+EG_FG_VETO = 0x1284
 
 
 def ht_threshold(n):
@@ -111,8 +115,20 @@ def jet_cond(c, field_index):
 
 
 def item_reg(i, field_index):
-    """field 0 terms, 1 veto mask, 2 prescale"""
+    """field 0 terms, 1 veto mask, 2 prescale, 3 cluster"""
     return 0x1400 + 0x10 * i + 4 * field_index
+
+
+def item_cluster_reg(i):
+    return item_reg(i, 3)
+
+
+def eg_cond(c):
+    return 0x1720 + 4 * c
+
+
+def tau_cond(c):
+    return 0x1740 + 4 * c
 
 
 def bucket_reg(b, field_index):
@@ -128,6 +144,35 @@ def item_terms(item):
     return (item.use_jet | (item.use_ht << 1) | (item.use_mht << 2) | (item.use_mass << 3)
             | (item.use_veto << 4) | (item.jet_sel << 8) | (item.jet_min << 12) | (item.ht_sel << 16)
             | (item.mht_sel << 18) | (item.win_sel << 20) | (item.win_min << 24))
+
+
+# ITEM_CLUSTER fields: 0 USE_EG, 1 USE_TAU, 6:4 EG_SEL, 11:8 EG_MIN, 14:12 TAU_SEL, 19:16 TAU_MIN
+CLUSTER_FIELDS = (("use_eg", 0, 1), ("use_tau", 1, 1), ("eg_sel", 4, 3), ("eg_min", 8, 4),
+                  ("tau_sel", 12, 3), ("tau_min", 16, 4))
+# EG_COND and TAU_COND fields: 13:0 ET, 15 ISO, 21:16 ETA_MIN, 29:24 ETA_MAX
+CLUS_COND_FIELDS = (("et", 0, 14), ("iso", 15, 1), ("eta_min", 16, 6), ("eta_max", 24, 6))
+CLUS_COND_RESET = 0x37000000
+
+
+def _fields_mask(layout):
+    return sum(((1 << width) - 1) << lsb for _, lsb, width in layout)
+
+
+def _to_word(obj, layout):
+    return sum(getattr(obj, name) << lsb for name, lsb, _ in layout)
+
+
+def _from_word(obj, word, layout):
+    for name, lsb, width in layout:
+        setattr(obj, name, (word >> lsb) & ((1 << width) - 1))
+
+
+def item_cluster(item):
+    return _to_word(item, CLUSTER_FIELDS)
+
+
+def clus_cond_word(cond):
+    return _to_word(cond, CLUS_COND_FIELDS)
 
 
 def rule_word(rule):
@@ -147,7 +192,9 @@ def staging_words(s):
                         (SEED_THRESHOLD, s.seed_threshold), (HT_JET_THRESHOLD, s.ht_jet_threshold),
                         (HT_ETA_MIN, s.ht_eta_min), (HT_ETA_MAX, s.ht_eta_max),
                         (ITEM_MASK, s.item_mask), (COST_BASE, s.cost_base),
-                        (COST_PER_TOWER, s.cost_per_tower)]:
+                        (COST_PER_TOWER, s.cost_per_tower), (EG_SEED_THRESHOLD, s.eg_seed_threshold),
+                        (TAU_SEED_THRESHOLD, s.tau_seed_threshold), (EG_HAD_FRAC_MAX, s.eg_had_frac_max),
+                        (EG_FG_VETO, s.eg_fg_veto)]:
         w[addr] = value
     for n in range(N_HT_THR):
         w[ht_threshold(n)] = s.ht_threshold[n]
@@ -164,9 +211,13 @@ def staging_words(s):
         w[item_reg(n, 0)] = item_terms(item)
         w[item_reg(n, 1)] = item.veto_mask
         w[item_reg(n, 2)] = item.prescale
+        w[item_cluster_reg(n)] = item_cluster(item)
     for n, bucket in enumerate(s.bucket):
         w[bucket_reg(n, 0)] = bucket.credit
         w[bucket_reg(n, 1)] = bucket.depth
+    for n in range(N_CLUS_CONDS):
+        w[eg_cond(n)] = clus_cond_word(s.eg_cond[n])
+        w[tau_cond(n)] = clus_cond_word(s.tau_cond[n])
     for n, rule in enumerate(s.rule):
         w[rule_reg(n)] = rule_word(rule)
     return w
@@ -190,7 +241,9 @@ def staging_masks():
     for addr, width in [(ZS_THRESHOLD, 10), (HOT_ENABLE, 1), (HOT_THRESHOLD, 10), (HOT_RISE, 8),
                         (HOT_FALL, 8), (HOT_MASK_LEVEL, 8), (HOT_RELEASE_LEVEL, 8),
                         (SEED_THRESHOLD, 10), (HT_JET_THRESHOLD, 16), (HT_ETA_MIN, 6),
-                        (HT_ETA_MAX, 6), (ITEM_MASK, 32), (COST_BASE, 16), (COST_PER_TOWER, 8)]:
+                        (HT_ETA_MAX, 6), (ITEM_MASK, 32), (COST_BASE, 16), (COST_PER_TOWER, 8),
+                        (EG_SEED_THRESHOLD, 10), (TAU_SEED_THRESHOLD, 10), (EG_HAD_FRAC_MAX, 3),
+                        (EG_FG_VETO, 1)]:
         m[addr] = (1 << width) - 1
     for n in range(N_HT_THR):
         m[ht_threshold(n)] = 0xFFFFF
@@ -208,9 +261,13 @@ def staging_masks():
         m[item_reg(n, 0)] = terms
         m[item_reg(n, 1)] = 0xFFFF
         m[item_reg(n, 2)] = 0xFFFFFF
+        m[item_cluster_reg(n)] = _fields_mask(CLUSTER_FIELDS)
     for n in range(N_BUCKETS):
         m[bucket_reg(n, 0)] = 0xFFFF
         m[bucket_reg(n, 1)] = 0xFFFFFF
+    for n in range(N_CLUS_CONDS):
+        m[eg_cond(n)] = _fields_mask(CLUS_COND_FIELDS)
+        m[tau_cond(n)] = _fields_mask(CLUS_COND_FIELDS)
     for n in range(N_RULES):
         m[rule_reg(n)] = 0x1 | (0x1F << 8) | (0xFFF << 16)
     return m
@@ -263,6 +320,8 @@ def region(addr):
         return "mask"
     if 0x4000 <= addr < 0x5000:
         return "lut"
+    if ISO_WINDOW <= addr < ISO_WINDOW_END:
+        return "iso"
     if 0x8000 <= addr < 0x8000 + 512 * N_ROWS and (addr & 0x1FF) < 4 * 72:
         return "hot"
     return None
@@ -286,6 +345,32 @@ def lut_table_addr(eta_bin, et_bin_index, k):
     return eta_bin * 64 + et_bin_index * 2 + k
 
 
+# Isolation tables: kind 0 e/gamma, 1 tau, each 16 eta bins by 16 isolation ET bins
+ISO_EG = 0
+ISO_TAU = 1
+N_ISO_ET_BINS = 16
+ISO_WINDOW = 0x5000
+ISO_WINDOW_END = 0x5800
+ISO_THRESHOLD_MASK = 0xFFFF
+ISO_RESET = 0xFFFF
+
+
+def iso_addr(kind, eta_bin, iso_bin):
+    """APB address of an entry, 0x5000 (e/gamma) or 0x5400 (tau) + 64 * bin + 4 * isobin."""
+    return ISO_WINDOW + 0x400 * kind + 64 * eta_bin + 4 * iso_bin
+
+
+def iso_table_addr(kind, eta_bin, iso_bin):
+    """Entry address on the isolation table port: bit 8 kind, 7:4 eta bin, 3:0 ET bin."""
+    return (kind << 8) | (eta_bin << 4) | iso_bin
+
+
+def iso_entry(addr):
+    """(kind, eta bin, isolation ET bin) of an APB address in the isolation windows."""
+    word = (addr - ISO_WINDOW) >> 2
+    return (word >> 8) & 1, (word >> 4) & 0xF, word & 0xF
+
+
 def settings_from_staging(words):
     """Settings set held by a staging copy given as {address: value}."""
     s = Settings()
@@ -306,6 +391,10 @@ def settings_from_staging(words):
     s.item_mask = words[ITEM_MASK]
     s.cost_base = words[COST_BASE]
     s.cost_per_tower = words[COST_PER_TOWER]
+    s.eg_seed_threshold = words[EG_SEED_THRESHOLD]
+    s.tau_seed_threshold = words[TAU_SEED_THRESHOLD]
+    s.eg_had_frac_max = words[EG_HAD_FRAC_MAX]
+    s.eg_fg_veto = words[EG_FG_VETO]
     for n in range(N_HT_THR):
         s.ht_threshold[n] = words[ht_threshold(n)]
     for n in range(N_MHT_THR):
@@ -325,8 +414,12 @@ def settings_from_staging(words):
         item.win_min = (terms >> 24) & 0x7F
         item.veto_mask = words[item_reg(n, 1)]
         item.prescale = words[item_reg(n, 2)]
+        _from_word(item, words[item_cluster_reg(n)], CLUSTER_FIELDS)
     for n, bucket in enumerate(s.bucket):
         bucket.credit, bucket.depth = words[bucket_reg(n, 0)], words[bucket_reg(n, 1)]
+    for n in range(N_CLUS_CONDS):
+        _from_word(s.eg_cond[n], words[eg_cond(n)], CLUS_COND_FIELDS)
+        _from_word(s.tau_cond[n], words[tau_cond(n)], CLUS_COND_FIELDS)
     for n, rule in enumerate(s.rule):
         word = words[rule_reg(n)]
         rule.enable, rule.max_accepts, rule.window = word & 1, (word >> 8) & 0x1F, (word >> 16) & 0xFFF

@@ -72,14 +72,17 @@ class Apb:
 class TableUnit:
     """Answers one table port after a random delay and keeps its own memory."""
 
-    def __init__(self, dut, name, fail):
+    def __init__(self, dut, name, fail, default=0, width=32):
         self.dut = dut
         self.req = getattr(dut, f"{name}_req_o")
         self.rsp = getattr(dut, f"{name}_rsp_i")
         self.name = name
         self.fail = fail
         self.memory = {}
+        self.default = default  # content of an entry never written
+        self.width = width  # data bits the unit keeps and returns
         self.accesses = []
+        self.acks = []  # clock after whose edge each ack is driven
         self.r = rng(name)
         self.delay = (0, 6)
         self.rsp.value = 0
@@ -99,10 +102,11 @@ class TableUnit:
                 again = unpack_fields(TBL_REQ_SPEC, resolved(self.req))
                 self.fail.check(again == req, f"{self.name} request changed before its ack")
             await RisingEdge(dut.clk_i)
-            rdata = self.memory.get(req["addr"], 0) if not req["write"] else 0
+            rdata = self.memory.get(req["addr"], self.default) if not req["write"] else 0
             if req["write"]:
-                self.memory[req["addr"]] = req["wdata"]
+                self.memory[req["addr"]] = req["wdata"] & ((1 << self.width) - 1)
             self.accesses.append((req["write"], req["addr"], req["wdata"] if req["write"] else None))
+            self.acks.append(cycle_now())
             self.rsp.value = pack_fields(TBL_RSP_SPEC, dict(ack=1, rdata=rdata))
             await RisingEdge(dut.clk_i)
             self.rsp.value = pack_fields(TBL_RSP_SPEC, dict(ack=0, rdata=self.r.getrandbits(32)))
@@ -128,7 +132,7 @@ class Model:
         region = regs.region(addr)
         if region is None or region in ("counter", "hot"):
             return 1
-        if region in ("lut", "mask"):
+        if region in ("lut", "mask", "iso"):
             return int(strb != 0xF)
         byte_mask = sum(0xFF << (8 * b) for b in range(4) if (strb >> b) & 1)
         if region == "staging":
@@ -202,6 +206,7 @@ class Bench:
         self.model = Model()
         self.r = rng("bench")
         self.units = {name: TableUnit(dut, name, self.fail) for name in ("lut", "mask", "hot", "spy")}
+        self.units["iso"] = TableUnit(dut, "iso", self.fail, default=regs.ISO_RESET, width=16)
         self.inflight = []  # (bank, decision cycle)
         self.traffic = False
         self.bank_watch = cocotb.start_soon(self.watch_banks())
@@ -258,7 +263,7 @@ class Bench:
         """Ordinary transfers: 2 wait clocks for a write or an error, 3 for a register read."""
         for addr, write, data, strb, rdata, err, waits, done in self.apb.log:
             region = regs.region(addr)
-            if region in ("lut", "mask", "hot") and not err or addr == regs.SPY_DATA and not write:
+            if region in ("lut", "mask", "hot", "iso") and not err or addr == regs.SPY_DATA and not write:
                 continue
             want = WRITE_WAITS if write or err else READ_WAITS
             self.fail.check(waits == want, f"{'write' if write else 'read'} {addr:#06x}: {waits} wait clocks, "
@@ -284,7 +289,7 @@ class Bench:
             self.fail.check(err == 1, f"read of unmapped {addr:#06x}: no PSLVERR")
             return rdata
         self.fail.check(err == 0, f"read {addr:#06x}: PSLVERR")
-        if region in ("lut", "mask", "hot"):
+        if region in ("lut", "mask", "hot", "iso"):
             return rdata
         if status_bits is None:
             status_bits = self.status_inputs()
@@ -392,8 +397,8 @@ def unpack_settings(value):
 def drive_idle(dut):
     for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i", "locked_i",
                  "searching_i", "release_ctl_i", "decision_i", "link_stats_i", "cond_stats_i", "dropped_i",
-                 "mask_rsp_i", "hot_rsp_i", "lut_rsp_i", "spy_rsp_i", "spy_armed_i", "spy_captured_i",
-                 "spy_tag_i"):
+                 "mask_rsp_i", "hot_rsp_i", "lut_rsp_i", "iso_rsp_i", "spy_rsp_i", "spy_armed_i",
+                 "spy_captured_i", "spy_tag_i"):
         getattr(dut, name).value = 0
     dut.init_done_i.value = 1
 
@@ -461,9 +466,10 @@ async def slave_errors(dut):
     bench = await setup(dut)
     r = rng()
     holes = [0x004C, 0x03FC, 0x0400 + 0x20 * 3 + 4 * 5, 0x0400 + 0x20 * 35 + 4 * 7, 0x0400 + 0x20 * 36,
-             0x0930, 0x0B00, 0x0FFC, 0x1238, 0x123C, 0x1250, 0x1280, 0x138C, 0x140C + 0x10 * 5, 0x1708, 0x1790,
-             0x17FC, 0x1800, 0x200C, 0x2380, 0x3FFC, 0x5000, 0x8120, 0x8000 + 512 * 56, 0xF000, 0xFFFC]
-    holes += [r.randrange(0, 1 << 16) | 1 for _ in range(5)] + [0x1002, 0x0013, 0x4001]
+             0x0930, 0x0B00, 0x0FFC, 0x1250, 0x1288, 0x12FC, 0x138C, 0x138C + 0x10 * 7, 0x1708, 0x171C,
+             0x1760, 0x177C, 0x1790, 0x17FC, 0x1800, 0x200C, 0x2380, 0x3FFC, 0x5800, 0x7FFC, 0x8120,
+             0x8000 + 512 * 56, 0xF000, 0xFFFC]
+    holes += [r.randrange(0, 1 << 16) | 1 for _ in range(5)] + [0x1002, 0x0013, 0x4001, 0x140E, 0x5001, 0x57FE]
     for addr in holes:
         bench.fail.check(regs.region(addr) is None, f"test list: {addr:#06x} is mapped")
         err, _ = await bench.apb.write(addr, r.getrandbits(32))
@@ -477,6 +483,8 @@ async def slave_errors(dut):
     for strb in (0x0, 0x1, 0x7, 0xE):
         await bench.write(regs.lut_addr(2, 3, 0), r.getrandbits(32), strb)
         await bench.write(regs.mask_addr(9, 1), r.getrandbits(32), strb)
+        await bench.write(regs.iso_addr(regs.ISO_EG, 4, 9), r.getrandbits(32), strb)
+        await bench.write(regs.iso_addr(regs.ISO_TAU, 15, 15), r.getrandbits(32), strb)
     reached = {name: [a for a in unit.accesses if a[0]] for name, unit in bench.units.items()}
     reached = {name: writes for name, writes in reached.items() if writes}
     bench.fail.check(not reached, f"refused writes reached a table: {reached}")
@@ -820,4 +828,258 @@ async def status_inputs(dut):
         await skip(dut, 2)
         await bench.read_check(regs.STATUS)
     dut.init_done_i.value = 1
+    bench.fail.done()
+
+
+# ELECTRON, PHOTON AND TAU SETTINGS
+def candidate_registers():
+    """Every staging register added for the candidates, by name."""
+    out = {"EG_SEED_THRESHOLD": regs.EG_SEED_THRESHOLD, "TAU_SEED_THRESHOLD": regs.TAU_SEED_THRESHOLD,
+           "EG_HAD_FRAC_MAX": regs.EG_HAD_FRAC_MAX, "EG_FG_VETO": regs.EG_FG_VETO}
+    for i in range(32):
+        out[f"ITEM_CLUSTER[{i}]"] = regs.item_cluster_reg(i)
+    for c in range(8):
+        out[f"EG_COND[{c}]"] = regs.eg_cond(c)
+        out[f"TAU_COND[{c}]"] = regs.tau_cond(c)
+    return out
+
+
+# reset value and implemented bits of each, as the interface note lists them
+CANDIDATE_RESETS = {"EG_SEED_THRESHOLD": (0x0, 0x3FF), "TAU_SEED_THRESHOLD": (0x0, 0x3FF),
+                    "EG_HAD_FRAC_MAX": (0x7, 0x7), "EG_FG_VETO": (0x0, 0x1), "ITEM_CLUSTER": (0x0, 0xF7F73),
+                    "EG_COND": (0x37000000, 0x3F3FBFFF), "TAU_COND": (0x37000000, 0x3F3FBFFF)}
+
+
+def random_candidate_fields(r, s):
+    """Random values in every candidate field of a settings set."""
+    s.eg_seed_threshold, s.tau_seed_threshold = r.getrandbits(10), r.getrandbits(10)
+    s.eg_had_frac_max, s.eg_fg_veto = r.getrandbits(3), r.getrandbits(1)
+    for item in s.item:
+        item.use_eg, item.eg_sel, item.eg_min = r.getrandbits(1), r.getrandbits(3), r.getrandbits(4)
+        item.use_tau, item.tau_sel, item.tau_min = r.getrandbits(1), r.getrandbits(3), r.getrandbits(4)
+    for cond in s.eg_cond + s.tau_cond:
+        cond.et, cond.iso = r.choice([0, 16383, r.getrandbits(14)]), r.getrandbits(1)
+        cond.eta_min, cond.eta_max = r.getrandbits(6), r.getrandbits(6)
+    return s
+
+
+@cocotb.test()
+async def candidate_register_resets_and_masks(dut):
+    """New staging registers: reset values, implemented bits, byte strobes, and nothing reaches the banks."""
+    bench = await setup(dut)
+    r = rng()
+    named = candidate_registers()
+    for name, addr in named.items():
+        reset, mask = CANDIDATE_RESETS[name.split("[")[0]]
+        bench.fail.check(regs.staging_masks()[addr] == mask, f"test table: {name} mask")
+        got = await bench.read_check(addr)
+        bench.fail.check(got == reset, f"{name} at {addr:#06x} reads {got:#010x} after reset, note gives {reset:#010x}")
+    for name, addr in named.items():
+        await bench.write(addr, 0xFFFFFFFF)
+        await bench.read_check(addr)
+        await bench.write(addr, 0)
+        await bench.read_check(addr)
+    for name, addr in named.items():
+        await bench.write(addr, r.getrandbits(32), r.choice([0xF, 0x1, 0x2, 0x4, 0x8, 0x6, 0x9, 0x0]))
+    for name, addr in named.items():
+        await bench.read_check(addr)
+    bench.check_wait_states()
+    bench.check_banks("candidate staging writes without commit")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def item_cluster_hole_mapped(dut):
+    """0x140C + 0x10 * i, unmapped in version 1.0, is ITEM_CLUSTER[i]; 0x138C + 0x10 * c stays a hole."""
+    bench = await setup(dut)
+    r = rng()
+    for i in (0, 5, 17, 31):
+        addr = 0x140C + 0x10 * i
+        rdata, err = await bench.apb.read(addr)
+        bench.fail.check(err == 0 and rdata == 0, f"{addr:#06x} read after reset: {rdata:#x}, PSLVERR {err}")
+        value = r.getrandbits(32)
+        err, _ = await bench.apb.write(addr, value)
+        bench.model.write(addr, value, 0xF)
+        bench.fail.check(err == 0, f"write to ITEM_CLUSTER[{i}] at {addr:#06x} answered with PSLVERR")
+        rdata = await bench.read_check(addr)
+        bench.fail.check(rdata == value & 0xF7F73, f"ITEM_CLUSTER[{i}] reads {rdata:#x} after writing {value:#x}")
+        # the neighbours in the item record are unchanged
+        for field_index in range(3):
+            await bench.read_check(regs.item_reg(i, field_index))
+    for c in (0, 3, 7):
+        err, _ = await bench.apb.write(0x138C + 0x10 * c, r.getrandbits(32))
+        bench.fail.check(err == 1, f"write to the hole {0x138C + 0x10 * c:#06x} without PSLVERR")
+        await bench.read_check(0x138C + 0x10 * c)
+    bench.check_wait_states()
+    bench.fail.done()
+
+
+@cocotb.test()
+async def candidate_settings_banks(dut):
+    """Candidate fields written over APB reach both banks of settings_o in the model's packing at the commit."""
+    bench = await setup(dut)
+    r = rng()
+    for k in range(4):
+        target = random_candidate_fields(r, regs.settings_from_staging(bench.model.staging))
+        if k == 3:
+            # every field at its largest value
+            for cond in target.eg_cond + target.tau_cond:
+                cond.et, cond.iso, cond.eta_min, cond.eta_max = 16383, 1, 63, 63
+            for item in target.item:
+                item.use_eg = item.use_tau = 1
+                item.eg_sel = item.tau_sel = 7
+                item.eg_min = item.tau_min = 15
+            target.eg_seed_threshold = target.tau_seed_threshold = 1023
+            target.eg_had_frac_max, target.eg_fg_veto = 7, 1
+        writes = regs.settings_writes(target, regs.settings_from_staging(bench.model.staging))
+        r.shuffle(writes)
+        for addr, value in writes:
+            await bench.write(addr, value)
+        bench.fail.check(regs.settings_from_staging(bench.model.staging) == target, "test: staging model")
+        copies = len(bench.copies)
+        await bench.commit()
+        await skip(dut, 4)
+        bench.fail.check(len(bench.copies) == copies + 1, f"commit {k}: no copy")
+        bench.check_banks(f"commit {k}")
+        banks = unpack_settings(resolved(dut.settings_o))
+        active = resolved(dut.active_bank_o)
+        got = banks[active]
+        for name in ("eg_seed_threshold", "tau_seed_threshold", "eg_had_frac_max", "eg_fg_veto"):
+            bench.fail.check(getattr(got, name) == getattr(target, name),
+                             f"commit {k}: bank {active} {name} {getattr(got, name)}, written {getattr(target, name)}")
+        for kind in ("eg_cond", "tau_cond"):
+            for c in range(8):
+                bench.fail.check(getattr(got, kind)[c] == getattr(target, kind)[c],
+                                 f"commit {k}: bank {active} {kind}[{c}] {getattr(got, kind)[c]}, "
+                                 f"written {getattr(target, kind)[c]}")
+        for i in range(32):
+            fields = ("use_eg", "eg_sel", "eg_min", "use_tau", "tau_sel", "tau_min")
+            g = tuple(getattr(got.item[i], f) for f in fields)
+            w = tuple(getattr(target.item[i], f) for f in fields)
+            bench.fail.check(g == w, f"commit {k}: bank {active} item {i} {dict(zip(fields, g))}, written {w}")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def isolation_windows(dut):
+    """e/gamma and tau isolation windows: table addresses and data, last write read back, waits and refusals."""
+    bench = await setup(dut)
+    r = rng()
+    unit = bench.units["iso"]
+    unit.delay = (0, 9)
+
+    # waits for INIT_DONE, while refusals answer at once
+    dut.init_done_i.value = 0
+    for strb in (0x0, 0x3, 0xE):
+        await bench.write(regs.iso_addr(regs.ISO_TAU, 1, 2), 0x1234, strb)
+    bench.check_wait_states()
+    pending = [cocotb.start_soon(bench.apb.transfer(regs.iso_addr(regs.ISO_EG, 3, 7), True, 0x00C0FFEE))]
+    await skip(dut, 30)
+    bench.fail.check(not pending[0].done() and not unit.accesses, "isolation write before INIT_DONE")
+    dut.init_done_i.value = 1
+    await pending[0]
+    dut.init_done_i.value = 0
+    pending = cocotb.start_soon(bench.apb.transfer(regs.iso_addr(regs.ISO_EG, 3, 7), False))
+    await skip(dut, 30)
+    bench.fail.check(not pending.done() and len(unit.accesses) == 1, "isolation read before INIT_DONE")
+    dut.init_done_i.value = 1
+    rdata, err, _, _ = await pending
+    bench.fail.check(err == 0 and rdata == 0xFFEE, f"read after INIT_DONE: {rdata:#x}, PSLVERR {err}, "
+                                                   "last write 0xC0FFEE (threshold 0xFFEE)")
+    expected = [(1, regs.iso_table_addr(regs.ISO_EG, 3, 7), 0xFFEE), (0, regs.iso_table_addr(regs.ISO_EG, 3, 7), None)]
+
+    # every entry of both tables once, then random reads and writes
+    written = {regs.iso_table_addr(regs.ISO_EG, 3, 7): 0xFFEE}
+    entries = [(kind, eta, et) for kind in (regs.ISO_EG, regs.ISO_TAU) for eta in range(16) for et in range(16)]
+    r.shuffle(entries)
+    plan = [("read", e) for e in r.sample(entries, 24)] + [("write", e) for e in entries]
+    plan += [(r.choice(["read", "write", "read"]), r.choice(entries)) for _ in range(200 if long_run() else 80)]
+    plan += [("read", e) for e in entries]
+    for op, (kind, eta, et) in plan:
+        addr, table = regs.iso_addr(kind, eta, et), regs.iso_table_addr(kind, eta, et)
+        if op == "write":
+            value = r.choice([0, 0xFFFF, 0xFFFE, r.getrandbits(16), r.getrandbits(32)])
+            rdata, err, waits, done = await bench.apb.transfer(addr, True, value)
+            written[table] = value & regs.ISO_THRESHOLD_MASK
+            expected.append((1, table, value & regs.ISO_THRESHOLD_MASK))
+        else:
+            rdata, err, waits, done = await bench.apb.transfer(addr, False)
+            want = written.get(table, regs.ISO_RESET)
+            bench.fail.check(rdata == want, f"{op} {addr:#06x}: {rdata:#x}, last write gives {want:#x}")
+            expected.append((0, table, None))
+        bench.fail.check(err == 0, f"{op} {addr:#06x}: PSLVERR")
+        # the transfer completes only after the unit's ack
+        bench.fail.check(unit.acks and done > unit.acks[-1], f"{op} {addr:#06x}: PREADY at {done}, "
+                                                             f"ack driven after {unit.acks[-1:]}")
+    seen = [(w, a, None if d is None else d & regs.ISO_THRESHOLD_MASK) for w, a, d in unit.accesses]
+    bench.fail.check(len(seen) == len(expected), f"{len(seen)} isolation table accesses, {len(expected)} APB ones")
+    for n, (got, want) in enumerate(zip(seen, expected)):
+        if not bench.fail.check(got == want, f"isolation access {n}: {got}, expected {want} (write, table address, "
+                                              "threshold)"):
+            break
+    others = {name: u.accesses for name, u in bench.units.items() if name != "iso" and u.accesses}
+    bench.fail.check(not others, f"isolation accesses reached other tables: {others}")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def table_windows_mixed(dut):
+    """LUT, mask and both isolation windows in random order: each access on its own port, one port at a time."""
+    bench = await setup(dut)
+    r = rng()
+    busy = []
+
+    async def watch_ports():
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            active = [name for name, u in bench.units.items() if unpack_fields(TBL_REQ_SPEC, resolved(u.req))["req"]]
+            if len(active) > 1:
+                busy.append((cycle_now(), active))
+
+    watcher = cocotb.start_soon(watch_ports())
+    expected = {"lut": [], "mask": [], "iso": []}
+    for _ in range(120):
+        kind = r.choice(["lut", "mask", "iso", "iso"])
+        if kind == "lut":
+            bin_, etbin, k = r.randint(0, 15), r.randint(0, 31), r.randint(0, 1)
+            addr, unit_addr = regs.lut_addr(bin_, etbin, k), regs.lut_table_addr(bin_, etbin, k)
+        elif kind == "mask":
+            row, w = r.randint(0, 55), r.randint(0, 2)
+            addr, unit_addr = regs.mask_addr(row, w), 4 * row + w
+        else:
+            which, eta, et = r.randint(0, 1), r.randint(0, 15), r.randint(0, 15)
+            addr, unit_addr = regs.iso_addr(which, eta, et), regs.iso_table_addr(which, eta, et)
+        unit = bench.units[kind]
+        if r.random() < 0.5:
+            value = r.getrandbits(32)
+            err, _ = await bench.apb.write(addr, value)
+            bench.fail.check(err == 0, f"write {addr:#06x} refused")
+            expected[kind].append((1, unit_addr, value & ((1 << unit.width) - 1)))
+        else:
+            rdata, err = await bench.apb.read(addr)
+            want = unit.memory.get(unit_addr, unit.default)
+            bench.fail.check(err == 0 and rdata == want,
+                             f"read {addr:#06x}: {rdata:#x} err {err}, unit holds {want:#x}")
+            expected[kind].append((0, unit_addr, None))
+    watcher.cancel()
+    for kind in expected:
+        unit = bench.units[kind]
+        seen = [(w, a, None if d is None else d & ((1 << unit.width) - 1)) for w, a, d in unit.accesses]
+        bench.fail.check(seen == expected[kind], f"{kind} accesses differ from the APB ones")
+    bench.fail.check(not busy, f"two table ports requested at once: {busy[:5]}")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def id_version(dut):
+    """ID reads 0x56590101, block 'VY' and version 1.1, and refuses writes."""
+    bench = await setup(dut)
+    rdata, err = await bench.apb.read(regs.ID)
+    bench.fail.check(err == 0 and rdata == 0x56590101, f"ID reads {rdata:#010x}, PSLVERR {err}")
+    bench.fail.check((rdata >> 16, (rdata >> 8) & 0xFF, rdata & 0xFF) == (0x5659, 1, 1), "ID fields")
+    err, _ = await bench.apb.write(regs.ID, 0)
+    bench.fail.check(err == 1, "write to ID without PSLVERR")
+    rdata, err = await bench.apb.read(regs.ID)
+    bench.fail.check(rdata == 0x56590101, f"ID reads {rdata:#010x} after a write")
     bench.fail.done()
