@@ -4,3 +4,6 @@ common/vy_sync2.sv
 common/vy_rst_sync.sv
 common/vy_init_sweep.sv
 common/vy_csa_tree.sv
+common/vy_popcount.sv
+common/vy_sort_row.sv
+common/vy_sort_merge.sv

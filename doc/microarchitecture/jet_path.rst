@@ -13,9 +13,11 @@ file                                  content
 ====================================  ==================================================
 ``rtl/jet/vy_jet_calib.sv``           ET bin, LUT read, multiply, offset and clamp, LUT
                                       initialization and table port
-``rtl/jet/vy_jet_sort.sv``            sorter top, per-row stage and merge
-``rtl/jet/vy_jet_sort_row.sv``        top 12 of the 18 slots of one row
-``rtl/jet/vy_jet_sort_merge.sv``      two accumulators and the final merge
+``rtl/jet/vy_jet_sort.sv``            jet sorter, the shared row stage and merge
+                                      set up for 18 slots
+``rtl/common/vy_sort_row.sv``         top 12 of the slots of one row
+``rtl/common/vy_sort_merge.sv``       two accumulators and the final merge
+``rtl/common/vy_popcount.sv``         count of set bits, balanced adder tree
 ``rtl/trig/vy_energy_sums.sv``        HT, MHT x and y, MHT2 and the threshold bits
 ``rtl/trig/vy_trig_tables_pkg.sv``    cos and sin tables, written by
                                       ``scripts/gen_trig_tables.py``
@@ -23,6 +25,8 @@ file                                  content
 
 Each unit has its own file list next to it (``vy_jet_calib.f``,
 ``vy_jet_sort.f``, ``vy_energy_sums.f``), read after ``rtl/vy_common.f``.
+The sorter modules in ``rtl/common`` also serve the candidate sorter
+(*Candidate sorting*), so ``rtl/vy_common.f`` lists them.
 
 Calibration
 -----------
@@ -161,16 +165,66 @@ sorter a jet is compared by the 30-bit key ``{valid, et, ~row, ~phi}``. All
 empty entries share one key, and where two keys are equal a fixed list order
 breaks the tie, so every entry has a distinct place.
 
+Shared modules
+~~~~~~~~~~~~~~
+
+The jet sorter and the two candidate sorters are built from the same two
+modules. ``vy_sort_row`` keeps the top 12 of the slots of one row and
+``vy_sort_merge`` merges the row lists into the event list. ``vy_jet_sort``
+only sets their parameters and connects the package types. Its ports and
+latency are those of version 1.0.
+
+The modules take flat vectors. A slot is ``{valid, flags, phi, et}`` and a
+list entry ``{valid, flags, row, phi, et}``, most significant bit first. This
+is the bit order of ``cjet_t`` and ``jet_t``, and of ``clus_slot_t`` and
+``clus_t``, which ``a_slot_layout`` and ``a_entry_layout`` check at
+elaboration. The flags ride along with their entry and take no part in the
+order.
+
+=============  ====================  =========================  ============================
+parameter      jets                  candidates                 use
+=============  ====================  =========================  ============================
+``SLOTS``      18                    36                         slots of a row
+``ET_W``       16                    14                         ET field
+``FLAG_W``     1 (sat)               2 (sat, iso)               flag bits
+``N_OUT``      12                    12                         row and event list length
+``LATENCY``    ``LAT_SORT_ROW`` = 4  ``LAT_CLUS_SORT_ROW`` = 4  row stage, checked against
+                                                                its four register stages
+=============  ====================  =========================  ============================
+
+The key has ``1 + ET_W + ROW_W + PHI_W`` bits, 30 for jets and 28 for
+candidates.
+
+``vy_popcount`` counts the set bits of a vector. It adds the bits three at a
+time in full adders and then the counts in pairs, each add only as wide as
+its counts can grow. One module serves the ranks of the row stage, the place
+counts of the final merge and the found count of the candidate sorter. The
+counts of 17 and 12 bits that the jet sorter wrote out by hand before had the
+same shape. Synthesized alone by hand before and after the change, the jet
+sorter keeps its 4,509 registers and its cell count went from 35,348 to
+35,363.
+
 Per-row top 12
 ~~~~~~~~~~~~~~
 
-``vy_jet_sort_row`` ranks the 18 slots in four clocks. The row is
-registered at ``t+1``. At ``t+1`` the 153 slot pairs are compared on
-``{valid, et, ~phi}``, ties going to the lower slot. At ``t+2`` each slot counts
-the slots that beat it, and that rank becomes a one-hot place among the
-first 12. At ``t+3`` each of the 12 places takes the slot that holds it, with
-the row index filled in. The row list is registered at ``t+4``
-(``LAT_SORT_ROW``). A row of up to 14 jets loses its weakest ones here.
+``vy_sort_row`` ranks the slots in four clocks. The row is
+registered at ``t+1``. At ``t+1`` the slot pairs (153 of 18 slots, 630 of 36)
+are compared on ``{valid, et, ~phi}``, ties going to the lower slot. At
+``t+2`` each slot counts the other slots that beat it, and that rank becomes
+a one-hot place among the first 12. At ``t+3`` each of the 12 places takes
+the slot that holds it, with the row index filled in. The row list is
+registered at ``t+4`` (``LAT_SORT_ROW``, ``LAT_CLUS_SORT_ROW``). A row of up
+to 14 jets loses its weakest ones here. A slot whose valid bit is clear
+sorts as empty whatever its other fields hold.
+
+With 36 slots the rank counts 35 flags, one adder level more than the 17 of
+the jets, and it still fits its clock. We synthesized the 36-slot row stage
+alone by hand with the constraints of the project (there is no make target
+for it). The latest path into the place register arrives at 1,066 ps and
+leaves 1,626 ps of slack under ideal clocks. The latest path of the stage is
+the pair compare, with 1,029 ps to spare by the estimate of the layout. A
+version that split the count over two clocks left the compare as the latest
+path with 1,040 ps, so it was dropped and ``LAT_CLUS_SORT_ROW`` is 4.
 
 Merge across rows
 ~~~~~~~~~~~~~~~~~
@@ -309,6 +363,8 @@ assertion                         check
 ``a_input_sorted``                every row list into the merge is sorted
 ``a_list_latency``                ``list_valid_o`` exactly 7 clocks after the last
                                   row, and only then
+``a_slot_layout``,                slot and list entry types of the package in the
+``a_entry_layout``                order of the shared modules (elaboration)
 ``a_list_stable``                 list and tag change only at the pulse
 ``a_sums_latency``                ``sums_valid_o`` exactly 11 clocks after the list
 ``a_tables_fold``                 cos and sin tables equal their folded first

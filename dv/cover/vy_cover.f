@@ -10,3 +10,4 @@ vy_prescaler_cover.sv
 vy_throttle_cover.sv
 vy_jet_out_cover.sv
 vy_ctrl_cover.sv
+vy_cand_sort_cover.sv

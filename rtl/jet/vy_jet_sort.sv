@@ -19,19 +19,31 @@ module vy_jet_sort
     output jet_list_t  list_o
 );
 
+  localparam int unsigned JET_FLAG_W = 1;  // sat
+
   row_ctl_t  row_top_ctl;
   jet_list_t row_top;
 
-  vy_jet_sort_row u_sort_row (
+  vy_sort_row #(
+      .SLOTS  (N_SLOTS),
+      .ET_W   (JET_ET_W),
+      .FLAG_W (JET_FLAG_W),
+      .N_OUT  (N_JETS),
+      .LATENCY(LAT_SORT_ROW)
+  ) u_sort_row (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .row_ctl_i(row_ctl_i),
-      .jets_i   (jets_i),
+      .slots_i  (jets_i),
       .row_ctl_o(row_top_ctl),
       .top_o    (row_top)
   );
 
-  vy_jet_sort_merge u_sort_merge (
+  vy_sort_merge #(
+      .ET_W  (JET_ET_W),
+      .FLAG_W(JET_FLAG_W),
+      .N_OUT (N_JETS)
+  ) u_sort_merge (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .row_ctl_i   (row_top_ctl),
@@ -42,6 +54,8 @@ module vy_jet_sort
   );
 
   // ASSERTIONS
+  `VY_ASSERT_INIT(a_slot_layout, $bits(cjet_t) == 1 + JET_FLAG_W + PHI_W + JET_ET_W)
+  `VY_ASSERT_INIT(a_entry_layout, $bits(jet_t) == $bits(cjet_t) + ROW_W)
   `VY_ASSERT(a_list_latency, list_valid_o |-> $past(row_ctl_i.valid && row_ctl_i.last,
                                                     LAT_SORT_ROW + LAT_SORT_MERGE))
   `VY_ASSERT(a_tag_kept, list_valid_o |-> list_tag_o == $past(row_ctl_i.tag,

@@ -41,9 +41,9 @@ package vy_pkg;
   localparam int unsigned LAT_MENU = 3;
   localparam int unsigned LAT_THROTTLE = 3;  // menu result to decision port
 
-  localparam int unsigned LAT_WSUM = 5;  // conditioned row c in to the 9x9 sums of centre row c out
-  localparam int unsigned LAT_CLUSTER = 8;  // conditioned row in to candidate slots out
-  localparam int unsigned LAT_CLUS_SORT_ROW = 5;  // 36 slots to the top 12 of a row
+  localparam int unsigned LAT_WSUM = 8;  // conditioned row c in to the 9x9 sums of centre row c out
+  localparam int unsigned LAT_CLUSTER = LAT_WSUM + 1;  // conditioned row in to candidate slots out
+  localparam int unsigned LAT_CLUS_SORT_ROW = 4;  // 36 slots to the top 12 of a row
 
   localparam int unsigned PHASE_COND_ROW0 = PHASE_RELEASE + LAT_COND;  // 76
   localparam int unsigned PHASE_CAND_ROW0 = PHASE_COND_ROW0 + LAT_WINLM;  // 92
@@ -222,7 +222,7 @@ package vy_pkg;
   localparam int unsigned N_CLUS = 12;  // list length of each kind
   localparam int unsigned CLUS_ET_W = 14;
   localparam logic [CLUS_ET_W-1:0] CLUS_ET_FULL = 14'h3FFF;
-  localparam int unsigned EG_ISO_W = 15;  // 5x5 sum minus e/gamma ET, at most 24,552
+  localparam int unsigned EG_ISO_W = 15;  // 5x5 sum minus e/gamma ET, at most 23,529
   localparam int unsigned TAU_ISO_W = 17;  // 9x9 sum minus tau ET, at most 73,656
   localparam int unsigned ISO_THR_W = 16;
   localparam int unsigned N_ISO_ET_BINS = 16;

@@ -1,9 +1,14 @@
-// Merge of the per-row top 12 lists into the event list.
+// Merge of the per-row top lists into the event list.
 `include "vy_assert.svh"
 
-module vy_jet_sort_merge
+module vy_sort_merge
   import vy_pkg::*;
-(
+#(
+    parameter int unsigned ET_W = 16,
+    parameter int unsigned FLAG_W = 1,
+    parameter int unsigned N_OUT = 12,
+    parameter int unsigned ENTRY_W = 1 + FLAG_W + ROW_W + PHI_W + ET_W  // {valid, flags, row, phi, et}
+) (
     input logic clk_i,
     // The reset also disables the assertions, which Verilator counts as a
     // synchronous use.
@@ -13,99 +18,93 @@ module vy_jet_sort_merge
 
     // Rows are told apart by first and last, not by their index.
     /* verilator lint_off UNUSEDSIGNAL */
-    input row_ctl_t  row_ctl_i,
+    input row_ctl_t                          row_ctl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input jet_list_t top_i,
+    input logic     [N_OUT-1:0][ENTRY_W-1:0] top_i,
 
-    output logic       list_valid_o,
-    output event_tag_t list_tag_o,
-    output jet_list_t  list_o
+    output logic                                list_valid_o,
+    output event_tag_t                          list_tag_o,
+    output logic       [N_OUT-1:0][ENTRY_W-1:0] list_o
 );
 
-  localparam int unsigned KEY_W = 1 + JET_ET_W + ROW_W + PHI_W;
-  // Only pairs (i, j) with i + j < 12 can decide a place in the top 12.
-  localparam int unsigned N_TRI = N_JETS * (N_JETS + 1) / 2;
-  localparam int unsigned COUNT_W = $clog2(N_JETS + 1);
-  localparam int unsigned POS_W = $clog2(3 * N_JETS);
+  localparam int unsigned KEY_W = 1 + ET_W + ROW_W + PHI_W;
+  // Only pairs (i, j) with i + j < N_OUT can decide a place in the list.
+  localparam int unsigned N_TRI = N_OUT * (N_OUT + 1) / 2;
+  localparam int unsigned COUNT_W = $clog2(N_OUT + 1);
+  localparam int unsigned POS_W = $clog2(3 * N_OUT);
+  localparam int unsigned N_BEHIND = 6;  // counts of the three list pairs, both ways
+  localparam int unsigned PHI_LSB = ET_W;
+  localparam int unsigned ROW_LSB = ET_W + PHI_W;
+  localparam int unsigned ENTRY_VALID = ENTRY_W - 1;
 
+  typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [N_OUT-1:0][ENTRY_W-1:0] list_t;
   typedef logic [KEY_W-1:0] key_t;
   typedef logic [N_TRI-1:0] tri_t;
   typedef logic [POS_W-1:0] pos_t;
 
   // Higher key first: ET high, then row low, then phi low. Empty entries
-  // are all zero and share one key below every jet.
-  // The saturation flag takes no part in the order.
+  // are all zero and share one key below every valid entry.
+  // The flags take no part in the order.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic key_t jet_key(input jet_t jet);
+  function automatic key_t entry_key(input entry_t entry);
     /* verilator lint_on UNUSEDSIGNAL */
-    return {jet.valid, jet.et, ~jet.row, ~jet.phi};
+    return {entry[ENTRY_VALID], entry[ET_W-1:0], ~entry[ROW_LSB+:ROW_W], ~entry[PHI_LSB+:PHI_W]};
   endfunction
 
   function automatic int tri_index(input int first, input int second);
-    return first * N_JETS - (first * (first - 1)) / 2 + second;
+    return first * N_OUT - (first * (first - 1)) / 2 + second;
   endfunction
 
   // Bit (i, j) is set when entry i of the first list is at least entry j of
   // the second, so ties go to the first list.
-  function automatic tri_t compare_lists(input jet_list_t first, input jet_list_t second);
+  function automatic tri_t compare_lists(input list_t first, input list_t second);
     tri_t first_wins;
     first_wins = '0;
-    for (int i = 0; i < N_JETS; i++) begin
-      for (int j = 0; i + j < N_JETS; j++) begin
-        first_wins[tri_index(i, j)] = jet_key(first[i]) >= jet_key(second[j]);
+    for (int i = 0; i < N_OUT; i++) begin
+      for (int j = 0; i + j < N_OUT; j++) begin
+        first_wins[tri_index(i, j)] = entry_key(first[i]) >= entry_key(second[j]);
       end
     end
     return first_wins;
   endfunction
 
-  function automatic logic [COUNT_W-1:0] count_ones(input logic [N_JETS-1:0] bits);
-    logic [3:0][1:0] count3;
-    logic [1:0][2:0] count6;
-    for (int g = 0; g < 4; g++) begin
-      count3[g] = 2'(bits[3*g]) + 2'(bits[3*g+1]) + 2'(bits[3*g+2]);
-    end
-    for (int h = 0; h < 2; h++) begin
-      count6[h] = 3'(count3[2*h]) + 3'(count3[2*h+1]);
-    end
-    return COUNT_W'(count6[0]) + COUNT_W'(count6[1]);
-  endfunction
-
   // Entries of the second list that beat entry i of the first.
-  function automatic logic [COUNT_W-1:0] lost_to_second(input tri_t first_wins, input int i);
-    logic [N_JETS-1:0] lost;
+  function automatic logic [N_OUT-1:0] lost_to_second(input tri_t first_wins, input int i);
+    logic [N_OUT-1:0] lost;
     lost = '0;
-    for (int j = 0; i + j < N_JETS; j++) begin
+    for (int j = 0; i + j < N_OUT; j++) begin
       lost[j] = !first_wins[tri_index(i, j)];
     end
-    return count_ones(lost);
+    return lost;
   endfunction
 
   // Entries of the first list that beat entry j of the second.
-  function automatic logic [COUNT_W-1:0] lost_to_first(input tri_t first_wins, input int j);
-    logic [N_JETS-1:0] lost;
+  function automatic logic [N_OUT-1:0] lost_to_first(input tri_t first_wins, input int j);
+    logic [N_OUT-1:0] lost;
     lost = '0;
-    for (int i = 0; i + j < N_JETS; i++) begin
+    for (int i = 0; i + j < N_OUT; i++) begin
       lost[i] = first_wins[tri_index(i, j)];
     end
-    return count_ones(lost);
+    return lost;
   endfunction
 
   // ACCUMULATOR MERGE, FIRST CLOCK
   // Rows alternate between accumulators A and B, starting with A. Each one
   // takes a row every second clock, so its loop holds two register stages,
   // the compare here and the select below.
-  jet_list_t acc_a_q;
-  jet_list_t acc_b_q;
-  logic toggle_q;
-  logic b_fresh_q;
-  logic open_q;
+  list_t acc_a_q;
+  list_t acc_b_q;
+  logic  toggle_q;
+  logic  b_fresh_q;
+  logic  open_q;
 
-  logic row_valid;
-  logic row_first;
-  logic row_last;
-  logic dest_b;
-  logic acc_zero;
-  jet_list_t acc_in;
+  logic  row_valid;
+  logic  row_first;
+  logic  row_last;
+  logic  dest_b;
+  logic  acc_zero;
+  list_t acc_in;
 
   assign row_valid = row_ctl_i.valid;
   assign row_first = row_ctl_i.first;
@@ -139,7 +138,7 @@ module vy_jet_sort_merge
   logic m2_dest_b_q;
   logic m2_acc_zero_q;
   tri_t acc_wins_q;
-  jet_list_t new_q;
+  list_t new_q;
   logic f1_go_q;
   logic f1_y_zero_q;
   event_tag_t f1_tag_q;
@@ -166,8 +165,8 @@ module vy_jet_sort_merge
   // ACCUMULATOR MERGE, SECOND CLOCK
   // The entry at place p is acc[i] when exactly p - i new entries beat it,
   // read off the thermometer of compare bits, and likewise for new[j].
-  jet_list_t acc_old;
-  jet_list_t merged;
+  list_t acc_old;
+  list_t merged;
 
   always_comb begin
     if (m2_acc_zero_q) begin
@@ -180,7 +179,7 @@ module vy_jet_sort_merge
   end
 
   always_comb begin
-    for (int p = 0; p < N_JETS; p++) begin
+    for (int p = 0; p < N_OUT; p++) begin
       merged[p] = '0;
       for (int i = 0; i < p; i++) begin
         if (!acc_wins_q[tri_index(i, p-i-1)] && acc_wins_q[tri_index(i, p-i)]) begin
@@ -215,10 +214,10 @@ module vy_jet_sort_merge
   // with, Y the other one. Its compare bits against X are reused, so only
   // Y needs new compares. The counts wait for the second clock, because the
   // accumulator select and the compares fill this one.
-  jet_list_t final_x;
-  jet_list_t final_y;
-  tri_t x_wins_y;
-  tri_t y_wins_new;
+  list_t final_x;
+  list_t final_y;
+  tri_t  x_wins_y;
+  tri_t  y_wins_new;
 
   always_comb begin
     final_x = acc_old;
@@ -236,7 +235,7 @@ module vy_jet_sort_merge
   tri_t x_wins_last_q;
   tri_t x_wins_y_q;
   tri_t y_wins_last_q;
-  jet_list_t last_q;
+  list_t last_q;
   logic f2_go_q;
   logic f2_dest_b_q;
   logic f2_x_zero_q;
@@ -269,22 +268,39 @@ module vy_jet_sort_merge
   // FINAL MERGE, SECOND CLOCK
   // Every entry gets its place as its index plus two counts, and each place
   // of the event list takes its entry.
-  pos_t [N_JETS-1:0] pos_x;
-  pos_t [N_JETS-1:0] pos_y;
-  pos_t [N_JETS-1:0] pos_new;
-  jet_list_t hold_x;
-  jet_list_t hold_y;
-  jet_list_t list_d;
+  pos_t [N_OUT-1:0] pos_x;
+  pos_t [N_OUT-1:0] pos_y;
+  pos_t [N_OUT-1:0] pos_new;
+  list_t hold_x;
+  list_t hold_y;
+  list_t list_d;
 
-  always_comb begin
-    for (int k = 0; k < N_JETS; k++) begin
-      pos_x[k] = pos_t'(k) + pos_t'(lost_to_second(x_wins_last_q, k)) +
-          pos_t'(lost_to_second(x_wins_y_q, k));
-      pos_y[k] = pos_t'(k) + pos_t'(lost_to_first(x_wins_y_q, k)) +
-          pos_t'(lost_to_second(y_wins_last_q, k));
-      pos_new[k] = pos_t'(k) + pos_t'(lost_to_first(x_wins_last_q, k)) +
-          pos_t'(lost_to_first(y_wins_last_q, k));
+  for (genvar k = 0; k < N_OUT; k++) begin : g_pos
+    // x behind last, x behind y, y behind x, y behind last, last behind x,
+    // last behind y
+    logic [N_BEHIND-1:0][  N_OUT-1:0] lost;
+    logic [N_BEHIND-1:0][COUNT_W-1:0] lost_count;
+
+    assign lost[0] = lost_to_second(x_wins_last_q, k);
+    assign lost[1] = lost_to_second(x_wins_y_q, k);
+    assign lost[2] = lost_to_first(x_wins_y_q, k);
+    assign lost[3] = lost_to_second(y_wins_last_q, k);
+    assign lost[4] = lost_to_first(x_wins_last_q, k);
+    assign lost[5] = lost_to_first(y_wins_last_q, k);
+
+    for (genvar c = 0; c < N_BEHIND; c++) begin : g_count
+      vy_popcount #(
+          .WIDTH  (N_OUT),
+          .COUNT_W(COUNT_W)
+      ) u_count (
+          .bits_i (lost[c]),
+          .count_o(lost_count[c])
+      );
     end
+
+    assign pos_x[k]   = pos_t'(k) + pos_t'(lost_count[0]) + pos_t'(lost_count[1]);
+    assign pos_y[k]   = pos_t'(k) + pos_t'(lost_count[2]) + pos_t'(lost_count[3]);
+    assign pos_new[k] = pos_t'(k) + pos_t'(lost_count[4]) + pos_t'(lost_count[5]);
   end
 
   always_comb begin
@@ -299,7 +315,7 @@ module vy_jet_sort_merge
   end
 
   always_comb begin
-    for (int p = 0; p < N_JETS; p++) begin
+    for (int p = 0; p < N_OUT; p++) begin
       list_d[p] = '0;
       for (int k = 0; k <= p; k++) begin
         if (pos_x[k] == pos_t'(p)) begin
@@ -317,7 +333,7 @@ module vy_jet_sort_merge
 
   logic list_valid_q;
   event_tag_t list_tag_q;
-  jet_list_t list_q;
+  list_t list_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,7 +354,8 @@ module vy_jet_sort_merge
   assign list_o = list_q;
 
   // ASSERTIONS
-  `VY_ASSERT_INIT(a_count_fits_jets, N_JETS == 12)
+  `VY_ASSERT_INIT(a_list_length, N_OUT >= 2)
+  `VY_ASSERT_INIT(a_width_matches, ENTRY_W == 1 + FLAG_W + ROW_W + PHI_W + ET_W)
   `VY_ASSERT(a_list_latency,
              row_valid && row_last && (open_q || row_first) |-> ##LAT_SORT_MERGE list_valid_o)
   `VY_ASSERT(a_list_from_last_row, list_valid_o |-> $past(row_valid && row_last, LAT_SORT_MERGE))
@@ -346,34 +363,35 @@ module vy_jet_sort_merge
   `VY_ASSERT_KNOWN(a_row_valid_known, row_valid)
 
 `ifdef VY_ASSERTIONS_ON
-  logic [N_JETS-1:0][3*N_JETS-1:0] place_hits;
+  logic [N_OUT-1:0][3*N_OUT-1:0] place_hits;
 
   always_comb begin
     place_hits = '0;
-    for (int p = 0; p < N_JETS; p++) begin
+    for (int p = 0; p < N_OUT; p++) begin
       for (int k = 0; k <= p; k++) begin
         place_hits[p][k] = pos_x[k] == pos_t'(p);
-        place_hits[p][N_JETS+k] = pos_y[k] == pos_t'(p);
-        place_hits[p][2*N_JETS+k] = pos_new[k] == pos_t'(p);
+        place_hits[p][N_OUT+k] = pos_y[k] == pos_t'(p);
+        place_hits[p][2*N_OUT+k] = pos_new[k] == pos_t'(p);
       end
     end
   end
 `endif
 
-  for (genvar p = 0; p < N_JETS; p++) begin : g_place_check
+  for (genvar p = 0; p < N_OUT; p++) begin : g_place_check
     `VY_ASSERT(a_place_onehot, f2_go_q |-> $onehot(place_hits[p]))
-    `VY_ASSERT(a_empty_zero, !list_o[p].valid |-> list_o[p] == '0)
+    `VY_ASSERT(a_empty_zero, !list_o[p][ENTRY_VALID] |-> list_o[p] == '0)
   end
 
-  for (genvar p = 0; p + 1 < N_JETS; p++) begin : g_order_check
-    `VY_ASSERT(a_input_sorted, row_valid |-> jet_key(top_i[p]) >= jet_key(top_i[p+1]))
-    `VY_ASSERT(a_valid_first, !list_o[p].valid |-> !list_o[p+1].valid)
-    `VY_ASSERT(a_sorted, list_valid_o |-> jet_key(list_o[p]) >= jet_key(list_o[p+1]))
-    `VY_ASSERT(a_distinct,
-               list_valid_o && list_o[p+1].valid |-> jet_key(list_o[p]) != jet_key(list_o[p+1]))
+  for (genvar p = 0; p + 1 < N_OUT; p++) begin : g_order_check
+    `VY_ASSERT(a_input_sorted, row_valid |-> entry_key(top_i[p]) >= entry_key(top_i[p+1]))
+    `VY_ASSERT(a_valid_first, !list_o[p][ENTRY_VALID] |-> !list_o[p+1][ENTRY_VALID])
+    `VY_ASSERT(a_sorted, list_valid_o |-> entry_key(list_o[p]) >= entry_key(list_o[p+1]))
+    `VY_ASSERT(
+        a_distinct,
+        list_valid_o && list_o[p+1][ENTRY_VALID] |-> entry_key(list_o[p]) != entry_key(list_o[p+1]))
   end
 
-  `VY_COVER(c_full_list, list_valid_o && list_o[N_JETS-1].valid)
-  `VY_COVER(c_empty_list, list_valid_o && !list_o[0].valid)
+  `VY_COVER(c_full_list, list_valid_o && list_o[N_OUT-1][ENTRY_VALID])
+  `VY_COVER(c_empty_list, list_valid_o && !list_o[0][ENTRY_VALID])
 
 endmodule

@@ -1,0 +1,1 @@
+vy_cand_sort.sv
