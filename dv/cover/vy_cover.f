@@ -11,3 +11,4 @@ vy_throttle_cover.sv
 vy_jet_out_cover.sv
 vy_ctrl_cover.sv
 vy_cand_sort_cover.sv
+vy_cluster_cover.sv

@@ -510,8 +510,8 @@ package vy_pkg;
     int unsigned msb;
     int unsigned bin;
     if (et < clus_et_t'(8)) return ISO_ET_BIN_W'(et >> 2);
-    msb = 0;
-    for (int b = 0; b < CLUS_ET_W; b++) begin
+    msb = 3;
+    for (int b = 4; b < CLUS_ET_W; b++) begin
       if (et[b]) msb = b;
     end
     bin = 2 * (msb - 3) + 2 + 32'(et[msb-1]);

@@ -1,0 +1,220 @@
+Electron, photon and tau candidates
+===================================
+
+``vy_cluster`` finds the e/γ and tau candidates of every row beside the jet
+finder. It takes the same conditioned tower rows as the jet finder, keeps its
+own five-row tower window, and takes the 9x9 window sums of each centre row
+from the jet finder for the tau isolation. Row ``c`` of an event enters on
+``row_ctl_i`` and ``row_towers_i``, and its 36 e/γ slots and 36 tau slots
+leave on ``eg_slots_o`` and ``tau_slots_o`` exactly ``LAT_CLUSTER`` clocks
+later, with ``row_ctl_i`` delayed by the same count on ``row_ctl_o``. Nothing
+stalls. The rows of an event arrive back to back from row 0 to row 55, and
+events are at least 81 clocks apart.
+
+``LAT_CLUSTER`` is ``LAT_WSUM + 1``. The slots are ready to meet the 9x9 sums
+five clocks after their row enters, and the jet finder gives the sums
+``LAT_WSUM`` = 8 clocks after it, so the unit takes 9 clocks now. Every output
+port is driven from a flop.
+
+========================================  ============================================
+file                                      content
+========================================  ============================================
+``rtl/clus/vy_cluster_pkg.sv``            sum widths, timing constants, slot records
+``rtl/clus/vy_cluster.sv``                input delay, isolation compares, slot records,
+                                          row control, stream checks
+``rtl/clus/vy_cluster_find.sv``           tower window, seed test, sums, compaction,
+                                          ET bins
+``rtl/clus/vy_cluster_iso_table.sv``      both isolation tables, table port, row read
+========================================  ============================================
+
+The file list ``rtl/clus/vy_cluster.f`` is read after ``rtl/vy_common.f``.
+
+Ports
+-----
+
+================  ===  =================================  ============================================
+port              dir  type                               use
+================  ===  =================================  ============================================
+``settings_i``    in   ``settings_t [1:0]``               ``eg_seed_threshold``, ``tau_seed_threshold``
+                                                          and ``calib_bin`` of the bank of the row tag
+``row_ctl_i``     in   ``row_ctl_t``                      conditioned row control
+``row_towers_i``  in   ``ctower_row_t``                   ET, saturation and ``em`` of 72 towers
+``wsum_ctl_i``    in   ``row_ctl_t``                      control of the 9x9 sums, ``LAT_WSUM``
+                                                          clocks after the row
+``wsum_i``        in   ``[N_PHI-1:0][WIN_SUM_W-1:0]``     9x9 sums of every phi of that row
+``iso_req_i``     in   ``tbl_req_t``                      table access from the register block
+``iso_rsp_o``     out  ``tbl_rsp_t``                      one-clock acknowledge with read data
+``row_ctl_o``     out  ``row_ctl_t``                      ``row_ctl_i`` delayed by ``LAT_CLUSTER``
+``eg_slots_o``    out  ``clus_row_t``                     e/γ slots, empty slots all zero
+``tau_slots_o``   out  ``clus_row_t``                     tau slots, empty slots all zero
+================  ===  =================================  ============================================
+
+Pipeline
+--------
+
+Row ``c`` enters at clock ``t``. The rows first wait ``H = LAT_WSUM - 5``
+clocks (3 now) in an input delay, so the search of row ``c`` starts at
+``u = t + H``. The rows wait there rather than the slots after the search,
+because a row of towers (864 bits) is narrower than the 36 slots with their
+sums (1,728 bits). With ``LAT_WSUM`` = 5 the delay is empty.
+
+=========  ===================================================================
+clock      work
+=========  ===================================================================
+``u``      row ``c`` enters the history, zero when it is not taken
+``u+1``    seed test of row ``c`` against rows ``c-1`` (history) and ``c+1``
+           (entering), seed thresholds and ``em``, three-row column sums,
+           largest edge neighbour with its saturation, 3x3 saturation; seed
+           flags, edge neighbour and tau saturation compacted into 36 slots
+``u+2``    five-row column sums with rows ``c+2`` (entering) and ``c-2``,
+           e/γ ET and tau ET of each slot, eta bin of row ``c``
+``u+3``    5x5 sum of each slot from five column sums, ET fields and their
+           isolation ET bins, threshold lines of the eta bin read from both
+           tables
+``u+4``    thresholds picked by ET bin, e/γ isolation sum and compare, tau
+           limit ``T + ET``
+``u+5``    9x9 sums of row ``c`` arrive (``t + LAT_WSUM``), tau compare, slot
+           records
+``u+6``    slots on ``eg_slots_o`` and ``tau_slots_o`` (``t + LAT_CLUSTER``)
+=========  ===================================================================
+
+No stage holds more than one carry chain of 17 bits and a compare. The
+column sums, the 3x3 sum and the 5x5 sum are three- and five-input adds of
+13 to 15 bits.
+
+Seeds and slots
+~~~~~~~~~~~~~~~
+
+The history holds the ET of the four rows before the entering one, the
+saturation flags of two and the ``em`` bits of one. Clocks without a row
+shift in zero. Rows below 0 and above 55 are masked by flags formed one clock
+ahead from the centre row index, so rows 54 and 55 are completed without
+flush rows, and the next event may start right behind row 55. A row outside
+the event reads as zero, which gives the seed test of the specification:
+an earlier neighbour of zero fails only a seed of ET 0, which fails anyway
+against its left neighbour, and a later neighbour of zero always passes.
+
+Rows are taken from the first row 0 after reset, so an event cut by a reset
+gives empty slots. Its rows still pass on ``row_ctl_o``.
+
+Two seeds of one row are at least two phi apart, so slot ``s`` holds at most
+one seed, on phi ``2s+1`` when that phi has one and on ``2s`` otherwise. Both
+kinds share that position, and the unit compacts right after the seed test.
+From then on each slot carries one odd bit instead of 72 positions, and only
+36 ET and 5x5 sums are formed.
+
+The e/γ saturation follows the edge maximum: a compare of two edge
+neighbours keeps the larger, or on equal ET the OR of both flags, so the
+flag is set when any edge neighbour of the largest ET is saturated.
+
+Isolation
+~~~~~~~~~
+
+The e/γ isolation sum is the 5x5 sum minus the e/γ ET before saturation,
+and its compare with the threshold is made in clock ``u+4``.
+
+The tau test ``S - ET <= T`` is made as ``S <= T + ET``. The 17-bit add is
+done in clock ``u+4``, before the 9x9 sums arrive, and only the compare and
+the choice of the even or odd sum of the slot wait for them. A threshold of
+65,535 passes every sum, tau sums above 65,535 included, so it gives the
+limit 131,071, above every 9x9 sum. The assertion ``a_tau_iso_sum_not_negative``
+checks ``S >= ET`` on every tau slot.
+
+Isolation tables
+----------------
+
+The two tables (e/γ and tau, 16 eta bins by 16 ET bins of 16 bits each) are
+``iso_table_t`` arrays in flops, 8,192 bits in all, reset to 65,535 in every
+entry. They are not placed behind ``vy_ram_1p``, because every row reads a
+whole eta bin of both tables in one clock and the port writes single
+entries, which the one-port wrapper cannot give. No initialization sweep is
+needed, and no access waits for one.
+
+Row ``c`` reads the two lines of its eta bin in clock ``u+3`` into line
+registers, from which the 36 slots of each kind pick their thresholds in the
+next clock. All slots of a row therefore see one table state, and since the
+rows read in order, a row that sees a write is followed only by rows that
+see it too.
+
+Table port
+~~~~~~~~~~
+
+==============  ============================================================
+address bits    meaning
+==============  ============================================================
+8               kind, 0 e/γ and 1 tau
+7:4             eta bin
+3:0             isolation ET bin
+13:9            must be zero
+==============  ============================================================
+
+A request is held on ``iso_req_i`` until ``iso_rsp_o.ack`` is high for one
+clock, and it must drop in the clock after the ack. The unit serves a
+request in the clock it first sees it and acknowledges in the next clock,
+whatever the rows are doing. The request is ignored in the clock of its ack.
+
+A write takes data bits 15:0 and lands at the end of the clock it is served,
+before its ack. A read returns the entry in bits 15:0 of ``rdata`` with the
+upper bits zero, and ``rdata`` is zero outside the ack. As in the
+calibration LUT, a request with any of bits 13:9 set is acknowledged at
+once, reads zero and writes nothing. The APB windows never produce one.
+
+Storage
+-------
+
+Synthesis of the unit alone at the slow corner, with the project's synthesis
+script and ``vy_cluster`` as top, gave 103,412 cells and 23,295 registers
+(area 16,415 µm²) and met the 2,772 ps clock with 559 ps to spare by the
+layout estimate of synthesis. The latest path runs from the row flags
+through the edge maximum to the slot registers. The registers are:
+
+=====================  ============  ===============================================
+storage                bits          use
+=====================  ============  ===============================================
+isolation tables       8,192         reset to 65,535
+input delay            ``H`` x 864   rows waiting for the 9x9 sums
+tower history          3,096         ET of four rows, flags of two and of one
+column sums            1,800         three-row sums (``u+2``) and five-row sums
+                                     (``u+3``)
+slots                  5,256         compacted seeds, sums and bins (``u+2`` to
+                                     ``u+5``)
+threshold lines        512           one eta bin of both tables
+output slots           1,728         ``eg_slots_o`` and ``tau_slots_o``
+row control            about 390     ``ctl_q``, row flags, eta bin, table response
+=====================  ============  ===============================================
+
+Synthesis drops a few of these bits as constant or unused.
+
+Assertions
+----------
+
+===================================  ==============================================
+assertion                            check
+===================================  ==============================================
+``a_one_seed_per_slot``              at most one seed in each slot pair
+``a_candidate_above_zero``           e/γ ET of every seed slot above zero
+``a_tau_et_covers_eg_et``            tau ET at least the e/γ ET of the seed
+``a_box_covers_tau_et``              5x5 sum at least the tau ET of the seed
+``a_eg_iso_sum_not_negative``        5x5 sum at least the e/γ ET of a candidate
+``a_tau_iso_sum_not_negative``       9x9 sum at least the tau ET of a candidate
+``a_row_latency_fwd``, ``_back``     slots and control leave exactly
+                                     ``LAT_CLUSTER`` clocks after the row
+``a_wsum_aligned``                   ``wsum_ctl_i`` equals the row control
+                                     ``LAT_WSUM`` clocks back
+``a_latency_budget``                 ``LAT_CLUSTER = LAT_WSUM + 1`` (elaboration)
+``a_sums_after_slots``               ``LAT_WSUM >= 5`` (elaboration)
+``a_iso_req_held``                   request and its fields held until the ack
+``a_iso_ack_pulse``, ``_on_req``     ack lasts one clock and only with a request
+``a_eg_empty_zero``, ``a_tau_...``   empty slots all zero
+``a_eg_sat_full``, ``a_tau_...``     saturated slots have the field 16,383
+``a_same_seed``                      both kinds of a slot on the same phi
+``a_rows_in_order``                  rows after row 0 come in order
+===================================  ==============================================
+
+Status
+------
+
+The unit passes Verilator ``-Wall`` and slang with its file list, and the
+structural check of ``make elab`` on its own file list. That check warns once
+about ``iso_et_bin`` in ``vy_pkg``, whose read of bit ``m-1`` of the field is
+not bounded for fields below 8, where the function returns before it.

@@ -1,0 +1,116 @@
+// Cover points of the electron, photon and tau candidates.
+`include "vy_assert.svh"
+
+module vy_cluster_cover
+  import vy_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input row_ctl_t    row_ctl_i,
+    input ctower_row_t row_towers_i,
+    input tbl_req_t    iso_req_i,
+    input tbl_rsp_t    iso_rsp_o,
+    input row_ctl_t    row_ctl_o,
+    input clus_row_t   eg_slots_o,
+    input clus_row_t   tau_slots_o
+);
+
+  // EQUAL NEIGHBOURS
+  // Per row, the phi positions whose tower equals its later neighbour in phi
+  // (tie_phi) or in the next row (tie_eta), ET above zero.
+  logic [N_ROWS-1:0][N_PHI-1:0] tie_phi_q;
+  logic [N_ROWS-1:0][N_PHI-1:0] tie_eta_q;
+  tower_et_t [N_PHI-1:0] last_et_q;
+  row_t last_row_q;
+  logic last_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tie_phi_q    <= '0;
+      tie_eta_q    <= '0;
+      last_et_q    <= '0;
+      last_row_q   <= '0;
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= row_ctl_i.valid;
+      if (row_ctl_i.valid && 32'(row_ctl_i.row) < N_ROWS) begin
+        last_row_q <= row_ctl_i.row;
+        for (int p = 0; p < N_PHI; p++) begin
+          last_et_q[p] <= row_towers_i[p].et;
+          tie_phi_q[row_ctl_i.row][p] <= row_towers_i[p].et != '0
+              && row_towers_i[p].et == row_towers_i[(p + 1) % N_PHI].et;
+          if (last_valid_q && !row_ctl_i.first) begin
+            tie_eta_q[last_row_q][p] <= last_et_q[p] != '0 && last_et_q[p] == row_towers_i[p].et;
+          end
+        end
+      end
+    end
+  end
+
+  // CANDIDATES
+  logic edge_row_first;
+  logic edge_row_last;
+  logic wraps_phi;
+  logic both_kinds;
+  logic tau_only;
+  logic eg_sat;
+  logic tau_sat;
+  logic eg_not_iso;
+  logic tau_not_iso;
+  logic tie_phi_won;
+  logic tie_eta_won;
+
+  always_comb begin
+    edge_row_first = 1'b0;
+    edge_row_last = 1'b0;
+    wraps_phi = 1'b0;
+    both_kinds = 1'b0;
+    tau_only = 1'b0;
+    eg_sat = 1'b0;
+    tau_sat = 1'b0;
+    eg_not_iso = 1'b0;
+    tau_not_iso = 1'b0;
+    tie_phi_won = 1'b0;
+    tie_eta_won = 1'b0;
+    for (int s = 0; s < N_CLUS_SLOTS; s++) begin
+      clus_slot_t eg;
+      clus_slot_t tau;
+      clus_slot_t any;
+      eg  = eg_slots_o[s];
+      tau = tau_slots_o[s];
+      any = eg.valid ? eg : tau;
+      if (any.valid && 32'(any.phi) < N_PHI && 32'(row_ctl_o.row) < N_ROWS) begin
+        if (row_ctl_o.row == '0) edge_row_first = 1'b1;
+        if (row_ctl_o.row == row_t'(N_ROWS - 1)) edge_row_last = 1'b1;
+        if (any.phi == '0 || any.phi == phi_t'(N_PHI - 1)) wraps_phi = 1'b1;
+        if (tie_phi_q[row_ctl_o.row][any.phi]) tie_phi_won = 1'b1;
+        if (tie_eta_q[row_ctl_o.row][any.phi]) tie_eta_won = 1'b1;
+      end
+      if (eg.valid && tau.valid) both_kinds = 1'b1;
+      if (tau.valid && !eg.valid) tau_only = 1'b1;
+      if (eg.valid && eg.sat) eg_sat = 1'b1;
+      if (tau.valid && tau.sat) tau_sat = 1'b1;
+      if (eg.valid && !eg.iso) eg_not_iso = 1'b1;
+      if (tau.valid && !tau.iso) tau_not_iso = 1'b1;
+    end
+  end
+
+  `VY_COVER(c_clus_row_first, row_ctl_o.valid && edge_row_first)
+  `VY_COVER(c_clus_row_last, row_ctl_o.valid && edge_row_last)
+  `VY_COVER(c_clus_wraps_phi, row_ctl_o.valid && wraps_phi)
+  `VY_COVER(c_clus_tie_phi_earlier_wins, row_ctl_o.valid && tie_phi_won)
+  `VY_COVER(c_clus_tie_eta_earlier_wins, row_ctl_o.valid && tie_eta_won)
+  `VY_COVER(c_clus_eg_and_tau_one_seed, row_ctl_o.valid && both_kinds)
+  `VY_COVER(c_clus_tau_only, row_ctl_o.valid && tau_only)
+  `VY_COVER(c_clus_eg_saturated, row_ctl_o.valid && eg_sat)
+  `VY_COVER(c_clus_tau_saturated, row_ctl_o.valid && tau_sat)
+  `VY_COVER(c_clus_eg_not_isolated, row_ctl_o.valid && eg_not_iso)
+  `VY_COVER(c_clus_tau_not_isolated, row_ctl_o.valid && tau_not_iso)
+
+  // TABLE PORT
+  `VY_COVER(c_iso_write_during_rows, iso_rsp_o.ack && iso_req_i.write && row_ctl_i.valid)
+  `VY_COVER(c_iso_read, iso_rsp_o.ack && !iso_req_i.write)
+
+endmodule
+
+bind vy_cluster vy_cluster_cover u_cover (.*);

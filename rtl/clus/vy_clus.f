@@ -1,0 +1,2 @@
+-F vy_cluster.f
+-F vy_cand_sort.f
