@@ -1,0 +1,315 @@
+import os
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+
+import vytb  # noqa: F401  (puts the model on the path)
+from vymodel import clusters
+from vymodel.clusters import Candidate
+from vytb import svpack
+from vytb.clock import start_clock, watchdog
+from vytb.rowstream import EVENT_CLKS, N_ROWS, row_ctl, tag
+
+PKG = svpack.package()
+N_SLOTS = PKG.params["N_CLUS_SLOTS"]
+N_LIST = PKG.params["N_CLUS"]
+LAT_LIST = PKG.params["LAT_CLUS_SORT_ROW"] + PKG.params["LAT_SORT_MERGE"]  # row 55 in to the list pulse
+ET_FULL = PKG.params["CLUS_ET_FULL"]
+FOUND_MAX = (1 << PKG.params["CLUS_FOUND_W"]) - 1
+ROW_CTL = PKG["row_ctl_t"]
+TAG = PKG["event_tag_t"]
+SLOT = PKG["clus_slot_t"]
+ENTRY = PKG["clus_t"]
+LONG = vytb.long_run()
+
+
+def seed_rng(stream=""):
+    return random.Random(f"{os.environ.get('SEED', '1')}:cand_sort:{stream}")
+
+
+# STIMULUS
+def candidate(r, row, slot, et=None, sat=None, iso=None):
+    sat = (r.random() < 0.04) if sat is None else sat
+    if et is None:
+        pick = r.random()
+        et = r.randint(1, 300) if pick < 0.5 else r.randint(0, 9207) if pick < 0.9 else r.randint(0, ET_FULL)
+    return Candidate(row, 2 * slot + r.randint(0, 1), ET_FULL if sat else et, int(sat),
+                     r.randint(0, 1) if iso is None else iso)
+
+
+def empty_event():
+    return [[None] * N_SLOTS for _ in range(N_ROWS)]
+
+
+def random_event(r, fill=None, ties=None):
+    rows = empty_event()
+    for row in range(N_ROWS):
+        rate = fill if fill is not None else r.choice([0, 0, 0.02, 0.05, 0.2, 1.0])
+        for s in range(N_SLOTS):
+            if r.random() < rate:
+                et = r.choice(ties) if ties and r.random() < 0.6 else None
+                rows[row][s] = candidate(r, row, s, et=et)
+    return rows
+
+
+def event_with(count, r, et=None):
+    """Exactly count candidates spread over the event."""
+    rows = empty_event()
+    spots = r.sample([(row, s) for row in range(N_ROWS) for s in range(N_SLOTS)], count)
+    for row, s in spots:
+        rows[row][s] = candidate(r, row, s, et=et(r) if et else None)
+    return rows
+
+
+def slots_value(r, slots, stale):
+    value = clusters.slot_row_value(slots)
+    if stale:
+        for s, c in enumerate(slots):
+            if c is None and r.random() < 0.5:
+                junk = SLOT.pack({"valid": 0, "sat": r.randint(0, 1), "iso": r.randint(0, 1),
+                                  "phi": r.randint(0, 127), "et": r.randint(0, ET_FULL)})
+                value |= junk << (SLOT.width * s)
+    return value
+
+
+# BENCH
+class SortBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.r = seed_rng("driver")
+        start_clock(dut.clk_i)
+        self.cycle = 0
+        self.schedule = {}       # cycle -> (ctl value, slots value)
+        self.expected = {}       # cycle -> (tag, list value, found, label)
+        self.held = None         # (tag, list, found) of the last pulse
+        self.errors = 0
+        self.lists = 0
+        self.in_reset = False
+        self.running = True
+        self.next_start = None
+        self.event_num = 0
+        self.found_seen = set()
+        self.idle_junk = False
+
+    def error(self, text):
+        self.errors += 1
+        if self.errors <= 20:
+            self.dut._log.error(text)
+
+    def add_event(self, rows, start=None, stale=False, label="event", bank=None):
+        r = self.r
+        if start is None:
+            start = self.next_start if self.next_start is not None else self.cycle + 4
+        event_tag = tag(r.randint(0, 4095), self.event_num & 0xFFFF, r.randint(0, 1) if bank is None else bank)
+        for row in range(N_ROWS):
+            assert all(c is None or (c.row == row and c.phi // 2 == s) for s, c in enumerate(rows[row]))
+            assert start + row not in self.schedule
+            self.schedule[start + row] = (ROW_CTL.pack(row_ctl(row, event_tag)), slots_value(r, rows[row], stale))
+        found = [c for row in rows for c in row if c is not None]
+        ref = clusters.candidate_list(found)
+        self.expected[start + N_ROWS - 1 + LAT_LIST] = (event_tag, clusters.list_value(ref),
+                                                       min(len(found), FOUND_MAX), f"{label} ({len(found)} found)")
+        self.event_num += 1
+        self.next_start = start + EVENT_CLKS
+        return start
+
+    async def run(self):
+        dut = self.dut
+        while self.running:
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+            entry = self.schedule.pop(self.cycle, None)
+            if entry is None:
+                if self.idle_junk:
+                    dut.row_ctl_i.value = ROW_CTL.pack({"valid": 0, "first": 1, "last": 1,
+                                                        "row": self.r.randint(0, 63),
+                                                        "tag": TAG.unpack(self.r.getrandbits(TAG.width))})
+                    dut.slots_i.value = self.r.getrandbits(SLOT.width * N_SLOTS)
+                else:
+                    dut.row_ctl_i.value = 0
+                    dut.slots_i.value = 0
+            else:
+                dut.row_ctl_i.value, dut.slots_i.value = entry
+            await ReadOnly()
+            self.check()
+
+    def value(self, handle):
+        value = handle.value
+        if not value.is_resolvable:
+            self.error(f"cycle {self.cycle}: {handle._name} not known ({value})")
+            return None
+        return int(value)
+
+    def check(self):
+        dut = self.dut
+        pulse = self.value(dut.list_valid_o)
+        if self.in_reset:
+            if pulse:
+                self.error(f"cycle {self.cycle}: list_valid_o during reset")
+            self.held = None
+            return
+        want = self.expected.pop(self.cycle, None)
+        if not pulse:
+            if want is not None:
+                self.error(f"cycle {self.cycle}: no list_valid_o {LAT_LIST} clocks after row 55 of {want[3]}")
+            elif self.held is not None:
+                got = (self.value(dut.list_tag_o), self.value(dut.list_o), self.value(dut.found_o))
+                if got != self.held:
+                    self.error(f"cycle {self.cycle}: list, tag or found changed between pulses")
+                    self.held = got
+            return
+        got = (self.value(dut.list_tag_o), self.value(dut.list_o), self.value(dut.found_o))
+        if want is None:
+            self.error(f"cycle {self.cycle}: list_valid_o without an event {LAT_LIST} clocks before")
+            return
+        self.held = got
+        event_tag, ref, found, label = want
+        self.lists += 1
+        self.found_seen.add(found)
+        if got[0] != TAG.pack(event_tag):
+            self.error(f"cycle {self.cycle} {label}: tag {TAG.unpack(got[0] or 0)}, sent {event_tag}")
+        if got[2] != found:
+            self.error(f"cycle {self.cycle} {label}: found {got[2]}, model {found}")
+        if got[1] != ref:
+            have = [ENTRY.unpack(((got[1] or 0) >> (ENTRY.width * k)) & ((1 << ENTRY.width) - 1))
+                    for k in range(N_LIST)]
+            model = [ENTRY.unpack((ref >> (ENTRY.width * k)) & ((1 << ENTRY.width) - 1)) for k in range(N_LIST)]
+            for k in range(N_LIST):
+                if have[k] != model[k]:
+                    self.error(f"cycle {self.cycle} {label} entry {k}: {have[k]}, model {model[k]}")
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        self.in_reset = True
+        self.schedule.clear()
+        self.expected.clear()
+        await Timer(1, unit="ns")
+        await ClockCycles(dut.clk_i, cycles)
+        dut.rst_ni.value = 1
+        self.in_reset = False
+        self.next_start = None
+
+    async def drain(self):
+        last = max(self.expected, default=self.cycle)
+        while self.cycle <= last + 2:
+            await RisingEdge(self.dut.clk_i)
+
+    async def finish(self):
+        await self.drain()
+        self.running = False
+        for cycle in sorted(self.expected):
+            self.error(f"cycle {cycle}: list of {self.expected[cycle][3]} not seen")
+        self.dut._log.info(f"{self.lists} lists checked, found counts {sorted(self.found_seen)[:8]} .. "
+                           f"{sorted(self.found_seen)[-4:]}")
+        assert self.errors == 0, f"{self.errors} mismatches"
+
+
+async def start_bench(dut, budget=400000):
+    sb = SortBench(dut)
+    dut.row_ctl_i.value = 0
+    dut.slots_i.value = 0
+    cocotb.start_soon(watchdog(dut.clk_i, budget, "candidate sorter test"))
+    cocotb.start_soon(sb.run())
+    await sb.reset()
+    return sb
+
+
+# TESTS
+@cocotb.test()
+async def test_directed(dut):
+    """Empty event, one candidate, ties across and within rows, 13 and 36 in a row, saturated, ET 0, found limits."""
+    sb = await start_bench(dut)
+    r = seed_rng("directed")
+    sb.add_event(empty_event(), label="empty")
+    one = empty_event()
+    one[55][35] = Candidate(55, 71, 3, 0, 1)
+    sb.add_event(one, label="one at row 55 phi 71")
+    first = empty_event()
+    first[0][0] = Candidate(0, 0, 9, 0, 0)
+    sb.add_event(first, label="one at row 0 phi 0")
+    ties = empty_event()
+    for row in (0, 5, 10, 30, 55):
+        for s, phi in ((0, 0), (1, 3), (18, 36), (35, 71)):
+            ties[row][s] = Candidate(row, phi, 100, 0, row % 2)
+    ties[20][5] = Candidate(20, 10, 101, 0, 0)
+    sb.add_event(ties, label="ties across and within rows")
+    sat = empty_event()
+    sat[3][2] = Candidate(3, 4, ET_FULL, 1, 1)
+    sat[3][10] = Candidate(3, 20, ET_FULL, 0, 0)
+    sat[40][2] = Candidate(40, 5, ET_FULL, 1, 0)
+    sat[41][0] = Candidate(41, 1, ET_FULL - 1, 0, 1)
+    sb.add_event(sat, label="saturated")
+    thirteen = empty_event()
+    for k in range(13):
+        row, s = 4 * k, (11 * k) % N_SLOTS
+        thirteen[row][s] = Candidate(row, 2 * s + k % 2, 500 - k, 0, k % 2)
+    sb.add_event(thirteen, label="13 candidates")
+    full = empty_event()
+    full[17] = [Candidate(17, 2 * s + (s % 2), 1000 + (s % 3), 0, s % 2) for s in range(N_SLOTS)]
+    sb.add_event(full, label="36 in one row")
+    full_ties = empty_event()
+    full_ties[0] = [Candidate(0, 2 * s + 1, 7, 0, 0) for s in range(N_SLOTS)]
+    full_ties[55] = [Candidate(55, 2 * s, 7, 0, 1) for s in range(N_SLOTS)]
+    full_ties[55][35] = Candidate(55, 70, ET_FULL, 1, 1)
+    sb.add_event(full_ties, label="36 equal in rows 0 and 55")
+    zero = empty_event()
+    zero[2][0] = Candidate(2, 0, 0, 0, 0)
+    zero[2][15] = Candidate(2, 30, 0, 0, 1)
+    zero[9][6] = Candidate(9, 12, 0, 0, 0)
+    zero[50][30] = Candidate(50, 60, 1, 0, 0)
+    sb.add_event(zero, label="ET 0")
+    for count in (1022, 1023, 1024, 1500):
+        sb.add_event(event_with(count, r), label=f"{count} candidates")
+    every = [[Candidate(row, 2 * s + (row + s) % 2, (row * 37 + s * 11) % 64, 0, s % 2) for s in range(N_SLOTS)]
+             for row in range(N_ROWS)]
+    sb.add_event(every, label="every slot valid")
+    sb.add_event(empty_event(), label="empty after full")
+    await sb.finish()
+    assert {0, 1022, 1023}.issubset(sb.found_seen)
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random rows from empty to full, ties from a small pool, events 81 clocks apart or more."""
+    sb = await start_bench(dut, budget=2000000)
+    r = seed_rng("random")
+    count = 1500 if LONG else 120
+    for k in range(count):
+        ties = [r.randint(0, 400) for _ in range(3)] + [ET_FULL, 0] if k % 3 == 0 else None
+        start = None
+        if sb.next_start is not None and r.random() < 0.2:
+            start = sb.next_start + r.randint(1, 30)
+        fill = r.choice([None, None, 0.002, 0.005, 0.02, 0.3])
+        sb.add_event(random_event(r, fill=fill, ties=ties), start=start, label=f"random {k}")
+        if k % 20 == 19:
+            await sb.drain()
+    await sb.finish()
+
+
+@cocotb.test()
+async def test_stale_empty_slots(dut):
+    """Empty slots and idle rows carry stale fields, which the valid bit must hide."""
+    sb = await start_bench(dut)
+    r = seed_rng("stale")
+    sb.idle_junk = True
+    for k in range(30 if LONG else 8):
+        sb.add_event(random_event(r, fill=r.choice([0.0, 0.01, 0.1, 0.5])), stale=True, label=f"stale {k}")
+    await sb.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_event(dut):
+    """An event cut by a reset gives no list, and the events after it sort as usual."""
+    sb = await start_bench(dut)
+    r = seed_rng("reset")
+    for cut in (1, 30, 55, 55 + LAT_LIST - 1):
+        start = sb.add_event(random_event(r, fill=0.3), label="cut by a reset")
+        while sb.cycle < start + cut:
+            await RisingEdge(dut.clk_i)
+        await sb.reset(cycles=2)
+        for k in range(3):
+            sb.add_event(random_event(r), label=f"after a reset at row {cut}")
+        await sb.drain()
+    await sb.finish()

@@ -1,0 +1,2 @@
+-F ../../../../rtl/vy_common.f
+-F ../../../../rtl/clus/vy_cluster.f
