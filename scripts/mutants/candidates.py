@@ -150,6 +150,7 @@ def main(files):
         with open(path) as handle:
             lines = handle.read().splitlines()
         only, parsed = assertion_only(lines)
+        checks = check_lines(lines)
         counts = {}
         for text in lines:
             counts[text.strip()] = counts.get(text.strip(), 0) + 1
@@ -160,7 +161,7 @@ def main(files):
                 checks_only = True
             elif checks_only and text.startswith("`endif"):
                 checks_only = False
-            if checks_only or SKIP.match(text) or CHECK.search(text):
+            if checks_only or number - 1 in checks or SKIP.match(text) or CHECK.search(text):
                 continue
             if not text.strip() or mutate(text) is None:
                 continue
