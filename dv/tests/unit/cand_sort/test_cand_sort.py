@@ -86,6 +86,9 @@ class SortBench:
         self.errors = 0
         self.lists = 0
         self.in_reset = False
+        self.reset_clocks = 0    # checks since the reset was asserted
+        self.zero_checks = 0     # clocks checked at zero before a first pulse
+        self.reset_low = set()   # cycles in which rst_ni read low
         self.running = True
         self.next_start = None
         self.event_num = 0
@@ -143,17 +146,26 @@ class SortBench:
 
     def check(self):
         dut = self.dut
+        if not dut.rst_ni.value:
+            self.reset_low.add(self.cycle)
         pulse = self.value(dut.list_valid_o)
         if self.in_reset:
             if pulse:
                 self.error(f"cycle {self.cycle}: list_valid_o during reset")
             self.held = None
+            # The clock in which the reset falls is left out, because the test sets
+            # the reset in that clock and the order against the driver is not fixed.
+            self.reset_clocks += 1
+            if self.reset_clocks > 1:
+                self.check_zero("during reset")
             return
         want = self.expected.pop(self.cycle, None)
         if not pulse:
             if want is not None:
                 self.error(f"cycle {self.cycle}: no list_valid_o {LAT_LIST} clocks after row 55 of {want[3]}")
-            elif self.held is not None:
+            elif self.held is None:
+                self.check_zero("before the first list pulse after reset")
+            else:
                 got = (self.value(dut.list_tag_o), self.value(dut.list_o), self.value(dut.found_o))
                 if got != self.held:
                     self.error(f"cycle {self.cycle}: list, tag or found changed between pulses")
@@ -179,17 +191,30 @@ class SortBench:
                 if have[k] != model[k]:
                     self.error(f"cycle {self.cycle} {label} entry {k}: {have[k]}, model {model[k]}")
 
-    async def reset(self, cycles=4):
+    def check_zero(self, when):
         dut = self.dut
+        self.zero_checks += 1
+        for handle in (dut.list_valid_o, dut.list_tag_o, dut.list_o, dut.found_o):
+            value = self.value(handle)
+            if value:
+                self.error(f"cycle {self.cycle}: {handle._name} reads {value:#x} {when}")
+
+    async def reset(self, cycles=4, keep_rows=False):
+        """With keep_rows the rows already scheduled are still driven, during the
+        reset and after it, as from a source that is not reset."""
+        dut = self.dut
+        dut._log.info(f"reset near cycle {self.cycle} for {cycles} clocks")
         dut.rst_ni.value = 0
         self.in_reset = True
-        self.schedule.clear()
+        self.reset_clocks = 0
+        if not keep_rows:
+            self.schedule.clear()
+            self.next_start = None
         self.expected.clear()
         await Timer(1, unit="ns")
         await ClockCycles(dut.clk_i, cycles)
         dut.rst_ni.value = 1
         self.in_reset = False
-        self.next_start = None
 
     async def drain(self):
         last = max(self.expected, default=self.cycle)
@@ -312,4 +337,82 @@ async def test_reset_mid_event(dut):
         for k in range(3):
             sb.add_event(random_event(r), label=f"after a reset at row {cut}")
         await sb.drain()
+    await sb.finish()
+
+
+@cocotb.test()
+async def test_outputs_zero_from_reset(dut):
+    """Every output reads zero from a reset until the first pulse, after the first reset and after resets in traffic."""
+    sb = await start_bench(dut)
+    r = seed_rng("zero")
+    sb.idle_junk = True
+    idle = r.randint(100, 200)
+    await ClockCycles(dut.clk_i, idle)
+    assert sb.zero_checks >= idle - 2, f"{sb.zero_checks} clocks checked at zero after the first reset"
+    sb.add_event(random_event(r, fill=0.05), label="first after the first reset")
+    await sb.drain()
+    assert sb.lists == 1
+
+    # Offsets from row 0 of the event that the reset falls in, up to after its pulse
+    points = [0, 1, 28, 55, 56, 55 + LAT_LIST - 1, 55 + LAT_LIST, 55 + LAT_LIST + 1, 70]
+    if LONG:
+        points += [r.randint(0, EVENT_CLKS - 1) for _ in range(40)]
+    for point in points:
+        sb.add_event(random_event(r, fill=0.05), label="before the reset")
+        start = sb.add_event(random_event(r, fill=r.choice([0.01, 0.05, 0.3])), label="in the reset")
+        while sb.cycle < start + point:
+            await RisingEdge(dut.clk_i)
+        lists = sb.lists
+        await sb.reset(cycles=r.randint(2, 4))
+        checks = sb.zero_checks
+        idle = r.randint(0, 120)
+        await ClockCycles(dut.clk_i, idle)
+        assert sb.zero_checks >= checks + idle - 1, f"reset at offset {point}: clocks not checked at zero"
+        assert sb.held is None, f"reset at offset {point}: a pulse came before any event was sent"
+        sb.add_event(random_event(r, fill=0.05), label=f"first after a reset at offset {point}")
+        sb.add_event(random_event(r), label=f"second after a reset at offset {point}")
+        await sb.drain()
+        assert sb.lists == lists + 2
+    await sb.finish()
+
+
+@cocotb.test()
+async def test_reset_rows_after_cut(dut):
+    """Rows that remain of an event cut by a reset, row 55 among them, give no list and leave the outputs at zero."""
+    sb = await start_bench(dut)
+    r = seed_rng("cut rows")
+    # The reset is held over at least two clocks, as the reset synchronizer gives it.
+    cases = [(1, 2), (2, 3), (17, 2), (40, 4), (50, 4), (51, 3), (52, 2)]  # (row of the reset, clocks held)
+    if LONG:
+        cases += [(cut, r.randint(2, 4)) for cut in r.sample(range(1, 51), 25)]
+    for cut, hold in cases:
+        assert cut + hold < N_ROWS - 1
+        sb.add_event(random_event(r, fill=0.3), label="before the cut")
+        await sb.drain()
+        rows = random_event(r, fill=r.choice([None, 0.02, 0.1, 1.0]))
+        if not any(rows[N_ROWS - 1]):
+            s = r.randrange(N_SLOTS)
+            rows[N_ROWS - 1][s] = candidate(r, N_ROWS - 1, s)
+        start = sb.add_event(rows, label=f"cut at row {cut}")
+        while sb.cycle < start + cut:
+            await RisingEdge(dut.clk_i)
+        await sb.reset(cycles=hold, keep_rows=True)
+        checks = sb.zero_checks
+        lists = sb.lists
+        sb.add_event(random_event(r, fill=r.choice([None, 0.05])), start=sb.next_start + r.randint(0, 20),
+                     label=f"first after the cut at row {cut}")
+        sb.add_event(random_event(r), label=f"second after the cut at row {cut}")
+        await sb.drain()
+        assert sb.lists == lists + 2
+
+        # Rows driven after the reset read high, up to row 55
+        low = [row for row in range(N_ROWS) if start + row in sb.reset_low]
+        left = [row for row in range(N_ROWS) if low and row > max(low)]
+        assert low and left and left[-1] == N_ROWS - 1, f"cut at row {cut}: rows {low} in the reset"
+        remaining = sum(c is not None for row in left for c in rows[row])
+        assert remaining > 0, f"cut at row {cut}: no candidate in rows {left[0]} to 55"
+        dut._log.info(f"cut at row {cut}: rows {low[0]} to {low[-1]} in the reset, "
+                      f"{remaining} candidates in rows {left[0]} to 55")
+        assert sb.zero_checks >= checks + N_ROWS - 1 + LAT_LIST - cut - hold, \
+            f"cut at row {cut}: clocks not checked at zero ({remaining} candidates in {len(left)} rows left)"
     await sb.finish()
