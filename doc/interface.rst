@@ -86,9 +86,9 @@ slot has the drop bit (word 0 bit 27) set. The decision output never waits
 for the record stream.
 
 A record is copied into its slot one word per clock, and its word 0 is
-presented 50 clocks after the decision pulse at the earliest. With
+presented 62 clocks after the decision pulse at the earliest. With
 ``jet_tready_i`` held high the 59 words follow back to back and a slot is held
-for 108 clocks, so the two slots keep up with one event every 81 clocks.
+for 120 clocks, so the two slots keep up with one event every 81 clocks.
 
 APB registers
 -------------
@@ -423,10 +423,11 @@ completes the ``COMMIT`` write, so the next transfer already sees the commit
 done.
 
 The copy and the switch of ``ACTIVE_BANK`` take effect at the end of the copy
-clock. An event whose release starts in that same clock keeps the old bank,
-and the first event whose release starts after it carries the new one. The
-aligner takes the bank of an event from the active bank in the clock of its
-row 0 release or the clock before it, never earlier.
+clock. The aligner takes the bank of an event from the active bank in the
+clock of its row 0 release or the clock before it, never earlier. An event
+whose release starts in the copy clock therefore keeps the old bank, one
+whose release starts in the next clock may carry either, and every event
+whose release starts later carries the new one.
 
 Since an event is released 81 clocks after the one before and decided 102
 clocks after its own release, at most two events are in flight, and a commit

@@ -8,11 +8,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # PORTS
 # A third of the period is left to the neighbour for the maximum and a short
-# wire for the minimum. This holds where the far side registers the port. The
-# receiver FIFO heads and pops between the lane receivers and the aligner, and
-# the settings bank bit that the aligner passes on with row 0, are not
-# registered there, so those paths are timed whole only in the synthesis of
-# the top.
+# wire for the minimum. This holds where the far side registers the port.
 set io_max [expr {$clock_period / 3.0}]
 set io_min 20
 

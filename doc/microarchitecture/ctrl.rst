@@ -94,10 +94,10 @@ A ``COMMIT`` write sets ``pending``. The copy is decided in a clock in which
 starts its release on it, and is made in the next clock from the registered
 decision (``copy_q``), so the load enable of the 6,351 bank flops starts at a
 flop. In the copy clock the inactive bank loads the staging copy,
-``active_bank`` toggles and ``pending`` clears. The aligner puts
-``active_bank_o`` of the row 0 clock into the tag, so an event released in
-the copy clock keeps the old bank, and no event can start on the target in
-that clock. Assertions check that every event starts with the active bank of
+``active_bank`` toggles and ``pending`` clears. The aligner registers
+``active_bank_o`` in the clock before row 0 and puts it into the tag, so an
+event released in the copy clock or the clock after it keeps the old bank,
+and no event can start on the target in the copy clock. Assertions check that every event starts with the active bank of
 its row 0 clock or the clock before, and that the copy never meets an event
 on its target.
 

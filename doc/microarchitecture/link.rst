@@ -6,9 +6,12 @@ the CRC-32, checks what it can check alone (marker, lane number, length, CRC,
 FIFO overflow) and pushes row words into a 16-word skew FIFO. One
 ``vy_aligner`` owns the event timebase. It finds phase 0 with the lock search,
 checks what depends on registers and timing (slot, crossing ID, enable, frame
-assignment, lateness), pops row ``r`` of every lane at phase ``15 + r``, writes
-the assembled row into the frame store and releases the event from phase 73
-with the towers of every lane that is not good forced to zero.
+assignment, lateness), has every receiver pop row ``r`` at phase ``15 + r``,
+writes the assembled row into the frame store and releases the event from
+phase 73 with the towers of every lane that is not good forced to zero.
+
+Every port of both units is driven from a flop, except the lane inputs of the
+receiver, which are chip pins (see *Registers at the unit boundary*).
 
 Files:
 
@@ -17,7 +20,7 @@ file                    content
 ======================  =============================================================
 ``vy_link_pkg.sv``      receiver and aligner bundles, phases, lock constants, CRC step
 ``vy_link_rx.sv``       AXI4-Stream slave, frame parse, CRC, header events
-``vy_link_fifo.sv``     skew FIFO in flops with a combinational head
+``vy_link_fifo.sv``     skew FIFO as a shift register, head in entry 0
 ``vy_aligner.sv``       timebase and run control, release, quality and statistics
 ``vy_link_lock.sv``     lock records, reduction, candidate loop and decision
 ``vy_link_lane.sv``     per-lane frame assignment, FIFO control and verdict
@@ -38,7 +41,7 @@ port            dir  type               use
 ``s_tready_o``  out  ``logic``          flop, 0 in reset and 1 from the first clock after
 ``s_tdata_i``   in   ``logic [31:0]``   lane word
 ``s_tlast_i``   in   ``logic``          last word of a frame
-``align_i``     in   ``align_to_rx_t``  take, pop and drop from the aligner
+``align_i``     in   ``align_to_rx_t``  take, cancel, due and due row from the aligner
 ``rx_o``        out  ``rx_to_align_t``  events and FIFO head to the aligner
 ==============  ===  =================  =============================================
 
@@ -54,8 +57,8 @@ port               dir  type                      use
 ``lane_enable_i``  in   ``logic [35:0]``          level
 ``slot_i``         in   ``logic [3:0]``           lock records at the header, verdicts at phase 71
 ``orbit_i``        in   ``bcid_t``                at least 9
-``init_done_i``    in   ``logic``                 the search waits for it
-``active_bank_i``  in   ``logic``                 taken in the clock of row 0
+``init_done_i``    in   ``logic``                 registered, the search waits for it
+``active_bank_i``  in   ``logic``                 taken in the clock before row 0
 ``locked_o``       out  ``logic``                 events are starting
 ``searching_o``    out  ``logic``                 lock search in progress
 ``row_ctl_o``      out  ``row_ctl_t``             rows 0 to 55 at phases 73 to 128
@@ -100,11 +103,29 @@ them.
 
 Rows enter the FIFO only while the frame is taken. ``take`` comes from the
 aligner in the clock in which the header event is reported, which is the clock
-in which row 0 sits in the input register. ``drop`` flushes the FIFO,
-suppresses the push in the same clock and clears ``take`` for the rest of the
-frame. A push into a full FIFO without a pop in the same clock is an overflow,
-the word is lost and ``overflow`` is reported with the same 2-clock delay.
-Under the aligner's control this cannot happen (see *Skew FIFO bound* below).
+in which row 0 sits in the input register. A flush empties the FIFO,
+suppresses the push in the same clock and stops the rest of the frame from
+entering. A push into a full FIFO without a pop in the same clock is an
+overflow, the word is lost and ``overflow`` is reported with the same 2-clock
+delay. Under the aligner's control this cannot happen (see *Skew FIFO bound*
+below).
+
+The receiver pops and flushes its FIFO itself. In a clock with ``due`` set
+from the aligner it pops the head when the head holds ``due_row``, and
+otherwise it flushes the FIFO, which is the late rule of the specification.
+The lane tracker in the aligner applies the same test to the same head flops
+to mark the lane late. Once a lane is late its FIFO is empty and it takes no
+frame until the next event, so the receiver flushes again at each later due
+row without effect, and needs no copy of the late flag. ``cancel`` also
+flushes (see *Registers at the unit boundary*).
+
+The FIFO is a shift register of 16 entries of 38 bits (row number and word)
+with one occupancy bit per entry, set from entry 0 up. The head is entry 0,
+so ``head_valid``, ``head_row`` and ``head_data`` come straight from flops
+and a pop shifts every entry down by one. A push writes the first free entry
+after the shift. When the FIFO is empty the head data is that of the last row
+popped, which the verdict zeroes like any other data of a lane that is not
+good.
 
 Timebase and run control
 ------------------------
@@ -195,9 +216,11 @@ period (phases 0 to 80 of the aligner). The state is cleared at phase 0.
   period carries an event. The crossing ID and the receiver's marker and
   lane results give the header error, and the header's slot is kept.
 * ``take`` is high while the event has no frame and the lane is not late, so
-  excess frames never reach the FIFO.
-* At phase ``15 + r`` the lane pops the head if it holds row ``r``. Otherwise
-  the lane becomes late and ``drop`` is raised once.
+  excess frames never reach the FIFO. It is registered from the next state
+  of the tracker (see *Registers at the unit boundary*).
+* At phase ``15 + r`` the receiver pops the head if it holds row ``r``.
+  Otherwise it flushes the FIFO, and the tracker, seeing the same head,
+  marks the lane late.
 * A frame-end event of the event's frame marks it complete with its length
   and CRC results. Overflow events of the period mark overflow.
 
@@ -221,11 +244,12 @@ a header event from phase 0 of a period that carries an event, no earlier
 frame in that period and a lane that is not late. At most one row is pushed
 per clock, so at most ``p + 1`` rows have entered by the end of phase ``p``,
 which is 15 at phase 14, the clock before the first pop. From phase 15 on
-every due clock either pops the head or raises ``drop``, which flushes the
-FIFO and stops the frame. A lane therefore never holds more than 15 rows,
-whatever it sends, and the overflow verdict cannot be reached. The check
-stays in as a guard, and ``a_no_overflow`` and ``a_fifo_never_full`` in
-``vy_link_rx`` state the bound in simulation.
+every due clock either pops the head or flushes the FIFO and stops the frame.
+A lane therefore never holds more than 15 rows, whatever it sends, and the
+overflow verdict cannot be reached. A frame taken at a phase 0 that starts
+no event has at most row 0 in the FIFO when ``cancel`` flushes it in the
+next clock. The check stays in as a guard, and ``a_no_overflow`` and
+``a_fifo_never_full`` in ``vy_link_rx`` state the bound in simulation.
 
 Frame store and release
 -----------------------
@@ -249,10 +273,73 @@ start at its own phase 15 (phase 177 of the first), so a bank never sees a
 read and a write in one clock.
 
 The tag carries the expected crossing ID, the event number (released events
-since reset, from 0) and ``active_bank_i`` of the clock of row 0, passed
-through combinationally for row 0 and held for rows 1 to 55. ``quality_o`` is
-loaded with row 0 and holds until the next row 0. Its flags 6 to 15 are zero
-here and are set by the conditioner. ``link_stats_o.valid`` pulses with row 0.
+since reset, from 0) and ``active_bank_i`` of phase 72, the clock before row
+0, which the interface allows. All three are loaded into the output register
+in that clock and held for rows 1 to 55. ``quality_o`` is loaded in the same
+clock, so it comes with row 0 and holds until the next row 0. Its flags 6 to
+15 are zero here and are set by the conditioner. ``link_stats_o.valid``
+pulses with row 0.
+
+Registers at the unit boundary
+------------------------------
+
+The receivers and the aligner are laid out as units of their own, and the
+port budgets of the SDC bound a path between two units only where it starts
+or ends at a flop. We drive every output of both units straight from a flop.
+
+``vy_link_rx``:
+
+=================  ===============================================================
+port               flops
+=================  ===============================================================
+``s_tready_o``     ``ready_q``
+``rx_o`` events    ``header_q``, ``header_ok_q``, ``slot_q``, ``bcid_q``,
+                   ``frame_end_q``, ``length_error_q``, ``crc_error_q``,
+                   ``overflow_q``
+``rx_o`` head      FIFO entry 0 and its occupancy bit
+=================  ===============================================================
+
+``vy_aligner``:
+
+===========================  ========================================================
+port                         flops
+===========================  ========================================================
+``rx_o.take``                ``take_q`` of each lane tracker, formed a clock ahead
+``rx_o.cancel``              ``cancel_q``
+``rx_o.due``, ``due_row``    ``due_q``, ``due_row_q``, formed a clock ahead
+``locked_o``                 ``locked_q``, from the next state
+``searching_o``              ``searching_q``, from the next state
+``row_ctl_o``                ``out_valid_q``, ``out_first_q``, ``out_last_q``,
+                             ``out_row_q``, ``out_bcid_q``, ``out_event_num_q``,
+                             ``out_bank_q``
+``row_towers_o``             ``out_towers_q``
+``quality_o``                ``quality_q``
+``link_stats_o``             ``stats_valid_q`` and ``verdict_q`` of each lane tracker
+===========================  ========================================================
+
+The register block drives ``run_i``, ``resync_i``, ``lane_enable_i``,
+``slot_i``, ``orbit_i`` and ``active_bank_i`` from its own flops.
+``init_done_i`` is the AND of two flags in the top, so the aligner registers
+it (``init_done_q``) before use, so a search that waits for ``INIT_DONE``
+starts a clock later than it would without the register. The lane pins of the receivers are chip
+inputs and reach the input register through the accept gate.
+
+Popping the due row and showing the next row at the head in the next clock
+form a loop, which stays inside the receiver. The aligner sends ``due`` and
+``due_row`` instead of a pop, and both the receiver and the lane tracker
+compare them with the head flops.
+
+``take``, ``due`` and ``due_row`` act in the receiver in the clock they
+arrive, so the aligner forms them in the clock before from its next state.
+This is exact in every clock but a phase 0, because the start of an event
+depends on ``run_i`` and ``resync_i`` in the phase 0 clock itself. The take
+for a phase 0 therefore assumes a start whenever the next state is ``RUN``
+without a stop seen since the last phase 0, or ``ARMED``. When the event does
+not start, ``cancel_q`` is set in the next clock and every receiver flushes
+its FIFO, which holds at most row 0 of a frame taken at that phase 0, and
+drops the rest of that frame. No event owns that period, so no verdict or
+counter sees the cancelled frame. ``a_open_expected`` checks that every
+period that does carry an event was assumed, so no frame is missed.
 
 Choices left to the design
 --------------------------
@@ -266,6 +353,10 @@ Choices left to the design
 * ``lane_enable_i`` and ``slot_i`` are sampled at phase 71 for the verdict.
   The enable is also sampled at the header for lock records and during the
   candidate loop for the counts, and the slot at the header for lock records.
+* The bank of an event is taken at phase 72, the clock before its row 0.
+* A frame whose header is reported at a phase 0 is taken before the aligner
+  knows whether an event starts there, and cancelled in the next clock if
+  none does.
 
 Assertions
 ----------
@@ -287,6 +378,13 @@ assertion                          checks
 ``a_locked_until_stop``            ``locked_o`` stays high until RUN clear or RESYNC
 ``a_fifos_empty_at_period_start``  no row of an earlier period is left at phase 0
 ``a_one_access_per_bank``          no read and write of one bank in one clock
+``a_used_contiguous``              FIFO occupancy bits set from entry 0 up
+``a_late_fifo_empty``              a late lane has an empty FIFO at its due rows
+``a_take_in_period``               registered ``take`` equals that of the clock,
+                                   phase 0 aside
+``a_open_expected``                every period with an event was assumed open
+``a_cancel_after_no_start``        ``cancel`` only after a phase 0 without event
+``a_status_copy``, ``a_due_copy``  output flops equal the state they stand for
 =================================  =================================================
 
 Formal proof
@@ -298,7 +396,8 @@ receiver bundles, which are all free inputs. The lock search is replaced by a
 stand-in whose outputs (decision, lock, ``h``, ``q``) are free in every clock,
 so the result holds for any lock outcome at any time. The frame store is
 replaced by a stand-in because the data is not checked. The 36 lane trackers
-are the real ones, but none of the properties depends on them.
+are the real ones, and only the receiver control properties below depend on
+them.
 
 The harness counts the clocks since the last two event starts. From these
 ages it states:
@@ -309,18 +408,28 @@ ages it states:
 * a released row leaves at phase ``(73 + r) mod 81``,
 * ``link_stats_o.valid`` pulses exactly with row 0,
 * two event starts are at least 81 clocks apart,
-* ``locked_o`` stays high until a stop takes effect at phase 0.
+* ``locked_o`` stays high until a stop takes effect at phase 0,
+* ``locked_o`` and ``searching_o`` follow the state,
+* the tag of row 0 carries ``active_bank_i`` of the clock before it, and
+  every later row of the event repeats it,
+* ``due`` is set exactly at phases 15 to 70 of an event, with ``due_row`` =
+  phase - 15, and is the same for every lane,
+* ``take`` of lane 0 is set at every phase 0 that starts an event and equals
+  the take of the current clock at every other phase,
+* ``cancel`` is set exactly in the clock after a phase 0 whose take started
+  no event.
 
 Further assertions tie the phase counter, the arrival flag, the state and
 the read pipeline to the ages, which makes the properties inductive. The
 ``prove`` task passes by k-induction with k = 4, which is a proof for every
-depth (about 2 s in ``make formal``). The ``cover`` task reaches the release
-of row 0 (step 76) and a release during the drain after a stop (step 85)
-within a depth of 90 (about 80 s), which shows that the assumptions leave the
-properties work to do. ``make formal`` runs it, and so does
-``sby -f aligner.sby`` in its folder. It reads
-internal names of ``vy_aligner`` (``event_start``, ``state_q``, ``phase_q``,
-``arrival_q`` and the read registers), which must be kept in step with it.
+depth (4 s to 11 s in ``make formal``). The ``cover`` task reaches a cancel
+(step 5), the release of row 0 (step 77) and a release during the drain
+after a stop (step 86) within a depth of 90 (2 to 5 minutes), which shows that
+the assumptions leave the properties work to do. ``make formal`` runs it,
+and so does ``sby -f aligner.sby`` in its folder. It reads internal names of
+``vy_aligner`` (``event_start``, ``state_q``, ``phase_q``, ``phase_zero_q``,
+``stop_request``, ``arrival_q`` and the read registers) and the state of the
+tracker of lane 0, which must be kept in step with them.
 
 The proof in ``formal/link_fifo`` shows the skew FIFO bound at full size. Lane
 0 has its real receiver with free ``tvalid``, ``tdata`` and ``tlast`` in every
@@ -330,12 +439,14 @@ lock search are free as in the timing proof. The harness asserts that
 ``overflow`` is never raised and that the FIFO is never full, together with
 invariants that tie the FIFO count, the head row and the order of the rows
 in it to the phase, and the receiver's word index to the rows already
-pushed. The ``prove`` task passes by k-induction with k = 4, a proof for
-every depth (15 s to 80 s, ``make formal``). The ``cover`` task reaches a FIFO
-holding 15 rows at step 19 of a depth of 30. Besides the internal names of
-the timing proof it reads ``keep_q``, ``parse_q``, ``index_q`` and
-``header_q`` of the receiver, the FIFO pointers and storage, and the lane
-state of lane 0.
+pushed. Outside the due rows of an event the FIFO is empty, except in the
+clock of a ``cancel``, when it holds at most one row. The ``prove`` task
+passes by k-induction with k = 4, a proof for every depth (30 s to 2
+minutes in ``make formal``). The ``cover`` task reaches a cancel with a row
+in the FIFO at step 5 and a FIFO holding 15 rows at step 19 of a depth of 30
+(5 to 9 minutes). Besides the internal names of the timing proof it reads
+``keep_q``, ``parse_q``, ``index_q`` and ``header_q`` of the receiver, the
+FIFO occupancy bits and storage, and the lane state of lane 0.
 
 Checks
 ------

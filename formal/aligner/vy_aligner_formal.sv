@@ -19,6 +19,7 @@ module vy_aligner_formal
   localparam int unsigned ROW_LAST = N_ROWS - 1;
   localparam int unsigned RELEASE_LAST = PHASE_RELEASE + ROW_LAST;  // 128
   localparam int unsigned DRAIN_LAST = RELEASE_LAST + 1;  // 129
+  localparam int unsigned ROW_LAST_DUE = PHASE_ROW0_DUE + ROW_LAST;  // 70
 
   rx_to_align_t [N_LANES-1:0] rx;
   align_to_rx_t [N_LANES-1:0] align;
@@ -107,12 +108,38 @@ module vy_aligner_formal
     end
   end
 
+  // BANK AND RECEIVER CONTROL HISTORY
+  // The bank active in the clock before, the bank of the row before, and
+  // whether the last clock was a phase 0 whose take started no event.
+  logic bank_before_q;
+  logic tag_bank_q;
+  logic cancel_due_q;
+  lane_state_t lane0;
+
+  assign lane0 = u_aligner.g_lane[0].u_lane.state_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_before_q <= 1'b0;
+      tag_bank_q <= 1'b0;
+      cancel_due_q <= 1'b0;
+    end else begin
+      bank_before_q <= active_bank_i;
+      tag_bank_q <= row_ctl.tag.bank;
+      cancel_due_q <= u_aligner.phase_zero_q && align[0].take && !event_start;
+    end
+  end
+
   // PROPERTIES
   logic row_index_ok;
   logic run_ages_ok;
   logic drain_ages_ok;
   logic read_row_ok;
   logic fetch_row_ok;
+  logic due_now;
+  row_t due_row_now;
+  logic take_now;
+  logic lanes_alike;
 
   assign row_index_ok = row_ctl.row == row_t'(release_age - 8'(PHASE_RELEASE));
   assign run_ages_ok = age0_q >= 8'd1 && age0_q <= 8'(EVENT_CLKS)
@@ -121,6 +148,12 @@ module vy_aligner_formal
       && phase == phase_t'(age0_q - 8'(EVENT_CLKS));
   assign read_row_ok = u_aligner.read_row_q == row_t'(read_age - 8'(PHASE_READ0));
   assign fetch_row_ok = u_aligner.read_valid_row_q == row_t'(fetch_age - 8'(PHASE_READ0 + 1));
+  assign due_now = u_aligner.arrival_q && phase >= phase_t'(PHASE_ROW0_DUE)
+      && phase <= phase_t'(ROW_LAST_DUE);
+  assign due_row_now = row_t'(phase - phase_t'(PHASE_ROW0_DUE));
+  assign take_now = u_aligner.arrival_q && !lane0.has_frame && !lane0.late;
+  assign lanes_alike = align[N_LANES-1].cancel == align[0].cancel
+      && align[N_LANES-1].due == align[0].due && align[N_LANES-1].due_row == align[0].due_row;
 
   always_comb begin
     if (rst_ni && !first_q) begin
@@ -133,6 +166,20 @@ module vy_aligner_formal
       a_one_stats : assert (link_stats.valid == row_ctl.first);
       a_starts_apart : assert (!event_start || age0_q >= 8'(EVENT_CLKS));
       a_locked_stable : assert (!keep_locked_q || locked);
+      a_locked_state : assert (locked == (state == ALIGN_RUN));
+      a_searching_state : assert (searching == (state inside {ALIGN_SEARCH, ALIGN_ARMED}));
+
+      // Bank of the clock before row 0, repeated on every later row
+      a_bank_row0 : assert (!row_ctl.first || row_ctl.tag.bank == bank_before_q);
+      a_bank_held : assert (!row_ctl.valid || row_ctl.first || row_ctl.tag.bank == tag_bank_q);
+
+      // Receiver control, the same for every lane
+      a_due : assert (align[0].due == due_now);
+      a_due_row : assert (!align[0].due || align[0].due_row == due_row_now);
+      a_take_at_start : assert (!event_start || align[0].take);
+      a_take_in_period : assert (u_aligner.phase_zero_q || align[0].take == take_now);
+      a_cancel : assert (align[0].cancel == cancel_due_q);
+      a_lanes_alike : assert (lanes_alike);
 
       // Invariants that make the proof inductive
       a_phase_range : assert (phase <= phase_t'(PHASE_LAST));
@@ -151,6 +198,7 @@ module vy_aligner_formal
       // Reachability
       c_release_starts : cover (row_ctl.first);
       c_drain : cover (state == ALIGN_DRAIN && row_ctl.valid);
+      c_cancel : cover (align[0].cancel);
     end
   end
 

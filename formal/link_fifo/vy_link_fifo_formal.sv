@@ -19,7 +19,7 @@ module vy_link_fifo_formal
 );
 
   localparam int unsigned DEPTH = SKEW_FIFO_DEPTH;
-  localparam int unsigned PTR_W = FIFO_PTR_W;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned ROW_LAST_DUE = PHASE_ROW0_DUE + N_ROWS - 1;  // 70
 
   // LANE 0 RECEIVER AND THE ALIGNER
@@ -64,9 +64,10 @@ module vy_link_fifo_formal
   logic keep;
   parse_e parse;
   logic [INDEX_W-1:0] index;
-  logic [PTR_W:0] count;
-  logic [PTR_W-1:0] read_ptr;
-  logic [FIFO_ENTRY_W-1:0] mem[DEPTH];
+  logic [DEPTH-1:0] used;
+  logic [COUNT_W-1:0] count;
+  row_t mem_row[DEPTH];
+  logic cancel;
 
   assign arrival = u_aligner.arrival_q;
   assign phase = u_aligner.phase_q;
@@ -75,11 +76,18 @@ module vy_link_fifo_formal
   assign keep = u_rx.keep_q;
   assign parse = u_rx.parse_q;
   assign index = u_rx.index_q;
-  assign count = u_rx.u_fifo.count_q;
-  assign read_ptr = u_rx.u_fifo.rd_ptr_q;
+  assign used = u_rx.u_fifo.used_q;
+  assign cancel = align[0].cancel;
+
+  always_comb begin
+    count = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      count = count + COUNT_W'(used[i]);
+    end
+  end
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_mem
-    assign mem[i] = u_rx.u_fifo.mem_q[i];
+    assign mem_row[i] = u_rx.u_fifo.mem_q[i][FIFO_ENTRY_W-1-:ROW_W];
   end
 
   // DERIVED TERMS
@@ -87,6 +95,8 @@ module vy_link_fifo_formal
   // in_due: a period that carries an event, from phase 1 to the last due row.
   // kept_rows: the frame in the receiver is the event's and has rows to come.
   // In the clock after a header the receiver decides afresh, so keep_q is stale.
+  // cancel: the clock after a phase 0 whose take started no event, in which
+  // the receiver may hold row 0 of that frame and flushes it.
   logic in_event;
   logic in_due;
   logic kept_rows;
@@ -101,12 +111,11 @@ module vy_link_fifo_formal
   assign due_first = (phase >= phase_t'(PHASE_ROW0_DUE)) ? row_t'(phase - phase_t'(PHASE_ROW0_DUE))
                                                           : '0;
   assign next_row = row_t'(index - 1'b1);
-  assign head_row = mem[read_ptr][FIFO_ENTRY_W-1-:ROW_W];
+  assign head_row = mem_row[0];
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      rows_in_order[i] = (32'(count) <= i)
-          || (mem[PTR_W'(read_ptr + PTR_W'(i))][FIFO_ENTRY_W-1-:ROW_W] == head_row + row_t'(i));
+      rows_in_order[i] = !used[i] || (mem_row[i] == head_row + row_t'(i));
     end
   end
 
@@ -117,17 +126,18 @@ module vy_link_fifo_formal
       a_never_full : assert (!u_rx.fifo_full);
 
       // FIFO content against the event timebase
-      a_count_bound : assert (count <= (PTR_W + 1)'(DEPTH - 1));
-      a_empty_outside_rows : assert (in_due || count == '0);
+      a_count_bound : assert (count <= COUNT_W'(DEPTH - 1));
+      a_empty_outside_rows : assert (in_due || count == '0 || (cancel && count == COUNT_W'(1)));
       a_count_before_due :
       assert (!in_due || phase > phase_t'(PHASE_ROW0_DUE) || 32'(count) <= 32'(phase));
       a_head_is_due : assert (count == '0 || head_row == due_first);
-      a_pointers : assert (u_rx.u_fifo.wr_ptr_q == PTR_W'(read_ptr + PTR_W'(count)));
+      a_used_contiguous : assert ((used & (used + 1'b1)) == '0);
+      a_cancel_outside_rows : assert (!cancel || !in_event);
       a_rows_in_order : assert (rows_in_order == '1);
       a_rows_end : assert (count == '0 || 32'(head_row) + 32'(count) <= N_ROWS);
 
       // Receiver frame against the FIFO
-      a_kept_in_event : assert (!kept_rows || in_due);
+      a_kept_in_event : assert (!kept_rows || in_due || cancel);
       a_kept_next_row : assert (!kept_rows || next_row == due_first + row_t'(count));
       a_late_empty : assert (!in_event || !lane.late || (count == '0 && !keep));
       a_held_has_frame :
@@ -145,7 +155,8 @@ module vy_link_fifo_formal
       a_phase_zero : assert (u_aligner.phase_zero_q == (phase == '0));
 
       // Reachability
-      c_fifo_fifteen : cover (count == (PTR_W + 1)'(DEPTH - 1));
+      c_fifo_fifteen : cover (count == COUNT_W'(DEPTH - 1));
+      c_cancel_row : cover (cancel && count != '0);
     end
   end
 

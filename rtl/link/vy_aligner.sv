@@ -52,9 +52,12 @@ module vy_aligner
   align_state_e state_q;
   align_state_e state_d;
   phase_t phase_q;
+  phase_t phase_d;
   phase_t phase_after_lock;
   logic arrival_q;  // the period from phase 0 to 80 carries an event
+  logic arrival_d;
   logic stop_pending_q;
+  logic stop_pending_d;
   bcid_t expected_q;
   bcid_t expected_next_q;
   bcid_t expected;
@@ -67,16 +70,18 @@ module vy_aligner
   logic searching;
   logic timebase_on;
   logic phase_zero_q;  // registered copy of phase_q == 0, it gates every FIFO push
+  logic phase_zero_d;
+  logic init_done_q;
   logic stop_request;
   logic lock_now;
   logic event_start;
   logic open;
-  logic due;
-  row_t due_row;
   logic verdict_load;
   logic release_busy;
   logic search_begin;
   bcid_t orbit_q;  // ORBIT in use, taken when a search starts
+  logic locked_q;
+  logic searching_q;
 
   assign searching = state_q == ALIGN_SEARCH || state_q == ALIGN_ARMED;
   assign timebase_on = state_q == ALIGN_ARMED || state_q == ALIGN_RUN || state_q == ALIGN_DRAIN;
@@ -85,9 +90,6 @@ module vy_aligner
   assign event_start = phase_zero_q && ((state_q == ALIGN_RUN && !stop_request)
       || (state_q == ALIGN_ARMED && run_i && !resync_i && search_q >= Q_W'(LOCK_FIRST_Q)));
   assign open = phase_zero_q ? event_start : arrival_q;
-  assign due = arrival_q && phase_q >= phase_t'(PHASE_ROW0_DUE)
-      && phase_q <= phase_t'(PHASE_ROW_LAST_DUE);
-  assign due_row = row_t'(phase_q - phase_t'(PHASE_ROW0_DUE));
   assign verdict_load = arrival_q && phase_q == phase_t'(PHASE_VERDICT_LOAD);
   assign expected = phase_zero_q ? expected_next_q : expected_q;
   assign search_begin = state_q == ALIGN_IDLE || (searching && resync_i)
@@ -100,7 +102,7 @@ module vy_aligner
     state_d = state_q;
     unique case (state_q)
       ALIGN_IDLE: begin
-        if (run_i && init_done_i && !release_busy) begin
+        if (run_i && init_done_q && !release_busy) begin
           state_d = ALIGN_SEARCH;
         end
       end
@@ -129,6 +131,32 @@ module vy_aligner
     endcase
   end
 
+  always_comb begin
+    phase_d = phase_q;
+    phase_zero_d = phase_zero_q;
+    if (lock_now) begin
+      phase_d = phase_after_lock;
+      phase_zero_d = phase_after_lock == '0;
+    end else if (timebase_on) begin
+      phase_d = (phase_q == phase_t'(PHASE_LAST)) ? '0 : phase_q + 1'b1;
+      phase_zero_d = phase_q == phase_t'(PHASE_LAST);
+    end
+
+    arrival_d = arrival_q;
+    if (!timebase_on) begin
+      arrival_d = 1'b0;
+    end else if (phase_zero_q) begin
+      arrival_d = event_start;
+    end
+
+    stop_pending_d = stop_pending_q;
+    if (state_q != ALIGN_RUN || phase_zero_q) begin
+      stop_pending_d = 1'b0;
+    end else if (resync_i || !run_i) begin
+      stop_pending_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ALIGN_IDLE;
@@ -136,32 +164,22 @@ module vy_aligner
       phase_zero_q <= 1'b1;
       arrival_q <= 1'b0;
       stop_pending_q <= 1'b0;
+      init_done_q <= 1'b0;
       expected_q <= '0;
       expected_next_q <= '0;
       write_bank_q <= 1'b0;
       orbit_q <= ORBIT_DEFAULT;
+      locked_q <= 1'b0;
+      searching_q <= 1'b0;
     end else begin
       state_q <= state_d;
-
-      if (lock_now) begin
-        phase_q <= phase_after_lock;
-        phase_zero_q <= phase_after_lock == '0;
-      end else if (timebase_on) begin
-        phase_q <= (phase_q == phase_t'(PHASE_LAST)) ? '0 : phase_q + 1'b1;
-        phase_zero_q <= phase_q == phase_t'(PHASE_LAST);
-      end
-
-      if (!timebase_on) begin
-        arrival_q <= 1'b0;
-      end else if (phase_zero_q) begin
-        arrival_q <= event_start;
-      end
-
-      if (state_q != ALIGN_RUN || phase_zero_q) begin
-        stop_pending_q <= 1'b0;
-      end else if (resync_i || !run_i) begin
-        stop_pending_q <= 1'b1;
-      end
+      phase_q <= phase_d;
+      phase_zero_q <= phase_zero_d;
+      arrival_q <= arrival_d;
+      stop_pending_q <= stop_pending_d;
+      init_done_q <= init_done_i;
+      locked_q <= state_d == ALIGN_RUN;
+      searching_q <= state_d == ALIGN_SEARCH || state_d == ALIGN_ARMED;
 
       if (lock_now) begin
         expected_next_q <= lock_bcid;
@@ -181,8 +199,39 @@ module vy_aligner
     end
   end
 
-  assign locked_o = state_q == ALIGN_RUN;
-  assign searching_o = searching;
+  assign locked_o = locked_q;
+  assign searching_o = searching_q;
+
+  // RECEIVER CONTROL
+  // The receivers act on take, cancel and the due row in the clock they
+  // arrive, so all of them are formed a clock ahead. Whether a phase 0 starts
+  // an event depends on RUN and RESYNC in that clock, so the take decision for
+  // it assumes a start in RUN and ARMED, and cancel flushes the FIFOs in the
+  // clock after when no event started.
+  logic start_next;
+  logic open_next;
+  logic open_expected_q;
+  logic cancel_q;
+  logic due_q;
+  row_t due_row_q;
+
+  assign start_next = (state_d == ALIGN_RUN && !stop_pending_d) || state_d == ALIGN_ARMED;
+  assign open_next  = phase_zero_d ? start_next : arrival_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_expected_q <= 1'b0;
+      cancel_q <= 1'b0;
+      due_q <= 1'b0;
+      due_row_q <= '0;
+    end else begin
+      open_expected_q <= open_next;
+      cancel_q <= open_expected_q && !open;
+      due_q <= arrival_d && phase_d >= phase_t'(PHASE_ROW0_DUE)
+          && phase_d <= phase_t'(PHASE_ROW_LAST_DUE);
+      due_row_q <= row_t'(phase_d - phase_t'(PHASE_ROW0_DUE));
+    end
+  end
 
   // LOCK SEARCH
   vy_link_lock u_lock (
@@ -206,32 +255,40 @@ module vy_aligner
 
   // LANES
   verdict_e [N_LANES-1:0] verdict;
+  logic [N_LANES-1:0] take;
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     vy_link_lane u_lane (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .period_start_i (phase_zero_q),
-        .open_i         (open),
-        .due_i          (due),
-        .due_row_i      (due_row),
-        .verdict_load_i (verdict_load),
-        .enable_i       (lane_enable_i[lane]),
-        .slot_i         (slot_i),
-        .expected_bcid_i(expected),
-        .header_i       (header[lane]),
-        .header_ok_i    (rx_i[lane].header_ok),
-        .header_slot_i  (rx_i[lane].slot),
-        .bcid_i         (header_bcid[lane]),
-        .frame_end_i    (frame_end[lane]),
-        .length_error_i (rx_i[lane].length_error),
-        .crc_error_i    (rx_i[lane].crc_error),
-        .overflow_i     (rx_i[lane].overflow),
-        .head_valid_i   (head_valid[lane]),
-        .head_row_i     (rx_i[lane].head_row),
-        .align_o        (rx_o[lane]),
-        .verdict_o      (verdict[lane])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .period_start_i     (phase_zero_q),
+        .open_i             (open),
+        .period_start_next_i(phase_zero_d),
+        .open_next_i        (open_next),
+        .due_i              (due_q),
+        .due_row_i          (due_row_q),
+        .verdict_load_i     (verdict_load),
+        .enable_i           (lane_enable_i[lane]),
+        .slot_i             (slot_i),
+        .expected_bcid_i    (expected),
+        .header_i           (header[lane]),
+        .header_ok_i        (rx_i[lane].header_ok),
+        .header_slot_i      (rx_i[lane].slot),
+        .bcid_i             (header_bcid[lane]),
+        .frame_end_i        (frame_end[lane]),
+        .length_error_i     (rx_i[lane].length_error),
+        .crc_error_i        (rx_i[lane].crc_error),
+        .overflow_i         (rx_i[lane].overflow),
+        .head_valid_i       (head_valid[lane]),
+        .head_row_i         (rx_i[lane].head_row),
+        .take_o             (take[lane]),
+        .verdict_o          (verdict[lane])
     );
+
+    assign rx_o[lane].take = take[lane];
+    assign rx_o[lane].cancel = cancel_q;
+    assign rx_o[lane].due = due_q;
+    assign rx_o[lane].due_row = due_row_q;
   end
 
   // FRAME STORE
@@ -272,9 +329,9 @@ module vy_aligner
   vy_link_store u_store (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  (due),
+      .wr_en_i  (due_q),
       .wr_bank_i(write_bank_q),
-      .wr_row_i (due_row),
+      .wr_row_i (due_row_q),
       .wr_data_i(tower_row_t'(head_data)),
       .rd_en_i  (read_en),
       .rd_bank_i(read_bank),
@@ -316,27 +373,33 @@ module vy_aligner
   // RELEASE
   logic release_first;
   bcid_t release_bcid_q;
+  logic release_last;
   logic out_valid_q;
+  logic out_first_q;
+  logic out_last_q;
   row_t out_row_q;
   tower_row_t out_towers_q;
   bcid_t out_bcid_q;
   logic [EVNUM_W-1:0] out_event_num_q;
+  logic out_bank_q;
   logic [EVNUM_W-1:0] event_count_q;
-  logic bank_hold_q;
   quality_t quality_q;
   logic stats_valid_q;
 
   assign release_first = read_valid_q && read_valid_row_q == '0;
+  assign release_last  = read_valid_q && read_valid_row_q == LAST_ROW;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_bcid_q <= '0;
       out_valid_q <= 1'b0;
+      out_first_q <= 1'b0;
+      out_last_q <= 1'b0;
       out_row_q <= '0;
       out_bcid_q <= '0;
       out_event_num_q <= '0;
+      out_bank_q <= 1'b0;
       event_count_q <= '0;
-      bank_hold_q <= 1'b0;
       quality_q <= '0;
       stats_valid_q <= 1'b0;
     end else begin
@@ -345,18 +408,20 @@ module vy_aligner
       end
 
       out_valid_q   <= read_valid_q;
+      out_first_q   <= release_first;
+      out_last_q    <= release_last;
       stats_valid_q <= release_first;
       if (read_valid_q) begin
         out_row_q <= read_valid_row_q;
       end
+      // The bank is taken in the clock before row 0 leaves, so the tag starts
+      // at a flop like every other output.
       if (release_first) begin
         out_bcid_q <= release_bcid_q;
         out_event_num_q <= event_count_q;
+        out_bank_q <= active_bank_i;
         event_count_q <= event_count_q + 1'b1;
         quality_q <= quality_d;
-      end
-      if (row_ctl_o.first) begin
-        bank_hold_q <= active_bank_i;
       end
     end
   end
@@ -367,14 +432,13 @@ module vy_aligner
     end
   end
 
-  // The bank is the one active in the clock of row 0, and later rows repeat it.
   assign row_ctl_o.valid = out_valid_q;
-  assign row_ctl_o.first = out_valid_q && out_row_q == '0;
-  assign row_ctl_o.last = out_valid_q && out_row_q == LAST_ROW;
+  assign row_ctl_o.first = out_first_q;
+  assign row_ctl_o.last = out_last_q;
   assign row_ctl_o.row = out_row_q;
   assign row_ctl_o.tag.bcid = out_bcid_q;
   assign row_ctl_o.tag.event_num = out_event_num_q;
-  assign row_ctl_o.tag.bank = row_ctl_o.first ? active_bank_i : bank_hold_q;
+  assign row_ctl_o.tag.bank = out_bank_q;
   assign row_towers_o = out_towers_q;
   assign quality_o = quality_q;
   assign release_busy = arrival_q || read_busy_q || read_valid_q || out_valid_q;
@@ -390,14 +454,25 @@ module vy_aligner
   logic [PHASE_W:0] release_sum;
   phase_t release_phase;
   row_t row_before;
+  logic due_now;
 
   assign row_before = out_row_q - 1'b1;
+  assign due_now = arrival_q && phase_q >= phase_t'(PHASE_ROW0_DUE)
+      && phase_q <= phase_t'(PHASE_ROW_LAST_DUE);
 
   assign release_sum = (PHASE_W + 1)'(PHASE_RELEASE) + (PHASE_W + 1)'(out_row_q);
   assign release_phase = phase_t'((release_sum >= (PHASE_W + 1)'(EVENT_CLKS))
       ? release_sum - (PHASE_W + 1)'(EVENT_CLKS) : release_sum);
 
   `VY_ASSERT(a_phase_zero_copy, phase_zero_q == (phase_q == '0))
+  `VY_ASSERT(a_status_copy, locked_o == (state_q == ALIGN_RUN) && searching_o == searching)
+  `VY_ASSERT(a_due_copy, due_q == due_now)
+  `VY_ASSERT(a_due_row_copy, due_q |-> due_row_q == row_t'(phase_q - phase_t'(PHASE_ROW0_DUE)))
+  `VY_ASSERT(a_open_expected, open |-> open_expected_q)
+  `VY_ASSERT(a_cancel_after_no_start, cancel_q |-> $past(phase_zero_q) && !arrival_q)
+  `VY_ASSERT(a_first_copy, row_ctl_o.first == (out_valid_q && out_row_q == '0))
+  `VY_ASSERT(a_last_copy, row_ctl_o.last == (out_valid_q && out_row_q == LAST_ROW))
+  `VY_ASSERT(a_bank_held, row_ctl_o.valid && !row_ctl_o.first |-> $stable(row_ctl_o.tag.bank))
   `VY_ASSERT(a_release_phase, row_ctl_o.valid |-> phase_q == release_phase)
   `VY_ASSERT(a_release_after_start, event_start |-> ##PHASE_RELEASE row_ctl_o.first)
   `VY_ASSERT(a_release_only_after_read, row_ctl_o.first |-> $past(read_start, 2))
@@ -406,7 +481,7 @@ module vy_aligner
   `VY_ASSERT(a_one_stats_per_event, link_stats_o.valid == row_ctl_o.first)
   `VY_ASSERT(a_quality_stable, row_ctl_o.valid && !row_ctl_o.first |-> $stable(quality_o))
   `VY_ASSERT(a_locked_until_stop, locked_o && !(phase_zero_q && stop_request) |=> locked_o)
-  `VY_ASSERT(a_fifos_empty_at_period_start, phase_zero_q |-> head_valid == '0)
+  `VY_ASSERT(a_fifos_empty_at_period_start, phase_zero_q && !cancel_q |-> head_valid == '0)
   `VY_ASSERT(a_expected_below_orbit, state_q == ALIGN_RUN |-> expected_q < orbit_q)
   `VY_ASSERT(a_next_below_orbit, locked_o || state_q == ALIGN_ARMED |-> expected_next_q < orbit_q)
   `VY_ASSERT(a_no_event_while_searching, searching |-> !arrival_q && !release_busy)

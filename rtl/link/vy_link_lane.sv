@@ -5,37 +5,40 @@ module vy_link_lane
   import vy_pkg::*;
   import vy_link_pkg::*;
 (
-    input  logic                      clk_i,
+    input  logic                  clk_i,
     // The assertion macros sample the reset in disable iff.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                      rst_ni,
+    input  logic                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                      period_start_i,
-    input  logic                      open_i,
-    input  logic                      due_i,
-    input  row_t                      due_row_i,
-    input  logic                      verdict_load_i,
-    input  logic                      enable_i,
-    input  logic         [SLOT_W-1:0] slot_i,
-    input  bcid_t                     expected_bcid_i,
-    input  logic                      header_i,
-    input  logic                      header_ok_i,
-    input  logic         [SLOT_W-1:0] header_slot_i,
-    input  bcid_t                     bcid_i,
-    input  logic                      frame_end_i,
-    input  logic                      length_error_i,
-    input  logic                      crc_error_i,
-    input  logic                      overflow_i,
-    input  logic                      head_valid_i,
-    input  row_t                      head_row_i,
-    output align_to_rx_t              align_o,
-    output verdict_e                  verdict_o
+    input  logic                  period_start_i,
+    input  logic                  open_i,
+    input  logic                  period_start_next_i,
+    input  logic                  open_next_i,
+    input  logic                  due_i,
+    input  row_t                  due_row_i,
+    input  logic                  verdict_load_i,
+    input  logic                  enable_i,
+    input  logic     [SLOT_W-1:0] slot_i,
+    input  bcid_t                 expected_bcid_i,
+    input  logic                  header_i,
+    input  logic                  header_ok_i,
+    input  logic     [SLOT_W-1:0] header_slot_i,
+    input  bcid_t                 bcid_i,
+    input  logic                  frame_end_i,
+    input  logic                  length_error_i,
+    input  logic                  crc_error_i,
+    input  logic                  overflow_i,
+    input  logic                  head_valid_i,
+    input  row_t                  head_row_i,
+    output logic                  take_o,
+    output verdict_e              verdict_o
 );
 
   lane_state_t state_q;
   lane_state_t base;
   lane_state_t next;
   logic on_time;
+  logic drop;
   verdict_e verdict_d;
   verdict_e verdict_q;
 
@@ -44,10 +47,9 @@ module vy_link_lane
   assign base = period_start_i ? '0 : state_q;
   assign on_time = head_valid_i && head_row_i == due_row_i;
 
-  // FIFO CONTROL
-  assign align_o.take = open_i && !base.has_frame && !base.late;
-  assign align_o.pop = due_i && !base.late && on_time;
-  assign align_o.drop = due_i && !base.late && !on_time;
+  // DUE ROW
+  // The receiver pops or flushes at the due row by the same test.
+  assign drop = due_i && !base.late && !on_time;
 
   // NEXT STATE
   // A one-word frame reports its header and its end in the same clock, so
@@ -75,7 +77,7 @@ module vy_link_lane
       next.overflow = 1'b1;
     end
 
-    if (align_o.drop) begin
+    if (drop) begin
       next.late = 1'b1;
     end
   end
@@ -87,6 +89,22 @@ module vy_link_lane
       state_q <= next;
     end
   end
+
+  // TAKE
+  // The receiver applies take in the clock it arrives, so the decision for
+  // the next clock is registered here. At a phase 0 it assumes that the event
+  // starts, and the aligner cancels the frame in the clock after if not.
+  logic take_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= 1'b0;
+    end else begin
+      take_q <= open_next_i && (period_start_next_i || (!next.has_frame && !next.late));
+    end
+  end
+
+  assign take_o = take_q;
 
   // VERDICT
   // SLOT is compared here rather than at the header, so that a write while
@@ -124,9 +142,15 @@ module vy_link_lane
   assign verdict_o = verdict_q;
 
   // ASSERTIONS
+  logic take_now;
+
+  assign take_now = open_i && !base.has_frame && !base.late;
+
   `VY_ASSERT(a_due_in_event, due_i |-> open_i)
   `VY_ASSERT(a_complete_has_frame, state_q.complete |-> state_q.has_frame)
-  `VY_ASSERT(a_late_drops_once, state_q.late && !period_start_i |-> !align_o.drop && !align_o.pop)
-  `VY_ASSERT_KNOWN(a_control_known, align_o)
+  `VY_ASSERT(a_take_in_period, !period_start_i |-> take_o == take_now)
+  `VY_ASSERT(a_take_at_start, period_start_i && take_now |-> take_o)
+  `VY_ASSERT(a_late_fifo_empty, due_i && base.late |-> !head_valid_i)
+  `VY_ASSERT_KNOWN(a_take_known, take_o)
 
 endmodule

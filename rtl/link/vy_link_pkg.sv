@@ -21,7 +21,6 @@ package vy_link_pkg;
   } parse_e;
 
   // SKEW FIFO
-  localparam int unsigned FIFO_PTR_W = $clog2(SKEW_FIFO_DEPTH);
   localparam int unsigned FIFO_ENTRY_W = ROW_W + WORD_W;
 
   // ALIGNER PHASES
@@ -75,10 +74,13 @@ package vy_link_pkg;
     logic [WORD_W-1:0] head_data;
   } rx_to_align_t;
 
+  // Every field comes from a flop. The receiver pops the due row when it is at
+  // the head and otherwise flushes the FIFO and discards the rest of the frame.
   typedef struct packed {
     logic take;  // rows of a header reported now go into the FIFO
-    logic pop;
-    logic drop;  // flush the FIFO and discard the rest of the frame
+    logic cancel;  // flush the FIFO and discard the frame taken at the last phase 0
+    logic due;
+    row_t due_row;
   } align_to_rx_t;
 
   // Arrival state of one lane for the event of the current period.

@@ -188,18 +188,32 @@ module vy_link_rx
 
   // ROWS INTO THE SKEW FIFO
   // Row 0 sits in the input register in the clock its header is reported,
-  // so the aligner's take decision applies to it directly.
+  // which is when the aligner's take decision on that header arrives.
   logic keep_q;
   logic keep;
+  logic on_time;
+  logic pop;
+  logic drop;
+  logic flush;
   logic push_request;
   logic fifo_push;
   logic fifo_full;
+  logic fifo_valid;
   logic [FIFO_ENTRY_W-1:0] fifo_head;
+  row_t head_row;
 
-  assign keep = (header_q ? align_i.take && marker_ok_q : keep_q) && !align_i.drop;
+  // A late lane has an empty FIFO and takes no frame until the next event,
+  // so the flushes of its later due rows change nothing.
+  assign head_row = fifo_head[FIFO_ENTRY_W-1-:ROW_W];
+  assign on_time = fifo_valid && head_row == align_i.due_row;
+  assign pop = align_i.due && on_time;
+  assign drop = align_i.due && !on_time;
+  assign flush = drop || align_i.cancel;
+
+  assign keep = (header_q ? align_i.take && marker_ok_q : keep_q) && !flush;
   assign push_request = is_row && !word_last_q && keep;
-  assign fifo_push = push_request && (!fifo_full || align_i.pop);
-  assign overflow = push_request && fifo_full && !align_i.pop;
+  assign fifo_push = push_request && (!fifo_full || pop);
+  assign overflow = push_request && fifo_full && !pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,9 +231,9 @@ module vy_link_rx
       .rst_ni (rst_ni),
       .push_i (fifo_push),
       .wdata_i({row_t'(index_q - 1'b1), word_q}),
-      .pop_i  (align_i.pop),
-      .flush_i(align_i.drop),
-      .valid_o(rx_o.head_valid),
+      .pop_i  (pop),
+      .flush_i(flush),
+      .valid_o(fifo_valid),
       .rdata_o(fifo_head),
       .full_o (fifo_full)
   );
@@ -232,24 +246,24 @@ module vy_link_rx
   assign rx_o.length_error = length_error_q;
   assign rx_o.crc_error = crc_error_q;
   assign rx_o.overflow = overflow_q;
-  assign rx_o.head_row = fifo_head[FIFO_ENTRY_W-1-:ROW_W];
+  assign rx_o.head_valid = fifo_valid;
+  assign rx_o.head_row = head_row;
   assign rx_o.head_data = fifo_head[WORD_W-1:0];
 
   // ASSERTIONS
   `VY_ASSERT_INIT(a_lane_in_range, LANE < N_LANES)
   `VY_ASSERT(a_not_ready_in_reset, !rst_ni |-> !s_tready_o, clk_i, 1'b1)
   `VY_ASSERT_HANDSHAKE(a_lane_hold, s_tvalid_i, s_tready_o, {s_tdata_i, s_tlast_i})
-  `VY_ASSERT(a_full_push_flags_overflow,
-             push_request && fifo_full && !align_i.pop |=> rx_o.overflow)
-  // The aligner takes only a frame whose header comes from phase 0 and pops
-  // or flushes at every due row, so the FIFO never holds more than 15 rows
-  // whatever the lane sends.
+  `VY_ASSERT(a_full_push_flags_overflow, push_request && fifo_full && !pop |=> rx_o.overflow)
+  // The aligner takes only a frame whose header comes from phase 0, and every
+  // due row is popped or flushes the FIFO, so it never holds more than 15
+  // rows whatever the lane sends.
   `VY_ASSERT(a_no_overflow, !overflow)
   `VY_ASSERT(a_fifo_never_full, !fifo_full)
-  `VY_ASSERT(a_pop_only_head, align_i.pop |-> rx_o.head_valid)
-  `VY_ASSERT(a_pop_or_drop, !(align_i.pop && align_i.drop))
+  `VY_ASSERT(a_cancel_outside_rows, align_i.cancel |-> !align_i.due)
   `VY_ASSERT(a_rows_in_order,
              fifo_push && rx_o.head_valid |-> row_t'(index_q - 1'b1) > rx_o.head_row)
   `VY_ASSERT_KNOWN(a_events_known, {rx_o.header, rx_o.frame_end, rx_o.overflow, rx_o.head_valid})
+  `VY_ASSERT_KNOWN(a_control_known, align_i)
 
 endmodule

@@ -363,6 +363,52 @@ async def test_run_clear_and_set_again(dut):
     tb.finish()
 
 
+@cocotb.test()
+async def test_stop_at_phase0(dut):
+    """RUN clear for one clock at the first phase 0 of a lock, RUN clear for one clock at a later
+    phase 0 and RESYNC at a phase 0, with two lanes whose headers are seen at phase 0 (jitter of 2
+    clocks). No event starts at these phase 0s, and after each new lock every lane is good, so no
+    row taken at such a phase 0 is left in a FIFO."""
+    tb = AlignBench(dut, budget=9000)
+    first = await start(tb, slot=6)
+    skews = spread_skews(tb.rng)
+    skews[4] = skews[9] = -2
+    base = first + 20
+    count = 60
+    tb.send(base, 1200, count, lambda k, lane: LaneFrame(skew=skews[lane]))
+    tb.set_at(base + 3, run_i=1)
+    stops = []
+
+    # first phase 0 of the lock, in ARMED
+    q0 = await wait_status(tb, 1, 1, 100)
+    armed = base + EVENT_CLKS * -(-(q0 + 405 - base) // EVENT_CLKS)
+    tb.set_at(armed, run_i=0)
+    tb.set_at(armed + 1, run_i=1)
+    stops.append(armed)
+
+    # a later phase 0 of a run, by RUN clear and by RESYNC
+    for name in ("run_i", "resync_i"):
+        await wait_status(tb, 0, 1, 1500)
+        row0 = await next_row0(tb)
+        stop = row0 - PHASE_RELEASE + 2 * EVENT_CLKS
+        tb.set_at(stop, **{name: int(name == "resync_i")})
+        tb.set_at(stop + 1, **{name: int(name == "run_i")})
+        stops.append(stop)
+        await tb.wait_clock(stop + 2)
+    await wait_status(tb, 0, 1, 1500)
+    await tb.wait_clock(cycle() + 4 * EVENT_CLKS)
+    tb.set_now(run_i=0)
+    await tb.wait_idle()
+    dut._log.info(f"stops at phase 0 clocks {stops}")
+    tb.check_segment(first, cycle())
+    tb.expect_verdicts(lambda exp: [GOOD] * N_LANES)
+    started = [exp.phase0 for exp in tb.expected if exp.phase0 in stops]
+    assert not started, f"events started at the stop clocks {started}"
+    assert len(tb.search_starts(first, cycle())) == 4, "not one search after each stop"
+    assert len(tb.expected) >= 8, f"only {len(tb.expected)} events checked"
+    tb.finish()
+
+
 # RESET
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
