@@ -15,6 +15,12 @@ units, fed with the same tower rows:
   row into 18 slots. Its last four stages follow the window unit, so it adds
   4 clocks.
 
+The window unit also gives the 9x9 sums of every centre row to the candidate
+unit on ``wsum_ctl_o`` and ``wsum_o``, ``LAT_WSUM`` = 8 clocks after the row
+enters. They are taken from the column sums 4 clocks before the jet path
+forms its own 9x9 sums, which wait for the top strip. The em bit of the
+towers is not used here.
+
 The window unit registers its input before the line buffer, so the split
 is 12 plus 4 rather than the 11 plus 5 of the latency budget. Nothing
 stalls. The rows of an event must arrive back to back from row 0 to row 55,
@@ -27,7 +33,8 @@ Files:
 file                        content
 ==========================  ====================================================
 ``vy_jet_finder.sv``        the two units, seed threshold per bank, stream checks
-``vy_window.sv``            flush rows, column sums, phi sums, strips, saturation
+``vy_window.sv``            flush rows, column sums, phi sums, strips, saturation,
+                            early 9x9 sums
 ``vy_window_rowdelay.sv``   row delay line on two one-port RAM banks by parity
 ``vy_local_max.sv``         pile-up, jet ET cut, compaction
 ``vy_local_max_peak.sv``    80-neighbour tower test and seed cut
@@ -47,7 +54,12 @@ port              dir  type                   use
 ``row_ctl_o``     out  ``row_ctl_t``          ``row_ctl_i`` delayed by 16 clocks
 ``cands_o``       out  ``cand_row_t``         slot ``s`` holds the candidate of phi ``4s`` to
                                               ``4s+3``, all fields zero when there is none
+``wsum_ctl_o``    out  ``row_ctl_t``          ``row_ctl_i`` delayed by 8 clocks
+``wsum_o``        out  ``[N_PHI-1:0]``        9x9 sum of centre row ``wsum_ctl_o.row`` at
+                       ``[WIN_SUM_W-1:0]``    every phi, zero while ``wsum_ctl_o.valid`` is low
 ================  ===  =====================  ================================================
+
+Both new outputs come straight from flops of the window unit.
 
 Pipeline
 --------
@@ -62,6 +74,7 @@ clock    window unit                                          local-maximum unit
 t+1      row ``c`` registered, written to the line buffer     row ``c`` registered, row maxima, early test
 t+6                                                           below test of centre ``c``
 t+7      9-row column sums of rows ``c-4`` to ``c+4``         peak bits registered, held for 5 clocks
+t+8      9x9 sum of centre ``c`` on ``wsum_o``
 t+10     column sums leave their 3-clock delay, 3-row sums
          of rows ``c+5`` to ``c+7``
 t+11     three-phi sums
@@ -98,6 +111,16 @@ Rows below 0 and above 55 are zero.
   before the rows of its top strip are, so they wait in a 3-clock delay
   (1,008 bits a stage) before their phi sums. This is the narrowest point at
   which to wait.
+* **Early sums.** A second 9-wide phi sum is taken from the column sums
+  before that delay, for ``wsum_o``. It adds the nine columns ``p-4`` to
+  ``p+4`` of each phi in one clock, with a ``vy_csa_tree`` of four 3:2 levels
+  and a single 17-bit carry-propagate add, so it does not need the three-phi
+  stage of the jet path. Row ``c+4`` enters at ``t+4``, is registered at
+  ``t+5``, meets row ``c-5`` from the line buffer at ``t+6`` and completes the
+  column sums at ``t+7``, which gives the 8 clocks of ``LAT_WSUM``. The
+  centres 52 to 55 are completed by the flush rows 56 to 59. Rows that the
+  window did not take (the rest of an event cut by a reset) leave with their
+  control and zero sums.
 * **Bottom strip.** The bottom strip of centre ``c`` is the top strip formed
   for centre ``c-12``. The top strips (1,080 bits per row) go into a second
   parity-banked delay line. It reads the strip of row ``k-11`` while writing
@@ -171,6 +194,8 @@ Choices left open by the specification
 * ``cands_o`` is all zero whenever ``row_ctl_o.valid`` is low, and an empty
   slot has every field zero.
 * Rows of an event cut by a reset give no candidates, as above.
+* ``wsum_o`` is all zero whenever ``wsum_ctl_o.valid`` is low, and for the
+  rows of an event cut by a reset.
 * Two candidates in one slot cannot occur under the tie rule. Should they
   occur, the lower phi is kept and the assertions below fire.
 
@@ -186,6 +211,10 @@ assertion                             checks
 ``a_rows_in_order``                   rows of an event come one per clock from row 0
 ``a_no_row_while_flushing``           no new row while the flush rows are fed
 ``a_output_aligned``                  window results belong to the row on the window control
+``a_wsum_latency``                    ``wsum_ctl_o`` equals ``row_ctl_i`` 8 clocks earlier
+``a_wsum_aligned``                    early sums belong to the row on ``wsum_ctl_o``
+``a_wsum_latency_budget``             the window's early-sum depth equals ``LAT_WSUM``
+                                      (elaboration)
 ``a_window_valid``, ``a_window_row``  window rows arrive 12 clocks after their tower rows
 ``a_read_or_write``                   no bank of a delay line is read and written in one clock
 ``a_rows_in_order`` (delay line)      rows are written in sequence, so the slots hold
@@ -206,6 +235,7 @@ storage               bits             held in
 line buffer           2 x 5 x 720      RAM wrapper (3 macros of 64 x 256 per bank)
 strip delay line      2 x 6 x 1,080    RAM wrapper (5 macros of 64 x 256 per bank)
 window pipeline       about 15,600     flops
+early 9x9 sums        1,224            flops
 tower test            about 8,400      flops
 pile-up and output    about 8,300      flops
 ====================  ===============  =============================================
@@ -221,7 +251,7 @@ Checks
   below 90% of its lines or branches (*Line and branch coverage*).
 * The synthesis figures of the unit are in *Synthesis results*
   (``make synth``, instance ``u_jet_finder``), and its layout is in *Layout
-  results* (``make pnr``).
+  results* (``make pnr``). Both predate the early 9x9 sums.
 
 The three-way pick of the row maximum was made for timing. The worst
 register-to-register slack under ideal clocks, before and after it, is given

@@ -34,7 +34,8 @@ port              dir  type                  use
 ``row_towers_i``  in   ``tower_row_t``       raw towers of the row
 ``quality_i``     in   ``quality_t``         lane bits and link flags, stable over the rows
 ``row_ctl_o``     out  ``row_ctl_t``         ``row_ctl_i`` delayed by 3 clocks
-``row_towers_o``  out  ``ctower_row_t``      conditioned towers, valid with ``row_ctl_o.valid``
+``row_towers_o``  out  ``ctower_row_t``      conditioned ET, saturation flag and em bit of every
+                                             tower, valid with ``row_ctl_o.valid``
 ``event_o``       out  ``cond_event_t``      event result, see below
 ``stats_o``       out  ``cond_stats_t``      per-event counts, pulses with ``event_o.valid``
 ``mask_req_i``    in   ``tbl_req_t``         manual mask table request
@@ -54,8 +55,8 @@ Row ``r`` enters in clock ``t``. The stages are:
 clock    work
 =======  =====================================================================
 t        lane of every tower (phi ``p`` is lane ``p/2``), parity, eta scale
-         select, hot fire test, mask and hot-tower memory reads
-t+1      manual and auto-mask bits arrive, zero and saturation decisions,
+         select, em shape test, hot fire test, mask and hot-tower memory reads
+t+1      manual and auto-mask bits arrive, zero, saturation and em decisions,
          10x10 scale product, hot count step
 t+2      product floor and clamp to 1,022, zero-suppression compare, hot
          mask hysteresis
@@ -66,7 +67,14 @@ t+4      ``event_o.valid`` and ``stats_o.valid`` after row 55
 
 The conditioning rules and their order are those of the specification. A
 tower that is zeroed (bad lane, parity error, manual or auto-mask) carries
-ET 0 and no saturation flag.
+ET 0, no saturation flag and no em bit.
+
+The em bit is tested on the raw tower word in the clock the row enters, with
+``EG_HAD_FRAC_MAX`` and ``EG_FG_VETO`` of the bank in the row's tag, and
+registered with the row. In the next clock it is cleared together with the ET
+of every zeroed tower. Saturation, the eta scale and the clamp do not touch
+it, so a saturated or scaled tower keeps the result of the test. The bit adds
+no clock to the unit and takes 216 flops (72 in each stage).
 
 Event result
 ------------
@@ -280,6 +288,7 @@ assertion                       checks
 ==============================  ================================================================
 ``a_valid_latency``             ``row_ctl_o.valid`` is ``row_ctl_i.valid`` of 3 clocks before
 ``a_ctl_latency``               the whole ``row_ctl_o`` is ``row_ctl_i`` of 3 clocks before
+``a_em_clear_when_zeroed``      no zeroed tower keeps its em bit
 ``a_rows_in_order``             input rows are consecutive, first is row 0, last is row 55
 ``a_quality_stable``            ``quality_i`` does not change within an event
 ``a_event_held``                ``event_o`` content changes only with its valid pulse
@@ -309,8 +318,9 @@ The synthesis figures of both units are in *Synthesis results*
 is in *Layout results* (``make pnr``).
 
 The unit tests in ``dv/tests/unit/tower_cond`` test the conditioner and the
-monitor (random events, a corrupt lane inside the hot-tower window, a stuck
-saturation bit, ``HOT_ENABLE`` clear and the clear request, and a reset in
+monitor (random events, the em bit at the hadronic-fraction limit and with
+the fine-grain veto on and off, a corrupt lane inside the hot-tower window, a
+stuck saturation bit, ``HOT_ENABLE`` clear and the clear request, and a reset in
 mid-traffic). The spy buffer has no unit test. The top-level tests in
 ``dv/tests/top/spy`` test it, and so do the spy reads of
 ``dv/tests/top/control`` and ``dv/tests/top/hardening``.

@@ -110,15 +110,20 @@ Trigger menu
 ------------
 
 The eight jet-count conditions are evaluated on ``list_valid_i`` from the
-list and the bank of its tag, and held. The rest runs from
-``masses_valid_i``, which comes in the same clock as ``sums_valid_i``.
+list and the bank of its tag, and held. The eight e/γ and eight tau
+conditions are evaluated the same way on ``eg_valid_i`` and
+``tau_valid_i``, each from its own list and the bank of its own tag. The
+candidate lists of an event come no later than its jet list, and the next
+event's lists come long after this event's masses, so one count register per
+condition is enough. The rest runs from ``masses_valid_i``, which comes in
+the same clock as ``sums_valid_i``.
 
 =====  ==================================================================
 clock  work
 =====  ==================================================================
-1      item terms from jet counts, ``HT_PASS``, ``MHT_PASS``, window
-       counts and the quality flags of ``cond_event_i``, prescale ratios
-       loaded
+1      item terms from jet, e/γ and tau counts, ``HT_PASS``, ``MHT_PASS``,
+       window counts and the quality flags of ``cond_event_i``, prescale
+       ratios loaded
 2      fractional prescalers (``vy_prescaler``, one per item)
 3      item mask, output register
 =====  ==================================================================
@@ -227,6 +232,8 @@ assertion                   checks
                             output load
 ``a_sums_with_masses``      sums and masses arrive in the same clock
 ``a_cond_event_tag``        conditioner tag matches the event
+``a_eg_tag``                e/γ counts held for the event of the masses
+``a_tau_tag``               tau counts held for the event of the masses
 ``a_menu_latency``          menu result exactly 3 clocks after the masses
 ``a_held_fits``             prescaler sum fits when the item does not pass
 ``a_remainder_fits``        prescaler remainder fits when the item passes
@@ -280,7 +287,8 @@ Each unit was synthesized alone with the project synthesis script run by hand
 with the unit as top (ASAP7 slow corner, RVT, 2,772 ps, ideal clocks), since
 no make target synthesizes a single unit. Synthesis traded spare time for
 area. The slack column is the worst endpoint. The menu and throttle rows
-predate the operand registers described above. The figures of the current
+predate the operand registers described above, and the menu row also
+predates the e/γ and tau terms. The figures of the current
 RTL are in *Synthesis results* (``make synth``) and *Layout results*
 (``make pnr``).
 

@@ -4,12 +4,14 @@
 module vy_jet_finder_cover
   import vy_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input row_ctl_t    row_ctl_i,
-    input ctower_row_t row_towers_i,
-    input row_ctl_t    row_ctl_o,
-    input cand_row_t   cands_o
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input row_ctl_t                               row_ctl_i,
+    input ctower_row_t                            row_towers_i,
+    input row_ctl_t                               row_ctl_o,
+    input cand_row_t                              cands_o,
+    input row_ctl_t                               wsum_ctl_o,
+    input logic        [N_PHI-1:0][WIN_SUM_W-1:0] wsum_o
 );
 
   // EQUAL NEIGHBOURS
@@ -70,6 +72,11 @@ module vy_jet_finder_cover
   `VY_COVER(c_jet_eta_last_row, row_ctl_o.valid && any_cand && row_ctl_o.row == row_t'(N_ROWS - 1))
   `VY_COVER(c_tie_phi_earlier_wins, row_ctl_o.valid && tie_phi_won)
   `VY_COVER(c_tie_eta_earlier_wins, row_ctl_o.valid && tie_eta_won)
+
+  // WINDOW SUMS
+  // Centres 52 to 55 are completed by the flush rows of the window unit.
+  `VY_COVER(c_wsum_first_row, wsum_ctl_o.valid && wsum_ctl_o.first && wsum_o != '0)
+  `VY_COVER(c_wsum_last_row, wsum_ctl_o.valid && wsum_ctl_o.last && wsum_o != '0)
 
 endmodule
 

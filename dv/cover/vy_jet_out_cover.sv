@@ -14,6 +14,8 @@ module vy_jet_out_cover
 );
 
   localparam int unsigned DROP_BIT = 27;
+  localparam int unsigned EG_FOUND_LSB = 10;
+  localparam int unsigned TAU_FOUND_LSB = 0;
 
   logic first_word_q;
 
@@ -25,8 +27,19 @@ module vy_jet_out_cover
     end
   end
 
+  // FOUND COUNTS OF WORD 0
+  logic header_taken;
+  logic [CLUS_FOUND_W-1:0] eg_found;
+  logic [CLUS_FOUND_W-1:0] tau_found;
+
+  assign header_taken = m_tvalid_o && m_tready_i && first_word_q;
+  assign eg_found = m_tdata_o[EG_FOUND_LSB+:CLUS_FOUND_W];
+  assign tau_found = m_tdata_o[TAU_FOUND_LSB+:CLUS_FOUND_W];
+
   `VY_COVER(c_record_dropped, dropped_o)
   `VY_COVER(c_drop_bit_sent, m_tvalid_o && m_tready_i && first_word_q && m_tdata_o[DROP_BIT])
+  `VY_COVER(c_eg_found_full, header_taken && eg_found == CLUS_FOUND_MAX)
+  `VY_COVER(c_tau_found_full, header_taken && tau_found == CLUS_FOUND_MAX)
 
 endmodule
 

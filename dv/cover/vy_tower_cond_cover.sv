@@ -3,12 +3,17 @@
 
 module vy_tower_cond_cover
   import vy_pkg::*;
+  import vy_tower_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input cond_event_t event_o,
-    input cond_stats_t stats_o,
-    input logic        hot_clear_i
+    input logic              clk_i,
+    input logic              rst_ni,
+    input settings_t   [1:0] settings_i,
+    input row_ctl_t          row_ctl_i,
+    input tower_row_t        row_towers_i,
+    input quality_t          quality_i,
+    input cond_event_t       event_o,
+    input cond_stats_t       stats_o,
+    input logic              hot_clear_i
 );
 
   // Events since the last clear request. The clear acts on the event that
@@ -27,6 +32,39 @@ module vy_tower_cond_cover
       clear_age_q <= clear_age_q + 2'd1;
     end
   end
+
+  // ELECTROMAGNETIC SHAPE
+  // Towers of good lanes with even parity, where one of the two tests alone
+  // decides the em bit.
+  logic [HAD_FRAC_W-1:0] had_frac_max;
+  logic fg_veto;
+  logic [N_PHI-1:0] frac_below;
+  logic [N_PHI-1:0] frac_at;
+  logic [N_PHI-1:0] frac_above;
+  logic [N_PHI-1:0] fine_grain_alone;
+
+  assign had_frac_max = settings_i[row_ctl_i.tag.bank].eg_had_frac_max;
+  assign fg_veto = settings_i[row_ctl_i.tag.bank].eg_fg_veto;
+
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) begin
+      logic live;
+      logic vetoed;
+      live = !quality_i.lanes[p>>LANE_OF_PHI_SHIFT] && !(^row_towers_i[p]);
+      vetoed = row_towers_i[p].fine_grain && fg_veto;
+      frac_below[p] = live && !vetoed && (row_towers_i[p].had_frac < had_frac_max);
+      frac_at[p] = live && !vetoed && (row_towers_i[p].had_frac == had_frac_max);
+      frac_above[p] = live && (row_towers_i[p].had_frac > had_frac_max);
+      fine_grain_alone[p] = live && row_towers_i[p].fine_grain &&
+          (row_towers_i[p].had_frac <= had_frac_max);
+    end
+  end
+
+  `VY_COVER(c_em_had_frac_below_max, row_ctl_i.valid && (frac_below != '0))
+  `VY_COVER(c_em_had_frac_at_max, row_ctl_i.valid && (frac_at != '0))
+  `VY_COVER(c_em_had_frac_above_max, row_ctl_i.valid && (frac_above != '0))
+  `VY_COVER(c_em_fine_grain_veto_on, row_ctl_i.valid && fg_veto && (fine_grain_alone != '0))
+  `VY_COVER(c_em_fine_grain_veto_off, row_ctl_i.valid && !fg_veto && (fine_grain_alone != '0))
 
   `VY_COVER(c_hot_mask_set, stats_o.valid && stats_o.masks_set != '0)
   `VY_COVER(c_hot_released_quiet,

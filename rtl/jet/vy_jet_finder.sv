@@ -20,7 +20,11 @@ module vy_jet_finder
     input ctower_row_t row_towers_i,
 
     output row_ctl_t  row_ctl_o,
-    output cand_row_t cands_o
+    output cand_row_t cands_o,
+
+    // 9x9 sums of every centre row, LAT_WSUM clocks after the row enters
+    output row_ctl_t                            wsum_ctl_o,
+    output logic     [N_PHI-1:0][WIN_SUM_W-1:0] wsum_o
 );
 
   localparam int unsigned WINDOW_LAT = 12;
@@ -47,7 +51,9 @@ module vy_jet_finder
       .row_ctl_i   (row_ctl_i),
       .row_towers_i(row_towers_i),
       .row_ctl_o   (win_ctl),
-      .window_o    (window)
+      .window_o    (window),
+      .wsum_ctl_o  (wsum_ctl_o),
+      .wsum_o      (wsum_o)
   );
 
   // LOCAL MAXIMUM AND PILE-UP
@@ -88,6 +94,7 @@ module vy_jet_finder
   /* verilator lint_off TICKCOUNT */
   `VY_ASSERT(a_row_latency, (settled_q == SETTLED) |-> (row_ctl_o == $past(row_ctl_i, LAT_WINLM)))
   /* verilator lint_on TICKCOUNT */
+  `VY_ASSERT(a_wsum_latency, (settled_q == SETTLED) |-> (wsum_ctl_o == $past(row_ctl_i, LAT_WSUM)))
 `endif
 
 endmodule

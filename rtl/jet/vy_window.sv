@@ -15,7 +15,11 @@ module vy_window
     input ctower_row_t row_towers_i,
 
     output row_ctl_t    row_ctl_o,
-    output window_row_t window_o
+    output window_row_t window_o,
+
+    // 9x9 sums of every centre, as soon as its last row is in
+    output row_ctl_t                            wsum_ctl_o,
+    output logic     [N_PHI-1:0][WIN_SUM_W-1:0] wsum_o
 );
 
   // GEOMETRY AND TIMING
@@ -28,6 +32,9 @@ module vy_window
   localparam int unsigned SUM_DELAY = 3;  // window columns wait for the top strip
   localparam int unsigned FLUSH_ROWS = 7;  // rows 56 to 62 close the top strip of row 55
   localparam int unsigned LATENCY = 12;
+  localparam int unsigned WIN_HALF = WIN_ROWS / 2;
+  localparam int unsigned WSUM_STAGES = 4;  // input, line buffer read, column sums, phi sums
+  localparam int unsigned WSUM_LATENCY = WIN_HALF + WSUM_STAGES;
   localparam row_t LAST_ROW = row_t'(N_ROWS - 1);
 
   // WIDTHS
@@ -205,6 +212,42 @@ module vy_window
     colsat_q <= colsat_d;
   end
 
+  // EARLY NINE-PHI SUMS
+  // The column sums of centre c are complete with row c+4, three clocks
+  // before the jet path takes them, so a second phi sum is formed here.
+  // One carry-save tree per phi keeps a single carry chain in the stage.
+  logic wsum_live_d;
+  sum_row_t wsum_d;
+  sum_row_t wsum_q;
+
+  assign wsum_live_d = col_valid_q && (col_row_q >= row_t'(WIN_HALF)) &&
+      (col_row_q <= row_t'(N_ROWS - 1 + WIN_HALF));
+
+  for (genvar p = 0; p < N_PHI; p++) begin : g_wsum
+    logic [WIN_ROWS-1:0][WIN_SUM_W-1:0] cols;
+    logic [WIN_SUM_W-1:0] sum_row;
+    logic [WIN_SUM_W-1:0] carry_row;
+
+    for (genvar d = 0; d < WIN_ROWS; d++) begin : g_col
+      assign cols[d] = WIN_SUM_W'(col9_q[(p+N_PHI-WIN_HALF+d)%N_PHI]);
+    end
+
+    vy_csa_tree #(
+        .ROWS (WIN_ROWS),
+        .WIDTH(WIN_SUM_W)
+    ) u_tree (
+        .rows_i (cols),
+        .sum_o  (sum_row),
+        .carry_o(carry_row)
+    );
+
+    assign wsum_d[p] = wsum_live_d ? sum_row + carry_row : '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    wsum_q <= wsum_d;
+  end
+
   // WINDOW COLUMN DELAY
   col9_row_t [SUM_DELAY-1:0] col9_dly_q;
   logic [SUM_DELAY-1:0][N_PHI-1:0] colsat_dly_q;
@@ -332,6 +375,8 @@ module vy_window
 
   // OUTPUT
   assign row_ctl_o             = ctl_q[LATENCY-1];
+  assign wsum_ctl_o            = ctl_q[WSUM_LATENCY-1];
+  assign wsum_o                = wsum_q;
   assign window_o.sum          = sum_q;
   assign window_o.strip_top    = top_q;
   assign window_o.strip_bottom = bottom;
@@ -340,6 +385,7 @@ module vy_window
   assign window_o.sat          = sat_q;
 
   // ASSERTIONS
+  `VY_ASSERT_INIT(a_wsum_latency_budget, WSUM_LATENCY == LAT_WSUM)
   `VY_ASSERT_KNOWN(a_ctl_valid_known, row_ctl_i.valid)
   `VY_ASSERT(a_row_in_grid, row_ctl_i.valid |-> (row_ctl_i.row <= LAST_ROW))
   `VY_ASSERT(a_no_row_while_flushing, admit |-> (flush_left_q == '0))
@@ -358,6 +404,23 @@ module vy_window
 
   `VY_ASSERT(a_rows_in_order, admit_later |-> $past(admit) && ($past(row_ctl_i.row) == row_prev))
   `VY_ASSERT(a_output_aligned, o_centre_valid |-> row_ctl_o.valid && (row_ctl_o.row == o_centre))
+
+  // Centre of the early sums, from the window's own row count
+  logic wsum_live_q;
+  row_t wsum_centre_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wsum_live_q   <= 1'b0;
+      wsum_centre_q <= '0;
+    end else begin
+      wsum_live_q   <= wsum_live_d;
+      wsum_centre_q <= col_row_q - row_t'(WIN_HALF);
+    end
+  end
+
+  `VY_ASSERT(a_wsum_aligned, wsum_live_q |-> wsum_ctl_o.valid && (wsum_ctl_o.row == wsum_centre_q))
+  `VY_ASSERT(a_wsum_known, wsum_ctl_o.valid |-> !$isunknown(wsum_o))
 `endif
 
 endmodule

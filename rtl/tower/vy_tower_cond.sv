@@ -11,7 +11,7 @@ module vy_tower_cond
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the conditioner and hot-tower fields are read.
+    // Only the conditioner, tower shape and hot-tower fields are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input settings_t [1:0] settings_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -39,9 +39,12 @@ module vy_tower_cond
 
   // STAGE 0: LANE AND PARITY
   logic [SCALE_W-1:0] scale0;
-  logic [  N_PHI-1:0] lane_bad0;
-  logic [  N_PHI-1:0] parity0;
-  logic [  N_PHI-1:0] hold0;
+  logic [N_PHI-1:0] lane_bad0;
+  logic [N_PHI-1:0] parity0;
+  logic [N_PHI-1:0] hold0;
+  logic [N_PHI-1:0] em0;
+  logic [HAD_FRAC_W-1:0] had_frac_max0;
+  logic fg_veto0;
 
   always_comb begin
     scale0 = '0;
@@ -60,11 +63,23 @@ module vy_tower_cond
     end
   end
 
+  // Electromagnetic shape from the raw word
+  assign had_frac_max0 = settings_i[row_ctl_i.tag.bank].eg_had_frac_max;
+  assign fg_veto0 = settings_i[row_ctl_i.tag.bank].eg_fg_veto;
+
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) begin
+      em0[p] = (row_towers_i[p].had_frac <= had_frac_max0) &&
+          !(row_towers_i[p].fine_grain && fg_veto0);
+    end
+  end
+
   row_ctl_t s1_ctl_q;
   logic [N_PHI-1:0][TOWER_ET_W-1:0] s1_et_q;
   logic [N_PHI-1:0] s1_sat_q;
   logic [N_PHI-1:0] s1_zero_q;
   logic [N_PHI-1:0] s1_parity_q;
+  logic [N_PHI-1:0] s1_em_q;
   logic [SCALE_W-1:0] s1_scale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,6 +98,7 @@ module vy_tower_cond
       end
       s1_zero_q   <= hold0;
       s1_parity_q <= parity0;
+      s1_em_q     <= em0;
       s1_scale_q  <= scale0;
     end
   end
@@ -132,12 +148,14 @@ module vy_tower_cond
   // STAGE 1: MASKS, SATURATION AND SCALE PRODUCT
   logic [N_PHI-1:0] zero1;
   logic [N_PHI-1:0] sat1;
+  logic [N_PHI-1:0] em1;
   logic [N_PHI-1:0][PRODUCT_W-1:0] product1;
 
   always_comb begin
     for (int p = 0; p < N_PHI; p++) begin
       zero1[p]    = s1_zero_q[p] || manual_mask1[p] || auto_mask1[p];
       sat1[p]     = !zero1[p] && (s1_sat_q[p] || (s1_et_q[p] == TOWER_ET_FULL));
+      em1[p]      = !zero1[p] && s1_em_q[p];
       product1[p] = PRODUCT_W'(s1_et_q[p]) * PRODUCT_W'(s1_scale_q);
     end
   end
@@ -145,6 +163,7 @@ module vy_tower_cond
   row_ctl_t s2_ctl_q;
   logic [N_PHI-1:0] s2_zero_q;
   logic [N_PHI-1:0] s2_sat_q;
+  logic [N_PHI-1:0] s2_em_q;
   logic [N_PHI-1:0][PRODUCT_W-1:0] s2_product_q;
   logic [N_PHI-1:0] s2_parity_q;
   logic s2_auto_masked_q;
@@ -161,6 +180,7 @@ module vy_tower_cond
     if (s1_ctl_q.valid) begin
       s2_zero_q        <= zero1;
       s2_sat_q         <= sat1;
+      s2_em_q          <= em1;
       s2_product_q     <= product1;
       s2_parity_q      <= s1_parity_q;
       s2_auto_masked_q <= |auto_mask1;
@@ -179,6 +199,7 @@ module vy_tower_cond
       logic [PRODUCT_W-SCALE_FRAC_W-1:0] scaled;
       scaled = s2_product_q[p][PRODUCT_W-1:SCALE_FRAC_W];
       towers2[p].sat = s2_sat_q[p];
+      towers2[p].em = s2_em_q[p];
       if (s2_zero_q[p]) begin
         towers2[p].et = '0;
       end else if (s2_sat_q[p]) begin
@@ -348,6 +369,7 @@ module vy_tower_cond
   `VY_ASSERT_KNOWN(a_valid_known, row_ctl_o.valid)
   `VY_ASSERT(a_ctl_known, row_ctl_o.valid |-> !$isunknown(row_ctl_o))
   `VY_ASSERT(a_towers_known, row_ctl_o.valid |-> !$isunknown(row_towers_o))
+  `VY_ASSERT(a_em_clear_when_zeroed, s2_ctl_q.valid |-> (s2_em_q & s2_zero_q) == '0)
   `VY_ASSERT(a_rows_in_order,
              row_ctl_i.valid && !row_ctl_i.last |=> row_ctl_i.valid && row_ctl_i.row == next_row_q)
   `VY_ASSERT(a_first_is_row_0, row_ctl_i.valid |-> row_ctl_i.first == (row_ctl_i.row == '0))

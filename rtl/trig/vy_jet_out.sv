@@ -21,6 +21,14 @@ module vy_jet_out
     input cond_event_t cond_event_i,
     input decision_t   decision_i,
 
+    // Candidate lists and found counts
+    input logic                          eg_valid_i,
+    input clus_list_t                    eg_list_i,
+    input logic       [CLUS_FOUND_W-1:0] eg_found_i,
+    input logic                          tau_valid_i,
+    input clus_list_t                    tau_list_i,
+    input logic       [CLUS_FOUND_W-1:0] tau_found_i,
+
     // Record stream
     output logic             m_tvalid_o,
     input  logic             m_tready_i,
@@ -34,6 +42,9 @@ module vy_jet_out
   localparam int unsigned N_PAIR_WORDS = N_PAIRS / 2;
   localparam logic [WORD_IDX_W-1:0] LAST_WORD = WORD_IDX_W'(REC_WORDS - 1);
   localparam int unsigned HALF_W = REC_W / 2;
+  localparam int unsigned N_CLUS_WORDS = N_CLUS / 2;
+  localparam logic [WORD_IDX_W-1:0] FIRST_FILL_WORD = WORD_IDX_W'(REC_EG_WORD0);
+  localparam logic [WORD_IDX_W-1:0] LAST_FILL_WORD = WORD_IDX_W'(REC_EG_WORD0 - 1);
 
   // record words
   localparam int unsigned REC_HEADER_WORD = 0;
@@ -51,6 +62,8 @@ module vy_jet_out
   localparam int unsigned HDR_EVENT_LSB = 28;
   localparam int unsigned HDR_DROP_BIT = 27;
   localparam int unsigned HDR_ACCEPT_BIT = 26;
+  localparam int unsigned HDR_EG_FOUND_LSB = 10;
+  localparam int unsigned HDR_TAU_FOUND_LSB = 0;
   localparam int unsigned QUALITY_FLAGS_LSB = 48;
   localparam int unsigned MHT_X_LSB = 32;
   localparam int unsigned HT_PASS_LSB = 24;
@@ -63,6 +76,10 @@ module vy_jet_out
 
   function automatic logic [31:0] jet_field(input jet_t jet);
     return {jet.valid, jet.sat, jet.row, 1'b0, jet.phi, jet.et};
+  endfunction
+
+  function automatic logic [31:0] clus_field(input clus_t cand);
+    return {cand.valid, cand.sat, cand.row, cand.iso, cand.phi, 2'b00, cand.et};
   endfunction
 
   function automatic logic [31:0] pair_field(input logic [DETA_W-1:0] deta,
@@ -99,6 +116,31 @@ module vy_jet_out
       masses_q <= '0;
     end else if (masses_valid_i) begin
       masses_q <= masses_i;
+    end
+  end
+
+  clus_list_t eg_list_q;
+  clus_list_t tau_list_q;
+  logic [CLUS_FOUND_W-1:0] eg_found_q;
+  logic [CLUS_FOUND_W-1:0] tau_found_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eg_list_q  <= '0;
+      eg_found_q <= '0;
+    end else if (eg_valid_i) begin
+      eg_list_q  <= eg_list_i;
+      eg_found_q <= eg_found_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tau_list_q  <= '0;
+      tau_found_q <= '0;
+    end else if (tau_valid_i) begin
+      tau_list_q  <= tau_list_i;
+      tau_found_q <= tau_found_i;
     end
   end
 
@@ -172,6 +214,8 @@ module vy_jet_out
     record[REC_HEADER_WORD][HDR_EVENT_LSB+:EVNUM_W] = tag_q.event_num;
     record[REC_HEADER_WORD][HDR_DROP_BIT] = drop_pending_q;
     record[REC_HEADER_WORD][HDR_ACCEPT_BIT] = accept_q;
+    record[REC_HEADER_WORD][HDR_EG_FOUND_LSB+:CLUS_FOUND_W] = eg_found_q;
+    record[REC_HEADER_WORD][HDR_TAU_FOUND_LSB+:CLUS_FOUND_W] = tau_found_q;
 
     record[REC_QUALITY_WORD][QUALITY_FLAGS_LSB+:QFLAG_W] = quality_q.flags;
     record[REC_QUALITY_WORD][N_LANES-1:0] = quality_q.lanes;
@@ -203,11 +247,18 @@ module vy_jet_out
       record[REC_PAIR_WORD0+w][REC_W-1:HALF_W] =
           pair_field(masses_q.deta[2*w+1], masses_q.code[2*w+1]);
     end
+
+    for (int w = 0; w < N_CLUS_WORDS; w++) begin
+      record[REC_EG_WORD0+w][HALF_W-1:0] = clus_field(eg_list_q[2*w]);
+      record[REC_EG_WORD0+w][REC_W-1:HALF_W] = clus_field(eg_list_q[2*w+1]);
+      record[REC_TAU_WORD0+w][HALF_W-1:0] = clus_field(tau_list_q[2*w]);
+      record[REC_TAU_WORD0+w][REC_W-1:HALF_W] = clus_field(tau_list_q[2*w+1]);
+    end
   end
 
   // SLOT ALLOCATION
   // A slot is taken in the clock after the decision and stays full until the
-  // handshake of its word 46. Its record is written one word per clock from
+  // handshake of its last word. Its record is written one word per clock from
   // the capture registers, which hold until the results of the next event
   // arrive, and the slot is read only once every word is in.
   logic [N_SLOTS_OUT-1:0] full_q;
@@ -242,7 +293,10 @@ module vy_jet_out
   assign dropped_o = dropped_q;
 
   // SLOT FILL
-  // Word 0 is written in the allocation clock, the rest in the 46 clocks after.
+  // Word 0 is written in the allocation clock, then the candidate words from
+  // word 47 to the last, then words 1 to 46. The candidate lists of the next
+  // event can come while the last words of a record are written, so their
+  // words go first.
   logic filling_q;
   logic fill_slot_q;
   logic [WORD_IDX_W-1:0] fill_word_q;
@@ -251,7 +305,7 @@ module vy_jet_out
   logic write_slot;
   logic [2**WORD_IDX_W-1:0][REC_W-1:0] record_view;
 
-  assign fill_done  = filling_q && (fill_word_q == LAST_WORD);
+  assign fill_done  = filling_q && (fill_word_q == LAST_FILL_WORD);
   assign write_word = accept_record ? '0 : fill_word_q;
   assign write_slot = accept_record ? write_slot_q : fill_slot_q;
 
@@ -269,12 +323,12 @@ module vy_jet_out
     end else if (accept_record) begin
       filling_q   <= 1'b1;
       fill_slot_q <= write_slot_q;
-      fill_word_q <= WORD_IDX_W'(1);
+      fill_word_q <= FIRST_FILL_WORD;
     end else if (fill_done) begin
       filling_q   <= 1'b0;
       fill_word_q <= '0;
     end else if (filling_q) begin
-      fill_word_q <= fill_word_q + 1'b1;
+      fill_word_q <= (fill_word_q == LAST_WORD) ? WORD_IDX_W'(1) : fill_word_q + 1'b1;
     end
   end
 
@@ -415,5 +469,15 @@ module vy_jet_out
   `VY_COVER(c_both_full, &full_q)
   `VY_COVER(c_write_at_last_handshake, write_q && last_handshake)
   `VY_COVER(c_queue_full, queue_count_q == 2'(QUEUE_DEPTH))
+
+`ifdef VY_ASSERTIONS_ON
+  // From the decision to the write of the last candidate word
+  logic candidates_in_use;
+
+  assign candidates_in_use = decision_i.valid || write_q ||
+      (filling_q && (fill_word_q >= FIRST_FILL_WORD));
+
+  `VY_ASSERT(a_candidates_held_while_fill, candidates_in_use |-> !(eg_valid_i || tau_valid_i))
+`endif
 
 endmodule

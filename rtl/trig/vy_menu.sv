@@ -10,8 +10,9 @@ module vy_menu
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the menu fields of the settings, the ET and row of the jets, the
-    // pass bits of the sums, the window counts and the quality flags are read.
+    // Only the menu fields of the settings, the ET and row of the jets and
+    // candidates, the isolation flags, the pass bits of the sums, the window
+    // counts and the quality flags are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input settings_t [1:0] settings_i,
 
@@ -28,6 +29,14 @@ module vy_menu
     input masses_t    masses_i,
 
     input cond_event_t cond_event_i,
+
+    input logic       eg_valid_i,
+    input event_tag_t eg_tag_i,
+    input clus_list_t eg_list_i,
+
+    input logic       tau_valid_i,
+    input event_tag_t tau_tag_i,
+    input clus_list_t tau_list_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                     menu_valid_o,
@@ -36,6 +45,22 @@ module vy_menu
 );
 
   typedef logic [N_JET_CONDS-1:0][JET_COUNT_W-1:0] jet_counts_t;
+  typedef logic [N_CLUS_CONDS-1:0][CLUS_COUNT_W-1:0] clus_counts_t;
+
+  function automatic clus_counts_t clus_counts(input clus_list_t list,
+                                               input clus_cond_cfg_t [N_CLUS_CONDS-1:0] cfg);
+    clus_counts_t count;
+    for (int c = 0; c < N_CLUS_CONDS; c++) begin
+      count[c] = '0;
+      for (int j = 0; j < N_CLUS; j++) begin
+        if (list[j].valid && (list[j].et >= cfg[c].et) && (list[j].row >= cfg[c].eta_min) &&
+            (list[j].row <= cfg[c].eta_max) && (list[j].iso || !cfg[c].iso)) begin
+          count[c] = count[c] + CLUS_COUNT_W'(1);
+        end
+      end
+    end
+    return count;
+  endfunction
 
   // JET CONDITIONS
   jet_cond_cfg_t [N_JET_CONDS-1:0] jet_cfg;
@@ -67,6 +92,34 @@ module vy_menu
     end
   end
 
+  // CANDIDATE CONDITIONS
+  // Both lists of an event come no later than its jet list, so their counts
+  // are held beside the jet counts until the masses arrive.
+  clus_counts_t eg_count_q;
+  clus_counts_t tau_count_q;
+  event_tag_t   eg_tag_q;
+  event_tag_t   tau_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eg_count_q <= '0;
+      eg_tag_q   <= '0;
+    end else if (eg_valid_i) begin
+      eg_count_q <= clus_counts(eg_list_i, settings_i[eg_tag_i.bank].eg_cond);
+      eg_tag_q   <= eg_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tau_count_q <= '0;
+      tau_tag_q   <= '0;
+    end else if (tau_valid_i) begin
+      tau_count_q <= clus_counts(tau_list_i, settings_i[tau_tag_i.bank].tau_cond);
+      tau_tag_q   <= tau_tag_i;
+    end
+  end
+
   // STAGE 1: ITEM TERMS
   item_cfg_t  [N_ITEMS-1:0] item_cfg;
   logic       [QFLAG_W-1:0] flags;
@@ -75,6 +128,8 @@ module vy_menu
   logic       [N_ITEMS-1:0] mht_term;
   logic       [N_ITEMS-1:0] mass_term;
   logic       [N_ITEMS-1:0] veto_term;
+  logic       [N_ITEMS-1:0] eg_term;
+  logic       [N_ITEMS-1:0] tau_term;
   logic       [N_ITEMS-1:0] item_true;
   logic       [N_ITEMS-1:0] item_true_q;
   event_tag_t               stage1_tag_q;
@@ -90,13 +145,18 @@ module vy_menu
       mht_term[i] = sums_i.mht_pass[item_cfg[i].mht_sel];
       mass_term[i] = masses_i.win_count[item_cfg[i].win_sel] >= item_cfg[i].win_min;
       veto_term[i] = (flags & item_cfg[i].veto_mask) == '0;
+      eg_term[i] = eg_count_q[item_cfg[i].eg_sel] >= item_cfg[i].eg_min;
+      tau_term[i] = tau_count_q[item_cfg[i].tau_sel] >= item_cfg[i].tau_min;
       item_true[i] = (item_cfg[i].use_jet || item_cfg[i].use_ht || item_cfg[i].use_mht ||
-                      item_cfg[i].use_mass || item_cfg[i].use_veto) &&
+                      item_cfg[i].use_mass || item_cfg[i].use_veto || item_cfg[i].use_eg ||
+                      item_cfg[i].use_tau) &&
                      (!item_cfg[i].use_jet || jet_term[i]) &&
                      (!item_cfg[i].use_ht || ht_term[i]) &&
                      (!item_cfg[i].use_mht || mht_term[i]) &&
                      (!item_cfg[i].use_mass || mass_term[i]) &&
-                     (!item_cfg[i].use_veto || veto_term[i]);
+                     (!item_cfg[i].use_veto || veto_term[i]) &&
+                     (!item_cfg[i].use_eg || eg_term[i]) &&
+                     (!item_cfg[i].use_tau || tau_term[i]);
     end
   end
 
@@ -165,6 +225,8 @@ module vy_menu
   `VY_ASSERT(a_sums_with_masses, masses_valid_i == sums_valid_i)
   `VY_ASSERT(a_sums_tag, masses_valid_i |-> sums_tag_i == masses_tag_i)
   `VY_ASSERT(a_list_tag, masses_valid_i |-> list_tag_q == masses_tag_i)
+  `VY_ASSERT(a_eg_tag, masses_valid_i |-> eg_tag_q == masses_tag_i)
+  `VY_ASSERT(a_tau_tag, masses_valid_i |-> tau_tag_q == masses_tag_i)
   `VY_ASSERT(a_cond_event_tag, masses_valid_i |-> cond_event_i.tag == masses_tag_i)
   `VY_ASSERT(a_list_spacing, list_valid_i |=> !list_valid_i [* LAT_PAIR - 1])
   `VY_ASSERT(a_menu_latency, masses_valid_i |-> ##LAT_MENU menu_valid_o)

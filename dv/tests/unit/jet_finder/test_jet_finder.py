@@ -16,6 +16,9 @@ PKG = svpack.package()
 LATENCY = PKG.params["LAT_WINLM"]
 CTOWER_ROW = PKG["ctower_row_t"]
 CAND_ROW = PKG["cand_row_t"]
+ROW_CTL = PKG["row_ctl_t"]
+LAT_WSUM = PKG.params["LAT_WSUM"]
+WSUM_ROW = svpack.Array(N_PHI, svpack.Logic(PKG.params["WIN_SUM_W"]))
 LONG = vytb.long_run()
 
 
@@ -126,6 +129,10 @@ class JetBench:
         self.bcid = 100
         self.next_start = None
         self.slots_seen = 0
+        self.em_rng = np.random.default_rng(int(os.environ.get("SEED", "1")) * 31 + 5)
+        self.wsum_expected = {}   # cycle -> (row control, 72 sums)
+        self.wsum_rows = 0
+        self.bench.observers.append(self.check_wsum)
 
     def set_seeds(self, seed0, seed1):
         self.banks[0].seed_threshold = seed0
@@ -136,6 +143,7 @@ class JetBench:
         dut = self.dut
         dut.rst_ni.value = 0
         self.bench.clear()
+        self.wsum_expected.clear()
         dut.row_ctl_i.value = 0
         dut.row_towers_i.value = 0
         self.bench.in_reset = True
@@ -144,18 +152,23 @@ class JetBench:
         dut.rst_ni.value = 1
         self.bench.in_reset = False
 
-    def add_event(self, et, bank=0, start=None):
+    def add_event(self, et, bank=0, start=None, em=None):
         et, sat = from_et(et)
         seed = self.banks[bank].seed_threshold
         model = jets.find_jets(et, sat, seed)
+        if em is None:
+            # jets ignore the em bit, so it is random
+            em = self.em_rng.random((N_ROWS, N_PHI)) < self.em_rng.choice([0.0, 0.5, 1.0])
         if start is None:
             start = self.next_start if self.next_start is not None else self.bench.cycle + 4
         event_tag = tag(self.bcid, self.event_num & 0xFFFF, bank)
         for row in range(N_ROWS):
-            towers = [{"sat": int(sat[row, p]), "et": int(et[row, p])} for p in range(N_PHI)]
+            towers = [{"em": int(em[row, p]), "sat": int(sat[row, p]), "et": int(et[row, p])} for p in range(N_PHI)]
             self.bench.add_row(start + row, row_ctl(row, event_tag),
                                {"row_towers_i": CTOWER_ROW.pack(towers)},
                                model.slots[row], self.compare)
+            self.wsum_expected[start + row + LAT_WSUM] = (row_ctl(row, event_tag),
+                                                          [int(x) for x in model.sum[row]])
         self.slots_seen += sum(1 for row in model.slots for s in row if s is not None)
         self.event_num += 1
         self.bcid = (self.bcid + 9) % 3564
@@ -173,6 +186,35 @@ class JetBench:
                 errors.append(f"slot {slot}: {got}, expected phi/et/sat {exp}")
         return errors
 
+    def check_wsum(self, cycle):
+        """9x9 sums of centre row c, LAT_WSUM clocks after row c went in."""
+        dut = self.dut
+        want = self.wsum_expected.pop(cycle, None)
+        raw = dut.wsum_ctl_o.value
+        if not raw.is_resolvable:
+            if not self.bench.in_reset:
+                self.bench.error(f"cycle {cycle}: wsum_ctl_o not known ({raw})")
+            return
+        ctl = ROW_CTL.unpack(int(raw))
+        if self.bench.in_reset or want is None:
+            if ctl["valid"]:
+                self.bench.error(f"cycle {cycle}: wsum_ctl_o valid {ctl} with no row {LAT_WSUM} clocks before")
+            return
+        exp_ctl, exp_sums = want
+        if ctl != exp_ctl:
+            self.bench.error(f"cycle {cycle}: wsum_ctl_o {ctl}, expected {exp_ctl}")
+            return
+        value = dut.wsum_o.value
+        if not value.is_resolvable:
+            self.bench.error(f"cycle {cycle} row {ctl['row']}: wsum_o not known")
+            return
+        got = WSUM_ROW.unpack(int(value))
+        self.wsum_rows += 1
+        for phi in range(N_PHI):
+            if got[phi] != exp_sums[phi]:
+                self.bench.error(f"cycle {cycle} row {ctl['row']} event {ctl['tag']['event_num']} phi {phi}: "
+                                 f"wsum {got[phi]}, model {exp_sums[phi]}")
+
     async def drain(self):
         last = max(self.bench.expected) if self.bench.expected else self.bench.cycle
         while self.bench.cycle <= last + 2:
@@ -181,8 +223,10 @@ class JetBench:
     def finish(self):
         self.bench.running = False
         log = self.dut._log
-        log.info(f"{self.bench.rows_checked} rows checked, {self.slots_seen} candidates expected")
+        log.info(f"{self.bench.rows_checked} rows checked, {self.slots_seen} candidates expected, "
+                 f"{self.wsum_rows} window sum rows checked")
         assert not self.bench.expected or min(self.bench.expected) > self.bench.cycle, "rows not seen"
+        assert not self.wsum_expected or min(self.wsum_expected) > self.bench.cycle, "window sum rows not seen"
         assert self.bench.errors == 0, f"{self.bench.errors} mismatches"
 
 

@@ -7,15 +7,40 @@ from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_fields, p
 from vymodel.sums import Sums
 from vymodel.mass import Masses
 from vymodel.record import record_words, describe_word, REC_WORDS
+from vymodel import clusters
+from vymodel.clusters import Candidate
+from vytb import svpack
 
+PKG = svpack.package()
 EVENT_CLKS = 81
 # phases of one event, as on the top level
 PHASE_COND = 132
+# The candidate lists of the next event arrive 53 clocks after this event's decision, while
+# its 59 words are still being written.
+PHASE_CLUS_LIST = PKG.params["PHASE_CLUS_LIST"]
 PHASE_LIST = 158
 PHASE_MASS = 169
 PHASE_DECISION = 175
 WRITE_DELAY = 1  # record written in the clock after the decision
 FIRST_WORD = 3  # word 0 at this many clocks after the decision at the earliest
+CLUS_ET_FULL = PKG.params["CLUS_ET_FULL"]
+FOUND_MAX = (1 << PKG.params["CLUS_FOUND_W"]) - 1
+N_LIST = PKG.params["N_CLUS"]
+KINDS = ("eg", "tau")
+CANDIDATE_PORTS = [f"{kind}_{what}_i" for kind in KINDS for what in ("valid", "list", "found")]
+
+
+def random_candidate_list(r, count=None):
+    """A list as the sorter gives it, with the found count of the event behind it."""
+    count = r.choice([0, 1, 2, 5, 11, 12, 12, 12]) if count is None else count
+    cands = []
+    for _ in range(count):
+        sat = r.random() < 0.1
+        et = CLUS_ET_FULL if sat else r.choice([r.randint(1, 2046), r.randint(1, 9207), r.randint(1, CLUS_ET_FULL)])
+        cands.append(Candidate(r.randint(0, 55), r.randint(0, 71), et, int(sat), r.randint(0, 1)))
+    entries = clusters.candidate_list(cands)
+    found = count if count < N_LIST else r.choice([12, 13, r.randint(12, FOUND_MAX), FOUND_MAX, FOUND_MAX])
+    return entries, found
 
 
 def random_event(r, number):
@@ -28,15 +53,19 @@ def random_event(r, number):
     sums = Sums(r.getrandbits(20), mht_x, mht_y, r.getrandbits(41), r.getrandbits(4), r.getrandbits(4))
     masses = Masses([r.randint(0, 55) for _ in range(66)], [r.getrandbits(24) for _ in range(66)],
                     r.getrandbits(24), [r.randint(0, 66) for _ in range(8)])
+    eg, eg_found = random_candidate_list(r)
+    tau, tau_found = random_candidate_list(r)
     return dict(bcid=bcid, event_num=number & 0xFFFF, bank=r.randint(0, 1), jets=jets, sums=sums,
                 masses=masses, flags=r.getrandbits(9), lanes=r.getrandbits(36),
                 accept=r.randint(0, 1), fired=r.getrandbits(32), eligible=r.getrandbits(32),
-                veto=r.getrandbits(4), zs=r.randint(0, 4032))
+                veto=r.getrandbits(4), zs=r.randint(0, 4032), eg=eg, eg_found=eg_found, tau=tau,
+                tau_found=tau_found, clus_phase={kind: PHASE_CLUS_LIST for kind in KINDS})
 
 
 def words_of(ev, drop):
     return record_words(ev["bcid"], ev["event_num"], drop, ev["accept"], ev["flags"], ev["lanes"], ev["jets"],
-                        ev["sums"], ev["masses"], ev["fired"], ev["eligible"], ev["veto"])
+                        ev["sums"], ev["masses"], ev["fired"], ev["eligible"], ev["veto"], ev["eg"], ev["tau"],
+                        ev["eg_found"], ev["tau_found"])
 
 
 class Bench:
@@ -85,10 +114,22 @@ class Bench:
             else:
                 held = (data, last)
 
+    async def candidates(self, ev, kind, phase0):
+        """One candidate list pulse at its phase."""
+        dut = self.dut
+        await skip(dut, phase0 + ev["clus_phase"][kind] - cycle_now())
+        getattr(dut, f"{kind}_valid_i").value = 1
+        getattr(dut, f"{kind}_list_i").value = clusters.list_value(ev[kind])
+        getattr(dut, f"{kind}_found_i").value = ev[f"{kind}_found"]
+        await RisingEdge(dut.clk_i)
+        getattr(dut, f"{kind}_valid_i").value = 0
+
     async def event(self, ev):
         """Drive one event's inputs at its phases; returns after its decision."""
         dut = self.dut
         tag = pack_tag(ev["bcid"], ev["event_num"], ev["bank"])
+        phase0 = cycle_now() - EVENT_CLKS
+        lists = [cocotb.start_soon(self.candidates(ev, kind, phase0)) for kind in KINDS]
         await skip(dut, PHASE_COND - EVENT_CLKS)
         dut.cond_event_i.value = pack_cond_event(tag, ev["flags"], ev["lanes"], ev["zs"])
         await RisingEdge(dut.clk_i)
@@ -115,12 +156,16 @@ class Bench:
         await RisingEdge(dut.clk_i)
         decision["valid"] = 0
         dut.decision_i.value = pack_fields(DECISION_SPEC, decision)
+        for task in lists:
+            await task
 
-    async def run(self, count, number=0):
-        """Events 81 clocks apart, overlapping as on the top level."""
+    async def run(self, count, number=0, shape=None):
+        """Events 81 clocks apart, overlapping as on the top level; shape may change each event."""
         tasks = []
         for k in range(count):
             ev = random_event(self.r, number + k)
+            if shape:
+                shape(ev)
             tasks.append(cocotb.start_soon(self.event(ev)))
             await skip(self.dut, EVENT_CLKS)
         for t in tasks:
@@ -167,8 +212,8 @@ class Bench:
 
 
 async def setup(dut, ready_pattern):
-    for name in ("list_valid_i", "list_tag_i", "list_i", "sums_valid_i", "sums_i", "masses_valid_i",
-                 "masses_i", "cond_event_i", "decision_i", "m_tready_i"):
+    for name in ["list_valid_i", "list_tag_i", "list_i", "sums_valid_i", "sums_i", "masses_valid_i",
+                 "masses_i", "cond_event_i", "decision_i", "m_tready_i"] + CANDIDATE_PORTS:
         getattr(dut, name).value = 0
     await start(dut)
     return Bench(dut, ready_pattern)
@@ -176,7 +221,7 @@ async def setup(dut, ready_pattern):
 
 @cocotb.test()
 async def ready_held_high(dut):
-    """With tready high every record leaves whole, 47 words on 47 clocks, none dropped."""
+    """With tready high every record leaves whole, 59 words on 59 clocks, none dropped."""
     bench = await setup(dut, lambda c: True)
     await bench.run(40)
     await skip(dut, 200)
@@ -224,7 +269,7 @@ async def long_stall_drops(dut):
 
 @cocotb.test()
 async def slot_frees_at_handshake_edge(dut):
-    """tready released so that word 46 is taken around the clock of the next write."""
+    """tready released so that word 58 is taken around the clock of the next write."""
     release = {"at": 0}
     bench = await setup(dut, lambda c: c >= release["at"])
     for offset in range(-3, 4):
@@ -257,4 +302,104 @@ async def reset_mid_record(dut):
     await skip(dut, 200)
     records, drops = bench.check()
     bench.fail.check(drops == 0 and len(records) == 4, "records after reset")
+    bench.fail.done()
+
+
+# ELECTRON, PHOTON AND TAU CANDIDATES
+def extreme_lists(ev, k):
+    """Found counts at 0, 12, 1,023 and between; lists empty, partly filled and full of extreme entries."""
+    shapes = ["empty", "full_max", "one", "full_mixed", "eleven"]
+    for n, kind in enumerate(KINDS):
+        shape = shapes[(k + 2 * n) % len(shapes)]
+        if shape == "empty":
+            ev[kind], ev[f"{kind}_found"] = [None] * N_LIST, 0
+        elif shape == "full_max":
+            ev[kind] = [Candidate(55, 71, CLUS_ET_FULL, 1, 1)] * N_LIST
+            ev[f"{kind}_found"] = FOUND_MAX
+        elif shape == "one":
+            ev[kind] = [Candidate(0, 0, 1, 0, 0)] + [None] * (N_LIST - 1)
+            ev[f"{kind}_found"] = 1
+        elif shape == "full_mixed":
+            cands = [Candidate(row, (7 * row) % 72, 16000 - row, row % 2, (row // 2) % 2) for row in range(0, 56, 4)]
+            ev[kind] = clusters.candidate_list(cands)
+            ev[f"{kind}_found"] = FOUND_MAX - 1 if k % 2 else 12
+        else:
+            ev[kind] = clusters.candidate_list([Candidate(r, 70, 300 + r, 0, 1) for r in range(11)])
+            ev[f"{kind}_found"] = 11
+
+
+@cocotb.test()
+async def candidate_words_and_found_counts(dut):
+    """Records of 59 words with candidate words 47 to 58 and found counts in word 0, 1,023 included."""
+    bench = await setup(dut, lambda c: True)
+    counter = {"k": 0}
+
+    def shape(ev):
+        extreme_lists(ev, counter["k"])
+        counter["k"] += 1
+
+    await bench.run(20, shape=shape)
+    await skip(dut, 200)
+    records, drops = bench.check()
+    bench.fail.check(drops == 0 and len(records) == 20, f"{len(records)} records, {drops} drops")
+    # the found fields and word 58 read directly, besides the word-by-word comparison
+    for rec, (_, ev) in zip(records, bench.events):
+        word0 = rec[0][1]
+        got = ((word0 >> 10) & 0x3FF, word0 & 0x3FF)
+        bench.fail.check(got == (ev["eg_found"], ev["tau_found"]),
+                         f"event {ev['event_num']}: found counts {got} in word 0, driven "
+                         f"{(ev['eg_found'], ev['tau_found'])}")
+        bench.fail.check(rec[-1][2] == 1 and all(h[2] == 0 for h in rec[:-1]),
+                         f"event {ev['event_num']}: tlast not on word 58 alone")
+    seen = {ev[f"{kind}_found"] for _, ev in bench.events for kind in KINDS}
+    bench.fail.check({0, 1, 11, 12, FOUND_MAX} <= seen, f"test: found counts {sorted(seen)}")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def candidate_lists_at_any_phase(dut):
+    """Candidate lists pulse at their own clocks between phase PHASE_CLUS_LIST and the jet list, while the
+    record before is still being written, with random backpressure."""
+    r = rng()
+    bench = await setup(dut, lambda c: r.random() < 0.8)
+
+    def shape(ev):
+        for kind in KINDS:
+            ev["clus_phase"][kind] = r.randint(PHASE_CLUS_LIST, PHASE_LIST)
+
+    await bench.run(200 if long_run() else 60, shape=shape)
+    await skip(dut, 400)
+    bench.check()
+    bench.fail.done()
+
+
+@cocotb.test()
+async def one_event_every_81_clocks(dut):
+    """With tready high every slot is free again before the record two events later needs it: no drop,
+    and each slot is held for the same number of clocks."""
+    bench = await setup(dut, lambda c: True)
+    await bench.run(100 if long_run() else 40)
+    await skip(dut, 300)
+    records, drops = bench.check()
+    holds = sorted({rec[-1][0] + 1 - (decision + WRITE_DELAY) for rec, (decision, _) in zip(records, bench.events)})
+    dut._log.info(f"slot held {holds} clocks from its write clock to the clock after word {REC_WORDS - 1}")
+    bench.fail.check(drops == 0 and len(records) == len(bench.events), f"{drops} drops with tready high")
+    bench.fail.check(len(holds) == 1 and REC_WORDS < holds[0] < 2 * EVENT_CLKS,
+                     f"slot hold {holds}, expected one value above {REC_WORDS} and below {2 * EVENT_CLKS}")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def slot_hold_as_documented(dut):
+    """With tready high a slot is held 120 clocks (interface, section Jet record stream) and word 0 is
+    presented no earlier than 62 clocks after the decision."""
+    bench = await setup(dut, lambda c: True)
+    await bench.run(12)
+    await skip(dut, 300)
+    records, drops = bench.check()
+    holds = sorted({rec[-1][0] - decision for rec, (decision, _) in zip(records, bench.events)})
+    starts = sorted({rec[0][0] - decision for rec, (decision, _) in zip(records, bench.events)})
+    bench.fail.check(holds == [120], f"slot held {holds} clocks (decision to the handshake of word 58), "
+                                     "the interface gives 120")
+    bench.fail.check(min(starts) >= 62, f"word 0 presented {starts} clocks after the decision, at the earliest 62")
     bench.fail.done()

@@ -4,15 +4,25 @@ from cocotb.triggers import RisingEdge, ReadOnly
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_jet_list, pack_tag, unpack_tag,
                     pack_sums, pack_masses, pack_cond_event, Settings, pack_banks, Jet, EMPTY,
                     Failures, long_run)
-from vymodel.menu import Menu, jet_counts
+from vymodel.menu import Menu, jet_counts, cond_counts
 from vymodel.sums import Sums
 from vymodel.mass import Masses
+from vymodel import clusters
+from vymodel.clusters import Candidate
+from vytb import svpack
 
+PKG = svpack.package()
 EVENT_CLKS = 81
 LAT_LIST_TO_MASS = 11
 LAT_MENU = 3
 ET_MAX = 0xFFFF
 QFLAGS_USED = 0x1FF
+# The candidate lists pulse at most this many clocks before the jet list of their event
+# (phases 147 and 158 on the top level).
+CAND_LEAD = PKG.params["PHASE_LIST"] - PKG.params["PHASE_CLUS_LIST"]
+CLUS_ET_FULL = PKG.params["CLUS_ET_FULL"]
+N_LIST = PKG.params["N_CLUS"]
+KINDS = ("eg", "tau")
 
 
 def random_list(r):
@@ -66,6 +76,7 @@ class Bench:
         self.expected = {}
         self.checked = 0
         self.fired = [0] * 32
+        self.results = []
         self.watcher = cocotb.start_soon(self.monitor())
 
     def program(self, bank, settings):
@@ -97,13 +108,36 @@ class Bench:
         for i in range(32):
             self.fired[i] += (got >> i) & 1
 
-    async def event(self, jets, sums, masses, flags, bank=None):
+    async def event(self, jets, sums, masses, flags, bank=None, eg=None, tau=None, leads=None):
+        """One event. eg and tau are candidate lists (Candidate or None entries), and leads gives the
+        clocks by which each list pulse comes before the jet list (CAND_LEAD by default). Without
+        candidate ports only an event with no candidate lists can be driven."""
         dut = self.dut
         r = self.r
         bank = r.randint(0, 1) if bank is None else bank
         tag = pack_tag(r.getrandbits(12), r.getrandbits(16), bank)
+        lists = {"eg": eg, "tau": tau}
+        if not has_candidate_ports(dut):
+            if any(v is not None for v in lists.values()):
+                raise AssertionError("vy_menu has no candidate list inputs (eg_valid_i, eg_list_i, ...)")
+            drive = {}
+        else:
+            drive = {k: v if v is not None else [None] * N_LIST for k, v in lists.items()}
+        leads = dict(leads or {})
+        for kind in drive:
+            leads.setdefault(kind, CAND_LEAD)
+            assert 0 <= leads[kind] <= CAND_LEAD
         dut.cond_event_i.value = pack_cond_event(tag, flags, r.getrandbits(36), r.randint(0, 4032))
-        await RisingEdge(dut.clk_i)
+        for clock in range(CAND_LEAD + 1):
+            for kind, entries in drive.items():
+                now = clock == CAND_LEAD - leads[kind]
+                getattr(dut, f"{kind}_valid_i").value = int(now)
+                if now:
+                    getattr(dut, f"{kind}_tag_i").value = tag
+                    getattr(dut, f"{kind}_list_i").value = clusters.list_value(entries)
+            await RisingEdge(dut.clk_i)
+        for kind in drive:
+            getattr(dut, f"{kind}_valid_i").value = 0
         dut.list_valid_i.value = 1
         dut.list_tag_i.value = tag
         dut.list_i.value = pack_jet_list(jets)
@@ -116,12 +150,14 @@ class Bench:
         dut.masses_valid_i.value = 1
         dut.masses_tag_i.value = tag
         dut.masses_i.value = pack_masses(masses)
-        result = self.model.event(jets, sums, masses, flags, self.banks[bank])
+        result = self.model.event(jets, sums, masses, flags, self.banks[bank], eg_list=drive.get("eg"),
+                                  tau_list=drive.get("tau"))
         self.expected[cycle_now() + LAT_MENU] = (tag, result.fired, result.true, self.checked + len(self.expected))
+        self.results.append(result)
         await RisingEdge(dut.clk_i)
         dut.sums_valid_i.value = 0
         dut.masses_valid_i.value = 0
-        await skip(dut, EVENT_CLKS - LAT_LIST_TO_MASS - 2)
+        await skip(dut, EVENT_CLKS - LAT_LIST_TO_MASS - 2 - CAND_LEAD)
         return result
 
     async def finish(self):
@@ -133,10 +169,21 @@ class Bench:
         self.fail.done()
 
 
-async def setup(dut):
+CANDIDATE_PORTS = [f"{kind}_{what}_i" for kind in KINDS for what in ("valid", "tag", "list")]
+
+
+def has_candidate_ports(dut):
+    return all(hasattr(dut, name) for name in CANDIDATE_PORTS)
+
+
+async def setup(dut, candidates=False):
+    """Reset and bench; a test that drives candidate lists needs the candidate ports and fails without them."""
     dut.settings_i.value = pack_banks(Settings(), Settings())
-    for name in ("list_valid_i", "list_tag_i", "list_i", "sums_valid_i", "sums_tag_i", "sums_i",
-                 "masses_valid_i", "masses_tag_i", "masses_i", "cond_event_i"):
+    names = ["list_valid_i", "list_tag_i", "list_i", "sums_valid_i", "sums_tag_i", "sums_i",
+             "masses_valid_i", "masses_tag_i", "masses_i", "cond_event_i"]
+    if candidates or has_candidate_ports(dut):
+        names += CANDIDATE_PORTS
+    for name in names:
         getattr(dut, name).value = 0
     await start(dut)
     return Bench(dut)
@@ -254,3 +301,193 @@ async def reset_clears_prescalers(dut):
     for _ in range(20):
         await bench.event([EMPTY] * 12, Sums(), Masses(), 0)
     await bench.finish()
+
+
+# ELECTRON, PHOTON AND TAU TERMS
+def random_candidate(r, row=None):
+    sat = r.random() < 0.05
+    et = CLUS_ET_FULL if sat else r.choice([r.randint(1, 60), r.randint(1, 2046), r.randint(1, 9207),
+                                             r.randint(1, CLUS_ET_FULL)])
+    return Candidate(r.randint(0, 55) if row is None else row, r.randint(0, 71), et, int(sat), r.randint(0, 1))
+
+
+def random_candidates(r, count=None):
+    """A list of 12 as the sorter gives it: valid entries in list order, empty entries after them."""
+    count = r.choice([0, 1, 2, 3, 5, 8, 11, 12, 12]) if count is None else count
+    return clusters.candidate_list([random_candidate(r) for _ in range(count)])
+
+
+def edge_condition(r, cond, entries):
+    """A condition on the edge of one listed candidate: ET at its field or one above it, row range
+    starting or ending on its row or one past it, and the isolation bit either way."""
+    listed = [c for c in entries if c is not None]
+    if not listed:
+        cond.et = r.choice([0, 1, CLUS_ET_FULL])
+        cond.eta_min, cond.eta_max, cond.iso = 0, 55, r.randint(0, 1)
+        return
+    ref = r.choice(listed)
+    cond.et = min(ref.et + r.choice([0, 0, 1]), CLUS_ET_FULL) if r.random() < 0.8 else r.choice([0, CLUS_ET_FULL])
+    edge = r.choice(["min", "max", "both", "out_low", "out_high", "full"])
+    cond.eta_min, cond.eta_max = {
+        "min": (ref.row, 55), "max": (0, ref.row), "both": (ref.row, ref.row),
+        "out_low": (min(ref.row + 1, 63), 55), "out_high": (0, max(ref.row - 1, 0)), "full": (0, 55)}[edge]
+    cond.iso = r.randint(0, 1)
+
+
+def cluster_item(r, item, kind, counts, only):
+    """Enable the term of one kind on an item with its minimum at, below or above the count."""
+    sel = r.randint(0, 7)
+    minimum = max(0, min(15, counts[sel] + r.choice([-1, 0, 0, 1])))
+    if r.random() < 0.1:
+        minimum = r.choice([0, 1, 12, 13, 15])
+    setattr(item, f"use_{kind}", 1)
+    setattr(item, f"{kind}_sel", sel)
+    setattr(item, f"{kind}_min", minimum)
+    if only:
+        item.use_jet = item.use_ht = item.use_mht = item.use_mass = item.use_veto = 0
+
+
+def edge_settings(r, eg, tau, base=None):
+    """Conditions on the edges of the lists and items on the edges of the counts."""
+    s = base.copy() if base is not None else Settings()
+    for kind, entries in (("eg", eg), ("tau", tau)):
+        for cond in getattr(s, f"{kind}_cond"):
+            edge_condition(r, cond, entries)
+    eg_counts = cond_counts(eg, s.eg_cond)
+    tau_counts = cond_counts(tau, s.tau_cond)
+    for i, item in enumerate(s.item):
+        shape = i % 4
+        if shape == 0:
+            cluster_item(r, item, "eg", eg_counts, only=base is None)
+        elif shape == 1:
+            cluster_item(r, item, "tau", tau_counts, only=base is None)
+        elif shape == 2:
+            cluster_item(r, item, "eg", eg_counts, only=base is None)
+            cluster_item(r, item, "tau", tau_counts, only=False)
+        elif base is None:
+            item.use_eg = item.use_tau = 0
+            item.use_veto, item.veto_mask = 1, 0
+        else:
+            item.use_eg = item.use_tau = 0
+            if r.random() < 0.5:
+                cluster_item(r, item, "eg", eg_counts, only=False)
+            if r.random() < 0.5:
+                cluster_item(r, item, "tau", tau_counts, only=False)
+    return s
+
+
+class Outcomes:
+    """How often each cluster-term item came out true and false, so a test shows it met both."""
+
+    def __init__(self):
+        self.true = self.false = 0
+
+    def add(self, result, mask):
+        self.true += bin(result.true & mask).count("1")
+        self.false += bin(~result.true & mask).count("1")
+
+
+@cocotb.test()
+async def candidate_conditions_at_edges(dut):
+    """e/gamma and tau conditions at the ET threshold and one below, at the row range edges, with and
+    without the isolation bit; items with only a cluster term, minimum at, below and above the count."""
+    bench = await setup(dut, candidates=True)
+    r = rng()
+    outcomes = Outcomes()
+    for k in range(300 if long_run() else 120):
+        eg, tau = random_candidates(r), random_candidates(r)
+        bank = k % 2
+        s = edge_settings(r, eg, tau)
+        bench.program(bank, s)
+        result = await bench.event([EMPTY] * 12, Sums(), Masses(), 0, bank, eg=eg, tau=tau)
+        outcomes.add(result, 0x77777777)
+    await bench.finish()
+    dut._log.info(f"cluster-term items true {outcomes.true} times, false {outcomes.false} times")
+    bench.fail.check(outcomes.true > 100 and outcomes.false > 100, "edges not met both ways")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def candidate_minimum_counts(dut):
+    """Lists of 0, 1, 11 and 12 candidates against minimum counts 0, 1, 12 and 13 of both kinds."""
+    bench = await setup(dut, candidates=True)
+    r = rng()
+    s = Settings()
+    # condition 0 takes every valid candidate, 1 only isolated ones, 2 none
+    for conds in (s.eg_cond, s.tau_cond):
+        conds[0].et, conds[0].eta_min, conds[0].eta_max, conds[0].iso = 0, 0, 55, 0
+        conds[1].et, conds[1].eta_min, conds[1].eta_max, conds[1].iso = 1, 0, 55, 1
+        conds[2].et, conds[2].eta_min, conds[2].eta_max = CLUS_ET_FULL, 56, 63
+    minima = [0, 1, 12, 13]
+    for i, item in enumerate(s.item):
+        kind = "eg" if i < 16 else "tau"
+        setattr(item, f"use_{kind}", 1)
+        setattr(item, f"{kind}_sel", (i // 4) % 4 if (i // 4) % 4 < 3 else 0)
+        setattr(item, f"{kind}_min", minima[i % 4])
+    bench.program(0, s)
+    bench.program(1, s)
+    for count in (0, 1, 11, 12, 12, 0, 12, 1):
+        for iso in (0, 1, None):
+            cands = [random_candidate(r) for _ in range(count)]
+            if iso is not None:
+                cands = [Candidate(c.row, c.phi, c.et, c.sat, iso) for c in cands]
+            eg = clusters.candidate_list(cands)
+            tau = random_candidates(r, r.choice([0, 1, 11, 12]))
+            result = await bench.event([EMPTY] * 12, Sums(), Masses(), 0, r.randint(0, 1), eg=eg, tau=tau)
+            bench.fail.check(result.eg_counts[0] == count, "test: count")
+    await bench.finish()
+
+
+@cocotb.test()
+async def cluster_terms_combined(dut):
+    """Cluster terms together with jet, HT, MHT, mass and veto terms, random menus in both banks."""
+    bench = await setup(dut, candidates=True)
+    r = rng()
+    outcomes = Outcomes()
+    for k in range(1500 if long_run() else 400):
+        jets = random_list(r)
+        sums, masses = random_results(r)
+        eg, tau = random_candidates(r), random_candidates(r)
+        bank = r.randint(0, 1)
+        if k % 5 == 0:
+            bench.program(bank, edge_settings(r, eg, tau, base=random_menu(r, jets)))
+        leads = {kind: r.choice([CAND_LEAD, CAND_LEAD, r.randint(0, CAND_LEAD)]) for kind in KINDS}
+        result = await bench.event(jets, sums, masses, flags_of(r) & QFLAGS_USED, bank, eg=eg, tau=tau,
+                                   leads=leads)
+        mask = sum(1 << i for i, item in enumerate(bench.banks[bank].item) if item.use_eg or item.use_tau)
+        outcomes.add(result, mask)
+    await bench.finish()
+    dut._log.info(f"items with a cluster term true {outcomes.true} times, false {outcomes.false} times")
+    bench.fail.check(outcomes.true > 100 and outcomes.false > 100, "combined terms not met both ways")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def candidate_lists_before_jet_list(dut):
+    """Each list pulse from 0 to CAND_LEAD clocks before the jet list; lists alternate between events,
+    so a menu that takes the lists of another event fires wrongly."""
+    bench = await setup(dut, candidates=True)
+    r = rng()
+    s = Settings()
+    for conds in (s.eg_cond, s.tau_cond):
+        conds[0].et = 500
+    s.item[0].use_eg, s.item[0].eg_sel, s.item[0].eg_min = 1, 0, 1
+    s.item[1].use_tau, s.item[1].tau_sel, s.item[1].tau_min = 1, 0, 1
+    s.item[2].use_eg, s.item[2].eg_min = 1, 0  # always true
+    s.item[3].use_eg, s.item[3].eg_sel, s.item[3].eg_min = 1, 0, 12
+    s.item[3].use_tau, s.item[3].tau_sel, s.item[3].tau_min = 1, 0, 12
+    bench.program(0, s)
+    bench.program(1, s)
+    full = clusters.candidate_list([Candidate(r.randint(0, 55), r.randint(0, 71), 1000 + n, 0, 1) for n in range(12)])
+    low = clusters.candidate_list([Candidate(3, 3, 499, 0, 1)])
+    none = [None] * N_LIST
+    fired = []
+    for lead in range(CAND_LEAD + 1):
+        for eg, tau in ((full, none), (none, full), (low, full), (full, low), (full, full), (none, none)):
+            leads = {"eg": lead, "tau": CAND_LEAD - lead}
+            result = await bench.event([EMPTY] * 12, Sums(), Masses(), 0, r.randint(0, 1), eg=eg, tau=tau,
+                                       leads=leads)
+            fired.append(result.fired & 0xF)
+    await bench.finish()
+    bench.fail.check(len(set(fired)) >= 4, f"test: model outcomes {sorted(set(fired))}")
+    bench.fail.done()

@@ -174,17 +174,17 @@ class CondBench:
             if verdict != towers.GOOD:
                 raw[:, 2 * lane:2 * lane + 2] = 0
         settings = self.banks[bank]
-        cond = towers.condition(raw, verdicts, self.manual, self.hot.mask_for_event(),
-                                settings.hot_enable, settings.eta_scale, settings.zs_threshold)
+        cond = towers.condition_settings(raw, verdicts, self.manual, self.hot.mask_for_event(), settings)
         masks_set, masks_released = self.hot.update(raw, verdicts, hot_settings(settings))
         if start is None:
             start = self.next_start if self.next_start is not None else self.bench.cycle + 4
+        assert start > self.bench.cycle + 1, f"event scheduled at cycle {start}, now {self.bench.cycle}"
         event_tag = tag(self.bcid, self.event_num & 0xFFFF, bank)
         flags, lanes = towers.link_quality(verdicts)
         self.quality_at[start - 1] = QUALITY.pack({"flags": flags, "lanes": lanes})
         for row in range(N_ROWS):
             words = [int(w) for w in raw[row]]
-            exp = [(int(cond.et[row, p]), int(cond.sat[row, p])) for p in range(N_PHI)]
+            exp = [(int(cond.et[row, p]), int(cond.sat[row, p]), int(cond.em[row, p])) for p in range(N_PHI)]
             self.bench.add_row(start + row, row_ctl(row, event_tag), {"row_towers_i": TOWER_ROW.pack(words)},
                                exp, self.compare)
         self.pending_events.append({"valid": 1, "tag": event_tag,
@@ -202,8 +202,8 @@ class CondBench:
     def compare(ctl, outputs, expected):
         errors = []
         for phi, (got, exp) in enumerate(zip(outputs["row_towers_o"], expected)):
-            if (got["et"], got["sat"]) != exp:
-                errors.append(f"phi {phi}: et {got['et']} sat {got['sat']}, expected {exp}")
+            if (got["et"], got["sat"], got["em"]) != exp:
+                errors.append(f"phi {phi}: et {got['et']} sat {got['sat']} em {got['em']}, expected {exp}")
         return errors
 
     async def drain(self, extra=20):
@@ -260,6 +260,8 @@ async def test_random(dut):
         bank.hot_fall = int(rng.integers(1, 40))
         bank.hot_mask_level = int(rng.integers(100, 256))
         bank.hot_release_level = int(rng.integers(0, bank.hot_mask_level))
+        bank.eg_had_frac_max = int(rng.integers(0, 8))
+        bank.eg_fg_veto = int(rng.integers(0, 2))
     cb.apply_settings()
     await cb.write_manual_mask(rng.random((N_ROWS, N_PHI)) < 0.05)
     n_events = 120 if LONG else 10
@@ -375,4 +377,86 @@ async def test_reset_mid_traffic(dut):
     for _ in range(3):
         cb.add_event(frames.random_towers(rng, parity_rate=0.01).astype(np.int64), random_verdicts(rng, 0.1))
     await cb.drain()
+    cb.finish()
+
+
+def em_event(rng, sat_rows=(), zero_rows=()):
+    """Every fraction code and fine-grain value on every row, ET 0 to 1,023, saturation on some rows."""
+    raw = np.zeros((N_ROWS, N_PHI), dtype=np.int64)
+    for row in range(N_ROWS):
+        for phi in range(N_PHI):
+            had_frac = (phi + row) % 8
+            fine_grain = (phi // 8 + row) % 2
+            et = 0 if row in zero_rows else int(rng.choice([0, 1, int(rng.integers(2, 1023)), 1022, 1023]))
+            raw[row, phi] = frames.make_tower(et, had_frac, fine_grain, sat=row in sat_rows and phi % 3 == 0)
+    return raw
+
+
+@cocotb.test()
+async def test_em_bit(dut):
+    """em at, above and below EG_HAD_FRAC_MAX, fine grain with the veto on and off, clear on every zeroed tower."""
+    rng = seed_rng()
+    cb = await start_bench(dut, budget=1000000)
+    for bank in cb.banks:
+        bank.eta_scale[9] = 0
+        bank.eta_scale[10] = 1023
+    cb.apply_settings()
+    # every limit with the veto off and on, in both banks
+    for limit in range(8):
+        for veto in (0, 1):
+            bank = (limit + veto) % 2
+            cb.banks[bank].eg_had_frac_max = limit
+            cb.banks[bank].eg_fg_veto = veto
+            cb.apply_settings()
+            cb.add_event(em_event(rng, sat_rows=(3, 40), zero_rows=(7,)), [towers.GOOD] * N_LANES, bank=bank)
+            await cb.drain(extra=4)
+    # zeroed towers whose raw words would give em: every bad verdict, parity errors, manual mask
+    for bank in cb.banks:
+        bank.eg_had_frac_max = 7
+        bank.eg_fg_veto = 0
+    cb.apply_settings()
+    mask = np.zeros((N_ROWS, N_PHI), dtype=bool)
+    mask[20, :] = True
+    mask[:, 33] = True
+    await cb.write_manual_mask(mask)
+    cb.next_start = cb.bench.cycle + 4
+    verdicts = [towers.GOOD] * N_LANES
+    for lane, verdict in zip(range(29, 36), range(1, 7)):
+        verdicts[lane] = verdict
+    raw = em_event(rng, sat_rows=(5, 20))
+    for phi in range(0, N_PHI, 5):
+        raw[30, phi] = frames.make_tower(int(rng.integers(0, 1024)), 0, 0, sat=phi % 10 == 0, bad_parity=True)
+    raw[31, :] = [frames.make_tower(1023, 0, 0, bad_parity=True)] * N_PHI
+    cb.add_event(raw, verdicts)
+    await cb.drain(extra=4)
+    zeroed = cb.results[-1]
+    assert not zeroed.em[30, ::5].any() and not zeroed.em[31].any() and not zeroed.em[20].any()
+    assert not zeroed.em[:, 2 * 29:2 * 35].any() and zeroed.em[:, 2 * 35:].any()
+    await cb.write_manual_mask(np.zeros((N_ROWS, N_PHI), dtype=bool))
+    cb.next_start = cb.bench.cycle + 4
+    # auto-masked towers: one firing event sets the mask bit, the next event is conditioned with it
+    for bank in cb.banks:
+        bank.hot_enable = 1
+        bank.hot_threshold = 900
+        bank.hot_rise = 255
+        bank.hot_fall = 255
+        bank.hot_mask_level = 1
+        bank.hot_release_level = 0
+    cb.apply_settings()
+    hot = em_event(rng)
+    hot[44, :] = [frames.make_tower(1000, 0, 0) for _ in range(N_PHI)]
+    hot[45, 10] = frames.make_tower(5, 0, 0, sat=True)
+    first_hot = len(cb.results)
+    for _ in range(3):
+        cb.add_event(hot, [towers.GOOD] * N_LANES)
+    await cb.drain(extra=4)
+    assert cb.results[first_hot].em[44].all() and cb.results[first_hot].em[45, 10]
+    assert not cb.results[-1].em[44].any() and not cb.results[-1].em[45, 10]
+    # hot monitor off: the auto-mask bits are ignored and em follows the rule again
+    for bank in cb.banks:
+        bank.hot_enable = 0
+    cb.apply_settings()
+    cb.add_event(hot, [towers.GOOD] * N_LANES)
+    await cb.drain()
+    assert cb.results[-1].em[44].all()
     cb.finish()
