@@ -70,6 +70,8 @@ module vy_l1t_top
   logic hot_clear;
   tbl_req_t lut_req;
   tbl_rsp_t lut_rsp;
+  tbl_req_t iso_req;
+  tbl_rsp_t iso_rsp;
   logic record_dropped;
   logic spy_arm;
   logic spy_match_bcid;
@@ -166,8 +168,10 @@ module vy_l1t_top
   );
 
   // WINDOW SUMS AND LOCAL MAXIMUM
-  row_ctl_t  cand_ctl;
+  row_ctl_t cand_ctl;
   cand_row_t cands;
+  row_ctl_t wsum_ctl;
+  logic [N_PHI-1:0][WIN_SUM_W-1:0] wsum;
 
   vy_jet_finder u_jet_finder (
       .clk_i       (clk_i),
@@ -176,7 +180,60 @@ module vy_l1t_top
       .row_ctl_i   (cond_ctl),
       .row_towers_i(cond_towers),
       .row_ctl_o   (cand_ctl),
-      .cands_o     (cands)
+      .cands_o     (cands),
+      .wsum_ctl_o  (wsum_ctl),
+      .wsum_o      (wsum)
+  );
+
+  // ELECTRON, PHOTON AND TAU CANDIDATES
+  row_ctl_t clus_ctl;
+  clus_row_t eg_slots;
+  clus_row_t tau_slots;
+
+  vy_cluster u_cluster (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .settings_i  (settings),
+      .row_ctl_i   (cond_ctl),
+      .row_towers_i(cond_towers),
+      .wsum_ctl_i  (wsum_ctl),
+      .wsum_i      (wsum),
+      .iso_req_i   (iso_req),
+      .iso_rsp_o   (iso_rsp),
+      .row_ctl_o   (clus_ctl),
+      .eg_slots_o  (eg_slots),
+      .tau_slots_o (tau_slots)
+  );
+
+  logic eg_valid;
+  event_tag_t eg_tag;
+  clus_list_t eg_list;
+  logic [CLUS_FOUND_W-1:0] eg_found;
+  logic tau_valid;
+  event_tag_t tau_tag;
+  clus_list_t tau_list;
+  logic [CLUS_FOUND_W-1:0] tau_found;
+
+  vy_cand_sort u_eg_sort (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .row_ctl_i   (clus_ctl),
+      .slots_i     (eg_slots),
+      .list_valid_o(eg_valid),
+      .list_tag_o  (eg_tag),
+      .list_o      (eg_list),
+      .found_o     (eg_found)
+  );
+
+  vy_cand_sort u_tau_sort (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .row_ctl_i   (clus_ctl),
+      .slots_i     (tau_slots),
+      .list_valid_o(tau_valid),
+      .list_tag_o  (tau_tag),
+      .list_o      (tau_list),
+      .found_o     (tau_found)
   );
 
   // CALIBRATION
@@ -263,6 +320,12 @@ module vy_l1t_top
       .masses_tag_i  (masses_tag),
       .masses_i      (masses),
       .cond_event_i  (cond_event),
+      .eg_valid_i    (eg_valid),
+      .eg_tag_i      (eg_tag),
+      .eg_list_i     (eg_list),
+      .tau_valid_i   (tau_valid),
+      .tau_tag_i     (tau_tag),
+      .tau_list_i    (tau_list),
       .menu_valid_o  (menu_valid),
       .menu_tag_o    (menu_tag),
       .menu_fired_o  (menu_fired)
@@ -292,6 +355,12 @@ module vy_l1t_top
       .masses_valid_i(masses_valid),
       .masses_i      (masses),
       .cond_event_i  (cond_event),
+      .eg_valid_i    (eg_valid),
+      .eg_list_i     (eg_list),
+      .eg_found_i    (eg_found),
+      .tau_valid_i   (tau_valid),
+      .tau_list_i    (tau_list),
+      .tau_found_i   (tau_found),
       .decision_i    (decision),
       .m_tvalid_o    (jet_tvalid_o),
       .m_tready_i    (jet_tready_i),
@@ -341,6 +410,8 @@ module vy_l1t_top
       .hot_clear_o     (hot_clear),
       .lut_req_o       (lut_req),
       .lut_rsp_i       (lut_rsp),
+      .iso_req_o       (iso_req),
+      .iso_rsp_i       (iso_rsp),
       .spy_arm_o       (spy_arm),
       .spy_match_bcid_o(spy_match_bcid),
       .spy_bcid_o      (spy_bcid),
@@ -355,6 +426,7 @@ module vy_l1t_top
   localparam int unsigned RELEASE_TO_DECISION = PHASE_DECISION - PHASE_RELEASE;
 
   `VY_ASSERT_INIT(a_latency_within_target, LATENCY_L <= 120)
+  `VY_ASSERT_INIT(a_candidates_before_jets, PHASE_CLUS_LIST <= PHASE_LIST)
   `VY_ASSERT(a_no_tready_in_reset, !rst_n |-> lane_tready_o == '0, clk_i, 1'b1)
 
 `ifdef VY_ASSERTIONS_ON
