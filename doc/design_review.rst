@@ -179,3 +179,67 @@ candidate loop. The finding and its fix went through the same table.
      - ``top/run_changes`` test_enable_off_before_close_moves_lock,
        test_enable_on_by_close_counts, test_no_lane_enabled_at_close,
        test_enable_off_fails_search_orbit_retaken
+
+Version 1.1 review
+------------------
+
+The plan for the electron, photon and tau candidates was read before design
+work by a reviewer who had the requirements and the whole plan. The reviewer
+recomputed the latency (candidate lists close before the jet list, so L stays
+118), the 59-word record against the 81-clock event and the output buffer, and
+the widths, and found no fault there. The four findings below changed the
+plan before any RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR11
+     - A lone saturated tower (1,023 with its flag) seeds an e/γ candidate
+       whose ET field saturates to 16,383. Taking "5x5 sum minus its ET"
+       from the saturated field gives -15,360 in one reading (isolated) and
+       17,408 after a 15-bit wrap in the other (not isolated).
+     - medium
+     - The isolation sum uses the ET before saturation and is never negative.
+       A saturated candidate of either kind has the field 16,383, and its ET
+       bin comes from the field.
+     - ``top/clusters`` test_saturated_candidates, ``unit/cluster``
+       test_isolation_edges
+   * - DR12
+     - The 9x9 sum of centre row c leaves the window unit with its strips,
+       ten rows after the candidate's own 5x5 is complete, so the candidate
+       unit would need about 12,000 bits to wait for it. A 17-bit tau
+       threshold table would be 4,352 bits, over the flop limit, so it could
+       not reset to all ones.
+     - medium
+     - The window unit gives the 9x9 sums of row c registered four clocks
+       after row c+4 enters, and the candidate unit holds its tower rows
+       until the sums arrive. Thresholds are 16 bits, sums above 65,535 count as
+       65,535, and each table is 4,096 bits in flops.
+     - ``top/clusters`` test_tau_isolation_above_16_bits, ``unit/cluster``
+       test_isolation_edges, ``unit/jet_finder`` (window sums against the
+       model)
+   * - DR13
+     - An event with 20 e/γ candidates keeps 12. A header count of "valid
+       candidates" reads 12 in one reading and 20 in the other, in 4 or 10
+       bits.
+     - medium
+     - The header gives the number found before the list keeps 12, saturating
+       at 1,023, in bits 19:10 (e/γ) and 9:0 (tau) of word 0.
+     - ``top/clusters`` test_many_seeds_and_list_ties, ``unit/cand_sort``
+       test_directed, test_random
+   * - DR14
+     - "Code at most the maximum and fine grain clear or the veto off" parses
+       two ways. With the veto off and a code above the maximum, one reading
+       makes every hadronic seed an e/γ candidate.
+     - medium
+     - ``em = (had_frac <= EG_HAD_FRAC_MAX) and not (fine_grain and
+       EG_FG_VETO)``, and the interface gives the reset value of every new
+       setting.
+     - ``top/clusters`` test_em_bit_fraction_and_fine_grain,
+       ``unit/tower_cond`` test_em_bit

@@ -3,7 +3,7 @@ Register block and record output
 
 The register block (``vy_ctrl``) holds the APB4 slave, the live control
 registers, the staging copy of the settings with its two banks, and the
-counters. The record output (``vy_jet_out``) assembles one 47-word record per
+counters. The record output (``vy_jet_out``) assembles one 59-word record per
 event and sends it on the jet stream. Both run on ``clk_i`` and reset
 asynchronously on ``rst_ni``. The register map and the outcome of every
 collision seen at the ports are in *Veery-L1T interface*.
@@ -128,11 +128,14 @@ these values as defaults, so that the proofs can run them small.
 The clear pulse is registered from the ``COUNTER_CLEAR`` write and has priority
 over every increment in its clock.
 
-The increments are written byte by byte, each byte taking the AND of the bytes
-below as its carry in. Written as a plain ``+ 1``, an area-driven synthesis
-built a single ripple chain of 32 gates that missed the clock by 340 ps. The
-tower counters add their 13-bit amount to the low half and pass the carry to
-the high half, and saturate on the carry out of the high half.
+Every counter takes its next value from the common saturating adder
+``vy_sat_add``. The amount (1 for the increments, the 13-bit count for the
+tower counters) is added to the low part of the counter, which is the low byte
+for an increment and the low half for a tower counter. The bits above take
+that carry byte by byte, each byte taking the AND of the bytes below as its
+carry in, and the counter saturates on the carry out of the top byte. Written
+as a plain ``+ 1``, an area-driven synthesis built a single ripple chain of 32
+gates that missed the clock by 340 ps.
 
 The lane counters are read through a view padded to 64 lanes by 8 kinds, so a
 read index never runs past the array.
@@ -166,17 +169,24 @@ proof                design and size                         property           
 ``inflight.sby``     ``vy_ctrl_stage`` at full size,         the count per bank equals     k-induction, k = 3, pass;
                      releases at least 81 clocks apart,      the events in flight, never   cover reaches two events
                      each decided 102 clocks later           above 2 in all, never 3       in flight (step 83)
+``sat_add.sby``      ``vy_sat_add`` at the product widths    the result equals the plain   k-induction, k = 1, pass
+                     (16-bit and 32-bit increments, 32 bits  saturating sum for every
+                     plus 13 bits) and at the widths of      count and amount
+                     ``counters.sby``
 ===================  ======================================  ============================  ==========================
 
-A proof by k-induction holds for every depth. The three files took about 9
+A proof by k-induction holds for every depth. The four files took about 9
 minutes together in ``make formal`` on a loaded machine, most of it in the
-counter proof and the in-flight cover.
+counter proof and the in-flight cover. The adder proof is combinational and
+takes about a second.
 
-We take the counter proof at small widths to stand for the product widths,
-because the same code builds the increment from chunks at any width and the
-tower add keeps its split into a low and a high half with the carry between
-them. At the product widths the concurrent assertions compare every counter
-with its reference in every simulation, below the limit.
+The counter proof runs at small widths, and ``sat_add.sby`` proves the adder
+that every counter uses at the product widths, so together they cover the
+counters of the product. At 6 bits the 13-bit tower amount is wider than the
+low half, and the adder then takes one add over the whole counter, so the
+split form of the tower counters is proved only by the adder proof. At the
+product widths the concurrent assertions also compare every counter with its
+reference in every simulation, below the limit.
 The in-flight proof takes the event timing of the specification as an
 assumption: a release at least 81 clocks after the one before, with the
 active bank of its row 0 clock or the clock before, and its decision 102
@@ -194,14 +204,18 @@ the decision's is replaced by zero, and an assertion flags it. The next
 event's list arrives 81 clocks after this one's, long after the decision, so
 one capture register per field is enough.
 
-The 47 words are formed from the capture registers, which is wiring only.
-In the clock after the decision the record takes the free slot of a two-slot
-buffer, if there is one, and writes its word 0. The other 46 words follow one
-per clock. Each slot is a ``vy_ram_1p`` of 47 words of 64 bits, which the
-wrapper keeps in flops. The capture registers hold through the 47 write
-clocks, because the next event's jet list comes 64 clocks after the decision,
-and an assertion checks that no result or decision arrives while a slot is
-filling. The slots are used as a ring with one write and one read pointer
+The 59 words are formed from the capture registers, which is wiring only.
+The candidate lists and found counts are captured at ``eg_valid_i`` and
+``tau_valid_i``. In the clock after the decision the record takes the free
+slot of a two-slot buffer, if there is one, and writes its word 0, then the
+candidate words 47 to 58, then words 1 to 46, one per clock. Each slot is a
+``vy_ram_1p`` of 59 words of 64 bits, which the wrapper keeps in flops. The
+next event's candidate lists can arrive while a record is still being
+written (54 clocks after the decision, never before 37), so the candidate
+words go first and are written within 13 clocks of the decision. The next
+jet list comes 64 clocks after the decision, after the last write at 59.
+Assertions check that no result, decision or candidate list arrives while
+the words it feeds are being written. The slots are used as a ring with one write and one read pointer
 bit. With both slots full the record is dropped, ``dropped_o`` pulses once
 and the drop bit is held until the next record takes a slot.
 
@@ -210,11 +224,11 @@ read and a write in one clock. Reads go into a two-entry output queue whose
 head drives the stream. A read is issued when the queue, counting the word
 still leaving the RAM, has room after this clock's handshake, so a held
 ``m_tready_i`` gives one word per clock. The read pointer moves to the other
-slot once word 46 is read, but the slot stays full until word 46 is
+slot once word 58 is read, but the slot stays full until word 58 is
 handshaken, so the queue never adds a third record of room.
 
-Besides the 6,016 bits of the two slots, about 2,900 flops sit in this unit,
-nearly all of them capture registers.
+Besides the 7,552 bits of the two slots, the unit holds the capture
+registers of every field, including 720 bits of candidate lists.
 
 Timing
 ------
