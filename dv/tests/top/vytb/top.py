@@ -10,9 +10,11 @@ from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import vytb  # noqa: F401
-from vymodel import frames, hotmon, jets, link, regs, towers
+from vymodel import clusters, frames, hotmon, jets, link, regs, towers
 from vymodel.backend import Backend
+from vymodel.record import EG_WORD0, REC_WORDS, TAU_WORD0, describe_word
 from vymodel.settings import Settings
+from vymodel.sort import calibrated_jets, jet_list
 from vymodel.types import EventFront
 from vytb.clock import PERIOD_PS, cycle, start_clock
 
@@ -23,7 +25,7 @@ EVENT_CLKS = 81
 PHASE_DECISION = 175
 PHASE_TRAILER = 57
 LATENCY_L = 118
-REC_WORDS = 47
+RECORD_DELAY_MIN = 50     # decision to word 0 of its record, at the earliest
 ALL_LANES = (1 << N_LANES) - 1
 
 
@@ -234,7 +236,9 @@ class TopBench:
         if backpressure > 0:
             self.sink.set_pause_generator(
                 iter(lambda: rnd.random() < backpressure, None))
-        self.records = []         # (handshake cycle of word 46, words)
+        self.records = []         # (handshake cycle of the last word, words)
+        self.record_starts = []   # handshake cycle of word 0 of each record
+        self.iso_writes = []      # isolation-table writes, in APB order
         self.slot = 0
         self.orbit = 3564
         self.enable = ALL_LANES
@@ -246,7 +250,7 @@ class TopBench:
         self.errors = []
         cocotb.start_soon(self.lanes.run())
         cocotb.start_soon(self.decisions.run())
-        self.last_word_cycles = []   # clock of every word-46 handshake, sampled in that clock
+        self.last_word_cycles = []   # clock of every last-word handshake, sampled in that clock
         cocotb.start_soon(self._collect_records())
         cocotb.start_soon(self._watch_last_words())
 
@@ -268,6 +272,7 @@ class TopBench:
             data = bytes(frame.tdata)
             words = [int.from_bytes(data[8 * i:8 * i + 8], "little") for i in range(len(data) // 8)]
             end = int(frame.sim_time_end) // PERIOD_PS - 1
+            self.record_starts.append(int(frame.sim_time_start) // PERIOD_PS - 1)
             self.records.append((end, words))
 
     def clear(self, keep_stimulus=False):
@@ -279,6 +284,8 @@ class TopBench:
         self.decisions.seen = []
         self.decisions.errors = []
         self.records = []
+        self.record_starts = []
+        self.iso_writes = []
         self.last_word_cycles = []
         self.settings = Settings.default()
         self.settings_log = []
@@ -303,6 +310,13 @@ class TopBench:
     async def read(self, addr):
         data = await self.apb.read(addr)
         return int.from_bytes(data, "little")
+
+    async def write_iso(self, kind, eta_bin, et_bin, threshold):
+        """Write one isolation threshold (kind clusters.EG or clusters.TAU) and log it for the model."""
+        start = cycle()
+        done = await self.write(clusters.iso_window_addr(kind, eta_bin, et_bin), threshold)
+        self.iso_writes.append(IsoWrite(kind, eta_bin, et_bin, threshold & clusters.THRESHOLD_MAX, start, done))
+        return done
 
     async def wait_init(self, budget=20000):
         for _ in range(budget // 8):
@@ -361,6 +375,33 @@ class TopBench:
 
 # MODEL RUN
 @dataclass
+class IsoWrite:
+    kind: int
+    eta_bin: int
+    et_bin: int
+    value: int
+    start: int                # clock the transfer was issued
+    done: int                 # clock of its pready
+
+    @property
+    def addr(self):
+        return clusters.iso_table_addr(self.kind, self.eta_bin, self.et_bin)
+
+
+# The testbench stamps a transfer with the clock it was issued in and the clock
+# of pready. Both are widened by one clock before the table rules are applied.
+TABLE_MARGIN = 1
+RELEASE_ROW0 = 73
+
+
+def table_write_bounds(writes, phase0):
+    """(writes an event must see, writes it may see) of an event with phase 0 at phase0."""
+    must = sum(1 for w in writes if w.done + TABLE_MARGIN < phase0 + RELEASE_ROW0)
+    may = sum(1 for w in writes if w.start - TABLE_MARGIN <= phase0 + PHASE_DECISION)
+    return must, may
+
+
+@dataclass
 class Expected:
     phase0: int
     bcid: int
@@ -386,6 +427,19 @@ class TopModel:
         self.slot = None          # link.Register of a run that writes it, else the bench's value
         self.enable = None
         self.orbit = None
+        self.iso_applied = 0      # isolation writes of the bench already in the tables
+        self.clusters_of = None   # hook(model, phase0, front, settings) -> ClusterEvent, for table races
+        self.errors = []
+
+    def __deepcopy__(self, memo):
+        """A copy of the model state for a trial event. The bench, the parsed lane words and the
+        hook are shared: the first holds simulator handles and none of them is changed by an event."""
+        other = copy.copy(self)
+        memo[id(self)] = other
+        for name, value in self.__dict__.items():
+            if name not in ("bench", "lane_frames", "clusters_of"):
+                setattr(other, name, copy.deepcopy(value, memo))
+        return other
 
     def lock_options(self, q0_range, restarts=4, restart_delay=range(0, 82)):
         """Locks the model allows for a search that started at one of q0_range.
@@ -419,23 +473,44 @@ class TopModel:
         return tuple(getattr(self.bench, name) if live is None else live
                      for name, live in (("slot", self.slot), ("enable", self.enable), ("orbit", self.orbit)))
 
+    def apply_iso_writes(self, phase0):
+        """Put the isolation writes that every row of the event must see into the tables. A write
+        that the event may or may not see is an error here: a test that races them installs
+        clusters_of."""
+        writes = self.bench.iso_writes
+        must, may = table_write_bounds(writes, phase0)
+        for write in writes[self.iso_applied:must]:
+            self.backend.iso.set(write.kind, write.eta_bin, write.et_bin, write.value)
+        self.iso_applied = max(self.iso_applied, must)
+        if may > must and self.clusters_of is None:
+            self.errors.append(f"isolation writes {must} to {may - 1} may land inside the event with phase 0 at "
+                               f"{phase0}, which this check does not model")
+
     def event(self, phase0, bcid, event_num, settings, busy=0):
-        start = phase0 + 73
+        start = phase0 + RELEASE_ROW0
         if any(done < start - 1 for done in self.hot_clears):
             self.hot.request_clear()
             self.hot_clears = [done for done in self.hot_clears if done >= start - 1]
         verdicts = link.event_verdicts(self.lane_frames, phase0, bcid, self.bench.slot, self.bench.enable)
         raw = link.event_towers(self.lane_frames, phase0, verdicts)
-        cond = towers.condition(raw, verdicts, self.manual, self.hot.mask_for_event(), settings.hot_enable,
-                                settings.eta_scale, settings.zs_threshold)
+        front, cond = event_front(raw, verdicts, self.manual, self.hot.mask_for_event(), settings, bcid, event_num)
         masks_set, masks_released = self.hot.update(raw, verdicts, {k: getattr(settings, k) for k in (
             "hot_enable", "hot_threshold", "hot_rise", "hot_fall", "hot_mask_level", "hot_release_level")})
-        found = jets.find_jets(cond.et, cond.sat, settings.seed_threshold)
-        front = EventFront(bcid=bcid, event_num=event_num & 0xFFFF, quality_flags=cond.quality_flags,
-                           quality_lanes=cond.quality_lanes, zs_count=cond.zs_count,
-                           candidates=found.candidates)
-        result = self.backend.event(front, settings, busy)
+        self.apply_iso_writes(phase0)
+        found = self.clusters_of(self, phase0, front, settings) if self.clusters_of else None
+        listed = jet_list(calibrated_jets(front.candidates, settings, self.backend.lut))
+        result = self.backend.decide(front, listed, settings, busy, found)
         return Expected(phase0, bcid, verdicts, front, result, settings, cond, masks_set, masks_released)
+
+
+def event_front(raw, verdicts, manual, auto_mask, settings, bcid, event_num):
+    """Front half of one event: conditioned towers (em bits included) and jet candidates."""
+    cond = towers.condition_settings(raw, verdicts, manual, auto_mask, settings)
+    found = jets.find_jets(cond.et, cond.sat, settings.seed_threshold)
+    front = EventFront(bcid=bcid, event_num=event_num & 0xFFFF, quality_flags=cond.quality_flags,
+                       quality_lanes=cond.quality_lanes, zs_count=cond.zs_count,
+                       candidates=found.candidates, cond=cond)
+    return front, cond
 
 
 async def write_at(tb, addr, value, target):
@@ -468,9 +543,50 @@ def last_started(phase0, stop_done):
     return allowed
 
 
+def commit_bank_options(commits, phase0s, margin=2):
+    """Settings sets each event may use, by the bank rule of the interface note.
+
+    commits holds (clock of the COMMIT write's pready, settings) in order, the
+    first entry being the set in use before the run. Commit i is copied in the
+    clock after its pready, or 2 clocks after the decision of the last event
+    released with set i - 2 when that is later, since such an event still names
+    the target bank. An event whose release starts after a copy clock carries
+    that set. The testbench stamps of pready can be a clock off, so an event
+    whose release starts within margin clocks of a copy may carry either set,
+    and the copy that waits for such an event has a range of clocks.
+    Returns the options function and the (earliest, latest) copy clocks.
+    """
+    starts = [p + RELEASE_ROW0 for p in phase0s]
+    copies = [None]
+
+    def may_follow(e, i):
+        """The copy of set i may come before the release of event e."""
+        return i == 0 or starts[e] > copies[i][0] - margin
+
+    def may_precede(e, i):
+        """The copy of set i may come after the release of event e."""
+        return i >= len(copies) or starts[e] <= copies[i][1] + margin
+
+    def possible(e, i):
+        return may_follow(e, i) and may_precede(e, i + 1)
+
+    for i in range(1, len(commits)):
+        low = high = commits[i][0] + 1
+        for e, phase0 in enumerate(phase0s):
+            if i >= 2 and possible(e, i - 2):
+                high = max(high, phase0 + PHASE_DECISION + 2)
+                if not may_follow(e, i - 1) and (i == 2 or not may_precede(e, i - 2)):
+                    low = max(low, phase0 + PHASE_DECISION + 2)
+        copies.append((low, high))
+
+    def options(e):
+        return [commits[i][1] for i in range(len(commits)) if possible(e, i)]
+    return options, copies[1:]
+
+
 def predict_drops(decision_cycles, handshake_cycles, write_delay=1, slots=2):
     """Which records the two-slot buffer drops, from the decision cycles and the
-    observed word-46 handshakes of the records that were kept."""
+    observed last-word handshakes of the records that were kept."""
     kept_ends = deque(handshake_cycles)
     busy_until = []
     dropped = []
@@ -485,11 +601,29 @@ def predict_drops(decision_cycles, handshake_cycles, write_delay=1, slots=2):
     return dropped
 
 
+def candidate_text(word):
+    c = clusters.candidate_from_word(word)
+    if c is None:
+        return "empty" if word == 0 else f"invalid {word:#010x}"
+    return f"(row {c.row}, phi {c.phi}, ET {c.et}, sat {c.sat}, iso {c.iso})"
+
+
 def compare_record(got, exp_words):
     diffs = []
     for index, (g, e) in enumerate(zip(got, exp_words)):
-        if g != e:
-            diffs.append(f"word {index}: {g:#018x}, expected {e:#018x} (xor {g ^ e:#x})")
+        if g == e:
+            continue
+        text = f"word {index} ({describe_word(index)}): {g:#018x}, expected {e:#018x} (xor {g ^ e:#x})"
+        if index == 0 and (g ^ e) & 0xFFFFF:
+            text += (f", found e/gamma {g >> 10 & 0x3FF} tau {g & 0x3FF}, expected e/gamma {e >> 10 & 0x3FF} "
+                     f"tau {e & 0x3FF}")
+        if index >= EG_WORD0:
+            for half in range(2):
+                gw, ew = (g >> (32 * half)) & 0xFFFFFFFF, (e >> (32 * half)) & 0xFFFFFFFF
+                if gw != ew:
+                    entry = 2 * (index - (EG_WORD0 if index < TAU_WORD0 else TAU_WORD0)) + half
+                    text += f"; entry {entry} {candidate_text(gw)}, expected {candidate_text(ew)}"
+        diffs.append(text)
     if len(got) != len(exp_words):
         diffs.append(f"{len(got)} words, expected {len(exp_words)}")
     return diffs
@@ -516,7 +650,8 @@ def split_segments(decisions):
 
 
 def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max_errors=30,
-              q0_window=(-1, 4), search_starts=None, prepare_model=None, slot=None, enable=None, orbit=None):
+              q0_window=(-1, 4), search_starts=None, prepare_model=None, slot=None, enable=None, orbit=None,
+              record_timing=False):
     """Compare every decision and record of a run with the model.
 
     Decisions split into segments, one per lock. search_starts gives for each
@@ -525,6 +660,8 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
     gives the settings sets that event e may use (default: the last committed
     set). slot, enable and orbit give the link.Register of each that the run
     writes, for the searches (default: the bench's value throughout).
+    With record_timing, every record must leave its 59 words back to back, no
+    sooner than RECORD_DELAY_MIN clocks after its decision (tready held high).
     """
     errors = list(bench.decisions.errors)
     model = TopModel(bench)
@@ -547,6 +684,7 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
     expected = []
     locks = []
     e = 0
+    by_tag = {((words[0] >> 44) & 0xFFF, (words[0] >> 28) & 0xFFFF): words for _, words in bench.records if words}
     for seg, t_start in zip(segments, search_starts):
         options = model.lock_options(range(t_start + q0_window[0], t_start + q0_window[1]))
         phase0 = seg[0].cycle - PHASE_DECISION
@@ -565,7 +703,7 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
             choices = settings_options(e) if settings_options else [bench.settings]
             busy = busy_of(p0 + PHASE_DECISION) if busy_of else 0
             try:
-                exp = _event_any(model, p0, bcid, event_num_first + e, choices, busy, dec)
+                exp = _event_any(model, p0, bcid, event_num_first + e, choices, busy, dec, by_tag)
             except link.Ambiguous as exc:
                 errors.append(f"event {e}: stimulus outside the specified timing ({exc})")
                 return RunResult(errors, expected, lock, [])
@@ -578,7 +716,7 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
 
     ends = [h for h, _ in bench.records]
     if ends != bench.last_word_cycles[:len(ends)]:
-        errors.append(f"word-46 handshakes seen at {bench.last_word_cycles}, the sink saw {ends}")
+        errors.append(f"last-word handshakes seen at {bench.last_word_cycles}, the sink saw {ends}")
     # a run stopped by a RUN clear decides every event started before the clear, and no other
     for seg in segments:
         first_p0 = seg[0].cycle - PHASE_DECISION
@@ -609,6 +747,14 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
         else:
             drop_bits.append(carry)
             carry = False
+    if record_timing:
+        kept_decisions = [d.cycle for d, drop in zip(decs, dropped) if not drop]
+        for index, (first, (last, _), dec_cycle) in enumerate(zip(bench.record_starts, bench.records,
+                                                                  kept_decisions)):
+            if last - first != REC_WORDS - 1 or first - dec_cycle < RECORD_DELAY_MIN:
+                errors.append(f"record {index}: words at clocks {first} to {last} after the decision at "
+                              f"{dec_cycle}, expected {REC_WORDS} back to back from {dec_cycle + RECORD_DELAY_MIN} "
+                              f"on")
     if len(bench.records) != len(kept):
         errors.append(f"{len(bench.records)} records, expected {len(kept)} "
                       f"({sum(dropped)} dropped of {len(dropped)})")
@@ -619,6 +765,7 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
                           f"{_verdict_text(exp.verdicts)}): " + "; ".join(diffs[:6]))
         if len(errors) > max_errors:
             break
+    errors = model.errors + errors
     result = RunResult(errors, expected, locks[0], dropped)
     result.model = model
     result.locks = locks
@@ -626,18 +773,25 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
     return result
 
 
-def _event_any(model, p0, bcid, event_num, choices, busy, dec):
-    """Model the event under each allowed settings set and keep the one the decision matches."""
+def _event_any(model, p0, bcid, event_num, choices, busy, dec, records=None):
+    """Model the event under each allowed settings set and keep the one that the decision and,
+    where it was kept, the record match (the drop bit aside)."""
     if len(choices) == 1:
         return model.event(p0, bcid, event_num, choices[0], busy)
-    best = None
+    got = (records or {}).get((bcid, event_num & 0xFFFF))
+    trials = []
     for settings in choices:
         trial = copy.deepcopy(model)
         exp = trial.event(p0, bcid, event_num, settings, busy)
-        if best is None or (dec.accept, dec.items) == (int(exp.result.accept), exp.result.fired):
-            best = (trial, exp)
-    model.__dict__.update(best[0].__dict__)
-    return best[1]
+        score = int((dec.accept, dec.items) == (int(exp.result.accept), exp.result.fired))
+        if got is not None:
+            want = exp.result.record()
+            score += 2 * int([w & ~(1 << 27) if i == 0 else w for i, w in enumerate(got)] == want)
+        trials.append((score, len(trials), trial, exp))
+    # the last set that fits best, or the first when none fits
+    _, _, trial, exp = max(trials, key=lambda t: (t[0], t[1] if t[0] else -t[1]))
+    model.__dict__.update(trial.__dict__)
+    return exp
 
 
 def _verdict_text(verdicts):
