@@ -7,7 +7,7 @@ from vymodel import frames, regs, towers
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
 from vytb.top import (EVENT_CLKS, PHASE_DECISION, PHASE_TRAILER, LaneFrame, assert_clean, check_counter_clear,
-                      check_counters, check_run)
+                      check_counters, check_run, commit_bank_options)
 
 RELEASE_ROW0 = 73
 KINDS = ["crc", "marker", "lane", "slot", "short", "long", "notlast", "missing", "bcid"]
@@ -298,42 +298,6 @@ async def test_busy_sampling(dut):
 
 
 
-def bank_options(commits, phase0s, margin=2):
-    """Settings sets each event may use, from the bank copy rule.
-
-    commits holds (COMMIT write done, settings) in order, the first entry being
-    the set in use before the run. Commit i is copied in the first clock after
-    its write in which no event still names the bank of set i - 2, that is after
-    the decision of the last event released with it, and events whose release
-    starts after the copy use set i.
-    """
-    starts = [p + RELEASE_ROW0 for p in phase0s]
-    copies = [None]
-    for i in range(1, len(commits)):
-        done = commits[i][0]
-        copy_at = done + 1
-        if i >= 2 and copies[i - 1] is not None:
-            older = [p for p, s in zip(phase0s, starts)
-                     if (copies[i - 2] is None or s > copies[i - 2]) and s <= copies[i - 1]]
-            if older:
-                copy_at = max(copy_at, max(older) + PHASE_DECISION + 1)
-        copies.append(copy_at)
-
-    def options(e):
-        start = starts[e]
-        chosen = 0
-        near = set()
-        for i in range(1, len(commits)):
-            if start > copies[i] + margin:
-                chosen = i
-            elif start >= copies[i] - margin:
-                near.add(i)
-                near.add(i - 1)
-        sets = {chosen} | near
-        return [commits[i][1] for i in sorted(sets)]
-    return options, copies
-
-
 @cocotb.test()
 async def test_commit_storm(dut):
     """Commits as fast as the block takes them under traffic: the commit waits while the other bank
@@ -363,8 +327,8 @@ async def test_commit_storm(dut):
         await ClockCycles(dut.clk_i, int(rng.integers(0, 60)))
     await tb.drain()
     phase0s = [dec.cycle - PHASE_DECISION for dec in tb.decisions.seen]
-    options, copies = bank_options(commits, phase0s)
-    dut._log.info(f"commit writes done at {[c for c, _ in commits[1:]]}, copies expected at {copies[1:]}")
+    options, copies = commit_bank_options(commits, phase0s)
+    dut._log.info(f"commit writes done at {[c for c, _ in commits[1:]]}, copies expected at {copies}")
     result = check_run(tb, settings_options=options)
     assert_clean(dut, result)
     used = [next(i for i, (_, s) in enumerate(commits) if s == exp.settings) for exp in result.expected]
