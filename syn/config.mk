@@ -48,6 +48,13 @@ endif
 # stay at or above zero after routing.
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 10
+
+# The jet finder's input registers sit right behind its ports, and with the
+# minimum input delay of the SDC the routed hold slack there ends within a
+# picosecond of zero. A larger repair margin keeps it positive.
+ifeq ($(DESIGN_NAME),vy_jet_finder)
+  export HOLD_SLACK_MARGIN = 20
+endif
 export TNS_END_PERCENT = 100
 
 # HOOKS
