@@ -848,6 +848,8 @@ async def test_isolation_writes_race_events(dut):
                       f"{len(race.split_events(kind))} with rows on both sides of a write")
         assert len(races) >= 5, f"only {len(races)} events had a {KIND_NAMES[kind]} write in flight"
         assert not unseen, f"no event was bound to see {KIND_NAMES[kind]} writes {unseen}"
+    splits = sum(len(race.split_events(kind)) for kind in (EG, TAU))
+    assert splits, "no event had its rows on both sides of a threshold write"
     for kind in (EG, TAU):
         last = [w for w in run.tb.iso_writes if w.kind == kind][-1]
         got = await run.tb.read(clusters.iso_window_addr(kind, RACE_BIN, 12))

@@ -25,7 +25,7 @@ EVENT_CLKS = 81
 PHASE_DECISION = 175
 PHASE_TRAILER = 57
 LATENCY_L = 118
-RECORD_DELAY_MIN = 50     # decision to word 0 of its record, at the earliest
+RECORD_DELAY_MIN = 62     # decision to word 0 of its record, at the earliest
 ALL_LANES = (1 << N_LANES) - 1
 
 
