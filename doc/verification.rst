@@ -5,9 +5,12 @@ Veery-L1T is verified against one transaction-level Python model, written
 from *Veery-L1T functional specification* by engineers who have not read the
 RTL. The model lives in ``dv/model/vymodel``. Its front half takes what the
 lanes delivered and produces, per event, the lane verdicts, the conditioned
-towers, the hot-tower state and the jet candidates. Its back half calibrates,
-sorts, sums, forms the pair masses, runs the menu and the throttle and builds
-the 47-word record. The two halves meet in ``vymodel.types.EventFront``.
+towers with their em bits, the hot-tower state and the jet candidates. Its
+back half finds the electron, photon and tau candidates on the conditioned
+towers with its own isolation tables, calibrates and sorts the jets, sums,
+forms the pair masses, runs the menu and the throttle and builds the 59-word
+record. The two halves meet in ``vymodel.types.EventFront``, which carries
+the conditioned towers as well as the jet candidates.
 
 Expected values always come from the model, ``zlib.crc32`` or NumPy, never
 from the design. Every test runs from random initial register state, and a
@@ -42,10 +45,19 @@ decision seen:
   the clear reached the aligner, and a run cut by ``RESYNC`` or an error is
   followed only by a new lock,
 * the accept bit, crossing ID and fired items,
-* the whole 47-word record, in order, with the records the two-slot buffer
-  must drop (worked out from the observed word-46 handshakes, a record being
+* the whole 59-word record, in order, with the records the two-slot buffer
+  must drop (worked out from the observed word-58 handshakes, a record being
   written in the clock after its decision) missing and the drop bit on the
   next one.
+
+The record check covers the found counts of word 0 and the e/γ and tau
+candidate words 47 to 58. The seed thresholds reset to 0, and with the
+default settings every tower that the conditioner keeps has its em bit, so
+every top-level test compares candidates of both kinds, not only the tests
+written for them. A mismatch is printed with the field of the word and, for
+a candidate word, the row, phi, ET field and flags of both entries. With
+``tready`` held high a test can also require every record to leave its 59
+words back to back, no sooner than 62 clocks after its decision.
 
 Some tests also read every counter over APB at the end of the run and
 compare it with the totals of the modelled events: the lane error counters
@@ -70,11 +82,20 @@ the test passes only if the design lands inside it:
   or not, so the model allows the lock of either reading. Every search, a
   restart included, takes ORBIT at ``q`` = 0, the enables at ``q`` = 323 and
   SLOT at each header.
-* An event whose release starts within 2 or 3 clocks of the settings copy
-  of a commit may carry either settings set, and its record must then match
-  one of them whole. The copy clock follows the bank rule of the interface
-  note. ``HOT_CLEAR`` is written well away from release starts for the same
-  reason.
+* The settings copy of a commit falls in the clock after the ``pready`` of
+  its ``COMMIT`` write, or 2 clocks after the decision of the last event
+  released with the set two commits back when that is later, because that
+  event still names the target bank (the bank rule of the interface note).
+  An event whose release starts within 2 clocks of a copy may carry either
+  settings set. The model tries both and keeps the set that the decision
+  and, where the record was kept, the whole record match. ``HOT_CLEAR`` is
+  written well away from release starts for the same reason.
+* An isolation threshold write reaches every event whose release starts
+  more than a clock after its ``pready``, and no event decided more than a
+  clock before the write was issued. The testbench logs every isolation
+  write with both clocks. A write that may land inside an event is an error,
+  except in the test that races such writes on purpose (see *Electron,
+  photon and tau candidates* below).
 
 Every test below runs in the ci suite on the seeds given and in the long
 suite on seeds 11 to 14, where some take more events, phases or rows as
@@ -201,10 +222,15 @@ hardening ``test_random_broken_lanes``             ci 1            broken stretc
 
 The long suite runs ``dv/tests/top/long``, which holds the link,
 run_control, e2e and spy modules with the plusarg ``+vy_long``,
-``dv/tests/top/control/long`` and ``dv/tests/top/hardening/long``.
+``dv/tests/top/control/long``, ``dv/tests/top/hardening/long`` and
+``dv/tests/top/clusters/long`` (below).
 
 The tests below, of register and table writes that meet events, searches and
-captures in flight, run in the ci suite only, on seed 1.
+captures in flight, run in the ci suite on seed 1 and in the long suite on
+seeds 11 to 14 (``dv/tests/top/run_changes/long``, ``clears/long`` and
+``tables/long``, ``+vy_long``). The sweeps take more clocks or phases in the
+long suite as noted, and the other tests run there with their ci plan on
+other seeds.
 
 ==========================================================  ====================================================================
 test                                                        checks
@@ -232,12 +258,44 @@ run_changes ``test_enable_off_fails_search_orbit_retaken``  16 against 16 of 32 
 run_changes ``test_slot_between_windows_decides_lock``      SLOT changed between the window A and B headers: window A of
                                                             lanes 0 to 9 and window B of lanes 10 to 19 are valid, 20 of 36,
                                                             so the first search locks
+run_changes ``test_enable_write_at_close_of_records``       a lane-enable write that tips the majority between two groups of
+                                                            lanes one crossing apart, completing at every clock from 320 to 327
+                                                            after the RUN write of successive searches (316 to 333 long, where
+                                                            each seed takes another pair of groups, one with lanes of the upper
+                                                            word): the lock of the enables at ``q`` = 323, either reading for a
+                                                            write at ``q`` = 322 or 323, one start delay that fits every search,
+                                                            and writes on every ``q`` from 321 to 324 for that delay
+run_changes ``test_orbit_write_at_search_start``            ORBIT written, 2,000 and 3,564 by turns, to complete from 1 clock
+                                                            before to 5 after the end of the last release of a run (4 before to
+                                                            8 after long), each search following a RESYNC (long, every second
+                                                            one RUN cleared and set again during that release): each search
+                                                            takes the ORBIT in force at ``q`` = 0, as its crossing IDs show, one
+                                                            start delay fits every search, and the writes fall on both sides of
+                                                            ``q`` = 0
+run_changes ``test_slot_write_at_header_clock``             SLOT written to complete from 2 clocks before to 2 after the
+                                                            window-B header of the lane that decides the majority (4 long), one
+                                                            search each: the search compares SLOT as it is in the clock of each
+                                                            header, so it locks at once when the write completes by that clock
+                                                            and restarts otherwise, as the model gives, and both outcomes occur
+run_changes ``test_enable_and_slot_writes_at_phase_72``     while locked, one lane (7 or 33 by seed) disabled and enabled again,
+                                                            then SLOT set wrong and right again, each write completing at one of
+                                                            phases 69 to 74 of an event (66 to 77 long): a write by phase 70
+                                                            applies to that event, one from phase 73 on to the next, and one at
+                                                            phase 71 or 72 to either, which the model tells from the record,
+                                                            lock kept
 clears ``test_counter_clear_at_counting_phases``            COUNTER_CLEAR at phases 13, 14, 17, 19, 48, 72, 80 and 81 of the
                                                             fifth event of a run, on the first phase, inside and one clock
                                                             past the counting range of every group, with every lane verdict,
                                                             parity, saturation, masks set and released, all four veto causes
                                                             and a dropped record in flight: every counter as the model from
                                                             the clear on
+clears ``test_counter_clear_at_every_counting_phase``       COUNTER_CLEAR at every phase of the counting range of every group
+                                                            (lane phases 72 to 80, tower 129 to 160, decision 175 to 178, drop
+                                                            176 to 180 of their events), eight of them on the ci seed and the
+                                                            rest shared among the four long seeds, each in a run as above: every
+                                                            counter as the model from the clear on, the boundary event counted
+                                                            whole or not at all in each group, and the phases at which each
+                                                            group kept or cleared it reported
 clears ``test_spy_reads_across_capture``                    SPY_DATA reads started at phases 55 to 140 of the captured event,
                                                             ARM and ARM with MODE in turn: reads done before the release
                                                             return the previous capture, reads after CAPTURED the new one,
@@ -255,7 +313,118 @@ tables ``test_back_to_back_writes_and_reads``               a LUT and a mask wor
                                                             once, LUT and mask words read while their rows pass (last value
                                                             written), hot-tower words read while events update them (before
                                                             or after the update of an event in flight)
+tables ``test_lut_write_at_every_phase``                    two LUT entries, each used by a jet in every tenth row, their
+                                                            multipliers and offsets written by turns, one write every other
+                                                            event at every fourth phase in turn (every phase long): every fit of
+                                                            each record has the rows see the writes in stream order, the first
+                                                            rows to see successive writes never go back, events released after a
+                                                            write see it, every write is bound to be seen by some event, and the
+                                                            split events are counted
+tables ``test_mask_burst_at_every_phase``                   four mask words over jet towers toggled in one burst every other
+                                                            event, at every fourth phase in turn (every phase long), three sets
+                                                            of rows by turns and the rows of a burst in falling or rising order:
+                                                            the same rules, each burst seen whole by the events released after
+                                                            it, the words read back at the end
+tables ``test_hot_clear_at_conditioning_start``             HOT_CLEAR at 16 phases from 40 to 102 of events (every phase from 40
+                                                            to 119 long), across the clocks at which conditioning can start, and
+                                                            once twice back to back, with a tower firing in every event: each
+                                                            clear taken by the first event to start its conditioning after it,
+                                                            one start offset for every clear, the next event conditioned without
+                                                            the mask bit, two clears merged, a hot-tower word read after each
+                                                            clear before or after an update in flight, all counters
+tables ``test_row_split_reached``                           the two sweeps above, earlier in the same module, met at least one
+                                                            event whose rows were split for sure by a LUT write and one split by
+                                                            a mask write, since a rule check that never meets a split proves
+                                                            nothing of it
 ==========================================================  ====================================================================
+
+Electron, photon and tau candidates
+-----------------------------------
+
+The tests in ``dv/tests/top/clusters`` take the candidates of both kinds to
+the edges of the specification: seeds and their ties, sums, saturation,
+isolation at its threshold, the em bit, lists and found counts, and the menu
+terms. Their menu turns the candidate conditions into items, alone and with
+jet, HT, MHT, mass and veto terms, so the decisions depend on the candidates
+too. Each test runs the usual check of every decision and record against the
+model, and then checks, from the model's candidates of the events decided,
+that the stimulus reached the cases it was written for. Where a threshold is
+placed at an isolation sum, the sum comes from the model before the run.
+
+They run in the ci suite on seed 1 and in the long suite on seeds 11 to 14
+(``dv/tests/top/clusters/long``, ``+vy_long``), where two of them take more
+commits or events as noted.
+
+=====================================================  ========  ================================================================
+test                                                   ci seeds  checks
+=====================================================  ========  ================================================================
+clusters ``test_isolation_at_threshold``               ci 1      seven clusters, each in its own eta bin, with thresholds at the
+                                                                 model's isolation sum, one above and one below it, and a second
+                                                                 map one higher inside both windows: a candidate at its threshold
+                                                                 isolated, one above it not, for both kinds, with energy just
+                                                                 outside the 5x5 counting for the tau only
+clusters ``test_em_bit_fraction_and_fine_grain``       ci 1      seeds with every fraction code, fine grain clear and set, under
+                                                                 seven ``EG_HAD_FRAC_MAX`` and ``EG_FG_VETO`` pairs switched by
+                                                                 commits under traffic: only seeds with the em bit are e/γ
+                                                                 candidates, every seed is a tau candidate, codes below, at and
+                                                                 above the maximum met with both fine-grain values and both veto
+                                                                 settings (DR14)
+clusters ``test_ties_phi_wrap_and_edge_rows``          ci 1      equal towers in phi, in eta, on both diagonals and in a square,
+                                                                 equal candidate ETs in one row and across rows, clusters across
+                                                                 phi 0, seeds in rows 0 and 55, tau windows that leave the eta
+                                                                 range, thresholds at or one below the model's sums: the seeds
+                                                                 the tie rule gives, equal ETs listed in row and phi order, an
+                                                                 edge candidate failing its threshold
+clusters ``test_many_seeds_and_list_ties``             ci 1      36 seeds in one row and 18 at the same top ET in another, and
+                                                                 1,008 seeds in one event (one on every even row and phi): lists
+                                                                 in ET, row and phi order with equal ETs across rows, found
+                                                                 counts of 54 for both kinds and of 1,008 taus (DR13)
+clusters ``test_saturated_candidates``                 ci 1      a lone saturated seed and saturated towers on the diagonal and
+                                                                 on an edge of a tau 3x3, with thresholds around the isolation
+                                                                 sum of the ET before saturation: ET field 16,383 in ET bin 15
+                                                                 with the flag, and both isolation outcomes for every shape and
+                                                                 kind (DR11)
+clusters ``test_tau_isolation_above_16_bits``          ci 1      tau isolation sums of 65,534, 65,535, 65,536, 72,000 and 73,656
+                                                                 against thresholds 65,534 and 65,535: 65,535 passes every sum,
+                                                                 65,534 fails the sums from 65,535 on (DR12)
+clusters ``test_zeroed_masked_and_hot_seeds``          ci 1      CRC errors on the lane of a would-be seed and on a lane inside
+                                                                 the windows of another, a manual mask bit and an auto-masked hot
+                                                                 tower under seeds: zeroed towers carry no ET and no em bit,
+                                                                 their neighbours become the seeds, all counters
+clusters ``test_isolation_writes_race_events``         ci 1      one entry of each table written, 19 writes in all and some back
+                                                                 to back, at phases 30 to 174 while rows of its eta bin pass (a
+                                                                 cluster in each): the race check below, at least five events
+                                                                 with a write in flight for each kind, every write but the first
+                                                                 of a back-to-back pair bound to be seen by some event, the last
+                                                                 value read back
+clusters ``test_threshold_commits_race_events``        ci 1      seed thresholds, em rule, conditions and item minima of both
+                                                                 kinds committed as fast as the block takes them over
+                                                                 full-occupancy events (10 commits, 24 long): at least two copies
+                                                                 wait for the target bank, every event matches the set that the
+                                                                 bank rule gives it, and none goes back to an older set
+clusters ``test_reset_mid_traffic_with_candidates``    ci 1      reset in mid-event with thresholds written: the entries written
+                                                                 read 65,535 after it, a threshold write in the first clock after
+                                                                 it waits for ``INIT_DONE`` and reads back, and the run that
+                                                                 follows with new thresholds matches the model, all counters
+clusters ``test_random_full_occupancy``                ci 1      towers above zero on every lane in every event, random fraction
+                                                                 codes, fine-grain bits, seed thresholds, em rule, conditions,
+                                                                 tables and menus that mix e/γ and tau terms with jet, HT, MHT
+                                                                 and mass terms: every decision at L = 118, 81 clocks apart,
+                                                                 every record of 59 words back to back with ``tready`` high, all
+                                                                 counters (14 events, 200 long)
+=====================================================  ========  ================================================================
+
+``test_isolation_writes_race_events`` is checked by
+``dv/tests/top/clusters/isorace.py``. For every event and kind it takes the
+isolation writes that the event must see and those it may see (the bounds
+given above), models the candidates under every table state in between and
+fits the isolation flags of the record row by row. The rows must take the
+states in stream order, a later row never on an older state than an earlier
+one, and the first row of an event never on an older state than the last row
+of the event before. A record that no such split fits fails the test. The
+decision and the record are then compared with the model for the states
+found. Only rows with a listed candidate show their state, so the test places
+one cluster in every row of the eta bin it writes.
 
 Cover points
 ------------
@@ -266,12 +435,17 @@ so that the unit testbench and the top-level tests both reach them. They read
 the ports of the unit (the lock search at the ports of ``vy_link_lock``, the
 prescalers at those of ``vy_prescaler``). Some points rebuild state from
 those ports: the throttle module keeps every bucket's level from the credits,
-the cost and the decisions, the menu module forms the five terms of every
-item, and the jet-finder and calibration modules keep the input rows to match
-them with the output rows. The simulator builds the same modules, so every
-run of ``make test`` elaborates them too. ``make coverage`` collects the
-points under Verilator and fails on any point not hit (see *Line and branch
-coverage*, section *Cover points*).
+the cost and the decisions, the menu module forms the seven terms of every
+item (the e/γ and tau condition counts from the lists at their pulses), the
+jet-finder, candidate-unit and calibration modules keep the input rows to
+match them with the output rows, and the candidate-sorter module counts the
+candidates of an event without the saturation of the found count. The
+conditioner module applies the em rule of the event's bank to the raw tower
+words of good lanes. The candidate sorter is placed twice at the top, so its
+points merge the e/γ and the tau instance. The simulator builds the same
+modules, so every run of ``make test`` elaborates them too. ``make
+coverage`` collects the points under Verilator and fails on any point not hit
+(see *Line and branch coverage*, section *Cover points*).
 
 A row with ``NN`` stands for 32 points, one per item bucket (00 to 31), a row
 with ``W`` for 8 points, one per mass window (0 to 7), and a row with ``R``
@@ -310,6 +484,18 @@ point                              hit when                                     
                                    quiet
 ``c_hot_released_by_clear``        an auto-mask bit is released by ``HOT_CLEAR``       e2e ``test_hot_tower_and_manual_mask``
 ``c_auto_masked_event``            an event carries the auto_masked flag               e2e ``test_hot_tower_and_manual_mask``
+``c_em_had_frac_below_max``        a row has a tower with a fraction code below        unit/tower_cond, every top-level test directory
+                                   ``EG_HAD_FRAC_MAX``, on a good lane, with even
+                                   parity and not vetoed by its fine-grain bit
+``c_em_had_frac_at_max``           the same with the code at the maximum               unit/tower_cond ``test_em_bit``, clusters
+                                                                                       ``test_em_bit_fraction_and_fine_grain``, e2e
+``c_em_had_frac_above_max``        a row has a tower with a fraction code above the    unit/tower_cond ``test_em_bit``, clusters
+                                   maximum, on a good lane and with even parity        ``test_em_bit_fraction_and_fine_grain``
+``c_em_fine_grain_veto_on``        ``EG_FG_VETO`` set and a row has a tower with the   unit/tower_cond ``test_em_bit``, clusters
+                                   fine-grain bit and a code at most the maximum, on   ``test_em_bit_fraction_and_fine_grain``
+                                   a good lane and with even parity
+``c_em_fine_grain_veto_off``       the same with ``EG_FG_VETO`` clear                  unit/tower_cond ``test_em_bit``, clusters
+                                                                                       ``test_em_bit_fraction_and_fine_grain``, e2e
 ``c_capture_next_event``           a capture with ``MODE`` clear                       spy ``test_spy_next_and_chosen_event``
 ``c_capture_chosen_bcid``          a capture with ``MODE`` set                         spy ``test_spy_next_and_chosen_event``
 ``c_jet_straddles_phi0``           a candidate at phi 0 to 3 or 68 to 71               unit/jet_finder, corners
@@ -319,6 +505,46 @@ point                              hit when                                     
                                    same ET
 ``c_tie_eta_earlier_wins``         a candidate whose tower in the next row has the     unit/jet_finder, corners
                                    same ET
+``c_wsum_first_row``               the 9x9 sums of centre row 0 leave, not all zero    unit/jet_finder, every top-level test directory
+``c_wsum_last_row``                the same for centre row 55, which the flush rows    unit/jet_finder, every top-level test directory
+                                   of the window unit complete
+``c_clus_row_first``               an e/γ or tau candidate in row 0                    unit/cluster ``test_geometry``, clusters
+                                                                                       ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_row_last``                the same in row 55                                  unit/cluster ``test_geometry``, clusters
+                                                                                       ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_wraps_phi``               the same at phi 0 or 71                             unit/cluster ``test_geometry``, clusters
+                                                                                       ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_tie_phi_earlier_wins``    an e/γ or tau candidate whose tower at the next     unit/cluster ``test_geometry``, clusters
+                                   phi has the same ET                                 ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_tie_eta_earlier_wins``    the same with its tower in the next row             unit/cluster ``test_geometry``, clusters
+                                                                                       ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_eg_and_tau_one_seed``     a seed is both an e/γ and a tau candidate           unit/cluster, every top-level test directory
+``c_clus_tau_only``                a seed is a tau candidate and not an e/γ one        unit/cluster ``test_geometry``, clusters
+                                                                                       ``test_em_bit_fraction_and_fine_grain``
+``c_clus_eg_saturated``            a saturated e/γ candidate                           unit/cluster ``test_isolation_edges``, clusters
+                                                                                       ``test_saturated_candidates``
+``c_clus_tau_saturated``           a saturated tau candidate                           unit/cluster ``test_isolation_edges``, clusters
+                                                                                       ``test_saturated_candidates``
+``c_clus_eg_not_isolated``         an e/γ candidate without the isolation flag         unit/cluster ``test_isolation_edges``, clusters
+                                                                                       ``test_isolation_at_threshold``
+``c_clus_tau_not_isolated``        a tau candidate without the isolation flag          unit/cluster ``test_isolation_edges``, clusters
+                                                                                       ``test_tau_isolation_above_16_bits``
+``c_iso_write_during_rows``        an isolation table write is acknowledged in a       unit/cluster ``test_writes_during_events``,
+                                   clock in which a conditioned row enters             clusters ``test_isolation_writes_race_events``
+``c_iso_read``                     an isolation table read is acknowledged             unit/cluster ``test_table_access``, clusters
+                                                                                       ``test_isolation_writes_race_events``
+``c_row_all_slots``                a row enters the candidate sorter with all 36       unit/cand_sort ``test_directed``, clusters
+                                   slots valid                                         ``test_many_seeds_and_list_ties``
+``c_more_than_list``               a list leaves with a found count above 12           unit/cand_sort, clusters
+                                                                                       ``test_many_seeds_and_list_ties``
+``c_tie_across_rows``              neighbouring list entries of equal ET from two      unit/cand_sort, clusters
+                                   rows                                                ``test_many_seeds_and_list_ties``,
+                                                                                       ``test_ties_phi_wrap_and_edge_rows``
+``c_tie_in_row``                   neighbouring list entries of equal ET from one row  unit/cand_sort ``test_directed``, clusters
+                                                                                       ``test_many_seeds_and_list_ties``
+``c_found_saturated``              row 55 of an event enters with more than 1,023      unit/cand_sort ``test_directed`` only
+                                   candidates in the event
+``c_found_max_out``                a list leaves with the found count 1,023            unit/cand_sort ``test_directed`` only
 ``c_calib_clamp_high``             an unsaturated candidate calibrates to 65,535 with  unit/jet_calib, e2e ``test_latency_every_event``
                                    the flag
 ``c_calib_clamp_zero``             a candidate above 0 calibrates to 0                 unit/jet_calib
@@ -345,6 +571,10 @@ point                              hit when                                     
 ``c_mass_term_fails``              the same for the mass term                          unit/menu
 ``c_veto_term_passes``             the same for the veto term                          unit/menu
 ``c_veto_term_fails``              the same for the veto term                          unit/menu
+``c_eg_term_passes``               the same for the e/γ term                           unit/menu, every clusters test
+``c_eg_term_fails``                the same for the e/γ term                           unit/menu, every clusters test
+``c_tau_term_passes``              the same for the tau term                           unit/menu, every clusters test
+``c_tau_term_fails``               the same for the tau term                           unit/menu, every clusters test
 ``c_prescale_holds``               a true item is held back by its prescaler           unit/menu
 ``c_prescale_wraps``               a prescaler passes after holding, its count having  unit/menu
                                    wrapped past the ratio
@@ -369,9 +599,25 @@ point                              hit when                                     
                                    enabled and its limit above 0                       also unit/throttle
 ``c_record_dropped``               a record is dropped                                 e2e ``test_record_drops``
 ``c_drop_bit_sent``                a record goes out with the drop bit                 e2e ``test_record_drops``
+``c_eg_found_full``                word 0 of a record is taken with the e/γ found      unit/jet_out only:
+                                   count 1,023                                         ``candidate_words_and_found_counts`` and the
+                                                                                       random lists of its other tests
+``c_tau_found_full``               the same for the tau found count                    unit/jet_out only:
+                                                                                       ``candidate_words_and_found_counts`` and the
+                                                                                       random lists of its other tests
 ``c_commit_waits``                 a ``COMMIT`` write waits for the pending copy       e2e ``test_commit_storm``
 ``c_commit_under_traffic``         the settings bank switches while an event is in     e2e ``test_thresholds_under_traffic``
                                    flight
+``c_iso_table_write``              the isolation table port of the register block      unit/ctrl ``isolation_windows``,
+                                   acknowledges a write                                ``table_windows_mixed``, clusters
+                                                                                       ``test_isolation_writes_race_events``
+``c_iso_table_read``               the same for a read                                 unit/ctrl ``isolation_windows``,
+                                                                                       ``table_windows_mixed``, clusters
+                                                                                       ``test_reset_mid_traffic_with_candidates``
+``c_item_cluster_write``           an ``ITEM_CLUSTER`` write completes without         unit/ctrl, every clusters test
+                                   PSLVERR
+``c_eg_cond_write``                the same for an ``EG_COND`` write                   unit/ctrl, every clusters test
+``c_tau_cond_write``               the same for a ``TAU_COND`` write                   unit/ctrl, every clusters test
 =================================  ==================================================  ================================================
 
 The directed tests in ``dv/tests/top/corners`` reach the points that the
@@ -400,8 +646,11 @@ corners ``test_hot_tower_goes_quiet``                           ci 1      a towe
 Run times
 ---------
 
-Measured in the ``make test`` of the CI run of this version on an idle
-8-core machine, eight runs at a time.
+The figures are from the ``make test`` of the CI run of version 1.0, on an
+idle 8-core machine, eight runs at a time. They have not yet been measured
+for this version, whose top level holds the candidate unit and two candidate
+sorters and whose records are 59 words long. The directories added in this
+version have no figure yet.
 
 =====================  ===========================
 run                    wall time of one seed
@@ -419,12 +668,18 @@ top/clears             81 s
 top/tables             46 s
 top/hardening          63 s
 top/corners            40 s
+unit/cluster           not yet measured
+unit/cand_sort         not yet measured
+top/clusters           not yet measured
 =====================  ===========================
 
-In the ``make test-long`` of this version, six runs at a time on the same
+In the ``make test-long`` of version 1.0, six runs at a time on the same
 machine, one long seed of ``dv/tests/top/long`` took about 22 minutes, the
 event-number wrap of the aligner 25 minutes, a front-half unit seed about one
-minute, and the whole suite 43 minutes.
+minute, and the whole suite 43 minutes. The long directories added in this
+version (``long`` under ``top/clusters``, ``top/run_changes``,
+``top/clears``, ``top/tables``, ``unit/cluster`` and ``unit/cand_sort``)
+have not yet been measured.
 
 Not covered
 -----------
@@ -432,27 +687,48 @@ Not covered
 * The overflow verdict, which no lane input, legal or broken, reaches (the
   skew FIFO proof of ``make formal``). The hardening tests check that it never
   appears.
-* Stops within a clock of a phase 0, and release starts within 2 or 3 clocks
-  of a settings copy (see above).
+* Stops within a clock of a phase 0 at the top level, and release starts
+  within 2 clocks of a settings copy (see above). The aligner unit test
+  ``stop_at_phase0`` stops runs exactly at a phase 0.
 * Jitter during the lock search is covered by one directed test only. The
   other searches see the lanes at their plain skews.
 * Counter saturation in simulation. Every counter is proved to saturate or
-  wrap at its limit at reduced widths (``make formal``). ``COUNTER_CLEAR`` with
-  events in flight is tested on the first phase, one phase inside and one
-  clock past the counting range of each group, on one seed, not at every
-  phase of the ranges.
+  wrap at its limit at reduced widths (``make formal``). ``COUNTER_CLEAR``
+  meets every phase of every counting range only over the ci seed and the
+  four long seeds together. On the ci seed alone it meets eight of those
+  phases, besides the first phase, one phase inside and one clock past the
+  range of each group.
+* A found count of 1,023 from real towers. Two seeds are never
+  8-neighbours, so a 2x2 block of towers holds at most one and an event at
+  most 28 x 36 = 1,008 seeds. The saturation of the found count at 1,023 is
+  reached only in the unit test of the candidate sorter (``test_directed``),
+  which drives slots directly, and a count of 1,023 in word 0 only in the
+  unit test of the record output. The top-level tests reach 1,008
+  (``test_many_seeds_and_list_ties``).
 * Spy buffer reads served in a clock in which a row of the captured event is
   stored. Reads started in that release wait until after row 55, and the
   clock at which a row is stored is not specified, so such a read is checked
   as the old or the new word only.
-* A table write landing between two rows of one event. Every table access
-  waits until the rows of the event passing its unit have gone by, so the
-  tables tests check the row order rule but never reach it, and every
-  hot-tower read was served after the update of the events in flight.
-* Lane-enable writes within a few clocks of ``q`` = 321 to 324, SLOT writes
-  within a few clocks of a header and ORBIT writes at a search start. The
-  model's own checks cover the exact clocks, the top-level tests keep their
-  writes 8 or more clocks away.
+* An isolation write that splits the rows of an event at the top level is
+  required once over both tables, not once per table.
+  ``test_isolation_writes_race_events`` requires writes in flight in at
+  least five events of each kind and at least one event with rows on both
+  sides of a write. The unit test of the candidate unit acknowledges writes
+  over the whole of an event and checks the row order there.
+* A LUT or mask write that splits the rows of an event shows only in rows
+  that hold a jet, since the record carries the table state of those rows
+  alone. The sweeps place one write every other event, at every fourth
+  phase of the event on the ci seed and at every phase on the long seeds,
+  and ``test_row_split_reached`` requires at least one event split for sure
+  by each table.
+* The exact ``q`` of a write during a search. The top-level tests know a
+  search start only to within a few clocks of the write that starts it, so
+  the sweeps of lane-enable writes around ``q`` = 321 to 324 and of ORBIT
+  writes around a search start place a write at every clock of a range and
+  require one start delay to fit every search. The SLOT sweep times its
+  writes from a header, which the testbench sees. The other run_changes
+  tests keep their writes 8 or more clocks away from these clocks, and the
+  model's own checks cover the exact clocks.
 * Line and branch coverage. These runs do not measure it, because the
   simulator does not count it. ``make coverage`` runs the same tests under
   Verilator for that (see *Line and branch coverage*).

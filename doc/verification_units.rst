@@ -8,8 +8,9 @@ We verify the front half of the event path with the model files ``frames.py``,
 ``link.py``, ``towers.py``, ``hotmon.py`` and ``jets.py`` of ``dv/model/vymodel``
 and with unit testbenches for the tower conditioner and the jet finder. The
 receivers and the aligner have their own testbench too (section *Aligner*
-below), and the top-level tests check them again (see *Veery-L1T
-verification*).
+below), as do the candidate unit and the candidate sorter (section
+*Electron, photon and tau candidates*), and the top-level tests check them
+all again (see *Veery-L1T verification*).
 
 Front-half model
 ~~~~~~~~~~~~~~~~
@@ -22,12 +23,13 @@ The model follows the specification section by section:
   frames (length and marker rules included), predicts the lock from the
   search windows, and gives each lane its verdict for an event from the
   phase-0 clock.
-* ``towers.py`` conditions a released event and forms the quality word and
-  the zero-suppressed count.
+* ``towers.py`` conditions a released event, with the em bit of every tower
+  it keeps, and forms the quality word and the zero-suppressed count.
 * ``hotmon.py`` keeps the occupancy counts and auto-mask bits.
 * ``jets.py`` forms the 9x9 sums, the four strips, the local maximum with all
   80 comparisons per centre as the specification states them, pile-up, seed
-  and the 18 slots of a row.
+  and the 18 slots of a row. Its 9x9 sums are also the expected window sums
+  that the jet finder passes to the candidate unit.
 
 We check the model itself in ``dv/model/tests/test_front_model.py`` (pytest,
 a few seconds): the CRC against a bitwise CRC-32 and the check value of
@@ -44,10 +46,17 @@ Front-half testbenches
 
 Both drive the row stream cycle by cycle (``dv/tests/top/vytb/rowstream.py``)
 and compare every output row in the clock the latency constants of
-``vy_pkg`` give. Every test runs in the ci suite on seeds 1 and 2 and in the
-long suite with the plusarg ``+vy_long`` (``dv/tests/unit/jet_finder/long`` on
-seeds 11 to 14, ``dv/tests/unit/tower_cond/long`` on seeds 11 to 13), where
-the random tests take more events. The run times of ``make test`` are in
+``vy_pkg`` give. The conditioner bench compares the em bit of every tower
+with ET and saturation, and its random test draws the em rule of each bank.
+The jet finder bench drives random em bits, which the jets must ignore, and
+in every test compares the 9x9 sums of every centre row and their row
+control on ``wsum_ctl_o`` and ``wsum_o`` exactly ``LAT_WSUM`` (8) clocks
+after the row entered, with nothing valid in any other clock.
+
+Every test runs in the ci suite on seeds 1 and 2 and in the long suite with
+the plusarg ``+vy_long`` (``dv/tests/unit/jet_finder/long`` on seeds 11 to
+14, ``dv/tests/unit/tower_cond/long`` on seeds 11 to 13), where the random
+tests take more events. The run times of ``make test`` are in
 *Veery-L1T verification*, section *Run times*.
 
 ================================================  ===================  ===============================================================
@@ -64,9 +73,9 @@ jet_finder ``test_bank_isolation``                ci 1, 2              the seed 
 jet_finder ``test_reset_mid_traffic``             ci 1, 2              reset in the middle of an event, then events that must match
                                                                        the model with no stale line buffer content (DR3)
 tower_cond ``test_random``                        ci 1, 2              parity errors, saturation bits, ET 1,023, lane verdicts, eta
-                                                                       scales, zero-suppression threshold, manual masks over the table
-                                                                       port, hot counts, event result and statistics, hot memory and
-                                                                       mask read-back (10 events, 120 long)
+                                                                       scales, zero-suppression threshold, em rule, manual masks over
+                                                                       the table port, hot counts, event result and statistics, hot
+                                                                       memory and mask read-back (10 events, 120 long)
 tower_cond ``test_hot_window_with_corrupt_lane``  ci 1, 2              a tower firing in every event is masked within the window plus
                                                                        two events although its lane is CRC-zeroed inside the window
                                                                        (DR9), then goes quiet and is released
@@ -75,7 +84,126 @@ tower_cond ``test_hot_disable_and_clear``         ci 1, 2              HOT_ENABL
                                                                        the memory on the next event
 tower_cond ``test_reset_mid_traffic``             ci 1, 2              reset in the middle of an event, mask writes right after init,
                                                                        events with random verdicts
+tower_cond ``test_em_bit``                        ci 1, 2              every fraction code and fine-grain value on every row, against
+                                                                       every ``EG_HAD_FRAC_MAX`` with the veto off and on in both
+                                                                       banks, then em clear on every tower the conditioner zeroes
+                                                                       (every bad verdict, parity errors, manual and auto-mask bits),
+                                                                       and em by the rule again once the hot monitor is off (DR14)
 ================================================  ===================  ===============================================================
+
+Electron, photon and tau candidates
+-----------------------------------
+
+We verify the candidate unit ``vy_cluster`` and the candidate sorter
+``vy_cand_sort`` against ``clusters.py`` of ``dv/model/vymodel``. The model
+follows *Veery-L1T functional specification*, section *Electron, photon and
+tau candidates*: the seed test over the 8 neighbours, the e/γ and tau sums
+and their saturation, the ET field and its isolation ET bin, the isolation
+tables, the 36 slots of each kind in a row, the lists of 12, the found
+counts and the candidate words of the record. The em bit comes from
+``towers.py``.
+
+Candidate model
+~~~~~~~~~~~~~~~
+
+``dv/model/tests/test_cluster_model.py`` (pytest) checks the model against
+cases worked by hand from the specification: the isolation ET bin edges and
+the table entry that fields of 767 and 768 select, an isolated electron, the
+tie rule over equal neighbours, phi wrap, rows 0 and 55, saturated seeds
+whose isolation comes from the ET before saturation, saturation flags taken
+as given, tau isolation sums past 16 bits, 36 seeds in a row, the 1,008
+seeds of the densest event, list padding and candidate words, the packing of
+slots and list entries against ``vy_pkg``, the em rule and the e/γ seeds it
+selects, the isolation tables after reset and after writes, the menu
+conditions and terms, and the candidates that ``Backend`` finds on
+conditioned towers. Random events are also compared with a plain loop
+version of the candidate search.
+
+Candidate testbenches
+~~~~~~~~~~~~~~~~~~~~~
+
+The bench of the candidate unit (``dv/tests/unit/cluster``) drives
+conditioned rows with the row stream of the front-half benches, the 9x9 sums
+of every centre row from ``jets.py`` on ``wsum_i`` exactly ``LAT_WSUM``
+clocks after that row, as the jet finder gives them, both settings banks and
+the isolation table port. It compares the e/γ and tau slots of every row
+with the model ``LAT_CLUSTER`` (9) clocks after the row entered. An event
+whose row 0 enters 4 or more clocks after the acknowledge of a table write
+must see the write in every row, which is the shortest path in the chip. For
+an event with a write acknowledged while its rows pass, the bench models
+every table state in between, and each row must match a state no older than
+the row before it, so that the rows see the writes in stream order. Reads
+must return the last write, and an acknowledge must last one clock.
+
+The bench of the candidate sorter (``dv/tests/unit/cand_sort``) drives rows
+of 36 slots and checks the list, its tag and the found count at the pulse,
+exactly 7 clocks (``LAT_CLUS_SORT_ROW`` plus ``LAT_SORT_MERGE``) after row 55
+entered, and at no other clock. Between pulses the outputs must hold, and
+from a reset until the next pulse every output must read zero. The expected
+list comes from the model, and the found count is the number of valid slots
+of the event, saturating at 1,023. The top level places the same module for
+both kinds, so one bench serves both.
+
+Every test runs in the ci suite on seeds 1 and 2 and in the long suite with
+the plusarg ``+vy_long`` (``dv/tests/unit/cluster/long`` on seeds 11 to 14,
+``dv/tests/unit/cand_sort/long`` on seeds 11 to 13), where the tests marked
+take more events or cases.
+
+================================================  ===================  ===============================================================
+test                                              ci seeds             checks
+================================================  ===================  ===============================================================
+cluster ``test_geometry``                         ci 1, 2              lone seeds, equal neighbours in all 8 directions and a plateau,
+                                                                       seeds across phi 0, clusters at the eta edges and 36 seeds in a
+                                                                       row, in both banks, with the em bit everywhere, only off the
+                                                                       highest towers, at random and on alternate pairs of phi
+cluster ``test_seed_thresholds``                  ci 1, 2              seeds from 1 to 1,023 at, one below and one above thresholds of
+                                                                       1, 100, 300, 1,022 and 1,023, six e/γ and tau threshold pairs,
+                                                                       bank 1 with each pair swapped
+cluster ``test_isolation_edges``                  ci 1, 2              electrons, saturated seeds alone and with a saturated neighbour
+                                                                       in the 3x3, and taus with isolation sums of 65,534, 65,535,
+                                                                       65,536 and 73,000, each threshold at the sum and one below it
+                                                                       by turns, then above it, then 65,534 and 65,535 on every tau
+                                                                       entry (DR11, DR12)
+cluster ``test_iso_bins``                         ci 1, 2              ET fields on every isolation ET bin edge up to 2,046 with both
+                                                                       isolation sums 3, against tables alternating between 2 and 7 by
+                                                                       eta bin and ET bin, random eta bin maps in both banks
+cluster ``test_table_access``                     ci 1, 2              all 512 entries read 65,535 after reset, every entry written
+                                                                       with junk in bits 31:16 and read back, one entry rewritten with
+                                                                       reads between, then an event
+cluster ``test_writes_during_events``             ci 1, 2              one to four writes per event that turn entries in use to 0 or
+                                                                       65,535, acknowledged from 6 clocks before row 0 to after the
+                                                                       last slot row (every fourth clock, every clock long), both
+                                                                       banks, few eta bins so that a split shows
+cluster ``test_banks``                            ci 1, 2              two banks with their own seed thresholds and eta bin maps, the
+                                                                       bank not named by the event in flight rewritten while its rows
+                                                                       pass (6 events, 12 long)
+cluster ``test_random``                           ci 1, 2              physics-like, fully random, few-valued and near-full-scale
+                                                                       events (tau sums above 65,535), random em rates, banks and
+                                                                       tables, writes between events, idle rows and sums carrying
+                                                                       junk, some gaps (14 events, 160 long)
+cluster ``test_reset_mid_event``                  ci 1, 2              resets 1, 30 and 60 clocks after row 0 of an event entered: its
+                                                                       rows lost, every table back to 65,535, the events after it exact
+cand_sort ``test_directed``                       ci 1, 2              an empty event, one candidate at row 0 and one at row 55, ties
+                                                                       across and within rows, saturated entries, 13 candidates one
+                                                                       per row, 36 in one row, 36 equal in rows 0 and 55, candidates
+                                                                       of ET 0, events of 1,022, 1,023, 1,024 and 1,500 candidates,
+                                                                       every slot valid (DR13)
+cand_sort ``test_random``                         ci 1, 2              rows from empty to full, ET ties from a small pool, events 81
+                                                                       clocks apart or more (120 events, 1,500 long)
+cand_sort ``test_stale_empty_slots``              ci 1, 2              empty slots and idle rows carrying random fields, which the
+                                                                       valid bit must hide (8 events, 30 long)
+cand_sort ``test_reset_mid_event``                ci 1, 2              resets at rows 1, 30 and 55 and one clock before the pulse: no
+                                                                       list for the cut event, the events after it exact
+cand_sort ``test_outputs_zero_from_reset``        ci 1, 2              every output zero from the first reset, and from resets at nine
+                                                                       points between row 0 and after the pulse of an event (40 more
+                                                                       long), until the next pulse
+cand_sort ``test_reset_rows_after_cut``           ci 1, 2              resets of 2 to 4 clocks at rows 1 to 52 while the rest of the
+                                                                       cut event, row 55 and candidates included, keeps coming: no
+                                                                       list and outputs zero (25 more cuts long)
+================================================  ===================  ===============================================================
+
+These benches were added in this version. Their results and run times are
+not recorded here yet and are left for the CI run of this version.
 
 Aligner
 -------
@@ -153,6 +281,11 @@ test                         stimulus
                              row in the long suite), each with one release per started event and,
                              for RESYNC, a new lock after the last release (DR2)
 ``run_clear_and_set_again``  RUN cleared at phase 10 and set again at phase 40 of an event
+``stop_at_phase0``           RUN cleared for one clock at the first phase 0 of a lock and at a
+                             later phase 0, and RESYNC at a phase 0, with two lanes at skew -2
+                             whose headers come at phase 0: no event starts at these phase 0s, one
+                             search follows each stop, and every lane is good after each new lock,
+                             so no row taken at such a phase 0 is left in a skew FIFO
 ``reset_mid_traffic``        reset during a release, a word on every lane in the first clock
                              after it, idle until RUN, then a lock with event numbers from 0
 ``random_traffic``           jitter of up to 2 clocks, random frame errors on 2 % of the frames,
@@ -177,15 +310,17 @@ Results
 ~~~~~~~
 
 The ci suite runs seeds 1 and 2 (``make test``). The long suite
-(``dv/tests/unit/aligner/long``, ``+vy_long``) runs seeds 11 and 12 and takes
-about 4.5 minutes a seed (``make test-long``). Every test passed on all four
-seeds with no assertion message. The RTL shows ``link_stats_o`` at phase 73 and
+(``dv/tests/unit/aligner/long``, ``+vy_long``) runs seeds 11 and 12 and took
+about 4.5 minutes a seed in the ``make test-long`` of version 1.0, where
+every test of that version passed on all four seeds with no assertion
+message. The RTL of version 1.0 showed ``link_stats_o`` at phase 73 and
 ``searching_o`` rising 1 clock after RUN and 1 or 2 clocks after the end of a
-release.
+release. ``stop_at_phase0`` was added in this version, and its results are
+not yet recorded here.
 
 ``event_number_wrap`` runs in the long suite only and took 27 minutes (5.3
-million clocks, ``make test-long``) on a loaded machine. Its directory sets a
-time limit of 90 minutes.
+million clocks, ``make test-long`` of version 1.0) on a loaded machine. Its
+directory sets a time limit of 90 minutes.
 
 ``run_clear_and_set_again`` found that a RUN clear undone before the next
 phase 0 was lost, so the events went on with the old lock. The aligner now
@@ -232,11 +367,15 @@ file              content
 ``sums.py``       cos and sin tables, HT, MHT and the pass bits
 ``mass.py``       the bit-exact m² code, code decoding, float64 reference, pairs,
                   maximum and window counts
-``menu.py``       jet conditions, items and the fractional prescalers with state
+``menu.py``       jet, e/γ and tau conditions, items of seven terms and the
+                  fractional prescalers with state
 ``throttle.py``   buckets, trigger rules, DAQ busy, eligibility and veto causes
-``record.py``     the 47-word record
-``backend.py``    ``Backend``, holding the LUT, prescalers and buckets, from the
-                  candidates of an event to its decision and record
+``record.py``     the 59-word record, found counts and candidate words included
+``clusters.py``   e/γ and tau candidates, isolation tables and lists (section
+                  *Electron, photon and tau candidates*)
+``backend.py``    ``Backend``, holding the LUT, the isolation tables, prescalers and
+                  buckets, from the jet candidates and conditioned towers of an
+                  event to its decision and record
 ================  ================================================================
 
 The packing in ``settings.py`` and the staging layout in ``regs.py`` are
@@ -260,7 +399,10 @@ not come from it:
 * exactly ``floor(256 n / P)`` passes after ``n`` true events for whole and
   fractional ratios,
 * the ET bin edges, the identity LUT clamp of a raw ET of 82,782 (DR7), the
-  record layout and the register map round trip.
+  record layout with the found counts and candidate words, and the register
+  map round trip,
+* the width and field positions of ``settings_t`` against the package, field
+  by field, and the reset values of the candidate settings.
 
 ``dv/model/tests/test_register_map.py`` reads the register map independently
 from three sources: the register tables of *Veery-L1T interface*, the defines
@@ -269,10 +411,14 @@ evaluates them. It fails on a register, field, array size or enumerated kind
 that one source lacks, on any difference in offset, bit position, width,
 access or reset value, and on a table row, define or localparam it cannot
 read. It also compiles the header with ``gcc -std=c99 -Wall -Wextra -Werror``
-and checks that ``ID`` reads "VY" version 1.0 in all three. The header
+and checks that ``ID`` reads "VY" version 1.1 in all three. The header
 carries no access type, and the package holds neither the access nor the
 reset value of a live control register, so the check reads those from the
-decode, read-back and reset of the register block.
+decode, read-back and reset of the register block. The same file compares
+the addresses, implemented bits, reset values and regions of ``regs.py`` with
+the interface note, every entry of every table window included, and takes
+random settings, candidate fields included, through the staging words and
+back.
 
 ``dv/model/tests/test_lock_model.py`` checks the lock search of the model
 against cases worked by hand from the specification: an enable turned off at
@@ -301,14 +447,17 @@ unit                rule checked on every event
 ``vy_jet_sort``     list exactly 7 clocks after row 55 enters, and at no other time
 ``vy_energy_sums``  sums exactly 11 clocks after the list
 ``vy_pair_mass``    masses exactly 11 clocks after the list
-``vy_menu``         fired items exactly 3 clocks after the masses
+``vy_menu``         fired items exactly 3 clocks after the masses, each candidate list
+                    pulse 0 to 11 clocks before the jet list of its event
 ``vy_throttle``     decision exactly 3 clocks after the menu result
 ``vy_jet_out``      record written in the clock after the decision, word 0 no earlier
-                    than 3 clocks after it, AXI4-Stream payload held until its handshake
+                    than 3 clocks after it, AXI4-Stream payload held until its
+                    handshake, candidate lists and found counts taken at their pulses
 ``vy_ctrl``         2 wait clocks for a write or an error and 3 for a register read,
                     live outputs and pulses in the clock of ``pready_o``, the copy of a
                     commit in the clock after ``pready_o`` of the ``COMMIT`` write to a
-                    free bank, or in the second clock after the decision that frees it
+                    free bank, or in the second clock after the decision that frees it,
+                    a table access complete only after the acknowledge of its unit
 ==================  ===============================================================
 
 Tests
@@ -406,12 +555,30 @@ Energy sums, menu, record output and register block:
   at its edge, 32 prescaler ratios (whole, fractional and below 256) with
   exact pass counts, ratios changed by a bank switch while the
   accumulators hold remainders, and a reset that clears the accumulators.
-* ``vy_jet_out``: records with tready held high (47 words on 47 clocks),
+  The candidate tests place e/γ and tau conditions on the edges of the
+  lists they drive (ET at the field of a listed candidate or one above it,
+  row ranges that start or end on its row or one past it, the isolation bit
+  either way) with minimum counts at, below and above the count, drive lists
+  of 0, 1, 11 and 12 candidates against minima of 0, 1, 12 and 13, mix
+  candidate terms with jet, HT, MHT, mass and veto terms in random menus,
+  and move each list pulse from 0 to 11 clocks before the jet list, with
+  lists that change from event to event so that a menu holding the lists of
+  another event fires wrongly.
+* ``vy_jet_out``: records with tready held high (59 words on 59 clocks),
   random backpressure at several duty cycles, a long stall that drops
-  records, tready released so that word 46 is taken in the clocks around the
+  records, tready released so that word 58 is taken in the clocks around the
   next write, and a reset in the middle of a record. Drops are replayed from
   the observed handshakes with the slot rule of the interface, and every
-  record is compared word for word, the drop bit included.
+  record is compared word for word, the drop bit included. Every event
+  carries random candidate lists and found counts. The candidate tests drive
+  found counts of 0, 1, 11, 12 and 1,023 with empty, partly filled and full
+  lists of extreme entries and read word 0 and ``tlast`` on word 58 alone,
+  move each list pulse between phase 147 and the jet list while the record
+  before is still being written, and with tready high require no drop and
+  one slot hold for every record, above 59 and below 162 clocks. One test
+  requires the slot to be held exactly 120 clocks from the decision to the
+  handshake of word 58, and word 0 no earlier than 62 clocks after the
+  decision, as the interface gives.
 * ``vy_ctrl``: reset values of every register with an access in the first
   clock after reset, all staging registers with byte strobes, PSLVERR for
   holes, unaligned addresses, read-only registers and table rules with
@@ -422,38 +589,49 @@ Energy sums, menu, record output and register block:
   misses the copy, the copy goes only into a bank with no event in flight),
   ``CFG_ERROR`` with depth 1,510 and 1,511 against cost 1,500 and credit 12,
   every counter after random events, ``COUNTER_CLEAR`` against increments on
-  every clock around it, and the three table windows with their unit
-  addresses and the wait for ``INIT_DONE``. The 16-bit lane counter limit
-  runs in the long suite only.
+  every clock around it, and the table windows with their unit addresses
+  and the wait for ``INIT_DONE``. The 16-bit lane counter limit runs in the
+  long suite only. The candidate tests check the reset value, implemented
+  bits and byte strobes of every new staging register with the banks left
+  alone until a commit, that ``0x140C + 0x10 * i`` is now ``ITEM_CLUSTER[i]``
+  while ``0x138C + 0x10 * c`` stays a hole, that the candidate fields reach
+  ``settings_o`` in the model's packing at a commit (every field at its
+  largest value included), both isolation windows entry by entry with their
+  table addresses, refused strobes, the wait for ``INIT_DONE`` and the last
+  write read back, LUT, mask and isolation accesses in random order, each on
+  its own port and never two ports at once, and ``ID`` reading
+  ``0x56590101`` (version 1.1) and refusing writes.
 
 Results
 ~~~~~~~
 
-All back-half tests passed in the ci suite on seed 1 (``make test``) and in
-the long suite on seeds 2 and 3 (``make test-long``, the register block on
-seed 2), with no assertion message. The times are wall-clock times of one
-seed on a shared machine, from those runs.
+In version 1.0 all back-half tests passed in the ci suite on seed 1
+(``make test``) and in the long suite on seeds 2 and 3 (``make test-long``,
+the register block on seed 2), with no assertion message. The times are
+wall-clock times of one seed on a shared machine, from those runs. The menu,
+record output and register block benches gained the candidate tests in this
+version, and their results and times are not yet measured.
 
-==================  =====  ===========  ==============
-unit                tests  ci time (s)  long time (s)
-==================  =====  ===========  ==============
-``vy_pair_mass``    4      32           240
-``vy_jet_sort``     4      19           55
-``vy_throttle``     8      52           85
-``vy_jet_calib``    6      24           15
-``vy_energy_sums``  5      14           10
-``vy_menu``         5      27           30
-``vy_jet_out``      5      22           15
-``vy_ctrl``         13     36           45
-==================  =====  ===========  ==============
+==================  =====  ================  ================
+unit                tests  ci time (s)       long time (s)
+==================  =====  ================  ================
+``vy_pair_mass``    4      32                240
+``vy_jet_sort``     4      19                55
+``vy_throttle``     8      52                85
+``vy_jet_calib``    6      24                15
+``vy_energy_sums``  5      14                10
+``vy_menu``         9      not yet measured  not yet measured
+``vy_jet_out``      9      not yet measured  not yet measured
+``vy_ctrl``         19     not yet measured  not yet measured
+==================  =====  ================  ================
 
-The worst relative error of the pair-mass engine for pairs 5 or more rows or
-phi apart is 6.6e-5 (0.135 of the 2^-11 target) over 1,000 lists on the ci
-seed (``make test``) and 6.8e-5 (0.139 of the target) over 20,000 lists on
-each long seed (``make test-long``). The DR8 pair is decoded at 224.854
-against 224.861 (3.5e-5). Pairs closer than 5 rows and 5 phi have no target,
-and their worst error is 1.5e-3, set by the rounding of the cos table at
-dPhi 1.
+In the version 1.0 runs the worst relative error of the pair-mass engine for
+pairs 5 or more rows or phi apart was 6.6e-5 (0.135 of the 2^-11 target)
+over 1,000 lists on the ci seed (``make test``) and 6.8e-5 (0.139 of the
+target) over 20,000 lists on each long seed (``make test-long``). The DR8
+pair was decoded at 224.854 against 224.861 (3.5e-5). Pairs closer than 5
+rows and 5 phi have no target, and their worst error was 1.5e-3, set by the
+rounding of the cos table at dPhi 1.
 
 Not covered by these tests:
 
@@ -465,9 +643,13 @@ Not covered by these tests:
   (``make formal``).
 * The back half as one chain. The top-level tests run ``Backend`` on the
   events of the front-half model.
-* The earliest start of a record, word 0 50 clocks after the decision pulse
-  in *Veery-L1T interface*. The record output test checks only that word 0
-  comes no earlier than 3 clocks after it, and prints the start it sees (50
-  clocks on the ci seed).
+* The earliest start of a record under backpressure. With tready held high
+  one record output test requires word 0 no earlier than 62 clocks after the
+  decision, as *Veery-L1T interface* gives it, and the other tests check only
+  that word 0 comes no earlier than 3 clocks after it.
+* A found count of 1,023 from the candidate sorter itself. The record output
+  tests drive the counts directly, and the candidate sorter reaches 1,023 in
+  its own unit test only (see *Veery-L1T verification*, section *Not
+  covered*).
 * Line and branch coverage. ``make coverage`` measures it by running these
   tests under Verilator (*Line and branch coverage*).
