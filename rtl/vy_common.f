@@ -7,3 +7,6 @@ common/vy_csa_tree.sv
 common/vy_popcount.sv
 common/vy_sort_row.sv
 common/vy_sort_merge.sv
+common/vy_delay.sv
+common/vy_table_port.sv
+common/vy_sat_add.sv

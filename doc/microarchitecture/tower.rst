@@ -116,7 +116,10 @@ its own RAM, so a software write of one word needs no read-modify-write. All
 three are read with the row address in the clock in which the row enters.
 
 A table request is taken in the first clock in which no row enters, and
-acknowledged in the next clock (``rdata`` valid with ``ack``). Rows of an
+acknowledged in the next clock (``rdata`` valid with ``ack``). The request and
+acknowledge engine is the common ``vy_table_port`` without its read data
+register, so the word comes from the RAM output in the clock of the
+acknowledge. Rows of an
 event come back to back, so a request raised while an event enters waits for
 the end of its rows. The longest wait is for a request raised with row 0, which
 is acknowledged 57 clocks later. In the gap between events the acknowledgement
@@ -192,7 +195,8 @@ with the mask bit in bit 8 and the count in bits 7:0. Both banks are busy on
 every clock from row 0 of an event to the write-back of row 55, so a read is
 taken only when no row is in the monitor pipeline (the gap between events).
 The read then takes two clocks: the RAM read, then the entry select into the
-response register. A read raised in the gap is acknowledged 2 clocks later.
+read data register of ``vy_table_port``, which holds the request until the
+acknowledge as in the mask array. A read raised in the gap is acknowledged 2 clocks later.
 A read raised with row 0 of an event waits for the 56 rows and the 3-clock
 write-back and is acknowledged 61 clocks after it was raised. This is the
 longest wait, because events are 81 clocks apart and the gap is longer than
@@ -217,9 +221,12 @@ reset release and raises its done flag in the clock after the write of the
 last entry, so the table is free from the first clock in which the flag is
 high. The address and the flag are reset, and the walk stops at the flag.
 
-Control state (stage valid bits, the clear request, sums, ``event_o`` and
-``stats_o``) is reset. The datapath registers are loaded only with a valid
-row and carry no reset.
+Control state is reset: the stage valid bits, the clear request, sums,
+``event_o`` and ``stats_o``. In the hot-tower monitor this includes the row
+index, bank and clear flag of every stage, the fire and hold bits and the old
+mask bits, because they steer the count step, the hysteresis and the
+write-back. The counts, the write-back data and the other datapath registers
+are loaded only with a valid row and carry no reset.
 
 Spy buffer
 ----------
@@ -266,7 +273,7 @@ Reads
 
 A read takes the RAM in any clock in which no captured row is written, and
 the response follows two clocks later (RAM read, then word select into the
-response register). Outside a capture the acknowledgement comes 2 clocks
+read data register of ``vy_table_port``). Outside a capture the acknowledgement comes 2 clocks
 after the request. A request raised with row 0 of a captured event waits for
 the 56 rows and is acknowledged 58 clocks after it was raised. Words outside
 the map of the specification read zero, and so do address bits 13:12.
@@ -300,6 +307,8 @@ assertion                       checks
 ``a_mask_held_by_hold``         zeroed-lane and parity-error towers keep their mask bit
 ``a_request_held``              table requests stay stable until acknowledged
 ``a_ack_one_clock``             acknowledgements last one clock and only answer a request
+``a_ack_after_read/issue``      an acknowledge comes 2 clocks (1 in the mask array) after its
+                                request was taken
 ``a_addr_steps``                the sweep address moves only by one
 ``a_done_after_last``           the done flag rises only after the last entry
 ``a_done_held``                 the done flag stays high until reset

@@ -92,8 +92,9 @@ each multiplier carried its own ripple adder. The true product is below
 2^42, so adding the two rows modulo 2^42 is exact.
 
 Window hits need a valid pair, ``M2_LOW <= code <= M2_HIGH`` and
-``DETA_LOW <= dEta <= DETA_HIGH``. The counts are an adder tree over groups
-of six hits. The maximum is taken over all 66 codes in levels of four, each
+``DETA_LOW <= dEta <= DETA_HIGH``. Each window count is the population count
+of its 66 hits, taken by the common ``vy_popcount`` (full adders on groups of
+three hits, then a balanced adder tree). The maximum is taken over all 66 codes in levels of four, each
 by six compares in parallel and a one-hot select. A tree of two-input
 maxima needed three levels in one stage and missed the clock by 89 ps. Invalid pairs carry code
 0, so it equals the maximum over the valid pairs, and it is 0 when no pair is
@@ -104,7 +105,9 @@ settle, without delay registers of their own, and every pair gives its dEta
 from its first stage, without carrying it down the pipeline. This is safe
 because the captured list does not change until the next event.
 ``a_list_spacing`` checks that list pulses are at least 11 clocks apart, and
-``a_list_held`` that the list at the output load is the one captured.
+``a_list_held`` that the list at the output load is the one captured. The list
+pulse reaches the output load and ``masses_valid_o`` through the common delay
+line ``vy_delay``.
 
 Trigger menu
 ------------
@@ -251,8 +254,11 @@ assertion                   checks
 ==========================  ====================================================
 
 The pair pipeline and the maximum tree keep their data in registers without
-reset. Their valid bits and the window hits are reset, and every check on the
-data is qualified by a valid pulse.
+reset. Their valid bits, the saturation, zero-product and forcing flags of
+every pair, the window hits and the output tag are reset, and every check on
+the data is qualified by a valid pulse. The force-zero flags reset set, which
+is their value with no valid pair in the pipeline, so the checks on the
+normalized mantissas stay quiet until the first list arrives.
 
 Formal proof of the bucket
 --------------------------

@@ -12,7 +12,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -DVY_NO_ASSERT vy_pkg.sv vy_reg_pkg.sv vy_ctrl_apb.sv vy_ctrl_stage.sv vy_ctrl_counters.sv vy_ctrl.sv vy_ctrl_formal.sv --top vy_ctrl_formal
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_reg_pkg.sv vy_sat_add.sv vy_ctrl_apb.sv vy_ctrl_stage.sv vy_ctrl_counters.sv vy_ctrl.sv vy_ctrl_formal.sv --top vy_ctrl_formal
 hierarchy -top vy_ctrl_formal
 proc
 flatten
@@ -22,6 +22,7 @@ prep -top vy_ctrl_formal
 ../../rtl/common/vy_assert.svh
 ../../rtl/pkg/vy_pkg.sv
 ../../rtl/pkg/vy_reg_pkg.sv
+../../rtl/common/vy_sat_add.sv
 ../../rtl/ctrl/vy_ctrl_apb.sv
 ../../rtl/ctrl/vy_ctrl_stage.sv
 ../../rtl/ctrl/vy_ctrl_counters.sv

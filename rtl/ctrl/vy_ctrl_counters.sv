@@ -31,55 +31,10 @@ module vy_ctrl_counters
   localparam int unsigned TOWER_MASKS_SET = 2;
   localparam int unsigned TOWER_MASKS_RELEASED = 3;
 
-  localparam int unsigned LANE_STEPS = (LANE_COUNT_W + STEP_W - 1) / STEP_W;
-  localparam int unsigned EVENT_STEPS = (EVENT_COUNT_W + STEP_W - 1) / STEP_W;
-  localparam int unsigned LOW_W = EVENT_COUNT_W / 2;
-  localparam int unsigned HIGH_W = EVENT_COUNT_W - LOW_W;
-  localparam int unsigned LOW_SUM_W = ((LOW_W > ZS_COUNT_W) ? LOW_W : ZS_COUNT_W) + 1;
-  localparam int unsigned CARRY_W = LOW_SUM_W - LOW_W;
-  localparam int unsigned HIGH_SUM_W = ((HIGH_W > CARRY_W) ? HIGH_W : CARRY_W) + 1;
+  localparam int unsigned LOW_W = EVENT_COUNT_W / 2;  // tower amounts are added here
 
   typedef logic [LANE_COUNT_W-1:0] lane_count_t;
   typedef logic [EVENT_COUNT_W-1:0] event_count_t;
-
-  // Counters step in bytes (STEP_W bits) whose carry in is the AND of the
-  // bytes below. An area-driven build otherwise turns the increment into one
-  // ripple chain as long as the counter, which misses the clock at 32 bits.
-  function automatic lane_count_t sat_inc_lane(input lane_count_t count);
-    logic [LANE_STEPS*STEP_W-1:0] wide;
-    logic [LANE_STEPS*STEP_W-1:0] next;
-    logic carry;
-    wide  = (LANE_STEPS * STEP_W)'(count);
-    carry = 1'b1;
-    for (int b = 0; b < LANE_STEPS; b++) begin
-      next[STEP_W*b+:STEP_W] = wide[STEP_W*b+:STEP_W] + STEP_W'(carry);
-      carry = carry & (&wide[STEP_W*b+:STEP_W]);
-    end
-    return (&count) ? count : LANE_COUNT_W'(next);
-  endfunction
-
-  function automatic event_count_t sat_inc(input event_count_t count);
-    logic [EVENT_STEPS*STEP_W-1:0] wide;
-    logic [EVENT_STEPS*STEP_W-1:0] next;
-    logic carry;
-    wide  = (EVENT_STEPS * STEP_W)'(count);
-    carry = 1'b1;
-    for (int b = 0; b < EVENT_STEPS; b++) begin
-      next[STEP_W*b+:STEP_W] = wide[STEP_W*b+:STEP_W] + STEP_W'(carry);
-      carry = carry & (&wide[STEP_W*b+:STEP_W]);
-    end
-    return (&count) ? count : EVENT_COUNT_W'(next);
-  endfunction
-
-  // The amount is added to the low half, and the high half takes the carry.
-  function automatic event_count_t sat_add(input event_count_t count,
-                                           input logic [ZS_COUNT_W-1:0] amount);
-    logic [ LOW_SUM_W-1:0] low;
-    logic [HIGH_SUM_W-1:0] high;
-    low  = LOW_SUM_W'(count[LOW_W-1:0]) + LOW_SUM_W'(amount);
-    high = HIGH_SUM_W'(count[EVENT_COUNT_W-1:LOW_W]) + HIGH_SUM_W'(low[LOW_SUM_W-1:LOW_W]);
-    return (high >> HIGH_W) != '0 ? '1 : {high[HIGH_W-1:0], low[LOW_W-1:0]};
-  endfunction
 
   // The event tag of a decision is not counted.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -128,9 +83,21 @@ module vy_ctrl_counters
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane
     for (genvar k = 0; k < N_ERR_KINDS; k++) begin : g_kind
       logic hit;
+      lane_count_t next;
 
       // Verdict codes 2 to 6 are length, header, crc, overflow and late.
       assign hit = link_q.valid && (link_q.verdict[l] == 3'(k + VERDICT_LENGTH));
+
+      vy_sat_add #(
+          .WIDTH   (LANE_COUNT_W),
+          .AMOUNT_W(1),
+          .LOW_W   (STEP_W),
+          .STEP_W  (STEP_W)
+      ) u_inc (
+          .count_i (lane_err_q[l][k]),
+          .amount_i(1'b1),
+          .count_o (next)
+      );
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -138,7 +105,7 @@ module vy_ctrl_counters
         end else if (clear_i) begin
           lane_err_q[l][k] <= '0;
         end else if (hit) begin
-          lane_err_q[l][k] <= sat_inc_lane(lane_err_q[l][k]);
+          lane_err_q[l][k] <= next;
         end
       end
     end
@@ -154,22 +121,59 @@ module vy_ctrl_counters
   assign tower_amount[TOWER_MASKS_RELEASED] = cond_q.masks_released;
 
   for (genvar n = 0; n < N_TOWER_COUNTS; n++) begin : g_tower
+    event_count_t next;
+
+    vy_sat_add #(
+        .WIDTH   (EVENT_COUNT_W),
+        .AMOUNT_W(ZS_COUNT_W),
+        .LOW_W   (LOW_W),
+        .STEP_W  (STEP_W)
+    ) u_add (
+        .count_i (tower_q[n]),
+        .amount_i(tower_amount[n]),
+        .count_o (next)
+    );
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         tower_q[n] <= '0;
       end else if (clear_i) begin
         tower_q[n] <= '0;
       end else if (cond_q.valid) begin
-        tower_q[n] <= sat_add(tower_q[n], tower_amount[n]);
+        tower_q[n] <= next;
       end
     end
   end
 
   // EVENTS
+  localparam int unsigned N_EVENT_COUNTS = 3;
+  localparam int unsigned EVENT_DECIDED = 0;
+  localparam int unsigned EVENT_ACCEPTED = 1;
+  localparam int unsigned EVENT_DROPPED = 2;
+
   event_count_t decided_count_q;
   event_count_t accepted_count_q;
   event_count_t dropped_count_q;
   event_count_t [N_VETO_CAUSES-1:0] veto_count_q;
+  event_count_t [N_EVENT_COUNTS-1:0] event_count;
+  event_count_t [N_EVENT_COUNTS-1:0] event_next;
+
+  assign event_count[EVENT_DECIDED]  = decided_count_q;
+  assign event_count[EVENT_ACCEPTED] = accepted_count_q;
+  assign event_count[EVENT_DROPPED]  = dropped_count_q;
+
+  for (genvar e = 0; e < N_EVENT_COUNTS; e++) begin : g_event_inc
+    vy_sat_add #(
+        .WIDTH   (EVENT_COUNT_W),
+        .AMOUNT_W(1),
+        .LOW_W   (STEP_W),
+        .STEP_W  (STEP_W)
+    ) u_inc (
+        .count_i (event_count[e]),
+        .amount_i(1'b1),
+        .count_o (event_next[e])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,20 +185,33 @@ module vy_ctrl_counters
       accepted_count_q <= '0;
       dropped_count_q  <= '0;
     end else begin
-      if (decided_q) decided_count_q <= sat_inc(decided_count_q);
-      if (accepted_q) accepted_count_q <= sat_inc(accepted_count_q);
-      if (dropped_q) dropped_count_q <= sat_inc(dropped_count_q);
+      if (decided_q) decided_count_q <= event_next[EVENT_DECIDED];
+      if (accepted_q) accepted_count_q <= event_next[EVENT_ACCEPTED];
+      if (dropped_q) dropped_count_q <= event_next[EVENT_DROPPED];
     end
   end
 
   for (genvar c = 0; c < N_VETO_CAUSES; c++) begin : g_veto
+    event_count_t next;
+
+    vy_sat_add #(
+        .WIDTH   (EVENT_COUNT_W),
+        .AMOUNT_W(1),
+        .LOW_W   (STEP_W),
+        .STEP_W  (STEP_W)
+    ) u_inc (
+        .count_i (veto_count_q[c]),
+        .amount_i(1'b1),
+        .count_o (next)
+    );
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         veto_count_q[c] <= '0;
       end else if (clear_i) begin
         veto_count_q[c] <= '0;
       end else if (vetoed_q && veto_q[c]) begin
-        veto_count_q[c] <= sat_inc(veto_count_q[c]);
+        veto_count_q[c] <= next;
       end
     end
   end
@@ -204,6 +221,31 @@ module vy_ctrl_counters
   event_count_t [N_ITEMS-1:0] item_accepted_count_q;
 
   for (genvar i = 0; i < N_ITEMS; i++) begin : g_item
+    event_count_t fired_next;
+    event_count_t accepted_next;
+
+    vy_sat_add #(
+        .WIDTH   (EVENT_COUNT_W),
+        .AMOUNT_W(1),
+        .LOW_W   (STEP_W),
+        .STEP_W  (STEP_W)
+    ) u_fired_inc (
+        .count_i (fired_count_q[i]),
+        .amount_i(1'b1),
+        .count_o (fired_next)
+    );
+
+    vy_sat_add #(
+        .WIDTH   (EVENT_COUNT_W),
+        .AMOUNT_W(1),
+        .LOW_W   (STEP_W),
+        .STEP_W  (STEP_W)
+    ) u_accepted_inc (
+        .count_i (item_accepted_count_q[i]),
+        .amount_i(1'b1),
+        .count_o (accepted_next)
+    );
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fired_count_q[i] <= '0;
@@ -212,8 +254,8 @@ module vy_ctrl_counters
         fired_count_q[i] <= '0;
         item_accepted_count_q[i] <= '0;
       end else begin
-        if (fired_q[i]) fired_count_q[i] <= sat_inc(fired_count_q[i]);
-        if (item_accepted_q[i]) item_accepted_count_q[i] <= sat_inc(item_accepted_count_q[i]);
+        if (fired_q[i]) fired_count_q[i] <= fired_next;
+        if (item_accepted_q[i]) item_accepted_count_q[i] <= accepted_next;
       end
     end
   end

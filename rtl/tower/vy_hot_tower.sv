@@ -98,22 +98,20 @@ module vy_hot_tower
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+      s1_row_q   <= '0;
       s1_bank_q  <= 1'b0;
       s1_clear_q <= 1'b0;
+      s1_fire_q  <= '0;
+      s1_hold_q  <= '0;
     end else begin
       s1_valid_q <= row_valid_i;
       if (row_valid_i) begin
+        s1_row_q   <= row_i;
         s1_bank_q  <= row_bank_i;
         s1_clear_q <= row_clear;
+        s1_fire_q  <= fire0;
+        s1_hold_q  <= hold_i;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (row_valid_i) begin
-      s1_row_q  <= row_i;
-      s1_fire_q <= fire0;
-      s1_hold_q <= hold_i;
     end
   end
 
@@ -162,26 +160,29 @@ module vy_hot_tower
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_bank_q  <= 1'b0;
-      s2_clear_q <= 1'b0;
+      s2_valid_q    <= 1'b0;
+      s2_row_q      <= '0;
+      s2_bank_q     <= 1'b0;
+      s2_clear_q    <= 1'b0;
+      s2_hold_q     <= '0;
+      s2_old_mask_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
+        s2_row_q   <= s1_row_q;
         s2_bank_q  <= s1_bank_q;
         s2_clear_q <= s1_clear_q;
+        s2_hold_q  <= s1_hold_q;
+        for (int p = 0; p < N_PHI; p++) begin
+          s2_old_mask_q[p] <= old_row[p].mask;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_row_q   <= s1_row_q;
-      s2_hold_q  <= s1_hold_q;
       s2_count_q <= count1;
-      for (int p = 0; p < N_PHI; p++) begin
-        s2_old_mask_q[p] <= old_row[p].mask;
-      end
     end
   end
 
@@ -231,18 +232,21 @@ module vy_hot_tower
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_write_q    <= 1'b0;
+      s3_row_q      <= '0;
       s3_set_q      <= '0;
       s3_released_q <= '0;
     end else begin
       s3_write_q    <= write2;
       s3_set_q      <= set2;
       s3_released_q <= released2;
+      if (write2) begin
+        s3_row_q <= s2_row_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (write2) begin
-      s3_row_q   <= s2_row_q;
       s3_wdata_q <= new_row;
     end
   end
@@ -258,40 +262,39 @@ module vy_hot_tower
   row_t req_row;
   logic [HOT_PHI_ADDR_W-1:0] req_phi;
   logic req_issue;
-  logic rd_valid_q;
   logic rd_hit_q;
   logic rd_bank_q;
   logic [HOT_PHI_ADDR_W-1:0] rd_phi_q;
-  logic ack_q;
-  logic [31:0] rsp_rdata_q;
   hot_entry_t read_entry;
+  logic [APB_DATA_W-1:0] read_word;
 
   assign monitor_busy = !init_done || row_valid_i || s1_valid_q || s2_valid_q || s3_write_q;
   assign req_phi = hot_req_i.addr[HOT_PHI_ADDR_W-1:0];
   assign req_row = hot_req_i.addr[HOT_PHI_ADDR_W+:ROW_W];
   assign req_in_range = (hot_req_i.addr[TBL_ADDR_W-1:HOT_PHI_ADDR_W+ROW_W] == '0)
       && (32'(req_row) < N_ROWS) && (32'(req_phi) < N_PHI);
-  assign req_issue = hot_req_i.req && !monitor_busy && !rd_valid_q && !ack_q;
+
+  vy_table_port #(
+      .RDATA_REG(1'b1)
+  ) u_port (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (hot_req_i),
+      .rsp_o  (hot_rsp_o),
+      .free_i (!monitor_busy),
+      .issue_o(req_issue),
+      .rdata_i(read_word)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q  <= 1'b0;
-      rd_hit_q    <= 1'b0;
-      rd_bank_q   <= 1'b0;
-      rd_phi_q    <= '0;
-      ack_q       <= 1'b0;
-      rsp_rdata_q <= '0;
-    end else begin
-      rd_valid_q <= req_issue;
-      if (req_issue) begin
-        rd_hit_q  <= req_in_range && !hot_req_i.write;
-        rd_bank_q <= req_row[0];
-        rd_phi_q  <= req_phi;
-      end
-      ack_q <= rd_valid_q;
-      if (rd_valid_q) begin
-        rsp_rdata_q <= rd_hit_q ? 32'(read_entry) : '0;
-      end
+      rd_hit_q  <= 1'b0;
+      rd_bank_q <= 1'b0;
+      rd_phi_q  <= '0;
+    end else if (req_issue) begin
+      rd_hit_q  <= req_in_range && !hot_req_i.write;
+      rd_bank_q <= req_row[0];
+      rd_phi_q  <= req_phi;
     end
   end
 
@@ -304,8 +307,7 @@ module vy_hot_tower
     end
   end
 
-  assign hot_rsp_o.ack   = ack_q;
-  assign hot_rsp_o.rdata = ack_q ? rsp_rdata_q : '0;
+  assign read_word = rd_hit_q ? APB_DATA_W'(read_entry) : '0;
 
   // BANKS
   logic [HOT_BANKS-1:0] row_read;
@@ -371,9 +373,6 @@ module vy_hot_tower
   `VY_ASSERT(a_write_back_delay, s3_write_q |-> $past(row_valid_i, HOT_WRITE_DELAY))
   `VY_ASSERT(a_write_back_row, s3_write_q |-> s3_row_q == $past(row_i, HOT_WRITE_DELAY))
   `VY_ASSERT(a_no_row_before_init, row_valid_i |-> init_done)
-  `VY_ASSERT(a_ack_only_on_request, hot_rsp_o.ack |-> hot_req_i.req)
-  `VY_ASSERT(a_ack_one_clock, hot_rsp_o.ack |=> !hot_rsp_o.ack)
-  `VY_ASSERT_HANDSHAKE(a_request_held, hot_req_i.req, hot_rsp_o.ack, hot_req_i)
   `VY_ASSERT(a_no_request_before_init, hot_req_i.req |-> init_done)
 
   for (genvar p = 0; p < N_PHI; p++) begin : g_check

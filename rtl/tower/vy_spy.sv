@@ -115,11 +115,8 @@ module vy_spy
   logic req_row_hit;
   logic req_issue;
   logic ram_free;
-  logic rd_valid_q;
   logic rd_read_q;
   logic [SPY_ADDR_W-1:0] rd_addr_q;
-  logic ack_q;
-  logic [WORD_W-1:0] rsp_rdata_q;
 
   assign req_addr = spy_req_i.addr[SPY_ADDR_W-1:0];
   assign req_row = req_addr[ROW_STRIDE_W+:ROW_W];
@@ -127,13 +124,25 @@ module vy_spy
   assign req_row_hit = (spy_req_i.addr[TBL_ADDR_W-1:SPY_ADDR_W] == '0)
       && (32'(req_row) < N_ROWS) && (32'(req_word) < ROW_WORDS);
 
-  // A read takes the RAM in any clock in which no row is stored.
-  assign ram_free = clear_done && !capture_write;
-  assign req_issue = spy_req_i.req && ram_free && !rd_valid_q && !ack_q;
-
   // READ RESPONSE
   logic [ROW_BITS-1:0] ram_rdata;
   logic [  WORD_W-1:0] read_word;
+  logic [  WORD_W-1:0] rsp_word;
+
+  // A read takes the RAM in any clock in which no row is stored.
+  assign ram_free = clear_done && !capture_write;
+
+  vy_table_port #(
+      .RDATA_REG(1'b1)
+  ) u_port (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (spy_req_i),
+      .rsp_o  (spy_rsp_o),
+      .free_i (ram_free),
+      .issue_o(req_issue),
+      .rdata_i(rsp_word)
+  );
 
   always_comb begin
     read_word = '0;
@@ -160,26 +169,15 @@ module vy_spy
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q  <= 1'b0;
-      rd_read_q   <= 1'b0;
-      rd_addr_q   <= '0;
-      ack_q       <= 1'b0;
-      rsp_rdata_q <= '0;
-    end else begin
-      rd_valid_q <= req_issue;
-      if (req_issue) begin
-        rd_read_q <= !spy_req_i.write && (spy_req_i.addr[TBL_ADDR_W-1:SPY_ADDR_W] == '0);
-        rd_addr_q <= req_addr;
-      end
-      ack_q <= rd_valid_q;
-      if (rd_valid_q) begin
-        rsp_rdata_q <= rd_read_q ? read_word : '0;
-      end
+      rd_read_q <= 1'b0;
+      rd_addr_q <= '0;
+    end else if (req_issue) begin
+      rd_read_q <= !spy_req_i.write && (spy_req_i.addr[TBL_ADDR_W-1:SPY_ADDR_W] == '0);
+      rd_addr_q <= req_addr;
     end
   end
 
-  assign spy_rsp_o.ack   = ack_q;
-  assign spy_rsp_o.rdata = ack_q ? rsp_rdata_q : '0;
+  assign rsp_word = rd_read_q ? read_word : '0;
 
   // BUFFER
   logic ram_en;
@@ -242,8 +240,5 @@ module vy_spy
                                         && !armed_o && !capturing_q)
   `VY_ASSERT(a_armed_until_captured, $fell(armed_o) |-> $past(capture_end))
   `VY_ASSERT(a_capture_while_armed, capturing_q |-> armed_q && !captured_q)
-  `VY_ASSERT(a_ack_only_on_request, spy_rsp_o.ack |-> spy_req_i.req)
-  `VY_ASSERT(a_ack_one_clock, spy_rsp_o.ack |=> !spy_rsp_o.ack)
-  `VY_ASSERT_HANDSHAKE(a_request_held, spy_req_i.req, spy_rsp_o.ack, spy_req_i)
 
 endmodule

@@ -44,9 +44,9 @@ module vy_tower_mask
   logic [MASK_WORD_SEL_W-1:0] req_word;
   logic req_in_range;
   logic req_issue;
-  logic ack_q;
   logic rsp_read_q;
   logic [MASK_WORD_SEL_W-1:0] rsp_word_q;
+  logic [APB_DATA_W-1:0] read_word;
 
   assign req_row = mask_req_i.addr[MASK_WORD_SEL_W+:MASK_ROW_ADDR_W];
   assign req_word = mask_req_i.addr[MASK_WORD_SEL_W-1:0];
@@ -54,20 +54,27 @@ module vy_tower_mask
       && (32'(req_row) < N_ROWS) && (32'(req_word) < MASK_WORDS);
 
   // Software takes the port only on clocks without a row read. Rows of one
-  // event come back to back, so this is the gap between events.
-  assign req_issue = init_done && mask_req_i.req && !ack_q && !row_valid_i;
+  // event come back to back, so this is the gap between events. The read
+  // word comes straight from the array in the clock of the acknowledge.
+  vy_table_port #(
+      .RDATA_REG(1'b0)
+  ) u_port (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (mask_req_i),
+      .rsp_o  (mask_rsp_o),
+      .free_i (init_done && !row_valid_i),
+      .issue_o(req_issue),
+      .rdata_i(read_word)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ack_q      <= 1'b0;
       rsp_read_q <= 1'b0;
       rsp_word_q <= '0;
-    end else begin
-      ack_q <= req_issue;
-      if (req_issue) begin
-        rsp_read_q <= !mask_req_i.write && req_in_range;
-        rsp_word_q <= req_word;
-      end
+    end else if (req_issue) begin
+      rsp_read_q <= !mask_req_i.write && req_in_range;
+      rsp_word_q <= req_word;
     end
   end
 
@@ -123,22 +130,18 @@ module vy_tower_mask
     assign word_rdata[w] = MASK_WORD_W'(ram_rdata);
   end
 
-  // RESPONSE
+  // READ WORD
   always_comb begin
-    mask_rsp_o.ack   = ack_q;
-    mask_rsp_o.rdata = '0;
+    read_word = '0;
     for (int w = 0; w < MASK_WORDS; w++) begin
-      if (ack_q && rsp_read_q && (rsp_word_q == MASK_WORD_SEL_W'(w))) begin
-        mask_rsp_o.rdata = word_rdata[w];
+      if (rsp_read_q && (rsp_word_q == MASK_WORD_SEL_W'(w))) begin
+        read_word = word_rdata[w];
       end
     end
   end
 
   // ASSERTIONS
   `VY_ASSERT_INIT(a_words_cover_row, MASK_WORDS <= (1 << MASK_WORD_SEL_W))
-  `VY_ASSERT(a_ack_only_on_request, mask_rsp_o.ack |-> mask_req_i.req)
-  `VY_ASSERT(a_ack_one_clock, mask_rsp_o.ack |=> !mask_rsp_o.ack)
-  `VY_ASSERT_HANDSHAKE(a_request_held, mask_req_i.req, mask_rsp_o.ack, mask_req_i)
   `VY_ASSERT(a_no_request_before_init, mask_req_i.req |-> init_done)
   `VY_ASSERT(a_no_row_before_init, row_valid_i |-> init_done)
 

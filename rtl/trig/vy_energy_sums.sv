@@ -141,20 +141,25 @@ module vy_energy_sums
   endfunction
 
   // EVENT PIPE
-  logic [N_STAGES:1] valid_q;
-  event_tag_t [N_STAGES:1] tag_q;
+  typedef struct packed {
+    logic valid;
+    event_tag_t tag;
+  } stage_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[N_STAGES-1:1], list_valid_i};
-    end
-  end
+  // Only the stages that pick a settings bank or load the output are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  stage_t [N_STAGES:1] stage_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk_i) begin
-    tag_q <= {tag_q[N_STAGES-1:1], list_tag_i};
-  end
+  vy_delay #(
+      .WIDTH($bits(stage_t)),
+      .DEPTH(N_STAGES)
+  ) u_stage_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({list_valid_i, list_tag_i}),
+      .taps_o(stage_q)
+  );
 
   // JET SELECTION
   jet_et_t ht_jet_threshold;
@@ -420,8 +425,8 @@ module vy_energy_sums
   logic [HT_W-1:0] ht10_q;
   logic [N_HT_THR-1:0] ht_pass10_q;
 
-  assign ht_threshold   = settings_i[tag_q[N_STAGES-2].bank].ht_threshold;
-  assign mht2_threshold = settings_i[tag_q[N_STAGES-1].bank].mht2_threshold;
+  assign ht_threshold   = settings_i[stage_q[N_STAGES-2].tag.bank].ht_threshold;
+  assign mht2_threshold = settings_i[stage_q[N_STAGES-1].tag.bank].mht2_threshold;
 
   always_ff @(posedge clk_i) begin
     mht2_10_q[MHT2_LOW_W-1:0] <= mht2_low9_q[MHT2_LOW_W-1:0];
@@ -456,13 +461,13 @@ module vy_energy_sums
     if (!rst_ni) begin
       sums_q <= '0;
       sums_tag_q <= '0;
-    end else if (valid_q[N_STAGES-1]) begin
+    end else if (stage_q[N_STAGES-1].valid) begin
       sums_q <= sums_d;
-      sums_tag_q <= tag_q[N_STAGES-1];
+      sums_tag_q <= stage_q[N_STAGES-1].tag;
     end
   end
 
-  assign sums_valid_o = valid_q[N_STAGES];
+  assign sums_valid_o = stage_q[N_STAGES].valid;
   assign sums_tag_o = sums_tag_q;
   assign sums_o = sums_q;
 
@@ -511,7 +516,7 @@ module vy_energy_sums
   end
 
   `VY_ASSERT(a_sum_rows, x_total == $past(x_products_total) && y_total == $past(y_products_total))
-  `VY_ASSERT(a_mht_split, valid_q[6] |-> mht_x6_q == $past
+  `VY_ASSERT(a_mht_split, stage_q[6].valid |-> mht_x6_q == $past
                           (MHT_W'(x_total >> TRIG_SHIFT) - MHT_W'(ht4_q), 2) && mht_y6_q == $past
                           (MHT_W'(y_total >> TRIG_SHIFT) - MHT_W'(ht4_q), 2))
 `endif

@@ -92,21 +92,33 @@ module vy_pair_mass
   // gives its dEta straight from its first stage. The captured list does not
   // change before the next event, 81 clocks on, so both still belong to this
   // event and need no delay registers of their own.
-  logic       [LAT_PAIR-1:0] stage_valid_q;
-  event_tag_t                masses_tag_q;
-  masses_t                   masses_q;
+  // Only the load and output stages are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [LAT_PAIR:1] stage_valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  event_tag_t              masses_tag_q;
+  masses_t                 masses_q;
+
+  vy_delay #(
+      .WIDTH(1),
+      .DEPTH(LAT_PAIR)
+  ) u_valid_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(list_valid_i),
+      .taps_o(stage_valid_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[LAT_PAIR-2:0], list_valid_i};
+      masses_tag_q <= '0;
+    end else if (stage_valid_q[LOAD_DELAY]) begin
+      masses_tag_q <= tag_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_valid_q[LOAD_DELAY-1]) begin
-      masses_tag_q       <= tag_q;
+    if (stage_valid_q[LOAD_DELAY]) begin
       masses_q.deta      <= pair_deta;
       masses_q.code      <= pair_code;
       masses_q.max_code  <= max_code;
@@ -114,14 +126,14 @@ module vy_pair_mass
     end
   end
 
-  assign masses_valid_o = stage_valid_q[LAT_PAIR-1];
+  assign masses_valid_o = stage_valid_q[LAT_PAIR];
   assign masses_tag_o   = masses_tag_q;
   assign masses_o       = masses_q;
 
   // ASSERTIONS
   `VY_ASSERT_INIT(a_load_before_valid, LOAD_DELAY == LAT_PAIR - 1)
   `VY_ASSERT(a_list_spacing, list_valid_i |=> !list_valid_i [* LAT_PAIR - 1])
-  `VY_ASSERT(a_list_held, stage_valid_q[LOAD_DELAY-1] |-> list_q == $past(list_q, LOAD_DELAY - 1))
+  `VY_ASSERT(a_list_held, stage_valid_q[LOAD_DELAY] |-> list_q == $past(list_q, LOAD_DELAY - 1))
   `VY_ASSERT(a_masses_latency, list_valid_i |-> ##LAT_PAIR masses_valid_o)
   // Both checks look back the whole pipeline depth on purpose.
   /* verilator lint_off TICKCOUNT */

@@ -86,9 +86,17 @@ module vy_pair_mass_pair
       .carry_o(et_carry)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_sat_q          <= 1'b0;
+      s1_product_zero_q <= 1'b0;
+    end else begin
+      s1_sat_q          <= jet_a_i.sat || jet_b_i.sat;
+      s1_product_zero_q <= (jet_a_i.et == '0) || (jet_b_i.et == '0);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    s1_sat_q           <= jet_a_i.sat || jet_b_i.sat;
-    s1_product_zero_q  <= (jet_a_i.et == '0) || (jet_b_i.et == '0);
     s1_deta_q          <= deta_index;
     s1_cosh_mant_q     <= COSH_MANT[deta_index];
     s1_cosh_exp_q      <= COSH_EXP[deta_index];
@@ -105,9 +113,17 @@ module vy_pair_mass_pair
   et_row_t                s2_product_q;
   logic    [FACTOR_W-1:0] s2_factor_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_sat_q          <= 1'b0;
+      s2_product_zero_q <= 1'b0;
+    end else begin
+      s2_sat_q          <= s1_sat_q;
+      s2_product_zero_q <= s1_product_zero_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    s2_sat_q <= s1_sat_q;
-    s2_product_zero_q <= s1_product_zero_q;
     s2_product_q <= s1_product_sum_q + s1_product_carry_q;
     s2_factor_q       <= (FACTOR_W'(s1_cosh_mant_q) << s1_cosh_exp_q) +
                          (FACTOR_W'(s1_cos_q) << COS_SHIFT);
@@ -161,9 +177,19 @@ module vy_pair_mass_pair
   assign product_coarse = normalize(norm_t'(s2_product_q) << PRODUCT_PAD, PRODUCT_COARSE_SET);
   assign factor_coarse  = normalize(s2_factor_q, FACTOR_COARSE_SET);
 
+  // The force-zero flags reset set, as they stand with no valid pair in the
+  // pipeline.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_force_ones_q <= 1'b0;
+      s3_force_zero_q <= 1'b1;
+    end else begin
+      s3_force_ones_q <= s2_valid_q && s2_sat_q;
+      s3_force_zero_q <= !s2_valid_q || s2_product_zero_q || (s2_factor_q == '0);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    s3_force_ones_q <= s2_valid_q && s2_sat_q;
-    s3_force_zero_q <= !s2_valid_q || s2_product_zero_q || (s2_factor_q == '0);
     s3_product_q <= product_coarse.value[NORM_W-1-:PRODUCT_W];
     s3_factor_q <= factor_coarse.value;
     s3_exp_q <= code_exp_t'(EXP_OFFSET) - code_exp_t'(product_coarse.zeros) -
@@ -183,9 +209,17 @@ module vy_pair_mass_pair
   assign product_fine = normalize(norm_t'(s3_product_q) << PRODUCT_PAD, FINE_STEP_SET);
   assign factor_fine  = normalize(s3_factor_q, FINE_STEP_SET);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_force_ones_q <= 1'b0;
+      s4_force_zero_q <= 1'b1;
+    end else begin
+      s4_force_ones_q <= s3_force_ones_q;
+      s4_force_zero_q <= s3_force_zero_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    s4_force_ones_q <= s3_force_ones_q;
-    s4_force_zero_q <= s3_force_zero_q;
     s4_product_mant_q <= product_fine.value[NORM_W-1-:PRODUCT_MANT_W];
     s4_factor_mant_q <= factor_fine.value[NORM_W-1-:FACTOR_MANT_W];
     s4_exp_q <= s3_exp_q - code_exp_t'(product_fine.zeros) - code_exp_t'(factor_fine.zeros);
@@ -229,19 +263,29 @@ module vy_pair_mass_pair
   code_exp_t    s6_exp_q;
 
   always_ff @(posedge clk_i) begin
-    s5_sum_q        <= mant_sum;
-    s5_carry_q      <= mant_carry;
-    s5_force_zero_q <= s4_force_zero_q;
-    s5_force_ones_q <= s4_force_ones_q;
-    s5_exp_q        <= s4_exp_q;
+    s5_sum_q   <= mant_sum;
+    s5_carry_q <= mant_carry;
+    s5_exp_q   <= s4_exp_q;
   end
 
   // The true product is below 2^42, so the sum of the two rows modulo 2^42 is exact.
   always_ff @(posedge clk_i) begin
-    s6_full_q       <= s5_sum_q + s5_carry_q;
-    s6_force_zero_q <= s5_force_zero_q;
-    s6_force_ones_q <= s5_force_ones_q;
-    s6_exp_q        <= s5_exp_q;
+    s6_full_q <= s5_sum_q + s5_carry_q;
+    s6_exp_q  <= s5_exp_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_force_zero_q <= 1'b1;
+      s5_force_ones_q <= 1'b0;
+      s6_force_zero_q <= 1'b1;
+      s6_force_ones_q <= 1'b0;
+    end else begin
+      s5_force_zero_q <= s4_force_zero_q;
+      s5_force_ones_q <= s4_force_ones_q;
+      s6_force_zero_q <= s5_force_zero_q;
+      s6_force_ones_q <= s5_force_ones_q;
+    end
   end
 
   // STAGE 7: CODE

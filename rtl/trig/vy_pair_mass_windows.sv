@@ -17,15 +17,10 @@ module vy_pair_mass_windows
     output m2_code_t                                  max_code_o
 );
 
-  localparam int unsigned GROUP_SIZE = 6;
-  localparam int unsigned N_GROUPS = N_PAIRS / GROUP_SIZE;  // 11, padded to 12
-  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_SIZE + 1);
   localparam int unsigned MAX_L1 = (N_PAIRS + 3) / 4;  // 17
   localparam int unsigned MAX_L2 = (MAX_L1 + 3) / 4;  // 5
   localparam int unsigned PAD_L1 = 4 * MAX_L1 - N_PAIRS;
   localparam int unsigned PAD_L2 = 4 * MAX_L2 - MAX_L1;
-
-  typedef logic [N_GROUPS:0][GROUP_COUNT_W-1:0] group_counts_t;
 
   function automatic m2_code_t max2(input m2_code_t a, input m2_code_t b);
     return (a > b) ? a : b;
@@ -57,18 +52,6 @@ module vy_pair_mass_windows
       result = result | (codes[k] & {M2_W{pick[k]}});
     end
     return result;
-  endfunction
-
-  function automatic logic [WIN_COUNT_W-1:0] sum_groups(input group_counts_t counts);
-    logic [5:0][  GROUP_COUNT_W:0] level1;
-    logic [2:0][GROUP_COUNT_W+1:0] level2;
-    for (int i = 0; i < 6; i++) begin
-      level1[i] = (GROUP_COUNT_W + 1)'(counts[2*i]) + (GROUP_COUNT_W + 1)'(counts[2*i+1]);
-    end
-    for (int i = 0; i < 3; i++) begin
-      level2[i] = (GROUP_COUNT_W + 2)'(level1[2*i]) + (GROUP_COUNT_W + 2)'(level1[2*i+1]);
-    end
-    return WIN_COUNT_W'(level2[0]) + WIN_COUNT_W'(level2[1]) + WIN_COUNT_W'(level2[2]);
   endfunction
 
   // STAGE 1: WINDOW HITS AND FIRST MAXIMUM LEVEL
@@ -109,23 +92,20 @@ module vy_pair_mass_windows
   end
 
   // STAGE 2: COUNTS AND SECOND MAXIMUM LEVEL
-  group_counts_t [N_WINDOWS-1:0]                  group_count;
-  logic          [N_WINDOWS-1:0][WIN_COUNT_W-1:0] count;
-  m2_code_t      [ 4*MAX_L2-1:0]                  level1_padded;
-  m2_code_t      [   MAX_L2-1:0]                  max_level2;
-  logic          [N_WINDOWS-1:0][WIN_COUNT_W-1:0] count_q;
-  m2_code_t      [   MAX_L2-1:0]                  max_level2_q;
+  logic     [N_WINDOWS-1:0][WIN_COUNT_W-1:0] count;
+  m2_code_t [ 4*MAX_L2-1:0]                  level1_padded;
+  m2_code_t [   MAX_L2-1:0]                  max_level2;
+  logic     [N_WINDOWS-1:0][WIN_COUNT_W-1:0] count_q;
+  m2_code_t [   MAX_L2-1:0]                  max_level2_q;
 
-  always_comb begin
-    for (int w = 0; w < N_WINDOWS; w++) begin
-      group_count[w] = '0;
-      for (int g = 0; g < N_GROUPS; g++) begin
-        for (int b = 0; b < GROUP_SIZE; b++) begin
-          group_count[w][g] = group_count[w][g] + GROUP_COUNT_W'(hit_q[w][g*GROUP_SIZE+b]);
-        end
-      end
-      count[w] = sum_groups(group_count[w]);
-    end
+  for (genvar w = 0; w < N_WINDOWS; w++) begin : g_count
+    vy_popcount #(
+        .WIDTH  (N_PAIRS),
+        .COUNT_W(WIN_COUNT_W)
+    ) u_count (
+        .bits_i (hit_q[w]),
+        .count_o(count[w])
+    );
   end
 
   assign level1_padded = {(PAD_L2 * M2_W)'(0), max_level1_q};
@@ -146,7 +126,6 @@ module vy_pair_mass_windows
   assign max_code_o  = max2(max4(max_level2_q[3:0]), max_level2_q[4]);
 
   // ASSERTIONS
-  `VY_ASSERT_INIT(a_group_tree_size, N_GROUPS * GROUP_SIZE == N_PAIRS && N_GROUPS + 1 == 12)
   `VY_ASSERT_INIT(a_max_tree_size, MAX_L1 == 17 && MAX_L2 == 5)
 
   for (genvar w = 0; w < N_WINDOWS; w++) begin : g_count_check
