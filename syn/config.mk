@@ -49,10 +49,11 @@ endif
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 10
 
-# The jet finder's input registers sit right behind its ports, and with the
-# minimum input delay of the SDC the routed hold slack there ends within a
-# picosecond of zero. A larger repair margin keeps it positive.
-ifeq ($(DESIGN_NAME),vy_jet_finder)
+# The jet finder's input registers and the spy buffer's macro address pins
+# sit right behind their ports, and with the minimum input delay of the SDC
+# the routed hold slack there ends within a few picoseconds of zero. A larger
+# repair margin keeps it positive.
+ifneq ($(filter vy_jet_finder vy_spy,$(DESIGN_NAME)),)
   export HOLD_SLACK_MARGIN = 20
 endif
 export TNS_END_PERCENT = 100
