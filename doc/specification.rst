@@ -122,8 +122,9 @@ enabled lanes, so that no single lane can stop or misplace it.
    window is recorded with ``h = q mod 81`` and
    ``b = (crossing ID - 9 * floor(q / 81)) mod ORBIT``. The record is valid
    when its frame ends with a good CRC, marker, lane number, slot and length
-   before ``q`` = 324. The slot is compared with ``SLOT`` as it is in the
-   clock the header reaches the lane input. The crossing ID is not checked
+   before ``q`` = 324. The slot is compared with ``SLOT`` as it is two
+   clocks after the header reaches the lane input, when the receiver reports
+   the header. The crossing ID is not checked
    here.
 #. The lanes enabled at ``q`` = 323, the last clock of the records, take
    part in the rest of the search. Every valid record ``i`` of such a lane is

@@ -131,11 +131,11 @@ def test_slot_between_windows():
 
 
 def test_slot_at_the_header_clock():
-    """A SLOT write that completes in the clock of a header applies to it, one a clock later
-    does not."""
+    """A SLOT write that completes by two clocks after a header reaches the lane input applies to
+    it, one a clock later does not."""
     lane_frames = lane_beats(4, lambda k, lane: BCID0 + 9 * k, lambda k, lane: 7 if k >= 2 else 2)
     header = next(f.header_clock for f in lane_frames[10] if f.header_clock - Q0 >= link.WINDOW_B)
-    for done, valid in ((header, True), (header + 1, False)):
+    for done, valid in ((header, True), (header + link.RX_DELAY, True), (header + link.RX_DELAY + 1, False)):
         records = link.lock_records(lane_frames, Q0, link.Register(2, [(done, 7)]), ALL)
         assert ((10, 1) in {(rec.lane, rec.window) for rec in records}) == valid
 

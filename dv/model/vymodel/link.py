@@ -257,8 +257,9 @@ class Lock:
 def search_records(lane_frames, q0, slot, orbit=ORBIT_DEFAULT):
     """Valid records of every lane, enabled or not, for a search from q0.
 
-    The slot of a header is compared with SLOT in the clock the header reaches
-    the lane input, and b is taken modulo ORBIT as it was at q = 0.
+    The slot of a header is compared with SLOT two clocks after the header
+    reaches the lane input, when the receiver reports it, and b is taken
+    modulo ORBIT as it was at q = 0.
     """
     orbit = value_at(orbit, q0)
     records = []
@@ -268,7 +269,7 @@ def search_records(lane_frames, q0, slot, orbit=ORBIT_DEFAULT):
                 q = frame.header_clock - q0
                 if start <= q < start + EVENT_CLKS:
                     ended = frame.end_clock is not None and frame.end_clock - q0 < RECORD_END
-                    if ended and frame_valid_for_lock(frame, value_at(slot, frame.header_clock)):
+                    if ended and frame_valid_for_lock(frame, value_at(slot, frame.header_clock + RX_DELAY)):
                         bcid = header_fields(frame.header)["bcid"]
                         records.append(LockRecord(lane, window, q % EVENT_CLKS,
                                                   (bcid - BCID_STEP * (q // EVENT_CLKS)) % orbit))
