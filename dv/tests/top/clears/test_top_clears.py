@@ -1,4 +1,5 @@
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -6,7 +7,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import vytb  # noqa: F401
 from vymodel import regs, spy
 from vytb.clock import cycle
-from vytb.scenario import Scenario, hot_pair_towers, hot_settings, menu_settings, physics_towers, spread_skews
+from vytb.scenario import Scenario, hot_pair_towers, hot_settings, menu_settings, physics_towers, seed, spread_skews
 from vytb.top import EVENT_CLKS, PHASE_DECISION, LaneFrame, assert_clean, check_run, counter_addresses
 
 RELEASE_ROW0 = 73
@@ -93,13 +94,15 @@ RUN_EVENTS = 6                  # E0 to E5 decided, RUN cleared at phase 30 of E
 
 
 def clear_settings():
-    """Hot towers set and release one mask bit each event, and the throttle vetoes for every cause."""
+    """Hot towers set and release one mask bit each event, and the throttle vetoes for every cause.
+    The item buckets are only just deep enough for the rule of the interface, so an accept leaves
+    them short for the next event and no-eligible-item vetoes come on every seed."""
     s = hot_settings()
     s.cost_base = 1000
     s.cost_per_tower = 0
     for item in range(32):
         s.bucket[item].credit = 400
-        s.bucket[item].depth = 3000
+        s.bucket[item].depth = 1400
     s.bucket[32].credit = 380
     s.bucket[32].depth = 3000
     s.rule[0].enable = 1
@@ -123,7 +126,15 @@ async def test_counter_clear_at_counting_phases(dut):
     and dropped records in flight: every counter read after the run matches the model from the
     clear on, a clear on the first phase keeps the event, one after the last phase removes it,
     and one inside keeps or removes the event's figures for the whole group."""
-    sc = Scenario(dut, backpressure=0.0, budget=3000 + 2700 * len(CLEAR_PHASES))
+    await clear_at_phases(dut, CLEAR_PHASES)
+
+
+async def clear_at_phases(dut, phases):
+    """One run per phase, each with the clear at that phase of E4 and every counter read after
+    E5: the checks of test_counter_clear_at_counting_phases. Returns for each run the phase, the
+    clear clock and, per group, whether the boundary event stayed counted (None where the rule
+    fixes it)."""
+    sc = Scenario(dut, backpressure=0.0, budget=3000 + 2700 * len(phases))
     log = ApbLog(dut)
     tb = sc.tb
     hold = [False]
@@ -155,7 +166,7 @@ async def test_counter_clear_at_counting_phases(dut):
 
     runs = []
     run_starts = []
-    for phase in CLEAR_PHASES:
+    for phase in phases:
         # frames for the search and six events from the next sender event on
         k_first = (cycle() - sc.base) // EVENT_CLKS + 1
         sc.n_sent = k_first
@@ -189,6 +200,7 @@ async def test_counter_clear_at_counting_phases(dut):
 
     errors = []
     moved = set()
+    report = []
     figures = [regs.event_counts(exp.verdicts, exp.cond, exp.masks_set, exp.masks_released, exp.result, dropped)
                for exp, dropped in zip(result.expected, result.dropped)]
     events = [(exp.phase0, add) for exp, add in zip(result.expected, figures)]
@@ -198,6 +210,7 @@ async def test_counter_clear_at_counting_phases(dut):
         assert len(decided) == RUN_EVENTS, (f"run with the clear at phase {phase}: {len(decided)} events "
                                             f"decided, {RUN_EVENTS} planned")
         outcome = {}
+        seen = {}
         for group, offset in RANGE_EVENT.items():
             exp = decided[offset]
             add = figures[result.expected.index(exp)]
@@ -206,9 +219,16 @@ async def test_counter_clear_at_counting_phases(dut):
                                                     f"{group} group, so the clear could not be seen")
             rule = regs.counted_after_clear(exp.phase0, clear, group)
             outcome[group] = {True: "kept", False: "cleared", None: "either"}[rule]
+            seen[group] = (clear - exp.phase0, rule)
         for group, sets in options.items():
             moved.update(a for a, v in sets[0].items() if v)
             bad = regs.clear_mismatch(sets, got)
+            if len(open_events[group]) == 1:
+                # with one open event, set 0 leaves it out and set 1 counts it
+                fits = [index for index, values in enumerate(sets)
+                        if all(got[addr] == value for addr, value in values.items())]
+                if fits in ([0], [1]):
+                    seen[group] = (seen[group][0], bool(fits[0]))
             if not bad:
                 continue
             errors.append(f"clear at phase {phase} of E4 (clock {clear}), {group} counters: "
@@ -219,6 +239,7 @@ async def test_counter_clear_at_counting_phases(dut):
                       f"EVENTS_DECIDED {got[regs.EVENTS_DECIDED]}, LANE_ERR[3][crc] "
                       f"{got[regs.lane_err(3, 2)]}, PARITY_ERRORS {got[regs.PARITY_ERRORS]}, "
                       f"RECORDS_DROPPED {got[regs.RECORDS_DROPPED]}")
+        report.append((phase, clear, seen))
     for text in errors:
         dut._log.error(text)
 
@@ -233,6 +254,64 @@ async def test_counter_clear_at_counting_phases(dut):
     still += ["item accepted"] if not any(regs.item_accepted(i) in moved for i in range(32)) else []
     assert not still, f"counters never certain to be above zero after a clear: {still}"
     assert not errors, f"{len(errors)} counter groups differ from the model after COUNTER_CLEAR"
+    return report
+
+
+# COUNTER CLEAR AT EVERY COUNTING PHASE
+# The phases of E4 at which a clear meets each phase of a counting range: every
+# phase of the lane range itself, the tower range of E3 one event earlier and the
+# decision and room-check ranges of E2 two events earlier. The ci seed takes a
+# sample and the long seeds share the rest, so that together they hit every phase.
+EVERY_PHASE = sorted({first + offset - EVENT_CLKS * (4 - RANGE_EVENT[group])
+                      for group, (first, last) in regs.COUNT_PHASES.items() for offset in range(last - first + 1)})
+CI_SAMPLE = [15, 16, 18, 50, 63, 75, 77, 79]
+LONG_CFG = Path(__file__).resolve().parent / "long" / "test.cfg"
+
+
+def long_seeds():
+    for line in LONG_CFG.read_text().splitlines():
+        key, _, value = line.partition("=")
+        if key.strip() == "seeds":
+            return [int(text) for text in value.split(",")]
+    raise AssertionError(f"no seeds in {LONG_CFG}")
+
+
+def phase_share(run_seed):
+    """Clear phases of E4 for one seed."""
+    seeds = long_seeds()
+    rest = [phase for phase in EVERY_PHASE if phase not in CI_SAMPLE]
+    if run_seed in seeds:
+        return rest[seeds.index(run_seed)::len(seeds)]
+    return CI_SAMPLE
+
+
+@cocotb.test()
+async def test_counter_clear_at_every_counting_phase(dut):
+    """COUNTER_CLEAR at every phase of the counting range of every counter group, a sample on
+    the ci seed and the rest shared by the long seeds: every counter matches the model from the
+    clear on, the boundary event counted whole or not at all in each group, and the phases at
+    which each group kept and cleared the boundary event are reported."""
+    assert set(CI_SAMPLE) <= set(EVERY_PHASE)
+    shares = [phase_share(s) for s in long_seeds()] + [CI_SAMPLE]
+    assert sorted(p for share in shares for p in share) == EVERY_PHASE, "the seeds do not share every phase once"
+    for group, (first, last) in regs.COUNT_PHASES.items():
+        hit = {p + EVENT_CLKS * (4 - RANGE_EVENT[group]) for share in shares for p in share}
+        assert set(range(first, last + 1)) <= hit, f"{group} phases {first} to {last} not all hit"
+
+    phases = phase_share(seed())
+    dut._log.info(f"seed {seed()}: clears at phases {phases} of E4")
+    report = await clear_at_phases(dut, phases)
+    names = {True: "kept", False: "cleared", None: "either"}
+    for group in regs.COUNT_PHASES:
+        hits = sorted((seen[group][0], seen[group][1]) for _, _, seen in report
+                      if regs.COUNT_PHASES[group][0] <= seen[group][0] <= regs.COUNT_PHASES[group][1])
+        dut._log.info(f"{group} group, range {regs.COUNT_PHASES[group]}: clear at phase "
+                      + ", ".join(f"{p} {names[v]}" for p, v in hits))
+        kept = [p for p, v in hits if v is True]
+        cleared = [p for p, v in hits if v is False]
+        if kept and cleared and max(kept) > min(cleared):
+            dut._log.warning(f"{group} group kept the event after a clear at phase {max(kept)} and cleared it "
+                             f"after one at phase {min(cleared)}, so it does not count at one fixed phase")
 
 
 # SPY READS ACROSS A CAPTURE

@@ -1,11 +1,13 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import vytb  # noqa: F401
-from livesearch import check_rule_decides, events_take
+from run_changes.livesearch import (ExactWriter, check_rule_decides, common_offsets, events_take, events_take_either,
+                                    outcome, start_offsets)
 from vymodel import link, regs, towers
-from vytb.scenario import Scenario, menu_settings, physics_towers
+from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, seed
 from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, assert_clean, check_counters, check_run,
-                      frame_words, last_started, split_segments, write_at)
+                      frame_words, last_started, split_segments, wait_decisions, write_at)
 
 ALL = (1 << N_LANES) - 1
 GOOD = towers.GOOD
@@ -390,3 +392,279 @@ async def test_slot_between_windows_decides_lock(dut):
     await check_all(dut, tb, result)
     decided = check_intent(sc, result, RULE_SENT, lambda k, lane: GOOD, plain_bcid)
     assert decided == set(range(6, RULE_SENT)), f"sender events decided {sorted(decided)}"
+
+
+# WRITES AT THE EXACT CLOCKS A SEARCH OR AN EVENT TAKES THEM
+# Every write below completes in a chosen clock at the ports. The search start is
+# known only to within a few clocks of the write that starts it, so each sweep
+# places the write at every clock of a range that covers the named clocks for any
+# start the model allows, and every search is checked alone against the model. The
+# starts that fit must then agree on one delay, which tells the q of each write.
+def lanes_of(group):
+    return sum(1 << lane for lane in group)
+
+
+def sweep(ci, long_range):
+    return list(long_range if LONG else ci)
+
+
+def q_text(clock, origins):
+    return "q " + "/".join(str(clock - origin) for origin in origins)
+
+
+# (larger group, enables before the close, enables written at the close), by seed
+CLOSE_VARIANTS = [
+    (range(20), ALL, ALL & ~lanes_of(range(6))),                  # six of the larger group off
+    (range(20), ALL & ~lanes_of(range(10)), ALL),                 # ten of it on, off at every header
+    (range(17, 36), ALL, ALL & ~lanes_of(range(32, 36))),         # four of it off in the upper word
+]
+CLOSE_EVENTS = 11
+CLOSE_RESTORE = 350
+
+
+def close_variant():
+    return 0 if seed() == 1 else (seed() - 10) % len(CLOSE_VARIANTS)
+
+
+@cocotb.test()
+async def test_enable_write_at_close_of_records(dut):
+    """A lane-enable write that tips the majority between two groups of lanes, one crossing
+    apart, completes at every clock around q = 321 to 324 of successive searches: the model
+    allows the lock of the enables at q = 323 (either reading for a write at q = 322 or 323),
+    every search fits one common start delay, and the sweep covers q = 321 to 324 for it."""
+    first_group, before, at_close = CLOSE_VARIANTS[close_variant()]
+    high_word = (before ^ at_close) >> 32 != 0
+    clocks = sweep(range(link.ENABLE_SURE - 1, link.RECORD_END + 4), range(link.ENABLE_SURE - 5, link.RECORD_END + 10))
+    n_sent = CLOSE_EVENTS * len(clocks) + 4
+    sc = Scenario(dut, backpressure=0.2, budget=4000 + EVENT_CLKS * (n_sent + 10))
+    await sc.start(menu_settings(), enable=before)
+    tb = sc.tb
+    writer = ExactWriter(tb)
+    await writer.measure(regs.SLOT, SLOT_A)
+    for k in range(n_sent):
+        send(sc, k, plain_bcid(k),
+             bcid_of=lambda lane, k=k: (plain_bcid(k) + SECOND_OFFSET * (lane not in first_group)) % 3564)
+    enable = link.Register(before)
+    slot = link.Register(SLOT_A)
+    addr, shift = (regs.LANE_ENABLE_HI, 32) if high_word else (regs.LANE_ENABLE_LO, 0)
+    runs, anchors = [], []
+    for index, clock in enumerate(clocks):
+        runs.append(await sc.run_at(CLOSE_EVENTS * index, 40))
+        anchors.append(writer.log.last_write(regs.CONTROL))
+        for when, value in ((clock, at_close), (CLOSE_RESTORE, before)):
+            done = await writer.write(addr, (value >> shift) & 0xFFFFFFFF, anchors[-1] + when)
+            enable.log(done, value)
+        await tb.wait_cycle(sc.phase0(CLOSE_EVENTS * index + 8) + 30)
+        await tb.set_run(0)
+    await tb.drain(stop=False)
+
+    result = check_run(tb, search_starts=runs, prepare_model=events_take(enable, slot), enable=enable, slot=slot)
+    await check_all(dut, tb, result)
+    assert len(result.segments) == len(clocks), f"{len(result.segments)} runs of decisions, {len(clocks)} searches"
+    offsets = start_offsets(result, anchors)
+    common = common_offsets(offsets)
+    frames = result.model.lane_frames
+    for clock, lock in zip(clocks, result.locks):
+        fits = common or offsets[0]
+        seen = (True, lock.first_event, lock.first_bcid)
+        taken = [name for name, value in (("counted", at_close), ("not counted", before))
+                 if outcome(link.predict_lock(frames, lock.q0, slot, value, lock.orbit)) == seen]
+        dut._log.info(f"write {clock} clocks after RUN ({q_text(clock, fits)}): enables {' or '.join(taken)}")
+    dut._log.info(f"search starts {common} clocks after the RUN write's pready in every search")
+    assert common, f"no one start delay fits every search: {offsets}"
+    for delay in common:
+        reached = {clock - delay for clock in clocks}
+        assert set(range(link.ENABLE_SURE, link.RECORD_END + 1)) <= reached, \
+            f"with the search {delay} clocks after RUN the writes reach q {sorted(reached)} only"
+
+
+ORBIT_VALUES = (2000, 3564)    # crossing IDs sent stay from 2,100 to 3,000, so 2,000 leaves every lane wrong
+ORBIT_BCID0 = 2100
+ORBIT_EVENTS = 9
+
+
+@cocotb.test()
+async def test_orbit_write_at_search_start(dut):
+    """ORBIT written, 2,000 and 3,564 by turns, to complete at every clock around the start of
+    searches that follow the last release of a run, after RESYNC or (long seeds, every second
+    search) after RUN cleared and set again during that release: each search takes the ORBIT in
+    force at q = 0, which the crossing IDs of its decisions show, every search fits one common
+    start delay from the end of the release, and the writes fall on both sides of q = 0."""
+    clocks = sweep(range(-1, 6), range(-4, 9))
+    n_sent = 12 + ORBIT_EVENTS * (len(clocks) + 2)
+    sc = Scenario(dut, backpressure=0.2, budget=4000 + EVENT_CLKS * (n_sent + 10))
+    await sc.start(menu_settings())
+    tb = sc.tb
+    writer = ExactWriter(tb)
+    await writer.measure(regs.SLOT, SLOT_A)
+    for k in range(n_sent):
+        send(sc, k, ORBIT_BCID0 + 9 * k)
+    assert ORBIT_BCID0 + 9 * n_sent < 3564
+    orbit = link.Register(3564)
+    await sc.run_at(0, 40)
+    first = await wait_decisions(tb, 1)
+    event = sender_index(sc, first.cycle - PHASE_DECISION) + 2
+    anchors = []
+    for index, clock in enumerate(clocks):
+        assert event + ORBIT_EVENTS < n_sent, "the searches ran past the frames sent"
+        restart = "RUN" if LONG and index % 2 else "RESYNC"
+        await tb.wait_cycle(sc.phase0(event) + 30)
+        await expect_status(tb, True, f"before the {restart} of search {index + 1}")
+        if restart == "RUN":
+            await tb.set_run(0)
+            await tb.wait_cycle(sc.phase0(event) + 100)
+            await tb.set_run(1)
+        else:
+            await tb.write(regs.RESYNC, 1)
+        anchors.append(sc.phase0(event) + LAST_RELEASE)
+        value = ORBIT_VALUES[index % 2]
+        orbit.log(await writer.write(regs.ORBIT, value, anchors[-1] + clock), value)
+        for _ in range(40 * EVENT_CLKS):
+            if tb.decisions.seen[-1].cycle > anchors[-1] + link.START_MIN:
+                break
+            await RisingEdge(dut.clk_i)
+        event = sender_index(sc, tb.decisions.seen[-1].cycle - PHASE_DECISION) + 2
+    await tb.drain()
+
+    result = check_run(tb, orbit=orbit)
+    await check_all(dut, tb, result)
+    assert len(result.segments) == len(clocks) + 1, f"{len(result.segments)} runs of decisions"
+    offsets = start_offsets(result, [None] + anchors)[1:]
+    common = common_offsets(offsets)
+    taken = set()
+    for index, (clock, lock) in enumerate(zip(clocks, result.locks[1:])):
+        taken.add(lock.orbit == ORBIT_VALUES[index % 2])
+        dut._log.info(f"ORBIT written {clock} clocks after the end of the release ({q_text(clock, common)}): "
+                      f"search took {lock.orbit}, first crossing ID {lock.first_bcid}")
+    dut._log.info(f"search starts {common} clocks after the end of the last release in every search")
+    assert common, f"no one start delay fits every search: {offsets}"
+    assert taken == {True, False}, "the writes never crossed the clock at which the searches take ORBIT"
+
+
+# SLOT at the window-B header of the lane that decides the majority: the larger group
+# has 18 lanes with valid window-A records and lane SLOT_LANE, whose frames of both
+# windows already carry the new SLOT, so that it counts only if SLOT changes by its
+# window-B header. Without it the search finds 18 of 36 and starts again.
+SLOT_LANE = 18
+SLOT_FIRST = set(range(SLOT_LANE + 1))
+SLOT_EVENTS = 15
+
+
+def header_slot(k, lane):
+    step = k % SLOT_EVENTS
+    if step >= 4 or (lane == SLOT_LANE and step >= 2):
+        return SLOT_B
+    return SLOT_A
+
+
+@cocotb.test()
+async def test_slot_write_at_header_clock(dut):
+    """SLOT written to complete from a few clocks before to a few after the clock at which the
+    window-B header of the lane that decides the majority is compared, one search each: the
+    search compares SLOT as it is two clocks after the header reaches the lane input, so it
+    locks at once when the write completes by then and starts again when it completes after
+    it, as the model gives for every write."""
+    clocks = sweep(range(link.RX_DELAY - 2, link.RX_DELAY + 3), range(link.RX_DELAY - 4, link.RX_DELAY + 5))
+    n_sent = SLOT_EVENTS * len(clocks) + 4
+    sc = Scenario(dut, backpressure=0.2, budget=4000 + EVENT_CLKS * (n_sent + 10))
+    await sc.start(menu_settings())
+    tb = sc.tb
+    writer = ExactWriter(tb)
+    await writer.measure(regs.SLOT, SLOT_A)
+    for k in range(n_sent):
+        send(sc, k, plain_bcid(k), slot_of=lambda lane, k=k: header_slot(k, lane),
+             bcid_of=lambda lane, k=k: (plain_bcid(k) + SECOND_OFFSET * (lane not in SLOT_FIRST)) % 3564)
+    enable = link.Register(ALL)
+    slot = link.Register(SLOT_A)
+    runs, headers = [], []
+    for index, clock in enumerate(clocks):
+        start = SLOT_EVENTS * index
+        runs.append(await sc.run_at(start, 40))
+        headers.append(sc.phase0(start + 3) + SKEWS[SLOT_LANE])
+        slot.log(await writer.write(regs.SLOT, SLOT_B, headers[-1] + clock), SLOT_B)
+        await tb.wait_cycle(sc.phase0(start + SLOT_EVENTS - 2) + 30)
+        await tb.set_run(0)
+        slot.log(await writer.write(regs.SLOT, SLOT_A, sc.phase0(start + SLOT_EVENTS - 1) + 60), SLOT_A)
+    await tb.drain(stop=False)
+
+    segments = split_segments(tb.decisions.seen)
+    for clock, run in zip(clocks, runs):
+        locks = [seg[0].cycle - PHASE_DECISION - run for seg in segments if seg[0].cycle > run]
+        dut._log.info(f"SLOT written {clock} clocks from the window-B header of lane {SLOT_LANE}: first event "
+                      f"{locks[0] if locks else None} clocks after the RUN write, by the specification "
+                      f"{'in the first search' if clock <= 0 else 'after a restart'}")
+    lane_frames = link.parse_lanes(tb.lanes.taken)
+    taken = {frame.header_clock for frame in lane_frames[SLOT_LANE]}
+    assert set(headers) <= taken, f"lane {SLOT_LANE} headers not at the planned clocks {sorted(set(headers) - taken)}"
+    result = check_run(tb, search_starts=runs, prepare_model=events_take(enable, slot), enable=enable, slot=slot)
+    await check_all(dut, tb, result)
+    assert len(result.segments) == len(clocks), f"{len(result.segments)} runs of decisions, {len(clocks)} searches"
+    outcomes = {}
+    for clock, lock, run in zip(clocks, result.locks, runs):
+        first = lock.q0 - run < link.RECORD_END
+        outcomes[clock] = first
+        dut._log.info(f"SLOT written {clock} clocks from the window-B header of lane {SLOT_LANE}: "
+                      f"{'locked in the first search' if first else 'locked after a restart'}")
+    assert set(outcomes.values()) == {True, False}, f"the writes never crossed the header clock: {outcomes}"
+
+
+# LIVE WRITES AT PHASE 72 WHILE LOCKED
+LIVE_LANES = (7, 33)
+SLOT_WRONG = 9
+
+
+@cocotb.test()
+async def test_enable_and_slot_writes_at_phase_72(dut):
+    """While locked, a lane disabled and enabled again, then SLOT set wrong and right again, each
+    write completing at one phase from two before phase 70 to two after phase 73 of an event: a
+    write by phase 70 applies to that event, one from phase 73 on to the next, and one at phase
+    71 or 72 to one of the two, which the model tells from the record; the lock is kept."""
+    phases = sweep(range(regs.LIVE_TAKE_SURE - 1, regs.LIVE_TAKE_LATE + 2),
+                   range(regs.LIVE_TAKE_SURE - 4, regs.LIVE_TAKE_LATE + 5))
+    lane = LIVE_LANES[0] if seed() % 2 else LIVE_LANES[1]
+    addr, shift = (regs.LANE_ENABLE_HI, 32) if lane >= 32 else (regs.LANE_ENABLE_LO, 0)
+    n_sent = 16 + 8 * len(phases)
+    sc = Scenario(dut, backpressure=0.2, budget=4000 + EVENT_CLKS * (n_sent + 10))
+    await sc.start(menu_settings())
+    tb = sc.tb
+    writer = ExactWriter(tb)
+    await writer.measure(regs.SLOT, SLOT_A)
+    for k in range(n_sent):
+        send(sc, k, plain_bcid(k))
+    enable = link.Register(ALL)
+    slot = link.Register(SLOT_A)
+    await sc.run_at(0, 40)
+    first = await wait_decisions(tb, 1)
+    base = sender_index(sc, first.cycle - PHASE_DECISION) + 2
+    assert (first.cycle - PHASE_DECISION - sc.base) % EVENT_CLKS == 0, "events off the sender's grid"
+    assert base + 8 * len(phases) + 4 < n_sent
+    writes = []                 # (event of the write, phase, register, value)
+    for index, phase in enumerate(phases):
+        for step, value in ((0, ALL & ~(1 << lane)), (2, ALL)):
+            event = base + 4 * index + step
+            enable.log(await writer.write(addr, (value >> shift) & 0xFFFFFFFF, sc.phase0(event) + phase), value)
+            writes.append((event, phase, "enable", value))
+    for index, phase in enumerate(phases):
+        for step, value in ((0, SLOT_WRONG), (2, SLOT_A)):
+            event = base + 4 * (len(phases) + index) + step
+            slot.log(await writer.write(regs.SLOT, value, sc.phase0(event) + phase), value)
+            writes.append((event, phase, "slot", value))
+    await tb.drain()
+
+    chosen = {}
+    result = check_run(tb, prepare_model=events_take_either(enable, slot, chosen), enable=enable, slot=slot)
+    await check_all(dut, tb, result)
+    assert len(result.segments) == 1, f"{len(result.segments)} runs of decisions, the lock was not kept"
+    taken_by = {}
+    for event, phase, name, value in writes:
+        pick = chosen.get(sc.phase0(event))
+        assert pick is not None, f"no model reading fits the event of the {name} write at phase {phase}"
+        here = pick[0 if name == "enable" else 1] == value
+        taken_by.setdefault(name, []).append((phase, here))
+        dut._log.info(f"{name} {value:#x} written at phase {phase} of event {event}: "
+                      f"{'taken by that event' if here else 'taken from the next event'}")
+    for name, pairs in taken_by.items():
+        here = sorted({phase for phase, took in pairs if took})
+        later = sorted({phase for phase, took in pairs if not took})
+        dut._log.info(f"{name}: writes at phases {here} applied to their event, at {later} to the next")
+        assert set(phases) == set(here) | set(later)

@@ -1,12 +1,14 @@
+import itertools
+
 import cocotb
 import numpy as np
 
 import vytb  # noqa: F401
-from race_model import PHASE_DECISION, RaceModel, hot_read_options
+from tables.race_model import CLEAR_OFFSETS_OPEN, PHASE_DECISION, RaceModel, hot_read_options
 from vymodel import frames, regs
 from vymodel.calib import et_bin
 from vytb.clock import cycle
-from vytb.scenario import Scenario, menu_settings, spread_skews
+from vytb.scenario import LONG, Scenario, hot_settings, menu_settings, seed, spread_skews
 from vytb.top import EVENT_CLKS, LaneFrame, assert_clean, check_run, wait_decisions
 
 N_ROWS = 56
@@ -68,6 +70,12 @@ class TableRun:
         start = cycle()
         done = await self.tb.write(addr, value)
         self.race.log_write(table, addr, value, start, done)
+        return start, done
+
+    async def hot_clear(self):
+        start = cycle()
+        done = await self.tb.write(regs.HOT_CLEAR, 1)
+        self.race.log_clear(start, done)
         return start, done
 
     async def read(self, table, addr):
@@ -361,3 +369,264 @@ async def test_back_to_back_writes_and_reads(dut):
     hot_reads = [(start, done, value) for table, start, done, _, value, _ in run.reads if table == "hot"]
     values = {value for _, _, value in hot_reads}
     assert len(values) >= 4, f"hot-tower reads {sorted(values)}: too few distinct contents to mean anything"
+
+
+# WRITES AT EVERY PHASE OF AN EVENT
+# Write j is issued at the j-th phase of the sweep, at event 2j, so that a write
+# held until the rows of its unit have passed still completes before the next one
+# is issued. The record shows the table state of every row that has a jet, so an
+# event whose rows saw a write land among them shows two states. The writes rotate
+# over several words, so that every write is seen alone by some event before its
+# word is written again. The long suite takes every phase, the ci seed every fourth.
+SPLITS = {}               # table -> (events split for sure, events split in some fit, events in flight, writes)
+SWEEP_ROWS = list(range(0, N_ROWS, 5))
+SWEEP_PHIS = [(29 * i + 3) % N_PHI for i in range(len(SWEEP_ROWS))]
+SWEEP_ET_BINS = (LUT_ET_BIN, LUT_ET_BIN + 1)
+SWEEP_ET_RANGES = ((256, 384), (384, 512))
+
+
+def sweep_phases():
+    step = 1 if LONG else 4
+    return list(range(seed() % step, EVENT_CLKS, step))
+
+
+def sweep_lut_towers(rng):
+    """One jet in every fifth row, in the two written ET bins by turns."""
+    return tower_map({(row, phi): rng.integers(*SWEEP_ET_RANGES[index % 2])
+                      for index, (row, phi) in enumerate(zip(SWEEP_ROWS, SWEEP_PHIS))})
+
+
+def place_text(run, place):
+    if place is None:
+        return "by no event"
+    outcome = run.race.outcomes[place[0]]
+    index = (outcome.phase0 - run.phase0(0)) // EVENT_CLKS
+    if place[1] is None:
+        return f"from the start of event {index}" + ("" if place[2] is None else f" (first row using it {place[2]})")
+    return f"by event {index} between rows {place[1]} and {place[2]}"
+
+
+def split_report(dut, run, table, issued):
+    """Log where each write completed and where the stream first saw it, and count the events
+    that had a write of the table in flight and those whose rows saw two states of it."""
+    race = run.race
+    places = race.first_seen(table)
+    done_phases = {}
+    for index, (write, place) in enumerate(zip(race.chains[table].writes, places)):
+        event = issued[index]
+        p0 = run.phase0(event)
+        done_phases.setdefault((write.done - run.phase0(0)) % EVENT_CLKS, []).append(write.start - p0)
+        dut._log.info(f"{table} write {index} issued at phase {write.start - p0} of event {event}, done at "
+                      f"phase {write.done - p0}, first seen {place_text(run, place)}")
+    for phase, starts in sorted(done_phases.items()):
+        dut._log.info(f"{table} writes done at phase {phase} (mod {EVENT_CLKS}) were issued at phases {starts}")
+    in_flight = [o for o in race.outcomes if o.bounds[table][0] < o.bounds[table][1]]
+    proven = [o for o in race.outcomes if o.proven_split[table]]
+    possible = [o for o in race.outcomes if o.possible_split[table]]
+    for o in possible:
+        dut._log.info(f"event at phase 0 {o.phase0}: rows saw {o.choice[table]} of {table} writes "
+                      f"({'every' if o.proven_split[table] else 'some'} fit of its record is split)")
+    dut._log.info(f"{table}: {len(in_flight)} events had a write in flight, {len(proven)} were split among "
+                  f"their rows for sure, {len(possible)} in some fit of the record, "
+                  f"{len(race.chains[table].writes)} writes")
+    SPLITS[table] = (len(proven), len(possible), len(in_flight), len(race.chains[table].writes))
+    return race.check_order(table)
+
+
+@cocotb.test()
+async def test_lut_write_at_every_phase(dut):
+    """Two LUT entries, each used by a jet in every tenth row, written at phases spread over the
+    whole event (every phase long; multiplier and offset of each by turns): every fit of each record has the rows see
+    the writes in stream order, the first rows seeing successive writes never go back, events
+    released after a write see it, and the events split by a write are counted."""
+    phases = sweep_phases()
+    n_events = 2 * len(phases) + 16
+    run = TableRun(dut, budget=4000 + EVENT_CLKS * (n_events + 20))
+    settings = menu_settings()
+    settings.calib_bin = [LUT_BIN] * N_ROWS
+    rng = np.random.default_rng(seed() * 7 + 74)
+    await run.start(settings, n_events, lambda k: sweep_lut_towers(rng))
+    await run.lock()
+    assert run.first_event + 2 + 2 * len(phases) + 4 < n_events
+    multipliers = itertools.cycle(MULTIPLIERS)
+    offsets = itertools.cycle(OFFSETS)
+    issued = []
+    assert all(et_bin(low) == et_bin(high - 1) == entry for entry, (low, high) in zip(SWEEP_ET_BINS,
+                                                                                   SWEEP_ET_RANGES))
+    for index, phase in enumerate(phases):
+        await run.at(2 * index, phase)
+        k = index // 2 % 2
+        value = next(multipliers) if k == 0 else next(offsets) & 0xFFFF
+        await run.write("lut", regs.lut_addr(LUT_BIN, SWEEP_ET_BINS[index % 2], k), value)
+        issued.append(2 * index)
+    result = await run.finish(races_needed=len(phases), tables=["lut"])
+    order = split_report(dut, run, "lut", issued)
+    assert not order, "; ".join(order)
+    unseen = run.unseen_writes("lut")
+    assert not unseen, f"no event was bound to see LUT writes {unseen}, so their loss would pass"
+    rows = {c.row for exp in result.expected for c in exp.front.candidates}
+    assert set(SWEEP_ROWS) <= rows, f"rows {sorted(set(SWEEP_ROWS) - rows)} have no jet candidate"
+
+
+# mask bursts: three sets of four rows by turns, one jet tower under a toggled bit in each row
+BURST_SETS = [[5, 19, 34, 50], [0, 14, 29, 45], [10, 24, 40, 55]]
+BURST_PHI = {row: (23 * row) % N_PHI for rows in BURST_SETS for row in rows}
+
+
+def burst_towers(rng):
+    return tower_map({(row, phi): rng.integers(200, 900) for row, phi in BURST_PHI.items()})
+
+
+@cocotb.test()
+async def test_mask_burst_at_every_phase(dut):
+    """Four mask words, each over a jet tower, toggled in one burst issued at phases spread over
+    the whole event (every phase long), three sets of rows by turns and the rows of a burst in falling or rising
+    order: every fit of each record has the rows see the writes in stream order, never back,
+    events released after a burst see it whole, and the events split by a burst are counted."""
+    phases = sweep_phases()
+    n_events = 2 * len(phases) + 16
+    run = TableRun(dut, budget=4000 + EVENT_CLKS * (n_events + 20))
+    settings = menu_settings()
+    rng = np.random.default_rng(seed() * 7 + 75)
+    await run.start(settings, n_events, lambda k: burst_towers(rng))
+    await run.lock()
+    assert run.first_event + 2 + 2 * len(phases) + 4 < n_events
+    masked = dict.fromkeys(BURST_PHI, False)
+    issued = []
+    for index, phase in enumerate(phases):
+        await run.at(2 * index, phase)
+        for row in sorted(BURST_SETS[index % 3], reverse=index % 2 == 0):
+            masked[row] = not masked[row]
+            phi = BURST_PHI[row]
+            await run.write("mask", regs.mask_addr(row, phi // 32), int(masked[row]) << (phi % 32))
+            issued.append(2 * index)
+    result = await run.finish(races_needed=len(phases), tables=["mask"])
+    order = split_report(dut, run, "mask", issued)
+    assert not order, "; ".join(order)
+    unseen = run.unseen_writes("mask")
+    assert not unseen, f"no event was bound to see mask writes {unseen}, so their loss would pass"
+    for row, phi in BURST_PHI.items():
+        got = await run.tb.read(regs.mask_addr(row, phi // 32))
+        assert got == int(masked[row]) << (phi % 32), f"mask row {row} reads {got:#x} at the end"
+    seen = {(c.row, c.phi) for exp in result.expected for c in exp.front.candidates}
+    assert set(BURST_PHI.items()) <= seen, "a toggled tower never made a jet candidate"
+
+
+# HOT_CLEAR AROUND THE START OF CONDITIONING
+# A tower fires in every event, so its mask bit is set from the second event on.
+# Clear j is written at phase CLEAR_PHASES[j] of event 3j: taken by that event, the
+# next event is conditioned without the mask; taken by the next event, the one after.
+HOT_TOWER = (30, 36)
+HOT_BACKGROUND = [(8, 10), (20, 60), (44, 25), (50, 50)]
+CLEAR_PHASES_CI = [40, 60, 64, 66, 67, 68, 69, 70, 71, 72, 76, 84, 96, 100, 101, 102]
+CLEAR_PHASES_LONG = list(range(40, 120))
+DOUBLE_CLEAR = 0          # clear index written twice back to back
+
+
+def clear_towers(rng):
+    placed = {position: rng.integers(100, 700) for position in HOT_BACKGROUND}
+    placed[HOT_TOWER] = 1000
+    return tower_map(placed)
+
+
+async def read_counters(tb):
+    return {addr: await tb.read(addr) for addr in regs.counter_addresses()}
+
+
+def counter_errors(result, got):
+    want = dict.fromkeys(regs.counter_addresses(), 0)
+    for exp, dropped in zip(result.expected, result.dropped):
+        add = regs.event_counts(exp.verdicts, exp.cond, exp.masks_set, exp.masks_released, exp.result, dropped)
+        for addr, value in add.items():
+            want[addr] += value
+    return [f"counter {addr:#06x} reads {got[addr]}, model {want[addr]}" for addr in sorted(want)
+            if got[addr] != want[addr]]
+
+
+@cocotb.test()
+async def test_hot_clear_at_conditioning_start(dut):
+    """HOT_CLEAR written at phases 40 to 116 of events (every phase long), across the clocks at
+    which conditioning can start, and once twice back to back: each clear is taken by the first
+    event that starts its conditioning after it, with one start offset for every clear, the
+    next event is conditioned without the cleared mask bit, two clears merge, hot-tower words
+    read right after each clear are the content before or after an update in flight, and every
+    counter matches the model."""
+    phases = CLEAR_PHASES_LONG if LONG else CLEAR_PHASES_CI
+    n_events = 3 * len(phases) + 16
+    run = TableRun(dut, budget=6000 + EVENT_CLKS * (n_events + 20))
+    settings = hot_settings()
+    rng = np.random.default_rng(seed() * 7 + 76)
+    await run.start(settings, n_events, lambda k: clear_towers(rng))
+    await run.lock()
+    assert run.first_event + 2 + 3 * len(phases) + 4 < n_events
+    issued = []
+    for index, phase in enumerate(phases):
+        await run.at(3 * index, phase)
+        for _ in range(2 if index == DOUBLE_CLEAR else 1):
+            await run.hot_clear()
+            issued.append(3 * index)
+        await run.read("hot", regs.hot_addr(*HOT_TOWER))
+    tb = run.tb
+    await tb.drain()
+    result = check_run(tb, prepare_model=run.race.install)
+    result.errors = run.race.errors + result.errors
+    race = run.race
+    worlds = race.worlds
+    for table, start, done, addr, value, _ in run.reads:
+        row, phi = (addr - 0x8000) // 512, (addr % 512) // 4
+        fits = [index for index, world in enumerate(worlds)
+                if value in hot_read_options(race.world_hot_states(world), start, done, row, phi).values()]
+        if not fits:
+            options = hot_read_options(race.hot_states, start, done, row, phi)
+            result.errors.append(f"hot-tower word ({row}, {phi}) read at clocks {start} to {done} is {value:#x}, "
+                                 f"the model allows {sorted(options.items())} (after event index)")
+        worlds = [worlds[i] for i in fits] or worlds
+    assert_clean(dut, result)
+
+    got = await read_counters(tb)
+    counter_fits = []
+    for index, world in enumerate(race.worlds):
+        if world not in worlds:
+            continue
+        race.apply_reading(index)
+        if not counter_errors(result, got):
+            counter_fits.append(world)
+    if not counter_fits:
+        race.apply_reading(race.worlds.index(worlds[0]))
+        for text in counter_errors(result, got)[:20]:
+            dut._log.error(text)
+        assert False, "counters differ from the model in every HOT_CLEAR reading still open"
+
+    world = counter_fits[0]
+    offsets = sorted(set().union(*(w.offsets for w in counter_fits)))
+    takers = race.clear_takers(world)
+    open_window = 0
+    for index, ((start, done), event, taker) in enumerate(zip(race.clears, issued, takers)):
+        p0 = run.phase0(event)
+        took = (race.expected[taker].phase0 - run.phase0(0)) // EVENT_CLKS if taker is not None else None
+        either = min(CLEAR_OFFSETS_OPEN) <= done - p0 <= max(CLEAR_OFFSETS_OPEN)
+        open_window += either
+        dut._log.info(f"HOT_CLEAR {index} issued at phase {start - p0} of event {event}, done at phase {done - p0}"
+                      f", taken by event {took}{' (inside the open window)' if either else ''}")
+    dut._log.info(f"conditioning starts at offset {offsets[0]} to {offsets[-1]} from phase 0 in the readings "
+                  f"that fit, {len(counter_fits)} reading(s) open at the end; {open_window} clears completed "
+                  f"where either event may take them")
+    planned = sum(1 for phase in phases if phase in CLEAR_OFFSETS_OPEN)
+    assert open_window >= max(1, planned // 2), (f"only {open_window} clears fell where either event may take "
+                                                 f"them, {planned} planned")
+    hot_reads = {value for table, _, _, _, value, _ in run.reads}
+    assert len(hot_reads) >= 2, f"hot-tower reads {sorted(hot_reads)}: every read saw one content"
+
+
+@cocotb.test()
+async def test_row_split_reached(dut):
+    """The sweeps above saw at least one event whose rows were split by a LUT write and one
+    split by a mask write, since a rule check that never meets a split proves nothing of it."""
+    missing = [table for table in ("lut", "mask") if table not in SPLITS]
+    assert not missing, f"the sweeps of {missing} did not finish, so no split was counted"
+    for table, (proven, possible, in_flight, writes) in SPLITS.items():
+        dut._log.info(f"{table}: {writes} writes, {in_flight} events with one in flight, {proven} split for "
+                      f"sure, {possible} split in some fit")
+    unsplit = [table for table, counts in SPLITS.items() if counts[0] == 0]
+    assert not unsplit, (f"no event had its rows split by a write of {unsplit}: every write completed outside "
+                         f"the rows of the events in flight (see the done phases logged by the sweeps)")
