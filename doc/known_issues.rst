@@ -9,7 +9,15 @@ it.
 Failing tests
 -------------
 
-None at present.
+- ``top/tables`` ``test_row_split_reached`` fails on every seed and is listed
+  in ``dv/known_failures.txt``. It asks that at least one LUT or mask write
+  lands between two rows of one event, so that the row order rule of the
+  interface is reached and not only checked. The calibration and
+  conditioner units hold such a write until the rows of the event in flight
+  have passed (a LUT write issued at phases 86 to 143 completes at phase
+  151, a mask write issued at phases 69 to 125 at phase 131), which the
+  interface allows, so no stimulus reaches the split. The isolation tables
+  do take writes between rows, and ``top/clusters`` requires such a split.
 
 Targets
 -------
@@ -23,27 +31,35 @@ corner after layout (``make pnr``, see *Layout results*).
   alone at full size. Paths between units are timed only through the port
   budgets of the SDC (a third of the period on each side), not through real
   wires.
-- The hold margin at the fast corner is thin in two routed units:
-  ``vy_jet_finder`` (+1.0 ps) and ``vy_jet_out`` (+1.1 ps).
+- The hold margin at the fast corner is thin in several routed units:
+  ``vy_pair_mass`` (+0.2 ps), ``vy_jet_finder`` (+4.2 ps), ``vy_aligner``
+  (+4.6 ps), ``vy_ctrl`` (+5.2 ps) and ``vy_spy`` (+5.5 ps). The jet finder
+  and the spy buffer reach it only with a repair margin of 20 ps instead of
+  10 ps (``syn/config.mk``), because their input registers and macro
+  address pins sit right behind the ports.
 - Synthesis of the whole top reports hold at the fast corner before any
-  repair, with ideal clocks and no wires (worst -40.5 ps, ``make synth``).
+  repair, with ideal clocks and no wires (worst -43.7 ps, ``make synth``).
   The repair is made in layout, which the top has not had.
-- Synthesis of the whole top meets the clock by +13 ps by its estimate of the
-  layout and by +49.6 ps under ideal clocks (``make synth``). The margin moves
-  by tens of picoseconds from one synthesis run to the next (+53 ps and
-  +99 ps on the previous RTL), and every unit has at least +409 ps after its
-  own layout.
-- Some paths cross unit boundaries without a register on either side: the
-  skew FIFO head and pop between each lane receiver and the aligner, and the
-  settings bank bit that the aligner passes on with row 0 to the conditioner
-  and the register block. The port budgets of the SDC assume a register on
-  the far side, so the unit layouts do not bound these paths. They are timed
-  whole only in the synthesis of the top.
+- Synthesis of the whole top meets the clock by +11 ps by its estimate of the
+  layout and by +43.7 ps under ideal clocks (``make synth``). The margin moves
+  by tens of picoseconds from one synthesis run to the next, and every unit
+  has at least +549 ps after its own layout.
+- The ports between the lane receivers and the aligner, and every port of
+  the units added in this version (``vy_cluster``, ``vy_cand_sort``) and the
+  ports added to the conditioner, jet finder, menu and record output, are
+  driven from a register. The other ports of the 1.0 units have not been
+  audited one by one for a register on the driving side, so a path between
+  two of them may still hold logic in both units.
 - The bank copy strobe and the active bank bit drive the load enables of
   about 10,800 bank flops, and the counter clear about 5,300 counter flops,
   with no register tree. Both stay inside the register block, which meets
-  setup by +1,079 ps after layout. The settings bus of about 10,700 wires
+  setup by +1,073 ps after layout. The settings bus of about 12,700 wires
   from the register block to the units has not been placed at the top.
+- Every unit that reads settings takes both whole settings banks
+  (``settings_t [1:0]``, 12,702 bits) and reads a few fields of them. The
+  settings are not yet split into one struct per unit, so those units carry
+  thousands of unused input pins, and the menu and the throttle are laid out
+  at 12% utilization because of their pins.
 
 Not built or not run
 --------------------
@@ -62,9 +78,6 @@ Not built or not run
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
-- 18 of the 30 mutant rows are on control lines and 12 on data lines, not
-  half and half. Each unit with an odd share drew one more control line, and
-  a retired row is replaced by one of its own kind.
 - The unit-alone synthesis figures in the design notes were run by hand.
   No make target synthesizes a single unit.
 
@@ -74,34 +87,40 @@ Weaknesses
 - Counters reach their limits only in proofs at reduced widths
   (``make formal``). The 16-bit lane error counter limit is also tested in
   the long suite.
-- ``COUNTER_CLEAR`` with events in flight is tested on the first phase, one
-  phase inside and one clock past the counting range of each counter group,
-  on one seed, not at every phase of the ranges.
 - Spy reads started during the captured event's release are answered after
   its last row, and the clock at which each row is stored is not specified,
   so such a read is checked only as the old or the new word.
-- Table writes and reads that race events are tested at the top on one seed.
-  Every LUT, mask and hot-tower access issued while rows pass waited until
-  the last row had passed, so no event saw a write land between two of its
-  rows, and the row order rule of the interface is checked but not reached.
+- LUT and mask writes never land between two rows of one event, because
+  the units hold them until the rows in flight have passed (see *Failing
+  tests*). The row order rule of the interface is therefore checked for
+  these tables but not reached.
 - An APB access phase that a master holds through a reset is carried out
   after the release, because the register block cannot tell it from an access
   that starts in the first clock after the reset (the interface states both
   outcomes). A master on the same reset never does this.
 - The wrap of the 16-bit event number runs in the long suite only, in the
   aligner unit testbench (about half an hour).
-- The top-level tests keep lane-enable writes 20 clocks or more from
-  ``q`` = 321 to 324 of a search, ``SLOT`` writes at least 8 clocks from any
-  header and ``ORBIT`` writes away from search starts. The exact clocks at
-  which a search takes them are checked by the model's own tests, not
-  against the RTL.
+- An ``ORBIT`` write cannot complete at exactly ``q`` = 0 of a search that
+  ``RUN`` starts from idle, since the earliest write after the ``RUN`` write
+  completes after that search has started. ``ORBIT`` at the start of a
+  search is tested after ``RESYNC`` and after ``RUN`` cleared and set again.
 - ``CFG_ERROR`` read in the first APB transfer after a ``COMMIT`` copy can
   still show the check of the old bank. It is correct from 4 clocks after
   the copy, as the interface states.
-- A few registers that travel beside a reset valid bit are not reset: the
-  destination and zero flags and tags of the sorter merge, the row registers
-  of the hot-tower pipeline and the tag of the pair-mass output. No output
-  reads them while their valid bit is low, so this affects no result, but it
+- The destination and zero flags and the tags of the sorter merge travel
+  beside a reset valid bit without a reset of their own. No output reads
+  them while their valid bit is low, so this affects no result, but it
   departs from resetting all control state.
+- Logic written more than once: the population count of the link package
+  (``lane_count``) and of the conditioner's zero-suppressed count, and the
+  row-control delay lines of the jet path, are still written in place
+  rather than through the shared modules of ``rtl/common``.
+- The found count of a candidate kind saturates at 1,023, but an event holds
+  at most 1,008 seeds (seeds are never 8-neighbours, so 28 rows of 36), so
+  the saturation is reached only in the unit test of the candidate sorter.
+- In both candidate kinds, a saturated neighbour can only be counted when the
+  seed is saturated itself, because conditioned ET 1,023 means saturated and
+  a seed is at least as large as its later neighbours and larger than its
+  earlier ones.
 - The overflow verdict of a lane is proved unreachable for every lane input
   (``make formal``), and its logic is kept as a guard. No test reaches it.

@@ -5,10 +5,11 @@ hadron-collider Level-1 trigger, written in SystemVerilog for the ASAP7 PDK
 at 360.72 MHz. It sees one bunch crossing in nine, so a new event of 4,032
 towers arrives every 81 clocks over 36 AXI4-Stream lanes. For every event it
 finds 9x9 jets with pile-up subtraction, keeps the 12 hardest, evaluates all
-66 pair masses, forms 32 trigger items and throttles accepts with byte-based
-leaky buckets, at one fixed latency whatever the input.
+66 pair masses, finds electron, photon and tau candidates and keeps the 12
+hardest of each kind, forms 32 trigger items and throttles accepts with
+byte-based leaky buckets, at one fixed latency whatever the input.
 
-The `ID` register reads 0x56590100 ("VY", version 1.0).
+The `ID` register reads 0x56590101 ("VY", version 1.1).
 
 ## Block diagram
 
@@ -19,28 +20,44 @@ The `ID` register reads 0x56590100 ("VY", version 1.0).
  +----------------+   +-------------+   +----------------+   +---------------+
  | vy_link_rx x36 |-->| vy_aligner  |-->| vy_tower_cond  |-->| vy_jet_finder |
  | CRC-32, header |   | lock, frame |   | parity, mask,  |   | 9x9 sums,     |
- | length, skew   |   | store,      |   | scale, sat,    |   | strips, local |
+ | length, skew   |   | store,      |   | scale, sat, em,|   | strips, local |
  | FIFO           |   | verdicts    |   | vy_hot_tower   |   | max, pile-up  |
- +----------------+   +------+------+   +----------------+   +-------+-------+
-                             |                                       |
-                             v                                       v
-                       +-----------+     +---------------+   +---------------+
-                       | vy_spy    |     | vy_jet_sort   |<--| vy_jet_calib  |
-                       +-----------+     | top 12        |   | LUT, clamp    |
-                                         +-------+-------+   +---------------+
-                                                 |
-                          +----------------------+---------------------+
-                          v                      v                     v
-                  +----------------+    +----------------+     +--------------+
-                  | vy_energy_sums |    | vy_pair_mass   |     | vy_jet_out   |--> jet records
-                  | HT, MHT        |    | 66 pairs       |     | AXI4-Stream  |    (AXI4-Stream 64 bit)
-                  +-------+--------+    +-------+--------+     +------^-------+
-                          +---------+-----------+                     |
-                                    v                                 |
-                            +---------------+    +---------------+    |
-                            | vy_menu       |--->| vy_throttle   |----+--> decision
-                            | 32 items      |    | buckets,rules |<------- daq_busy_i
-                            +---------------+    +---------------+
+ +----------------+   +------+------+   +-------+--------+   +---+-------+---+
+                             |                  |                |       |
+                             v                  v      9x9 sums  |       v
+                       +-----------+    +----------------+       |  +---------------+
+                       | vy_spy    |    | vy_cluster     |<------+  | vy_jet_calib  |
+                       +-----------+    | e/gamma, tau,  |          | LUT, clamp    |
+                                        | isolation      |          +-------+-------+
+                                        +-------+--------+                  |
+                                                v                           v
+                                        +----------------+          +---------------+
+                                        | vy_cand_sort x2|          | vy_jet_sort   |
+                                        | top 12 of each |          | top 12 jets   |
+                                        +-------+--------+          +-------+-------+
+                                                |                           |
+                 candidate lists  +-------------+               jet list    |
+                                  |                  +------------+---------+--------+
+                                  |                  v            v                  |
+                                  |    +----------------+ +----------------+         |
+                                  |    | vy_energy_sums | | vy_pair_mass   |         |
+                                  |    | HT, MHT        | | 66 pairs       |         |
+                                  |    +-------+--------+ +-------+--------+         |
+                                  |            +---------+--------+                  |
+                                  |                      v                           |
+                                  |              +---------------+                   |
+                                  +------------->| vy_menu       |                   |
+                                  |              | 32 items      |                   |
+                                  |              +-------+-------+                   |
+                                  |                      v                           |
+                                  |              +---------------+                   |
+                                  |  daq_busy_i->| vy_throttle   |--> decision       |
+                                  |              +-------+-------+                   |
+                                  |                      v                           |
+                                  |              +---------------+                   |
+                                  +------------->| vy_jet_out    |<------------------+
+                                                 | AXI4-Stream   |--> records (64 bit)
+                                                 +---------------+
 
  vy_ctrl: APB4 registers, two settings banks, counters, tables
 ```
@@ -60,10 +77,18 @@ The `ID` register reads 0x56590100 ("VY", version 1.0).
   an 80-neighbour local maximum on the centre tower with an asymmetric tie
   rule, chunky-donut pile-up and a seed threshold.
 - Calibration LUT (16 eta by 32 ET bins), top-12 sort, HT and MHT.
+- Electron/photon and tau candidates from 3x3 seeds under the same tie rule,
+  with e/gamma ET (seed and largest edge neighbour), tau ET (3x3), 5x5 and
+  9x9 isolation sums against two 16 by 16 threshold tables, and the 12
+  hardest of each kind with the number found in the event. One sorter design
+  serves jets and both candidate kinds.
 - All 66 pair masses in parallel as a 24-bit floating code, the maximum and
   8 mass windows with dEta cuts.
-- 32 trigger items with fractional prescalers and masks, 33 byte-based leaky
+- 32 trigger items with fractional prescalers and masks, each combining jet,
+  HT, MHT, mass-window, e/gamma, tau and quality terms, 33 byte-based leaky
   buckets, 4 sliding-window trigger rules and DAQ busy.
+- A 59-word record per event with the jets, sums, masses, decision and both
+  candidate lists.
 - APB4 register block with two settings banks committed at event
   boundaries, error and event counters, and a spy buffer for one event.
 
@@ -100,24 +125,26 @@ DRC violations and 0 unrouted nets in each):
 
 | unit | cells | setup, slow corner | hold, fast corner | equivalence (`make equiv`) |
 | --- | --- | --- | --- | --- |
-| `vy_link_rx` (lane 0 of 36) | 4,049 | +1,117.9 ps | +9.7 ps | proved |
-| `vy_aligner` | 35,418 | +479.4 ps | +7.4 ps | proved |
-| `vy_tower_cond` | 72,233 | +800.9 ps | +5.9 ps | proved |
-| `vy_spy` | 10,807 | +1,041.8 ps | +7.1 ps | proved |
-| `vy_jet_finder` | 172,101 | +940.9 ps | +1.0 ps | proved |
-| `vy_jet_calib` | 40,105 | +1,016.4 ps | +8.4 ps | proved |
-| `vy_jet_sort` | 46,113 | +1,236.8 ps | +8.5 ps | proved |
-| `vy_energy_sums` | 34,227 | +409.8 ps | +8.8 ps | proved |
-| `vy_pair_mass` | 313,290 | +708.7 ps | +8.0 ps | proved |
-| `vy_menu` | 26,598 | +638.4 ps | +6.3 ps | proved |
-| `vy_throttle` | 27,448 | +824.3 ps | +6.9 ps | proved |
-| `vy_jet_out` | 53,561 | +1,234.5 ps | +1.1 ps | proved |
-| `vy_ctrl` | 123,049 | +1,079.3 ps | +4.0 ps | proved |
+| `vy_link_rx` (lane 0 of 36) | 4,056 | +1,072.5 ps | +8.8 ps | proved |
+| `vy_aligner` | 36,393 | +1,062.5 ps | +4.6 ps | proved |
+| `vy_tower_cond` | 74,800 | +791.1 ps | +7.5 ps | proved |
+| `vy_spy` | 11,976 | +917.6 ps | +5.5 ps | proved |
+| `vy_jet_finder` | 197,810 | +895.7 ps | +4.2 ps | proved |
+| `vy_jet_calib` | 41,085 | +984.7 ps | +6.3 ps | proved |
+| `vy_jet_sort` | 45,325 | +1,203.2 ps | +7.7 ps | proved |
+| `vy_energy_sums` | 34,125 | +550.0 ps | +8.7 ps | proved |
+| `vy_pair_mass` | 314,635 | +666.8 ps | +0.2 ps | proved |
+| `vy_menu` | 40,350 | +549.1 ps | +8.9 ps | proved |
+| `vy_throttle` | 29,198 | +744.2 ps | +8.0 ps | proved |
+| `vy_jet_out` | 66,940 | +1,215.2 ps | +7.3 ps | proved |
+| `vy_ctrl` | 141,421 | +1,072.8 ps | +5.2 ps | proved |
+| `vy_cluster` | 152,202 | +991.9 ps | +8.4 ps | proved |
+| `vy_cand_sort` (one of two) | 74,124 | +1,148.0 ps | +9.3 ps | proved |
 
-The whole top is not laid out in one piece. At about 780,000 cells it does
-not fit the build machine, so each of the 13 units of the top (one lane
-receiver for the 36) is laid out alone at full size from the same
-configuration and constraints (`syn/`).
+The whole top is not laid out in one piece. At about 1,010,000 cells it does
+not fit the build machine, so each of the 15 units of the top (one lane
+receiver for the 36, one candidate sorter for the two) is laid out alone at
+full size from the same configuration and constraints (`syn/`).
 
 ## Layout of the repository
 
