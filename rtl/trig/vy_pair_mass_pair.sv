@@ -351,5 +351,7 @@ module vy_pair_mass_pair
       !s4_force_zero_q |-> s4_product_mant_q[PRODUCT_MANT_W-1] && s4_factor_mant_q[FACTOR_MANT_W-1])
   `VY_ASSERT(a_product_normalized,
              !s6_force_zero_q && !s6_force_ones_q |-> s6_full_q[FULL_W-1-:2] != 2'b00)
+  `VY_ASSERT(a_code_below_saturation,
+             s7_valid_q |-> s7_code_q[M2_W-1-:M2_EXP_W] != M2_EXP_W'(CODE_EXP_MAX))
 
 endmodule

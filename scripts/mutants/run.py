@@ -5,7 +5,8 @@ These are deliberate test bugs, applied only to copies under the build folder.
 A mutant is killed when its test fails (a failed check, an assertion or the
 testbench's cycle watchdog). A build error or a wall-clock time-out is not a
 kill. A survivor listed in equivalence.csv is proved equivalent with eqy on
-the synthesis view of its unit, and at most two others may be waived.
+the synthesis view of its unit, or by a SymbiYosys proof that the line it
+changes never decides, and at most two others may be waived.
 
 Baselines and mutants share one pool of --jobs workers. Each mutant starts
 once the baseline of its own test has passed, and the longest go first:
@@ -50,7 +51,15 @@ def prepare(row, work):
 
 
 def prove(row, work, spec, jobs):
-    """Prove a surviving mutant equivalent to the design with eqy."""
+    """Prove a surviving mutant equivalent to the design with eqy, or, for a
+    row whose top is 'sby', by the named SymbiYosys proof that the line it
+    changes never decides."""
+    if spec["top"] == "sby":
+        config = ROOT / spec["files"]
+        proc = subprocess.run(["sby", "-f", "--prefix", str(work / "proof"), config.name],
+                              cwd=config.parent, capture_output=True, text=True)
+        (work / "equivalence.log").write_text(proc.stdout + proc.stderr)
+        return "proved-equivalent" if proc.returncode == 0 else "survived"
     files_gold = " ".join(str(ROOT / f) for f in spec["files"].split())
     files_gate = " ".join(str(work / f) for f in spec["files"].split())
     include = ROOT / "rtl" / "common"

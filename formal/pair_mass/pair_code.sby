@@ -1,0 +1,24 @@
+[tasks]
+prove
+
+[options]
+prove: mode prove
+prove: depth 9
+
+[engines]
+prove: smtbmc bitwuzla
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_mass_tables_pkg.sv vy_csa_tree.sv vy_pair_mass_pair.sv vy_pair_code_formal.sv --top vy_pair_code_formal
+hierarchy -top vy_pair_code_formal
+proc
+flatten
+prep -top vy_pair_code_formal
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/trig/vy_mass_tables_pkg.sv
+../../rtl/common/vy_csa_tree.sv
+../../rtl/trig/vy_pair_mass_pair.sv
+vy_pair_code_formal.sv
