@@ -5,14 +5,16 @@ We lay out Veery-L1T unit by unit in the ASAP7 PDK with the stock
 OpenROAD-flow-scripts, from one configuration and one SDC for every unit.
 ``make pnr`` synthesizes each unit at the slow corner, then places, builds
 the clock tree, routes and extracts it, and prints the table below. ``make
-pnr UNIT=name`` runs one unit. The whole top (778,309 cells and 42 macros
+pnr UNIT=name`` runs one unit. The whole top (1,013,977 cells and 42 macros
 after synthesis, ``make synth``) is not laid out in one piece, and we did not
-try it. The largest unit, ``vy_pair_mass``, took 13 minutes on four cores, and the top,
-more than twice its size, would not have fitted the time or the memory that
-the shared build machine has to spare.
+try it. The largest unit, ``vy_pair_mass``, took 21 minutes on four cores
+with other runs sharing the machine, and the top, three times its size, would
+not have fitted the time or the memory that the shared build machine has to
+spare.
 
 Each unit is one top-level instance of ``vy_l1t_top``. The 36 lane receivers
-are one ``vy_link_rx`` (lane 0) laid out once. No unit has a size parameter,
+are one ``vy_link_rx`` (lane 0) laid out once, and the two candidate sorters
+one ``vy_cand_sort``. No unit has a size parameter,
 so every unit is laid out at full size, also those past 40,000 cells.
 
 Flow
@@ -26,7 +28,7 @@ Flow
   two corners: the slow corner (WC, 0.63 V, 100 C) for setup and the fast
   corner (BC, 0.77 V, 25 C) for hold.
 * Pins take every track of M4 to M7. Most units carry both settings banks
-  as ports, over 11,000 pins, and for the smallest of them (``vy_menu``,
+  as ports, over 12,700 pins, and for the smallest of them (``vy_menu``,
   ``vy_throttle``) the pins set the die size, at 12% core utilization. The
   others are placed at 40%.
 * After placement the constraints are read again in their placed form (see
@@ -75,33 +77,37 @@ at the fast corner are positive, with the minimum and maximum port delays
 above. ``make pnr`` measured every figure. Cells are counted after layout
 without fillers and taps, so they include the clock tree, the port buffers
 and the hold buffers. Area is that of those cells and the macros. Minutes
-are wall time on four cores, synthesis included. Every unit is laid out at
-full size.
+are wall time on three or four cores with other runs sharing the machine,
+synthesis included. Every unit is laid out at full size.
 
 ==================  =======  ======  ==========  =============  ============  ===  ========  =======
 unit                cells    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes
 ==================  =======  ======  ==========  =============  ============  ===  ========  =======
-``vy_link_rx``      4,049    0       524         +1,117.9       +9.7          0    0         1.3
-``vy_aligner``      35,418   10      19,993      +479.4         +7.4          0    0         3.7
-``vy_tower_cond``   72,233   6       18,475      +800.9         +5.9          0    0         3.8
-``vy_spy``          10,807   5       8,759       +1,041.8       +7.1          0    0         3.8
-``vy_jet_out``      53,561   0       6,939       +1,234.5       +1.1          0    0         2.6
-``vy_menu``         26,598   0       3,124       +638.4         +6.3          0    0         2.4
-``vy_throttle``     27,448   0       3,589       +824.3         +6.9          0    0         2.4
-``vy_ctrl``         123,049  0       17,421      +1,079.3       +4.0          0    0         9.6
-``vy_jet_finder``   172,101  16      47,711      +940.9         +1.0          0    0         6.8
-``vy_jet_calib``    40,105   5       13,109      +1,016.4       +8.4          0    0         3.3
-``vy_jet_sort``     46,113   0       5,895       +1,236.8       +8.5          0    0         3.4
-``vy_energy_sums``  34,227   0       4,311       +409.8         +8.8          0    0         2.4
-``vy_pair_mass``    313,290  0       40,256      +708.7         +8.0          0    0         13.2
+``vy_link_rx``      4,056    0       531         +1,072.5       +8.8          0    0         1.2
+``vy_aligner``      36,393   10      20,096      +1,062.5       +4.6          0    0         3.5
+``vy_tower_cond``   74,800   6       18,782      +791.1         +7.5          0    0         10.4
+``vy_spy``          11,976   5       8,890       +917.6         +5.5          0    0         3.6
+``vy_jet_out``      66,940   0       8,666       +1,215.2       +7.3          0    0         3.5
+``vy_menu``         40,350   0       4,602       +549.1         +8.9          0    0         3.7
+``vy_throttle``     29,198   0       3,712       +744.2         +8.0          0    0         2.4
+``vy_ctrl``         141,421  0       19,821      +1,072.8       +5.2          0    0         10.6
+``vy_jet_finder``   197,810  16      50,547      +895.7         +4.2          0    0         8.9
+``vy_jet_calib``    41,085   5       13,171      +984.7         +6.3          0    0         3.1
+``vy_jet_sort``     45,325   0       5,865       +1,203.2       +7.7          0    0         3.7
+``vy_energy_sums``  34,125   0       4,325       +550.0         +8.7          0    0         3.7
+``vy_pair_mass``    314,635  0       40,326      +666.8         +0.2          0    0         20.9
+``vy_cluster``      152,202  0       20,221      +991.9         +8.4          0    0         11.8
+``vy_cand_sort``    74,124   0       9,170       +1,148.0       +9.3          0    0         10.0
 ==================  =======  ======  ==========  =============  ============  ===  ========  =======
 
 The other two corners are met as well: setup at the fast corner by at least
-685 ps and hold at the slow corner by at least 27 ps.
+1,194 ps and hold at the slow corner by at least 24 ps.
 
-The tightest figures are the hold slacks of ``vy_jet_finder`` (+1.0 ps) and
-``vy_jet_out`` (+1.1 ps). The flow repairs hold to a 10 ps margin on the
-estimated wires, and the extracted wires take part of that margin back.
+The tightest figure is the hold slack of ``vy_pair_mass`` (+0.2 ps). The
+flow repairs hold to a 10 ps margin on the estimated wires, and the extracted
+wires take part of that margin back. ``vy_jet_finder`` and ``vy_spy`` are
+repaired to a 20 ps margin, because their input registers and macro address
+pins sit right behind the ports (see *History*).
 
 For the equivalence check, each unit leaves its routed netlist without SDC,
 the synthesized netlist, the intermediate stages of synthesis and the
@@ -138,3 +144,9 @@ History
   ``vy_pair_mass`` after their carry-save trees became one shared module.
   The figures above are from those runs. The pair-mass netlist came out of
   synthesis the same as before.
+* For version 1.1 every unit was laid out again: the candidate unit and the
+  candidate sorter are new, and every unit that reads settings has wider
+  ports. ``vy_jet_finder`` missed hold by 0.8 ps at the fast corner on an
+  input port path into its window registers, and ``vy_spy`` by 6.2 ps on a
+  port path into a macro address pin. Both met hold with the repair margin
+  raised to 20 ps for those two units. The table gives those runs.

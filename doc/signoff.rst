@@ -37,39 +37,40 @@ each unit in the run.
 
 The table gives the last full run of ``make equiv``, on the RTL of this
 version (``EQUIV_NETLISTS`` pointing at the routed netlists of *Layout
-results*, ``BUILD/pnr/U/final/U.v``). The aligner, calibration, energy-sum
-and pair-mass units were synthesized from the RTL the reference read, by the
-checksums kept beside each netlist. The other nine were laid out before the
-register widths and waiver comments got their names, a change that leaves the
-logic as it was. The checker reads the reference from the RTL of this
-version, so their proofs cover the edited files. Cells are the instances of
-the routed netlist. Times are wall times on 1 thread, two units at a time.
+results*, ``BUILD/pnr/U/final/U.v``). Every unit was synthesized from the
+RTL the reference read, by the checksums kept beside each netlist. The
+assertion added to the pair-mass lane afterwards is not part of synthesis.
+Cells are the instances of the routed netlist. Times are wall times on 1
+thread, three units at a time, with other runs sharing the machine.
 
 ==================  =======  ======  ========  ==========  =========
 unit                cells    result  time (s)  budget (s)  note
 ==================  =======  ======  ========  ==========  =========
-``vy_link_rx``      4,049    proved  5         900
-``vy_aligner``      35,428   proved  27        3,600       undefined
-``vy_tower_cond``   72,239   proved  74        3,600       undefined
-``vy_spy``          10,812   proved  5         900
-``vy_jet_finder``   172,117  proved  163       5,400
-``vy_jet_calib``    40,110   proved  52        900         undefined
-``vy_jet_sort``     46,113   proved  45        3,600
-``vy_energy_sums``  34,227   proved  44        900
-``vy_pair_mass``    313,290  proved  313       5,400
-``vy_menu``         26,598   proved  22        900
-``vy_throttle``     27,448   proved  31        900
-``vy_jet_out``      53,561   proved  25        1,800       undefined
-``vy_ctrl``         123,049  proved  88        1,800       undefined
+``vy_link_rx``      4,056    proved  12        900
+``vy_aligner``      36,403   proved  55        3,600       undefined
+``vy_tower_cond``   74,806   proved  129       3,600       undefined
+``vy_spy``          11,981   proved  4         900
+``vy_jet_finder``   197,826  proved  151       5,400
+``vy_jet_calib``    41,090   proved  82        900         undefined
+``vy_jet_sort``     45,325   proved  64        3,600
+``vy_energy_sums``  34,125   proved  102       900
+``vy_pair_mass``    314,635  proved  273       5,400
+``vy_menu``         40,350   proved  77        900
+``vy_throttle``     29,198   proved  79        900
+``vy_jet_out``      66,940   proved  47        1,800       undefined
+``vy_ctrl``         141,421  proved  149       1,800       undefined
+``vy_cluster``      152,202  proved  157       900         undefined
+``vy_cand_sort``    74,124   proved  88        900
 ==================  =======  ======  ========  ==========  =========
 
-All 13 units are proved (``make equiv``, 10 minutes for the run).
+All 15 units are proved (``make equiv``). ``vy_spy`` was proved in a run of
+its own after it was laid out again with the larger hold margin.
 
 Units marked "undefined" have a place where the RTL leaves a value as ``x``:
-an explicit ``x`` constant (aligner, output buffer, control block), a read of
-a memory word that may be unwritten (tower conditioner, output buffer) or an
-index past the end of the calibration bin array (calibration, rows 56 to 63
-of a 6-bit row index). The checker lets the netlist take any value there, so
+an explicit ``x`` constant (aligner, output buffer, control block, candidate
+unit), a read of a memory word that may be unwritten (tower conditioner,
+output buffer) or an index past the end of an array indexed by a 6-bit row
+(calibration and candidate unit, rows 56 to 63). The checker lets the netlist take any value there, so
 these places are not covered by the proof.
 
 Two earlier runs are worth noting. At first the menu and throttle netlists
@@ -81,7 +82,7 @@ current RTL, both prove.
 Gate-level test of the top
 --------------------------
 
-The netlist of ``make synth`` (778,067 cells and 42 macros) runs on the
+The netlist of ``make synth`` (1,013,977 cells and 42 macros) runs on the
 simulator with the ASAP7 functional cell models, without timing, and with
 the macro models of ``rtl/common/macro_models``. The harness of the
 top-level tests (``dv/tests/top/tb/vy_tb_top.sv``) is used unchanged with the
@@ -104,19 +105,20 @@ interface, about a hundred times longer than without it (``make gls``), so
 the test skips the read-back of the counters. The run covers 1,953 clocks.
 
 ========================  =====================================================
-netlist                   synthesized from the RTL of this version, with no
-                          uncommitted RTL change (778,067 cells, 42 macros)
+netlist                   synthesized from the RTL of this version
+                          (1,013,977 cells, 42 macros)
 events sent, decided      11 sent, 7 decided after the lock at clock 981
 lane errors               in 5 of the 7 decided events (CRC, header, length
                           and late verdicts)
-records                   7 of 7, none dropped, at 30 % backpressure
+records                   6 kept and 1 dropped at 30 % backpressure, as the
+                          model predicts for the 59-word record
 result                    pass, every decision and record as the model
-wall time                 1,343 s (``make gls``)
+wall time                 1,975 s (``make gls``), with other runs sharing the
+                          machine
 ========================  =====================================================
 
-An earlier netlist (commit ``080b5c7``, 738,660 cells) passed it the same
-way, and so did the RTL of that commit, in 14 s, with the same lock clock and
-the same 7 decisions. The test was not run on the RTL of this version.
+The netlist of version 1.0 (778,067 cells) passed it with 7 records of 47
+words and none dropped. The test was not run on the RTL of this version.
 
 Start from unknown state
 ------------------------
@@ -147,7 +149,7 @@ clocks checked            600 after the release, none with an unknown control
 ``STATUS``                known on every read, ``INIT_DONE`` set
 spare flop and macro      unknown, so the run started from unknown state
 result                    pass
-wall time                 8 s (``make gls``)
+wall time                 10 s (``make gls``)
 ========================  =====================================================
 
 We also checked that the harness can fail. Started without any reset pulse,
