@@ -44,12 +44,20 @@ corner after layout (``make pnr``, see *Layout results*).
   layout and by +43.7 ps under ideal clocks (``make synth``). The margin moves
   by tens of picoseconds from one synthesis run to the next, and every unit
   has at least +549 ps after its own layout.
-- The ports between the lane receivers and the aligner, and every port of
-  the units added in this version (``vy_cluster``, ``vy_cand_sort``) and the
-  ports added to the conditioner, jet finder, menu and record output, are
-  driven from a register. The other ports of the 1.0 units have not been
-  audited one by one for a register on the driving side, so a path between
-  two of them may still hold logic in both units.
+- Not every path between units starts at a register. A check of the
+  synthesized unit netlists of ``make pnr`` (every output bit traced back
+  through buffers and inverters) finds these unit outputs driven by logic:
+  the read data and acknowledge of the table ports of the conditioner
+  (``mask_rsp_o``, ``hot_rsp_o``) and of the spy buffer (``spy_rsp_o``),
+  the conditioner's ``init_done_o``, and one bit of each table request of
+  the register block (``mask_req_o``, ``hot_req_o``, ``lut_req_o``,
+  ``iso_req_o``, ``spy_req_o``). Every other output of every unit comes from
+  a register, a macro or a constant, including all ports between the lane
+  receivers and the aligner and every port of the candidate unit and the
+  candidate sorter. The paths named here are timed whole only in the
+  synthesis of the top. The chip pins ``pready_o``, ``pslverr_o`` and
+  ``jet_tvalid_o`` are also driven by logic, which the output delay of the
+  SDC covers.
 - The bank copy strobe and the active bank bit drive the load enables of
   about 10,800 bank flops, and the counter clear about 5,300 counter flops,
   with no register tree. Both stay inside the register block, which meets

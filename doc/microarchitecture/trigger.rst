@@ -260,6 +260,18 @@ the data is qualified by a valid pulse. The force-zero flags reset set, which
 is their value with no valid pair in the pipeline, so the checks on the
 normalized mantissas stay quiet until the first list arrives.
 
+Formal proof of the code exponent
+---------------------------------
+
+The saturation compare of the code stage (an exponent above 62 gives all
+ones) is a guard. Two 16-bit ETs give a product below 2^32 and the largest
+angular factor is about 61, so the code exponent is at most 55.
+``formal/pair_mass`` proves for one ``vy_pair_mass_pair`` with free jets that
+a valid code never carries exponent 62, by k-induction at depth 9 in a few
+seconds (``make formal``). The same property is the assertion
+``a_code_below_saturation`` of the lane. It also shows that mutant row 44,
+which moves that compare to 62 itself, cannot change any output.
+
 Formal proof of the bucket
 --------------------------
 
