@@ -103,22 +103,22 @@ named beside it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks on every event, clean, corrupt and saturated | `make test` (top/e2e) |
-| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and record present | `make test` (top/e2e) |
+| latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks on every event, clean, corrupt, saturated and full of candidates | `make test` (top/e2e, top/clusters) |
+| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 59-word record present, records back to back with `tready` high | `make test` (top/e2e, top/clusters) |
 | m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.135 of 2^-11) over the random lists of the pair-mass test | `make test` (unit/pair_mass) |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
 | broken lanes | only the broken lane zeroed, L unchanged, recovery at the next clean frame | met for stuck valid, back-to-back, over-long, doubled and unterminated frames | `make test` (top/hardening) |
-| line and branch coverage of the RTL | 90% each | 95.4% of lines, 96.1% of branches over the ci suite (*Line and branch coverage*) | `make coverage` |
-| cover points of the test plan | every point hit | 184 of 185 hit, the overflow verdict excluded because it is proved unreachable (*Line and branch coverage*) | `make coverage` |
-| formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded): aligner release timing, bucket bounds, skew FIFO never full for any lane input, every counter at its limit, spy address wrap, settings banks in flight, each with cover traces | `make formal` |
-| mutants | 30 one-line faults, each caught or proved equivalent | 27 caught, 1 proved equivalent, 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | 37 of 37 runs clean in 43 minutes, 305 test runs over all seeds of the long test directories, the event number wrap over 65,544 events included; 4,884 decisions and 4,850 records checked against the model at the top, every event decided, records dropped only where a test holds `tready` low on purpose | `make test-long` |
-| synthesis of the whole top | 2,772 ps at the slow corner | met: +49.6 ps under ideal clocks, +13 ps by the layout estimate; 778,067 cells, 42 SRAM macros; fast-corner hold before repair -40.5 ps (*Synthesis results*) | `make synth` |
-| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 13 units: worst setup +410 ps (slow), worst hold +1.0 ps (fast) (*Layout results*) | `make pnr` |
-| equivalence of the routed units | each proved equal to its RTL | 13 of 13 proved (*Sign-off runs*) | `make equiv` |
-| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 7 events with lane errors and backpressure, every decision and record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone | within half an hour | 1,408 s on an idle 8-core machine (1,489 s in the run before), with an empty `HOME`: lint, 148 tests and 67 model checks, elaboration, every proof, coverage and the 30 mutants | `.ci/run` |
+| line and branch coverage of the RTL | 90% each | 95.1% of lines (706/742), 96.9% of branches (742/766) over the ci suite (*Line and branch coverage*) | `make coverage` |
+| cover points of the test plan | every point hit | 219 of 222 hit in the last full run, the overflow verdict excluded because it is proved unreachable. The two found-count saturation points of the candidate sorter were missed there because its testbench did not build its cover module; with that fixed they are hit in a run of unit/cand_sort, and the full run has not been repeated (*Known issues*) | `make coverage` |
+| formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded): aligner release timing with the registered receiver boundary, bucket bounds, skew FIFO never full for any lane input, every counter at its limit, the shared saturating adder, spy address wrap, settings banks in flight, pair-mass code exponent below saturation, each with cover traces where the harness has them | `make formal` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 36 rows (18 control, 18 data, six of them drawn for the candidate units): 31 caught, 3 proved equivalent (two by the equivalence checker of the mutant tools, one by a proof that the changed compare never decides), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
+| long random suite | every seed passes | not run whole on this version. Run on its RTL: the long seeds of unit/cluster, unit/cand_sort, unit/jet_sort, unit/tower_cond and unit/jet_finder (90 of 90 tests), top/clusters (44 of 44), top/clears (12 of 12) and top/tables (every test but the known row-split failure) | `make test-long` |
+| synthesis of the whole top | 2,772 ps at the slow corner | met: +43.7 ps under ideal clocks, +11 ps by the layout estimate; 1,013,977 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
+| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +549 ps (slow), worst hold +0.2 ps (fast) (*Layout results*) | `make pnr` |
+| equivalence of the routed units | each proved equal to its RTL | 15 of 15 proved (*Sign-off runs*) | `make equiv` |
+| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 7 events with lane errors and backpressure, every decision and 59-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
+| CI run on a clean clone | within half an hour | missed: 56 minutes on 8 cores to the end of coverage, with an empty `HOME` (lint, 215 tests and 92 model checks, elaboration, every proof, coverage); see *Known issues* | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
