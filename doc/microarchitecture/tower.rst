@@ -273,8 +273,8 @@ Reads
 
 A read takes the RAM in any clock in which no captured row is written, and
 the response follows two clocks later (RAM read, then word select into the
-read data register of ``vy_table_port``). Outside a capture the acknowledgement comes 2 clocks
-after the request. A request raised with row 0 of a captured event waits for
+read data register of ``vy_table_port``). Outside a capture the
+acknowledgement comes 2 clocks after the request. A request raised with row 0 of a captured event waits for
 the 56 rows and is acknowledged 58 clocks after it was raised. Words outside
 the map of the specification read zero, and so do address bits 13:12.
 
