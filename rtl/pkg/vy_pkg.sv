@@ -426,6 +426,67 @@ package vy_pkg;
     rule_cfg_t [N_RULES-1:0] rule;
   } settings_t;
 
+  // SETTINGS PER UNIT
+  // Each unit takes its own fields of both banks and nothing else. The field
+  // names are those of the bank, so a unit reads settings_i[bank].field.
+  typedef struct packed {
+    logic hot_enable;
+    tower_et_t hot_threshold;
+    logic [HOT_LEVEL_W-1:0] hot_rise;
+    logic [HOT_LEVEL_W-1:0] hot_fall;
+    logic [HOT_LEVEL_W-1:0] hot_mask_level;
+    logic [HOT_LEVEL_W-1:0] hot_release_level;
+  } hot_settings_t;
+
+  typedef struct packed {
+    logic [N_ROWS-1:0][SCALE_W-1:0] eta_scale;
+    tower_et_t zs_threshold;
+    logic [HAD_FRAC_W-1:0] eg_had_frac_max;
+    logic eg_fg_veto;
+    hot_settings_t hot;
+  } cond_settings_t;
+
+  typedef struct packed {
+    tower_et_t seed_threshold;
+  } finder_settings_t;
+
+  typedef struct packed {
+    logic [N_ROWS-1:0][CALIB_BIN_W-1:0] calib_bin;
+  } calib_settings_t;
+
+  typedef struct packed {
+    tower_et_t eg_seed_threshold;
+    tower_et_t tau_seed_threshold;
+    logic [N_ROWS-1:0][CALIB_BIN_W-1:0] calib_bin;
+  } cluster_settings_t;
+
+  typedef struct packed {
+    jet_et_t ht_jet_threshold;
+    row_t ht_eta_min;
+    row_t ht_eta_max;
+    logic [N_HT_THR-1:0][HT_W-1:0] ht_threshold;
+    logic [N_MHT_THR-1:0][MHT2_W-1:0] mht2_threshold;
+  } sums_settings_t;
+
+  typedef struct packed {
+    window_cfg_t [N_WINDOWS-1:0] window;
+  } mass_settings_t;
+
+  typedef struct packed {
+    jet_cond_cfg_t [N_JET_CONDS-1:0] jet_cond;
+    clus_cond_cfg_t [N_CLUS_CONDS-1:0] eg_cond;
+    clus_cond_cfg_t [N_CLUS_CONDS-1:0] tau_cond;
+    item_cfg_t [N_ITEMS-1:0] item;
+    logic [N_ITEMS-1:0] item_mask;
+  } menu_settings_t;
+
+  typedef struct packed {
+    logic [COST_BASE_W-1:0] cost_base;
+    logic [COST_PER_TOWER_W-1:0] cost_per_tower;
+    bucket_cfg_t [N_BUCKETS-1:0] bucket;
+    rule_cfg_t [N_RULES-1:0] rule;
+  } throttle_settings_t;
+
   // REGISTER BUS
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
@@ -502,6 +563,81 @@ package vy_pkg;
     end
     return s;
   endfunction
+
+
+  // UNIT VIEWS OF A BANK
+  // Each view reads only its own unit's fields of the bank.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cond_settings_t cond_settings(input settings_t s);
+    cond_settings_t u;
+    u.eta_scale = s.eta_scale;
+    u.zs_threshold = s.zs_threshold;
+    u.eg_had_frac_max = s.eg_had_frac_max;
+    u.eg_fg_veto = s.eg_fg_veto;
+    u.hot.hot_enable = s.hot_enable;
+    u.hot.hot_threshold = s.hot_threshold;
+    u.hot.hot_rise = s.hot_rise;
+    u.hot.hot_fall = s.hot_fall;
+    u.hot.hot_mask_level = s.hot_mask_level;
+    u.hot.hot_release_level = s.hot_release_level;
+    return u;
+  endfunction
+
+  function automatic finder_settings_t finder_settings(input settings_t s);
+    finder_settings_t u;
+    u.seed_threshold = s.seed_threshold;
+    return u;
+  endfunction
+
+  function automatic calib_settings_t calib_settings(input settings_t s);
+    calib_settings_t u;
+    u.calib_bin = s.calib_bin;
+    return u;
+  endfunction
+
+  function automatic cluster_settings_t cluster_settings(input settings_t s);
+    cluster_settings_t u;
+    u.eg_seed_threshold = s.eg_seed_threshold;
+    u.tau_seed_threshold = s.tau_seed_threshold;
+    u.calib_bin = s.calib_bin;
+    return u;
+  endfunction
+
+  function automatic sums_settings_t sums_settings(input settings_t s);
+    sums_settings_t u;
+    u.ht_jet_threshold = s.ht_jet_threshold;
+    u.ht_eta_min = s.ht_eta_min;
+    u.ht_eta_max = s.ht_eta_max;
+    u.ht_threshold = s.ht_threshold;
+    u.mht2_threshold = s.mht2_threshold;
+    return u;
+  endfunction
+
+  function automatic mass_settings_t mass_settings(input settings_t s);
+    mass_settings_t u;
+    u.window = s.window;
+    return u;
+  endfunction
+
+  function automatic menu_settings_t menu_settings(input settings_t s);
+    menu_settings_t u;
+    u.jet_cond = s.jet_cond;
+    u.eg_cond = s.eg_cond;
+    u.tau_cond = s.tau_cond;
+    u.item = s.item;
+    u.item_mask = s.item_mask;
+    return u;
+  endfunction
+
+  function automatic throttle_settings_t throttle_settings(input settings_t s);
+    throttle_settings_t u;
+    u.cost_base = s.cost_base;
+    u.cost_per_tower = s.cost_per_tower;
+    u.bucket = s.bucket;
+    u.rule = s.rule;
+    return u;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // HELPERS
   // Isolation ET bin of a candidate ET field: two bins below 8, then two per
