@@ -12,10 +12,7 @@ module vy_cluster
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the seed thresholds and the eta bin map of each bank are used.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input settings_t [1:0] settings_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input cluster_settings_t [1:0] settings_i,
 
     input row_ctl_t    row_ctl_i,
     input ctower_row_t row_towers_i,

@@ -11,10 +11,7 @@ module vy_jet_calib
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the eta bin map of each bank is used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input settings_t [1:0] settings_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input calib_settings_t [1:0] settings_i,
 
     input row_ctl_t  row_ctl_i,
     input cand_row_t cands_i,

@@ -11,10 +11,7 @@ module vy_jet_finder
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the seed threshold of each bank is used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input settings_t [1:0] settings_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input finder_settings_t [1:0] settings_i,
 
     input row_ctl_t    row_ctl_i,
     input ctower_row_t row_towers_i,

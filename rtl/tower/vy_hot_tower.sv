@@ -11,10 +11,7 @@ module vy_hot_tower
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the hot-tower fields are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input settings_t [1:0] settings_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input hot_settings_t [1:0] settings_i,
 
     // Raw row stream
     input logic                   row_valid_i,

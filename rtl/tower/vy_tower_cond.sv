@@ -11,10 +11,7 @@ module vy_tower_cond
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the conditioner, tower shape and hot-tower fields are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input settings_t [1:0] settings_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input cond_settings_t [1:0] settings_i,
 
     // Aligned rows
     input row_ctl_t   row_ctl_i,
@@ -127,7 +124,7 @@ module vy_tower_cond
   vy_hot_tower u_hot_tower (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .settings_i     (settings_i),
+      .settings_i     ({settings_i[1].hot, settings_i[0].hot}),
       .row_valid_i    (row_ctl_i.valid),
       .row_first_i    (row_ctl_i.first),
       .row_i          (row_ctl_i.row),

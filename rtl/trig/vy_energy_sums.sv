@@ -12,10 +12,7 @@ module vy_energy_sums
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the sums fields of each bank are used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input settings_t [1:0] settings_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input sums_settings_t [1:0] settings_i,
 
     input logic       list_valid_i,
     input event_tag_t list_tag_i,

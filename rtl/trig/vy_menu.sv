@@ -10,12 +10,11 @@ module vy_menu
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the menu fields of the settings, the ET and row of the jets and
-    // candidates, the isolation flags, the pass bits of the sums, the window
-    // counts and the quality flags are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input settings_t [1:0] settings_i,
+    input menu_settings_t [1:0] settings_i,
 
+    // Only the ET and row of the jets and candidates, the isolation flags, the
+    // pass bits of the sums, the window counts and the quality flags are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic       list_valid_i,
     input event_tag_t list_tag_i,
     input jet_list_t  list_i,

@@ -10,10 +10,7 @@ module vy_pair_mass
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the window settings are read here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input settings_t [1:0] settings_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input mass_settings_t [1:0] settings_i,
 
     input logic       list_valid_i,
     input event_tag_t list_tag_i,

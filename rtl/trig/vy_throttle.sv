@@ -10,10 +10,7 @@ module vy_throttle
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the throttle settings are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input settings_t [1:0] settings_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input throttle_settings_t [1:0] settings_i,
 
     input logic                     menu_valid_i,
     input event_tag_t               menu_tag_i,
