@@ -26,9 +26,16 @@ module vy_ctrl
     output logic [APB_DATA_W-1:0] prdata_o,
     output logic                  pslverr_o,
 
-    // Settings
-    output settings_t [1:0] settings_o,
-    output logic            active_bank_o,
+    // Settings of each unit, both banks
+    output cond_settings_t     [1:0] cond_settings_o,
+    output finder_settings_t   [1:0] finder_settings_o,
+    output calib_settings_t    [1:0] calib_settings_o,
+    output cluster_settings_t  [1:0] cluster_settings_o,
+    output sums_settings_t     [1:0] sums_settings_o,
+    output mass_settings_t     [1:0] mass_settings_o,
+    output menu_settings_t     [1:0] menu_settings_o,
+    output throttle_settings_t [1:0] throttle_settings_o,
+    output logic                     active_bank_o,
 
     // Aligner control
     output logic                run_o,
@@ -295,23 +302,30 @@ module vy_ctrl
 
   // SETTINGS
   vy_ctrl_stage u_stage (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .write_i         (stage_write),
-      .read_i          (stage_read),
-      .index_i         (index[STAGE_IDX_W-1:0]),
-      .wdata_i         (wdata),
-      .wmask_i         (wmask),
-      .rdata_o         (stage_rdata),
-      .commit_i        (commit),
-      .commit_pending_o(commit_pending),
-      .active_bank_o   (active_bank),
-      .settings_o      (settings_o),
-      .cfg_error_o     (cfg_error),
-      .release_start_i (release_ctl_i.valid && release_ctl_i.first),
-      .release_bank_i  (release_ctl_i.tag.bank),
-      .decision_valid_i(decision_i.valid),
-      .decision_bank_i (decision_i.tag.bank)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .write_i            (stage_write),
+      .read_i             (stage_read),
+      .index_i            (index[STAGE_IDX_W-1:0]),
+      .wdata_i            (wdata),
+      .wmask_i            (wmask),
+      .rdata_o            (stage_rdata),
+      .commit_i           (commit),
+      .commit_pending_o   (commit_pending),
+      .active_bank_o      (active_bank),
+      .cond_settings_o    (cond_settings_o),
+      .finder_settings_o  (finder_settings_o),
+      .calib_settings_o   (calib_settings_o),
+      .cluster_settings_o (cluster_settings_o),
+      .sums_settings_o    (sums_settings_o),
+      .mass_settings_o    (mass_settings_o),
+      .menu_settings_o    (menu_settings_o),
+      .throttle_settings_o(throttle_settings_o),
+      .cfg_error_o        (cfg_error),
+      .release_start_i    (release_ctl_i.valid && release_ctl_i.first),
+      .release_bank_i     (release_ctl_i.tag.bank),
+      .decision_valid_i   (decision_i.valid),
+      .decision_bank_i    (decision_i.tag.bank)
   );
 
   assign active_bank_o = active_bank;

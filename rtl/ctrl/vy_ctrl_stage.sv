@@ -17,11 +17,18 @@ module vy_ctrl_stage
     output logic [ APB_DATA_W-1:0] rdata_o,
 
     // Commit
-    input  logic                      commit_i,
-    output logic                      commit_pending_o,
-    output logic                      active_bank_o,
-    output settings_t [          1:0] settings_o,
-    output logic      [N_BUCKETS-1:0] cfg_error_o,
+    input  logic                               commit_i,
+    output logic                               commit_pending_o,
+    output logic                               active_bank_o,
+    output cond_settings_t     [          1:0] cond_settings_o,
+    output finder_settings_t   [          1:0] finder_settings_o,
+    output calib_settings_t    [          1:0] calib_settings_o,
+    output cluster_settings_t  [          1:0] cluster_settings_o,
+    output sums_settings_t     [          1:0] sums_settings_o,
+    output mass_settings_t     [          1:0] mass_settings_o,
+    output menu_settings_t     [          1:0] menu_settings_o,
+    output throttle_settings_t [          1:0] throttle_settings_o,
+    output logic               [N_BUCKETS-1:0] cfg_error_o,
 
     // Events in flight
     input logic release_start_i,
@@ -153,7 +160,17 @@ module vy_ctrl_stage
     end
   end
 
-  assign settings_o = bank_q;
+  // UNIT SETTINGS
+  for (genvar b = 0; b < 2; b++) begin : g_unit_settings
+    assign cond_settings_o[b]     = cond_settings(bank_q[b]);
+    assign finder_settings_o[b]   = finder_settings(bank_q[b]);
+    assign calib_settings_o[b]    = calib_settings(bank_q[b]);
+    assign cluster_settings_o[b]  = cluster_settings(bank_q[b]);
+    assign sums_settings_o[b]     = sums_settings(bank_q[b]);
+    assign mass_settings_o[b]     = mass_settings(bank_q[b]);
+    assign menu_settings_o[b]     = menu_settings(bank_q[b]);
+    assign throttle_settings_o[b] = throttle_settings(bank_q[b]);
+  end
 
   // BUCKET DEPTH CHECK
   // Both banks are checked side by side, so the bank select stays out of the

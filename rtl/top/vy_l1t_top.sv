@@ -49,7 +49,14 @@ module vy_l1t_top
   );
 
   // CONTROL
-  settings_t [1:0] settings;
+  cond_settings_t [1:0] settings_cond;
+  finder_settings_t [1:0] settings_finder;
+  calib_settings_t [1:0] settings_calib;
+  cluster_settings_t [1:0] settings_cluster;
+  sums_settings_t [1:0] settings_sums;
+  mass_settings_t [1:0] settings_mass;
+  menu_settings_t [1:0] settings_menu;
+  throttle_settings_t [1:0] settings_throttle;
   logic active_bank;
   logic run;
   logic resync;
@@ -134,7 +141,7 @@ module vy_l1t_top
   vy_tower_cond u_tower_cond (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .settings_i  (settings),
+      .settings_i  (settings_cond),
       .row_ctl_i   (aligned_ctl),
       .row_towers_i(aligned_towers),
       .quality_i   (link_quality),
@@ -176,7 +183,7 @@ module vy_l1t_top
   vy_jet_finder u_jet_finder (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .settings_i  (settings),
+      .settings_i  (settings_finder),
       .row_ctl_i   (cond_ctl),
       .row_towers_i(cond_towers),
       .row_ctl_o   (cand_ctl),
@@ -193,7 +200,7 @@ module vy_l1t_top
   vy_cluster u_cluster (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .settings_i  (settings),
+      .settings_i  (settings_cluster),
       .row_ctl_i   (cond_ctl),
       .row_towers_i(cond_towers),
       .wsum_ctl_i  (wsum_ctl),
@@ -243,7 +250,7 @@ module vy_l1t_top
   vy_jet_calib u_jet_calib (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .settings_i (settings),
+      .settings_i (settings_calib),
       .row_ctl_i  (cand_ctl),
       .cands_i    (cands),
       .row_ctl_o  (calib_ctl),
@@ -279,7 +286,7 @@ module vy_l1t_top
   vy_energy_sums u_energy_sums (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .settings_i  (settings),
+      .settings_i  (settings_sums),
       .list_valid_i(list_valid),
       .list_tag_i  (list_tag),
       .list_i      (jet_list),
@@ -291,7 +298,7 @@ module vy_l1t_top
   vy_pair_mass u_pair_mass (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .settings_i    (settings),
+      .settings_i    (settings_mass),
       .list_valid_i  (list_valid),
       .list_tag_i    (list_tag),
       .list_i        (jet_list),
@@ -309,7 +316,7 @@ module vy_l1t_top
   vy_menu u_menu (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .settings_i    (settings),
+      .settings_i    (settings_menu),
       .list_valid_i  (list_valid),
       .list_tag_i    (list_tag),
       .list_i        (jet_list),
@@ -334,7 +341,7 @@ module vy_l1t_top
   vy_throttle u_throttle (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .settings_i  (settings),
+      .settings_i  (settings_throttle),
       .menu_valid_i(menu_valid),
       .menu_tag_i  (menu_tag),
       .menu_fired_i(menu_fired),
@@ -376,50 +383,57 @@ module vy_l1t_top
 
   // REGISTERS
   vy_ctrl u_ctrl (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .paddr_i         (paddr_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .pready_o        (pready_o),
-      .prdata_o        (prdata_o),
-      .pslverr_o       (pslverr_o),
-      .settings_o      (settings),
-      .active_bank_o   (active_bank),
-      .run_o           (run),
-      .resync_o        (resync),
-      .lane_enable_o   (lane_enable),
-      .slot_o          (slot),
-      .orbit_o         (orbit),
-      .locked_i        (locked),
-      .searching_i     (searching),
-      .init_done_i     (init_done),
-      .release_ctl_i   (aligned_ctl),
-      .decision_i      (decision),
-      .link_stats_i    (link_stats),
-      .cond_stats_i    (cond_stats),
-      .dropped_i       (record_dropped),
-      .mask_req_o      (mask_req),
-      .mask_rsp_i      (mask_rsp),
-      .hot_req_o       (hot_req),
-      .hot_rsp_i       (hot_rsp),
-      .hot_clear_o     (hot_clear),
-      .lut_req_o       (lut_req),
-      .lut_rsp_i       (lut_rsp),
-      .iso_req_o       (iso_req),
-      .iso_rsp_i       (iso_rsp),
-      .spy_arm_o       (spy_arm),
-      .spy_match_bcid_o(spy_match_bcid),
-      .spy_bcid_o      (spy_bcid),
-      .spy_armed_i     (spy_armed),
-      .spy_captured_i  (spy_captured),
-      .spy_tag_i       (spy_tag),
-      .spy_req_o       (spy_req),
-      .spy_rsp_i       (spy_rsp)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .paddr_i            (paddr_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (pprot_i),
+      .pready_o           (pready_o),
+      .prdata_o           (prdata_o),
+      .pslverr_o          (pslverr_o),
+      .cond_settings_o    (settings_cond),
+      .finder_settings_o  (settings_finder),
+      .calib_settings_o   (settings_calib),
+      .cluster_settings_o (settings_cluster),
+      .sums_settings_o    (settings_sums),
+      .mass_settings_o    (settings_mass),
+      .menu_settings_o    (settings_menu),
+      .throttle_settings_o(settings_throttle),
+      .active_bank_o      (active_bank),
+      .run_o              (run),
+      .resync_o           (resync),
+      .lane_enable_o      (lane_enable),
+      .slot_o             (slot),
+      .orbit_o            (orbit),
+      .locked_i           (locked),
+      .searching_i        (searching),
+      .init_done_i        (init_done),
+      .release_ctl_i      (aligned_ctl),
+      .decision_i         (decision),
+      .link_stats_i       (link_stats),
+      .cond_stats_i       (cond_stats),
+      .dropped_i          (record_dropped),
+      .mask_req_o         (mask_req),
+      .mask_rsp_i         (mask_rsp),
+      .hot_req_o          (hot_req),
+      .hot_rsp_i          (hot_rsp),
+      .hot_clear_o        (hot_clear),
+      .lut_req_o          (lut_req),
+      .lut_rsp_i          (lut_rsp),
+      .iso_req_o          (iso_req),
+      .iso_rsp_i          (iso_rsp),
+      .spy_arm_o          (spy_arm),
+      .spy_match_bcid_o   (spy_match_bcid),
+      .spy_bcid_o         (spy_bcid),
+      .spy_armed_i        (spy_armed),
+      .spy_captured_i     (spy_captured),
+      .spy_tag_i          (spy_tag),
+      .spy_req_o          (spy_req),
+      .spy_rsp_i          (spy_rsp)
   );
 
   // INVARIANTS
