@@ -4,23 +4,23 @@
 module vy_menu_cover
   import vy_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input settings_t   [1:0] settings_i,
-    input logic              list_valid_i,
-    input event_tag_t        list_tag_i,
-    input jet_list_t         list_i,
-    input sums_t             sums_i,
-    input logic              masses_valid_i,
-    input event_tag_t        masses_tag_i,
-    input masses_t           masses_i,
-    input cond_event_t       cond_event_i,
-    input logic              eg_valid_i,
-    input event_tag_t        eg_tag_i,
-    input clus_list_t        eg_list_i,
-    input logic              tau_valid_i,
-    input event_tag_t        tau_tag_i,
-    input clus_list_t        tau_list_i
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input menu_settings_t [1:0] settings_i,
+    input logic                 list_valid_i,
+    input event_tag_t           list_tag_i,
+    input jet_list_t            list_i,
+    input sums_t                sums_i,
+    input logic                 masses_valid_i,
+    input event_tag_t           masses_tag_i,
+    input masses_t              masses_i,
+    input cond_event_t          cond_event_i,
+    input logic                 eg_valid_i,
+    input event_tag_t           eg_tag_i,
+    input clus_list_t           eg_list_i,
+    input logic                 tau_valid_i,
+    input event_tag_t           tau_tag_i,
+    input clus_list_t           tau_list_i
 );
 
   typedef enum int unsigned {

@@ -4,12 +4,12 @@
 module vy_pair_mass_cover
   import vy_pkg::*;
 (
-    input logic            clk_i,
-    input logic            rst_ni,
-    input settings_t [1:0] settings_i,
-    input logic            masses_valid_o,
-    input event_tag_t      masses_tag_o,
-    input masses_t         masses_o
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input mass_settings_t [1:0] settings_i,
+    input logic                 masses_valid_o,
+    input event_tag_t           masses_tag_o,
+    input masses_t              masses_o
 );
 
   localparam logic [DETA_W-1:0] DETA_MAX = DETA_W'(N_ROWS - 1);

@@ -4,13 +4,13 @@
 module vy_throttle_cover
   import vy_pkg::*;
 (
-    input logic            clk_i,
-    input logic            rst_ni,
-    input settings_t [1:0] settings_i,
-    input logic            menu_valid_i,
-    input event_tag_t      menu_tag_i,
-    input cond_event_t     cond_event_i,
-    input decision_t       decision_o
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input throttle_settings_t [1:0] settings_i,
+    input logic                     menu_valid_i,
+    input event_tag_t               menu_tag_i,
+    input cond_event_t              cond_event_i,
+    input decision_t                decision_o
 );
 
   localparam int unsigned SUM_W = LEVEL_W + 1;

@@ -5,15 +5,15 @@ module vy_tower_cond_cover
   import vy_pkg::*;
   import vy_tower_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input settings_t   [1:0] settings_i,
-    input row_ctl_t          row_ctl_i,
-    input tower_row_t        row_towers_i,
-    input quality_t          quality_i,
-    input cond_event_t       event_o,
-    input cond_stats_t       stats_o,
-    input logic              hot_clear_i
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input cond_settings_t [1:0] settings_i,
+    input row_ctl_t             row_ctl_i,
+    input tower_row_t           row_towers_i,
+    input quality_t             quality_i,
+    input cond_event_t          event_o,
+    input cond_stats_t          stats_o,
+    input logic                 hot_clear_i
 );
 
   // Events since the last clear request. The clear acts on the event that

@@ -32,7 +32,14 @@ module vy_ctrl_formal
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
-  settings_t [1:0] settings;
+  cond_settings_t [1:0] settings_cond;
+  finder_settings_t [1:0] settings_finder;
+  calib_settings_t [1:0] settings_calib;
+  cluster_settings_t [1:0] settings_cluster;
+  sums_settings_t [1:0] settings_sums;
+  mass_settings_t [1:0] settings_mass;
+  menu_settings_t [1:0] settings_menu;
+  throttle_settings_t [1:0] settings_throttle;
   logic active_bank;
   logic run;
   logic resync;
@@ -54,50 +61,57 @@ module vy_ctrl_formal
       .LANE_COUNT_W (2),
       .EVENT_COUNT_W(2)
   ) u_ctrl (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .paddr_i         (paddr_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (3'b000),
-      .pready_o        (pready),
-      .prdata_o        (prdata),
-      .pslverr_o       (pslverr),
-      .settings_o      (settings),
-      .active_bank_o   (active_bank),
-      .run_o           (run),
-      .resync_o        (resync),
-      .lane_enable_o   (lane_enable),
-      .slot_o          (slot),
-      .orbit_o         (orbit),
-      .locked_i        (locked_i),
-      .searching_i     (searching_i),
-      .init_done_i     (init_done_i),
-      .release_ctl_i   (release_ctl_i),
-      .decision_i      (decision_i),
-      .link_stats_i    (link_stats_i),
-      .cond_stats_i    (cond_stats_i),
-      .dropped_i       (dropped_i),
-      .mask_req_o      (mask_req),
-      .mask_rsp_i      (mask_rsp_i),
-      .hot_req_o       (hot_req),
-      .hot_rsp_i       (hot_rsp_i),
-      .hot_clear_o     (hot_clear),
-      .lut_req_o       (lut_req),
-      .lut_rsp_i       (lut_rsp_i),
-      .iso_req_o       (iso_req),
-      .iso_rsp_i       (iso_rsp_i),
-      .spy_arm_o       (spy_arm),
-      .spy_match_bcid_o(spy_match_bcid),
-      .spy_bcid_o      (spy_bcid),
-      .spy_armed_i     (spy_armed_i),
-      .spy_captured_i  (spy_captured_i),
-      .spy_tag_i       (spy_tag_i),
-      .spy_req_o       (spy_req),
-      .spy_rsp_i       (spy_rsp_i)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .paddr_i            (paddr_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (3'b000),
+      .pready_o           (pready),
+      .prdata_o           (prdata),
+      .pslverr_o          (pslverr),
+      .cond_settings_o    (settings_cond),
+      .finder_settings_o  (settings_finder),
+      .calib_settings_o   (settings_calib),
+      .cluster_settings_o (settings_cluster),
+      .sums_settings_o    (settings_sums),
+      .mass_settings_o    (settings_mass),
+      .menu_settings_o    (settings_menu),
+      .throttle_settings_o(settings_throttle),
+      .active_bank_o      (active_bank),
+      .run_o              (run),
+      .resync_o           (resync),
+      .lane_enable_o      (lane_enable),
+      .slot_o             (slot),
+      .orbit_o            (orbit),
+      .locked_i           (locked_i),
+      .searching_i        (searching_i),
+      .init_done_i        (init_done_i),
+      .release_ctl_i      (release_ctl_i),
+      .decision_i         (decision_i),
+      .link_stats_i       (link_stats_i),
+      .cond_stats_i       (cond_stats_i),
+      .dropped_i          (dropped_i),
+      .mask_req_o         (mask_req),
+      .mask_rsp_i         (mask_rsp_i),
+      .hot_req_o          (hot_req),
+      .hot_rsp_i          (hot_rsp_i),
+      .hot_clear_o        (hot_clear),
+      .lut_req_o          (lut_req),
+      .lut_rsp_i          (lut_rsp_i),
+      .iso_req_o          (iso_req),
+      .iso_rsp_i          (iso_rsp_i),
+      .spy_arm_o          (spy_arm),
+      .spy_match_bcid_o   (spy_match_bcid),
+      .spy_bcid_o         (spy_bcid),
+      .spy_armed_i        (spy_armed_i),
+      .spy_captured_i     (spy_captured_i),
+      .spy_tag_i          (spy_tag_i),
+      .spy_req_o          (spy_req),
+      .spy_rsp_i          (spy_rsp_i)
   );
 
   // RESET AT THE START

@@ -21,29 +21,43 @@ module vy_ctrl_stage_formal
   logic [31:0] rdata;
   logic commit_pending;
   logic active_bank;
-  settings_t [1:0] settings;
+  cond_settings_t [1:0] settings_cond;
+  finder_settings_t [1:0] settings_finder;
+  calib_settings_t [1:0] settings_calib;
+  cluster_settings_t [1:0] settings_cluster;
+  sums_settings_t [1:0] settings_sums;
+  mass_settings_t [1:0] settings_mass;
+  menu_settings_t [1:0] settings_menu;
+  throttle_settings_t [1:0] settings_throttle;
   logic [N_BUCKETS-1:0] cfg_error;
   logic decision_valid;
   logic decision_bank;
 
   vy_ctrl_stage u_stage (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .write_i         (write_i),
-      .read_i          (read_i),
-      .index_i         (index_i),
-      .wdata_i         (wdata_i),
-      .wmask_i         (wmask_i),
-      .rdata_o         (rdata),
-      .commit_i        (commit_i),
-      .commit_pending_o(commit_pending),
-      .active_bank_o   (active_bank),
-      .settings_o      (settings),
-      .cfg_error_o     (cfg_error),
-      .release_start_i (release_start_i),
-      .release_bank_i  (release_bank_i),
-      .decision_valid_i(decision_valid),
-      .decision_bank_i (decision_bank)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .write_i            (write_i),
+      .read_i             (read_i),
+      .index_i            (index_i),
+      .wdata_i            (wdata_i),
+      .wmask_i            (wmask_i),
+      .rdata_o            (rdata),
+      .commit_i           (commit_i),
+      .commit_pending_o   (commit_pending),
+      .active_bank_o      (active_bank),
+      .cond_settings_o    (settings_cond),
+      .finder_settings_o  (settings_finder),
+      .calib_settings_o   (settings_calib),
+      .cluster_settings_o (settings_cluster),
+      .sums_settings_o    (settings_sums),
+      .mass_settings_o    (settings_mass),
+      .menu_settings_o    (settings_menu),
+      .throttle_settings_o(settings_throttle),
+      .cfg_error_o        (cfg_error),
+      .release_start_i    (release_start_i),
+      .release_bank_i     (release_bank_i),
+      .decision_valid_i   (decision_valid),
+      .decision_bank_i    (decision_bank)
   );
 
   // RESET AT THE START
