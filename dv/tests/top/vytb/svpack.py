@@ -184,3 +184,96 @@ def package():
     if _default is None:
         _default = Package()
     return _default
+
+
+# UNIT SETTINGS
+class UnitSettings:
+    """A unit settings struct as a set of spans of settings_t.
+
+    The fields of the unit struct carry the names of settings_t fields, and a
+    nested struct whose name is not a settings_t field (the hot-tower fields of
+    the conditioner) is taken field by field. Spans are (unit shift, bank
+    shift, width)."""
+
+    def __init__(self, type_name, pkg=None):
+        pkg = pkg or package()
+        self.type_name = type_name
+        self.bank = pkg["settings_t"]
+        unit = pkg[type_name]
+        self.width = unit.width
+        self.spans = []
+        self._map(unit, unit.width)
+        assert sum(w for _, _, w in self.spans) == self.width, f"{type_name}: spans do not cover the struct"
+
+    def _map(self, struct, top):
+        for name, typ in struct.fields:
+            top -= typ.width
+            bank_names = {n for n, _ in self.bank.fields}
+            if name in bank_names:
+                shift, width = self.bank.offset(name)
+                assert width == typ.width, f"{self.type_name}.{name}: {typ.width} bits, settings_t has {width}"
+                self.spans.append((top, shift, width))
+            elif isinstance(typ, Struct):
+                self._map(typ, top + typ.width)
+            else:
+                raise KeyError(f"{self.type_name}.{name} is not a settings_t field")
+
+    def pack(self, bank):
+        """One bank of the unit struct, from a Settings object or packed settings_t bits."""
+        bits = bank if isinstance(bank, int) else bank.pack()
+        assert 0 <= bits < (1 << self.bank.width)
+        out = 0
+        for unit_shift, bank_shift, width in self.spans:
+            out |= ((bits >> bank_shift) & ((1 << width) - 1)) << unit_shift
+        return out
+
+    def pack_banks(self, bank0, bank1):
+        """Value of a unit port of both banks, bank 1 in the upper half."""
+        return (self.pack(bank1) << self.width) | self.pack(bank0)
+
+    def bank_spans(self, value):
+        """(bank shift, width, bits) of every span of one bank of the unit struct."""
+        return [(bank_shift, width, (value >> unit_shift) & ((1 << width) - 1))
+                for unit_shift, bank_shift, width in self.spans]
+
+
+_units = {}
+
+
+def unit_settings(type_name):
+    if type_name not in _units:
+        _units[type_name] = UnitSettings(type_name)
+    return _units[type_name]
+
+
+def pack_unit_banks(type_name, bank0, bank1):
+    """Value of a <unit>_settings_t [1:0] port from two model Settings objects."""
+    return unit_settings(type_name).pack_banks(bank0, bank1)
+
+
+def banks_from_units(values):
+    """settings_t bits of both banks, put together from the unit ports.
+
+    values maps a unit struct name to the value of its port of both banks.
+    Returns the two banks and a list of faults: settings_t bits that no port
+    carries, and bits that two ports carry with different values."""
+    faults = []
+    banks = []
+    bank_width = package()["settings_t"].width
+    for b in range(2):
+        bits = 0
+        seen = 0
+        for type_name, value in values.items():
+            view = unit_settings(type_name)
+            one = (value >> (b * view.width)) & ((1 << view.width) - 1)
+            for shift, width, part in view.bank_spans(one):
+                mask = ((1 << width) - 1) << shift
+                if seen & mask and (bits & mask) != (part << shift) & (seen & mask):
+                    faults.append(f"bank {b}: {type_name} differs from another port at bit {shift}")
+                bits = (bits & ~mask) | (part << shift)
+                seen |= mask
+        missing = ((1 << bank_width) - 1) & ~seen
+        if missing:
+            faults.append(f"bank {b}: settings_t bits {missing:#x} reach no port")
+        banks.append(bits)
+    return banks, faults

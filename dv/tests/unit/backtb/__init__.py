@@ -10,10 +10,11 @@ from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "model"))
 
-from vymodel.settings import Settings, SETTINGS_W, pack_banks  # noqa: E402
+from vymodel.settings import Settings, SETTINGS_W  # noqa: E402
 from vymodel.sort import Jet, EMPTY  # noqa: E402
 from vymodel.sums import Sums  # noqa: E402
 from vymodel.mass import Masses  # noqa: E402
+from vytb.svpack import pack_unit_banks  # noqa: E402,F401
 
 CLOCK_NS = 2.772
 N_JETS = 12

@@ -7,8 +7,9 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 import vytb  # noqa: F401  (puts the model on the path)
 from vymodel import clusters, jets
-from vymodel.settings import SETTINGS_W, Settings, pack_banks
+from vymodel.settings import SETTINGS_W, Settings
 from vytb import svpack
+from vytb.svpack import pack_unit_banks
 from vytb.clock import start_clock, watchdog
 from vytb.rowstream import EVENT_CLKS, N_ROWS, RowBench, row_ctl, tag
 
@@ -166,7 +167,7 @@ class ClusterBench:
 
     # settings and streams
     def apply_settings(self):
-        self.dut.settings_i.value = pack_banks(*self.banks)
+        self.dut.settings_i.value = pack_unit_banks("cluster_settings_t", *self.banks)
 
     def drive_wsum(self, cycle):
         entry = self.wsum_at.pop(cycle, None)

@@ -6,6 +6,7 @@ from backtb import (CLOCK_NS, start, rng, cycle_now, skip, resolved, pack_fields
                     pack_row_ctl, pack_tag, DECISION_SPEC, Settings, SETTINGS_W, Failures, long_run)
 from vymodel import regs
 from vymodel.settings import GLOBAL_BUCKET
+from vytb import svpack
 
 EVENT_CLKS = 81
 DECISION_AFTER_RELEASE = 102
@@ -234,7 +235,7 @@ class Bench:
             busy = [c for bank, c in self.inflight if bank == target and c >= cycle - 1]
             self.fail.check(not busy, f"cycle {cycle}: copy into bank {target} with an event in flight on it "
                                       f"(decision at {busy})")
-            banks = unpack_settings(resolved(dut.settings_o))
+            banks = unpack_settings(dut)
             copy = regs.settings_from_staging(m.staging)
             self.fail.check(banks[target] == copy, f"cycle {cycle}: bank {target} after the copy differs from staging")
             self.fail.check(banks[1 - target] == m.banks[1 - target], f"cycle {cycle}: other bank changed at the copy")
@@ -309,9 +310,9 @@ class Bench:
         return done
 
     def check_banks(self, where):
-        banks = unpack_settings(resolved(self.dut.settings_o))
+        banks = unpack_settings(self.dut)
         for b in range(2):
-            self.fail.check(banks[b] == self.model.banks[b], f"{where}: settings_o bank {b} differs from the model")
+            self.fail.check(banks[b] == self.model.banks[b], f"{where}: settings bank {b} differs from the model")
 
     # EVENTS
     async def event(self, stats=True):
@@ -325,7 +326,7 @@ class Bench:
         self.inflight.append((bank, start_cycle + DECISION_AFTER_RELEASE))
         tag = pack_tag(r.getrandbits(12), self.events & 0xFFFF, bank)
         self.events += 1
-        banks_now = unpack_settings(resolved(dut.settings_o))
+        banks_now = unpack_settings(dut)
         self.fail.check(banks_now[bank] == self.model.banks[bank], f"event {self.events}: bank {bank} at row 0 "
                                                                    "differs from the model")
         for row in range(N_ROWS):
@@ -357,7 +358,7 @@ class Bench:
         dut = self.dut
         r = self.r
         await skip(dut, at - cycle_now())
-        banks_now = unpack_settings(resolved(dut.settings_o))
+        banks_now = unpack_settings(dut)
         self.fail.check(banks_now[bank] == self.model.banks[bank], f"decision at {at}: bank {bank} changed "
                                                                    "while its event was in flight")
         accept = r.randint(0, 1)
@@ -389,9 +390,16 @@ class Bench:
         await skip(self.dut, 4)
 
 
-def unpack_settings(value):
-    mask = (1 << SETTINGS_W) - 1
-    return [Settings.unpack(value & mask), Settings.unpack(value >> SETTINGS_W)]
+UNIT_PORTS = {f"{unit}_settings_o": f"{unit}_settings_t"
+              for unit in ("cond", "finder", "calib", "cluster", "sums", "mass", "menu", "throttle")}
+
+
+def unpack_settings(dut):
+    """Both banks, put together from the settings ports of the units."""
+    values = {typ: resolved(getattr(dut, port)) for port, typ in UNIT_PORTS.items()}
+    bits, faults = svpack.banks_from_units(values)
+    assert not faults, f"unit settings ports: {faults}"
+    return [Settings.unpack(b) for b in bits]
 
 
 def drive_idle(dut):
@@ -916,7 +924,7 @@ async def item_cluster_hole_mapped(dut):
 
 @cocotb.test()
 async def candidate_settings_banks(dut):
-    """Candidate fields written over APB reach both banks of settings_o in the model's packing at the commit."""
+    """Candidate fields written over APB reach both banks of the unit settings ports in the model's packing at the commit."""
     bench = await setup(dut)
     r = rng()
     for k in range(4):
@@ -941,7 +949,7 @@ async def candidate_settings_banks(dut):
         await skip(dut, 4)
         bench.fail.check(len(bench.copies) == copies + 1, f"commit {k}: no copy")
         bench.check_banks(f"commit {k}")
-        banks = unpack_settings(resolved(dut.settings_o))
+        banks = unpack_settings(dut)
         active = resolved(dut.active_bank_o)
         got = banks[active]
         for name in ("eg_seed_threshold", "tau_seed_threshold", "eg_had_frac_max", "eg_fg_veto"):

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_jet_list, pack_tag, unpack_tag,
-                    unpack_sums, Settings, pack_banks, Jet, EMPTY, Failures, long_run)
+                    unpack_sums, Settings, pack_unit_banks, Jet, EMPTY, Failures, long_run)
 from vymodel.sums import energy_sums
 
 LAT_SUMS = 11
@@ -91,7 +91,7 @@ class Bench:
 
 
 async def setup(dut):
-    dut.settings_i.value = pack_banks(Settings(), Settings())
+    dut.settings_i.value = pack_unit_banks("sums_settings_t", Settings(), Settings())
     dut.list_valid_i.value = 0
     dut.list_tag_i.value = 0
     dut.list_i.value = 0
@@ -113,7 +113,7 @@ async def directed_sums(dut):
     edge_list = [Jet(1, 0, 10, 3, 500), Jet(1, 0, 20, 9, 501), Jet(1, 0, 9, 15, 9000),
                  Jet(1, 0, 21, 27, 8000), Jet(1, 0, 15, 40, 499)] + [EMPTY] * 7
     bench.banks = [Settings(), edge]
-    dut.settings_i.value = pack_banks(*bench.banks)
+    dut.settings_i.value = pack_unit_banks("sums_settings_t", *bench.banks)
     for jets in lists:
         await bench.send(jets, 0, r)
         await skip(dut, 79)
@@ -130,7 +130,7 @@ async def random_lists(dut):
         jets = random_list(r)
         bank = r.randint(0, 1)
         bench.banks[bank] = sums_settings(r, jets)
-        dut.settings_i.value = pack_banks(*bench.banks)
+        dut.settings_i.value = pack_unit_banks("sums_settings_t", *bench.banks)
         await bench.send(jets, bank, r)
         await skip(dut, 12)
     await bench.finish()
@@ -142,7 +142,7 @@ async def lists_on_any_clock(dut):
     bench = await setup(dut)
     r = rng()
     bench.banks = [sums_settings(r, random_list(r)), sums_settings(r, random_list(r))]
-    dut.settings_i.value = pack_banks(*bench.banks)
+    dut.settings_i.value = pack_unit_banks("sums_settings_t", *bench.banks)
     for _ in range(400):
         await bench.send(random_list(r), r.randint(0, 1), r)
         gap = r.randint(0, 11)
@@ -170,7 +170,7 @@ async def reset_mid_event(dut):
     for _ in range(20):
         jets = random_list(r)
         bench.banks[0] = sums_settings(r, jets)
-        dut.settings_i.value = pack_banks(*bench.banks)
+        dut.settings_i.value = pack_unit_banks("sums_settings_t", *bench.banks)
         await bench.send(jets, 0, r)
         await skip(dut, 12)
     await bench.finish()
@@ -192,7 +192,7 @@ async def outputs_zero_after_reset(dut):
 
     await check_zero(LAT_SUMS + 4, "after the first reset")
     bench.banks = [sums_settings(r, random_list(r)), sums_settings(r, random_list(r))]
-    dut.settings_i.value = pack_banks(*bench.banks)
+    dut.settings_i.value = pack_unit_banks("sums_settings_t", *bench.banks)
     for _ in range(4):
         jets = [Jet(1, 0, 10 + k, 3 * k, 900 + k) for k in range(12)]
         await bench.send(jets, 0, r)

@@ -4,7 +4,7 @@ from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (CLOCK_NS, start, rng, cycle_now, skip, resolved, pack_fields, unpack_fields, pack_array,
                     unpack_array, pack_row_ctl, pack_tag, CAND_SPEC, CAND_W, CJET_SPEC, CJET_W,
-                    Settings, pack_banks, Failures, long_run)
+                    Settings, pack_unit_banks, Failures, long_run)
 from vymodel.calib import CalibLut, et_bin, bin_edges
 from vymodel.regs import lut_table_addr
 
@@ -84,7 +84,7 @@ class Bench:
 
     def program(self, bank, settings):
         self.banks[bank] = settings
-        self.dut.settings_i.value = pack_banks(*self.banks)
+        self.dut.settings_i.value = pack_unit_banks("calib_settings_t", *self.banks)
 
     def allowed(self, eta_bin, bin_index):
         entries = {(self.lut.entry(eta_bin, bin_index).mult, self.lut.entry(eta_bin, bin_index).offset)}
@@ -198,7 +198,7 @@ class Bench:
 
 
 async def setup(dut, wait_init=True):
-    dut.settings_i.value = pack_banks(Settings(), Settings())
+    dut.settings_i.value = pack_unit_banks("calib_settings_t", Settings(), Settings())
     dut.row_ctl_i.value = 0
     dut.cands_i.value = 0
     dut.lut_req_i.value = 0
@@ -235,7 +235,7 @@ async def identity_after_reset(dut):
 @cocotb.test()
 async def write_right_after_reset(dut):
     """A LUT write raised with the reset release waits for the sweep and sticks (DR5)."""
-    dut.settings_i.value = pack_banks(Settings(), Settings())
+    dut.settings_i.value = pack_unit_banks("calib_settings_t", Settings(), Settings())
     dut.row_ctl_i.value = 0
     dut.cands_i.value = 0
     dut.lut_req_i.value = 0

@@ -6,8 +6,9 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 import vytb  # noqa: F401  (puts the model on the path)
 from vymodel import jets
-from vymodel.settings import Settings, pack_banks
+from vymodel.settings import Settings
 from vytb import svpack
+from vytb.svpack import pack_unit_banks
 from vytb.clock import start_clock, watchdog
 from vytb.rowstream import EVENT_CLKS, N_ROWS, RowBench, row_ctl, tag
 
@@ -137,7 +138,7 @@ class JetBench:
     def set_seeds(self, seed0, seed1):
         self.banks[0].seed_threshold = seed0
         self.banks[1].seed_threshold = seed1
-        self.dut.settings_i.value = pack_banks(*self.banks)
+        self.dut.settings_i.value = pack_unit_banks("finder_settings_t", *self.banks)
 
     async def reset(self, cycles=5):
         dut = self.dut
@@ -284,7 +285,7 @@ async def test_bank_isolation(dut):
             await RisingEdge(dut.clk_i)
         other = 1 - bank
         jb.banks[other].seed_threshold = int(rng.integers(0, 1024))
-        jb.dut.settings_i.value = pack_banks(*jb.banks)
+        jb.dut.settings_i.value = pack_unit_banks("finder_settings_t", *jb.banks)
         while jb.bench.cycle < start + 56 + LATENCY + 2:
             await RisingEdge(dut.clk_i)
         jb.next_start = jb.bench.cycle + 3

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_jet_list, pack_tag, unpack_tag,
-                    pack_sums, pack_masses, pack_cond_event, Settings, pack_banks, Jet, EMPTY,
+                    pack_sums, pack_masses, pack_cond_event, Settings, pack_unit_banks, Jet, EMPTY,
                     Failures, long_run)
 from vymodel.menu import Menu, jet_counts, cond_counts
 from vymodel.sums import Sums
@@ -81,7 +81,7 @@ class Bench:
 
     def program(self, bank, settings):
         self.banks[bank] = settings
-        self.dut.settings_i.value = pack_banks(*self.banks)
+        self.dut.settings_i.value = pack_unit_banks("menu_settings_t", *self.banks)
 
     async def monitor(self):
         dut = self.dut
@@ -178,7 +178,7 @@ def has_candidate_ports(dut):
 
 async def setup(dut, candidates=False):
     """Reset and bench; a test that drives candidate lists needs the candidate ports and fails without them."""
-    dut.settings_i.value = pack_banks(Settings(), Settings())
+    dut.settings_i.value = pack_unit_banks("menu_settings_t", Settings(), Settings())
     names = ["list_valid_i", "list_tag_i", "list_i", "sums_valid_i", "sums_tag_i", "sums_i",
              "masses_valid_i", "masses_tag_i", "masses_i", "cond_event_i"]
     if candidates or has_candidate_ports(dut):

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly, ClockCycles
 
 from backtb import (start, reset, cycle_now, skip, rng, resolved, pack_jet_list, pack_tag, unpack_tag, unpack_masses,
-                    Settings, pack_banks, Jet, EMPTY, Failures, long_run)
+                    Settings, pack_unit_banks, Jet, EMPTY, Failures, long_run)
 from vymodel import mass
 
 LAT_PAIR = 11
@@ -196,7 +196,7 @@ async def run_lists(dut, board, lists, settings_of, gap=EVENT_CLKS):
         await RisingEdge(dut.clk_i)
         bank = r.randint(0, 1)
         banks[bank] = settings_of(jets)
-        dut.settings_i.value = pack_banks(*banks)
+        dut.settings_i.value = pack_unit_banks("mass_settings_t", *banks)
         tag = pack_tag(r.getrandbits(12), r.getrandbits(16), bank)
         dut.list_valid_i.value = 1
         dut.list_tag_i.value = tag
@@ -219,7 +219,7 @@ async def setup(dut):
     dut.list_valid_i.value = 0
     dut.list_tag_i.value = 0
     dut.list_i.value = 0
-    dut.settings_i.value = pack_banks(Settings(), Settings())
+    dut.settings_i.value = pack_unit_banks("mass_settings_t", Settings(), Settings())
     await start(dut)
 
 
@@ -292,7 +292,7 @@ async def lists_eleven_apart(dut):
     lists = [random_list(r, real=r.random() < 0.8) for _ in range(300)]
     pool = code_pool(lists[:30])
     banks = [window_settings(r, pool), window_settings(r, pool)]
-    dut.settings_i.value = pack_banks(*banks)
+    dut.settings_i.value = pack_unit_banks("mass_settings_t", *banks)
     watcher = cocotb.start_soon(monitor(dut, board))
     for jets in lists:
         await RisingEdge(dut.clk_i)

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly, Edge
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_tag, unpack_tag, unpack_decision,
-                    pack_cond_event, Settings, pack_banks, Failures, long_run)
+                    pack_cond_event, Settings, pack_unit_banks, Failures, long_run)
 from vymodel.throttle import Throttle, sampled_busy
 from vymodel.settings import GLOBAL_BUCKET, N_BUCKETS
 
@@ -36,7 +36,7 @@ class Bench:
 
     def program(self, bank, settings):
         self.banks[bank] = settings
-        self.dut.settings_i.value = pack_banks(*self.banks)
+        self.dut.settings_i.value = pack_unit_banks("throttle_settings_t", *self.banks)
 
     async def monitor(self):
         """Wakes on any change of decision_o, and checks the clock after a pulse too."""
@@ -113,7 +113,7 @@ class Bench:
 
 
 async def setup(dut):
-    dut.settings_i.value = pack_banks(Settings(), Settings())
+    dut.settings_i.value = pack_unit_banks("throttle_settings_t", Settings(), Settings())
     dut.menu_valid_i.value = 0
     dut.menu_tag_i.value = 0
     dut.menu_fired_i.value = 0

@@ -7,8 +7,9 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 import vytb  # noqa: F401  (puts the model on the path)
 from vymodel import frames, hotmon, towers
-from vymodel.settings import Settings, pack_banks
+from vymodel.settings import Settings
 from vytb import svpack
+from vytb.svpack import pack_unit_banks
 from vytb.clock import start_clock, watchdog
 from vytb.rowstream import EVENT_CLKS, N_ROWS, RowBench, TableMaster, row_ctl, tag
 
@@ -68,7 +69,7 @@ class CondBench:
         self.apply_settings()
 
     def apply_settings(self):
-        self.dut.settings_i.value = pack_banks(*self.banks)
+        self.dut.settings_i.value = pack_unit_banks("cond_settings_t", *self.banks)
 
     def drive_quality(self, cycle):
         if cycle in self.quality_at:
