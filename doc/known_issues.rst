@@ -61,13 +61,9 @@ corner after layout (``make pnr``, see *Layout results*).
 - The bank copy strobe and the active bank bit drive the load enables of
   about 10,800 bank flops, and the counter clear about 5,300 counter flops,
   with no register tree. Both stay inside the register block, which meets
-  setup by +1,073 ps after layout. The settings bus of about 12,700 wires
-  from the register block to the units has not been placed at the top.
-- Every unit that reads settings takes both whole settings banks
-  (``settings_t [1:0]``, 12,702 bits) and reads a few fields of them. The
-  settings are not yet split into one struct per unit, so those units carry
-  thousands of unused input pins, and the menu and the throttle are laid out
-  at 12% utilization because of their pins.
+  setup by +1,073 ps after layout. The settings bus of 13,150 wires (the
+  unit settings ports of both banks) from the register block to the units
+  has not been placed at the top.
 
 Not built or not run
 --------------------

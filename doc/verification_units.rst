@@ -378,11 +378,22 @@ file              content
                   event to its decision and record
 ================  ================================================================
 
+Every unit takes its own settings struct of both banks. The testbenches
+drive it with ``pack_unit_banks`` of ``dv/tests/top/vytb/svpack.py``, which
+takes the fields of the unit struct from the package through the package
+parser and their values from two model ``Settings`` objects at the
+``settings_t`` positions of those fields. A nested struct that is not a field
+of ``settings_t`` (the ``hot`` fields of the conditioner) is taken field by
+field, so no struct layout is written twice.
+
 The packing in ``settings.py`` and the staging layout in ``regs.py`` are
-checked against the RTL by the register block test. It compares
-``settings_o`` with the model after reset (the defaults of the
-specification) and after commits of random settings written through the
-staging registers, so every field of ``settings_t`` is compared bit for bit.
+checked against the RTL by the register block test. It puts both banks
+together from the eight unit settings ports, fails if a bit of
+``settings_t`` reaches no port or two ports disagree on a bit (``calib_bin``
+goes to two units), and compares them with the model after reset (the
+defaults of the specification) and after commits of random settings written
+through the staging registers, so every field of ``settings_t`` is compared
+bit for bit.
 
 ``dv/model/tests/test_back_model.py`` checks the model against facts that do
 not come from it:
@@ -595,8 +606,8 @@ Energy sums, menu, record output and register block:
   bits and byte strobes of every new staging register with the banks left
   alone until a commit, that ``0x140C + 0x10 * i`` is now ``ITEM_CLUSTER[i]``
   while ``0x138C + 0x10 * c`` stays a hole, that the candidate fields reach
-  ``settings_o`` in the model's packing at a commit (every field at its
-  largest value included), both isolation windows entry by entry with their
+  the unit settings ports in the model's packing at a commit (every field at
+  its largest value included), both isolation windows entry by entry with their
   table addresses, refused strobes, the wait for ``INIT_DONE`` and the last
   write read back, LUT, mask and isolation accesses in random order, each on
   its own port and never two ports at once, and ``ID`` reading

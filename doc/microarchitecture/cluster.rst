@@ -35,7 +35,7 @@ Ports
 ================  ===  =================================  ============================================
 port              dir  type                               use
 ================  ===  =================================  ============================================
-``settings_i``    in   ``settings_t [1:0]``               ``eg_seed_threshold``, ``tau_seed_threshold``
+``settings_i``    in   ``cluster_settings_t [1:0]``       ``eg_seed_threshold``, ``tau_seed_threshold``
                                                           and ``calib_bin`` of the bank of the row tag
 ``row_ctl_i``     in   ``row_ctl_t``                      conditioned row control
 ``row_towers_i``  in   ``ctower_row_t``                   ET, saturation and ``em`` of 72 towers

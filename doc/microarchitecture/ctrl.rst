@@ -16,7 +16,7 @@ module                    content
 ========================  =========================================================
 ``vy_ctrl``               control, status and spy registers, pulses, wiring
 ``vy_ctrl_apb``           APB state machine, address decode, table requests
-``vy_ctrl_stage``         staging words, two banks, commit, bucket depth check
+``vy_ctrl_stage``         staging words, two banks, unit settings ports, commit, bucket depth check
 ``vy_ctrl_counters``      statistics input registers, saturating counters
 ========================  =========================================================
 
@@ -78,6 +78,37 @@ staging copy when it is the copy target. Together the register block holds
 about 19,000 settings flops. Version 1.1 added 968 bits to each copy: the
 seed thresholds, the ``em`` settings, ``ITEM_CLUSTER`` of every item and the
 16 candidate conditions.
+
+Settings ports
+~~~~~~~~~~~~~~
+
+Every unit that reads settings takes its own struct of both banks from its
+own port of the register block, and no other bank field. Each port is
+formed by the view function of ``vy_pkg`` for that unit (``cond_settings()``
+and so on) straight from the bank registers, so every bit comes from a flop
+with no logic between. The struct fields keep the names of ``settings_t``,
+so a unit reads ``settings_i[bank].field`` as before. The widths below are
+taken from the package by the testbench's package parser
+(``dv/tests/top/vytb/svpack.py``), for both banks.
+
+=======================  =============================  ==================  ======
+port                     struct                         unit                bits
+=======================  =============================  ==================  ======
+``cond_settings_o``      ``cond_settings_t [1:0]``      ``vy_tower_cond``   1,234
+``finder_settings_o``    ``finder_settings_t [1:0]``    ``vy_jet_finder``   20
+``calib_settings_o``     ``calib_settings_t [1:0]``     ``vy_jet_calib``    448
+``cluster_settings_o``   ``cluster_settings_t [1:0]``   ``vy_cluster``      488
+``sums_settings_o``      ``sums_settings_t [1:0]``      ``vy_energy_sums``  544
+``mass_settings_o``      ``mass_settings_t [1:0]``      ``vy_pair_mass``    960
+``menu_settings_o``      ``menu_settings_t [1:0]``      ``vy_menu``         6,624
+``throttle_settings_o``  ``throttle_settings_t [1:0]``  ``vy_throttle``     2,832
+total                                                                       13,150
+=======================  =============================  ==================  ======
+
+The total is above the 12,702 bits of both banks because the calibration and
+the candidate unit each take ``calib_bin``. The conditioner passes the
+``hot`` field of both banks (``hot_settings_t [1:0]``, 86 bits) on to the
+hot-tower monitor.
 
 Commit
 ~~~~~~

@@ -45,19 +45,19 @@ Ports
 
 The names and types are those that ``vy_l1t_top`` uses.
 
-================  ===  =====================  ================================================
-port              dir  type                   use
-================  ===  =====================  ================================================
-``settings_i``    in   ``settings_t [1:0]``   ``seed_threshold`` of bank ``row_ctl_i.tag.bank``
-``row_ctl_i``     in   ``row_ctl_t``          conditioned row control, rows 0 to 55 back to back
-``row_towers_i``  in   ``ctower_row_t``       conditioned ET and saturation flag of 72 towers
-``row_ctl_o``     out  ``row_ctl_t``          ``row_ctl_i`` delayed by 16 clocks
-``cands_o``       out  ``cand_row_t``         slot ``s`` holds the candidate of phi ``4s`` to
-                                              ``4s+3``, all fields zero when there is none
-``wsum_ctl_o``    out  ``row_ctl_t``          ``row_ctl_i`` delayed by 8 clocks
-``wsum_o``        out  ``[N_PHI-1:0]``        9x9 sum of centre row ``wsum_ctl_o.row`` at
-                       ``[WIN_SUM_W-1:0]``    every phi, zero while ``wsum_ctl_o.valid`` is low
-================  ===  =====================  ================================================
+================  ===  ===========================  ==================================================
+port              dir  type                         use
+================  ===  ===========================  ==================================================
+``settings_i``    in   ``finder_settings_t [1:0]``  ``seed_threshold`` of bank ``row_ctl_i.tag.bank``
+``row_ctl_i``     in   ``row_ctl_t``                conditioned row control, rows 0 to 55 back to back
+``row_towers_i``  in   ``ctower_row_t``             conditioned ET and saturation flag of 72 towers
+``row_ctl_o``     out  ``row_ctl_t``                ``row_ctl_i`` delayed by 16 clocks
+``cands_o``       out  ``cand_row_t``               slot ``s`` holds the candidate of phi ``4s`` to
+                                                    ``4s+3``, all fields zero when there is none
+``wsum_ctl_o``    out  ``row_ctl_t``                ``row_ctl_i`` delayed by 8 clocks
+``wsum_o``        out  ``[N_PHI-1:0]``              9x9 sum of centre row ``wsum_ctl_o.row`` at
+                       ``[WIN_SUM_W-1:0]``          every phi, zero while ``wsum_ctl_o.valid`` is low
+================  ===  ===========================  ==================================================
 
 Both new outputs come straight from flops of the window unit.
 

@@ -34,18 +34,18 @@ Calibration
 Ports
 ~~~~~
 
-================  ===  ====================  ==============================================
-port              dir  type                  use
-================  ===  ====================  ==============================================
-``settings_i``    in   ``settings_t [1:0]``  ``calib_bin`` of the bank named by the row tag
-``row_ctl_i``     in   ``row_ctl_t``         candidate row control
-``cands_i``       in   ``cand_row_t``        18 candidate slots
-``row_ctl_o``     out  ``row_ctl_t``         ``row_ctl_i`` delayed by ``LAT_CALIB`` = 4
-``jets_o``        out  ``cjet_row_t``        calibrated slots, empty slots all zero
-``lut_req_i``     in   ``tbl_req_t``         LUT access from the register block
-``lut_rsp_o``     out  ``tbl_rsp_t``         one-clock acknowledge with read data
-``init_done_o``   out  ``logic``             LUT holds identity, accesses are served
-================  ===  ====================  ==============================================
+================  ===  ==========================  ==============================================
+port              dir  type                        use
+================  ===  ==========================  ==============================================
+``settings_i``    in   ``calib_settings_t [1:0]``  ``calib_bin`` of the bank named by the row tag
+``row_ctl_i``     in   ``row_ctl_t``               candidate row control
+``cands_i``       in   ``cand_row_t``              18 candidate slots
+``row_ctl_o``     out  ``row_ctl_t``               ``row_ctl_i`` delayed by ``LAT_CALIB`` = 4
+``jets_o``        out  ``cjet_row_t``              calibrated slots, empty slots all zero
+``lut_req_i``     in   ``tbl_req_t``               LUT access from the register block
+``lut_rsp_o``     out  ``tbl_rsp_t``               one-clock acknowledge with read data
+``init_done_o``   out  ``logic``                   LUT holds identity, accesses are served
+================  ===  ==========================  ==============================================
 
 Pipeline
 ~~~~~~~~
@@ -270,17 +270,17 @@ Energy sums
 Ports
 ~~~~~
 
-================  ===  ====================  ==============================================
-port              dir  type                  use
-================  ===  ====================  ==============================================
-``settings_i``    in   ``settings_t [1:0]``  HT jet threshold, eta range and thresholds
-``list_valid_i``  in   ``logic``             event list ready
-``list_tag_i``    in   ``event_tag_t``       event tag, its bank selects the settings
-``list_i``        in   ``jet_list_t``        event list, sampled at ``list_valid_i``
-``sums_valid_o``  out  ``logic``             one-clock pulse ``LAT_PAIR`` = 11 clocks later
-``sums_tag_o``    out  ``event_tag_t``       list tag, held until the next pulse
-``sums_o``        out  ``sums_t``            sums, held until the next pulse
-================  ===  ====================  ==============================================
+================  ===  =========================  ==============================================
+port              dir  type                       use
+================  ===  =========================  ==============================================
+``settings_i``    in   ``sums_settings_t [1:0]``  HT jet threshold, eta range and thresholds
+``list_valid_i``  in   ``logic``                  event list ready
+``list_tag_i``    in   ``event_tag_t``            event tag, its bank selects the settings
+``list_i``        in   ``jet_list_t``             event list, sampled at ``list_valid_i``
+``sums_valid_o``  out  ``logic``                  one-clock pulse ``LAT_PAIR`` = 11 clocks later
+``sums_tag_o``    out  ``event_tag_t``            list tag, held until the next pulse
+``sums_o``        out  ``sums_t``                 sums, held until the next pulse
+================  ===  =========================  ==============================================
 
 ``sums_tag_o`` and ``sums_o`` read zero from reset until the first pulse.
 

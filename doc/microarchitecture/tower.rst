@@ -26,25 +26,25 @@ Ports
 
 The port names and types are those that ``vy_l1t_top`` uses.
 
-================  ===  ====================  ====================================================
-port              dir  type                  use
-================  ===  ====================  ====================================================
-``settings_i``    in   ``settings_t [1:0]``  both banks, each stage reads ``tag.bank`` of its row
-``row_ctl_i``     in   ``row_ctl_t``         aligned row control, rows 0 to 55 back to back
-``row_towers_i``  in   ``tower_row_t``       raw towers of the row
-``quality_i``     in   ``quality_t``         lane bits and link flags, stable over the rows
-``row_ctl_o``     out  ``row_ctl_t``         ``row_ctl_i`` delayed by 3 clocks
-``row_towers_o``  out  ``ctower_row_t``      conditioned ET, saturation flag and em bit of every
-                                             tower, valid with ``row_ctl_o.valid``
-``event_o``       out  ``cond_event_t``      event result, see below
-``stats_o``       out  ``cond_stats_t``      per-event counts, pulses with ``event_o.valid``
-``mask_req_i``    in   ``tbl_req_t``         manual mask table request
-``mask_rsp_o``    out  ``tbl_rsp_t``         manual mask table response
-``hot_req_i``     in   ``tbl_req_t``         hot-tower table request
-``hot_rsp_o``     out  ``tbl_rsp_t``         hot-tower table response
-``hot_clear_i``   in   ``logic``             one-clock pulse, clears the hot-tower memory
-``init_done_o``   out  ``logic``             both memories cleared after reset
-================  ===  ====================  ====================================================
+================  ===  =========================  ====================================================
+port              dir  type                       use
+================  ===  =========================  ====================================================
+``settings_i``    in   ``cond_settings_t [1:0]``  both banks, each stage reads ``tag.bank`` of its row
+``row_ctl_i``     in   ``row_ctl_t``              aligned row control, rows 0 to 55 back to back
+``row_towers_i``  in   ``tower_row_t``            raw towers of the row
+``quality_i``     in   ``quality_t``              lane bits and link flags, stable over the rows
+``row_ctl_o``     out  ``row_ctl_t``              ``row_ctl_i`` delayed by 3 clocks
+``row_towers_o``  out  ``ctower_row_t``           conditioned ET, saturation flag and em bit of every
+                                                  tower, valid with ``row_ctl_o.valid``
+``event_o``       out  ``cond_event_t``           event result, see below
+``stats_o``       out  ``cond_stats_t``           per-event counts, pulses with ``event_o.valid``
+``mask_req_i``    in   ``tbl_req_t``              manual mask table request
+``mask_rsp_o``    out  ``tbl_rsp_t``              manual mask table response
+``hot_req_i``     in   ``tbl_req_t``              hot-tower table request
+``hot_rsp_o``     out  ``tbl_rsp_t``              hot-tower table response
+``hot_clear_i``   in   ``logic``                  one-clock pulse, clears the hot-tower memory
+``init_done_o``   out  ``logic``                  both memories cleared after reset
+================  ===  =========================  ====================================================
 
 Pipeline
 --------
