@@ -33,15 +33,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # PINS
-# Most units take both settings banks as ports, over 11,000 pins, so pins go
-# on every track of four layers and set the die size of those units.
+# Several units still have thousands of port bits (the menu takes 6,624 bits
+# of settings alone), so pins may go on every track of four layers.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
-ifneq ($(filter vy_menu vy_throttle,$(DESIGN_NAME)),)
-  export CORE_UTILIZATION = 12
-endif
 
 # TIMING REPAIR
 # A small margin on both sides, so the extracted figures of the final report
