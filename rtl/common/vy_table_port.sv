@@ -5,8 +5,9 @@ module vy_table_port
   import vy_pkg::*;
 #(
     // With the register, the read data is taken one clock after the issue and
-    // acknowledged in the next. Without it, the acknowledge comes one clock
-    // after the issue and carries rdata_i as it is in that clock.
+    // acknowledged in the next, and rsp_o comes straight from flops. Without
+    // it, the acknowledge comes one clock after the issue and carries rdata_i
+    // as it is in that clock.
     parameter bit RDATA_REG = 1'b1
 ) (
     input logic clk_i,
@@ -39,16 +40,14 @@ module vy_table_port
         ack_q   <= 1'b0;
         rdata_q <= '0;
       end else begin
-        read_q <= issue_o;
-        ack_q  <= read_q;
-        if (read_q) begin
-          rdata_q <= rdata_i;
-        end
+        read_q  <= issue_o;
+        ack_q   <= read_q;
+        rdata_q <= read_q ? rdata_i : '0;
       end
     end
 
     assign busy = read_q || ack_q;
-    assign rsp_o.rdata = ack_q ? rdata_q : '0;
+    assign rsp_o.rdata = rdata_q;
 
     `VY_ASSERT(a_ack_after_read, ack_q |-> $past(issue_o, 2))
 
