@@ -272,32 +272,53 @@ module vy_ctrl_apb
   end
 
   // TABLE REQUEST
+  // Each table has its own request flop, so every request bit leaves the
+  // block from a register.
+  localparam int unsigned TABLE_MASK = 0;
+  localparam int unsigned TABLE_HOT = 1;
+  localparam int unsigned TABLE_LUT = 2;
+  localparam int unsigned TABLE_ISO = 3;
+  localparam int unsigned TABLE_SPY = 4;
+  localparam int unsigned N_TABLES = 5;
+
   tbl_req_t tbl_req_q;
+  logic [N_TABLES-1:0] table_hit;
+  logic [N_TABLES-1:0] table_req_q;
+
+  always_comb begin
+    table_hit             = '0;
+    table_hit[TABLE_MASK] = region_q == REGION_MASK;
+    table_hit[TABLE_HOT]  = region_q == REGION_HOT;
+    table_hit[TABLE_LUT]  = region_q == REGION_LUT;
+    table_hit[TABLE_ISO]  = region_q == REGION_ISO;
+    table_hit[TABLE_SPY]  = region_q == REGION_SPY;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tbl_req_q <= '0;
+      tbl_req_q   <= '0;
+      table_req_q <= '0;
     end else if (state_q == APB_EXEC && state_d == APB_TABLE) begin
-      tbl_req_q.req   <= 1'b1;
       tbl_req_q.write <= write_q;
       tbl_req_q.addr  <= tbl_addr_q;
       tbl_req_q.wdata <= wdata_q;
+      table_req_q     <= table_hit;
     end else if (state_q == APB_TABLE && tbl_ack) begin
-      tbl_req_q.req <= 1'b0;
+      table_req_q <= '0;
     end
   end
 
   always_comb begin
-    mask_req_o = tbl_req_q;
-    hot_req_o = tbl_req_q;
-    lut_req_o = tbl_req_q;
-    iso_req_o = tbl_req_q;
-    mask_req_o.req = tbl_req_q.req && (region_q == REGION_MASK);
-    hot_req_o.req = tbl_req_q.req && (region_q == REGION_HOT);
-    lut_req_o.req = tbl_req_q.req && (region_q == REGION_LUT);
-    iso_req_o.req = tbl_req_q.req && (region_q == REGION_ISO);
-    spy_req_o = tbl_req_q;
-    spy_req_o.req = tbl_req_q.req && (region_q == REGION_SPY);
+    mask_req_o     = tbl_req_q;
+    hot_req_o      = tbl_req_q;
+    lut_req_o      = tbl_req_q;
+    iso_req_o      = tbl_req_q;
+    spy_req_o      = tbl_req_q;
+    mask_req_o.req = table_req_q[TABLE_MASK];
+    hot_req_o.req  = table_req_q[TABLE_HOT];
+    lut_req_o.req  = table_req_q[TABLE_LUT];
+    iso_req_o.req  = table_req_q[TABLE_ISO];
+    spy_req_o.req  = table_req_q[TABLE_SPY];
   end
 
   // The address advance is registered, so it lands in the clock of pready_o
@@ -354,7 +375,9 @@ module vy_ctrl_apb
   // ASSERTIONS
   `VY_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
   `VY_ASSERT(a_addr_stable, psel_i && (state_q != APB_IDLE) |-> paddr_i == addr_q)
-  `VY_ASSERT(a_tbl_req_held, tbl_req_q.req && !tbl_ack |=> tbl_req_q.req && $stable(tbl_req_q))
+  `VY_ASSERT(a_tbl_req_held, table_req_q != '0 && !tbl_ack |=> $stable(table_req_q)
+                            && $stable(tbl_req_q))
+  `VY_ASSERT(a_tbl_req_in_table, table_req_q != '0 |-> state_q == APB_TABLE)
   `VY_ASSERT(a_tbl_one_hot, $onehot0({mask_req_o.req, hot_req_o.req, lut_req_o.req, iso_req_o.req,
                                       spy_req_o.req}))
   `VY_ASSERT(a_tbl_after_init,
