@@ -106,6 +106,18 @@ module vy_tower_cond
   // MANUAL MASK
   logic [N_PHI-1:0] manual_mask1;
   logic mask_init_done;
+  tbl_req_t mask_req;
+  tbl_rsp_t mask_rsp;
+  tbl_rsp_t mask_rsp_q;
+
+  // The mask array answers with its read word straight from the array, so
+  // the answer is registered here and reaches the port a clock later. The
+  // register block still holds the request in the clock of that acknowledge,
+  // and the request is kept from the array then to avoid a second access.
+  always_comb begin
+    mask_req     = mask_req_i;
+    mask_req.req = mask_req_i.req && !mask_rsp_q.ack;
+  end
 
   vy_tower_mask u_mask (
       .clk_i      (clk_i),
@@ -113,8 +125,8 @@ module vy_tower_cond
       .row_valid_i(row_ctl_i.valid),
       .row_i      (row_ctl_i.row),
       .mask_o     (manual_mask1),
-      .mask_req_i (mask_req_i),
-      .mask_rsp_o (mask_rsp_o),
+      .mask_req_i (mask_req),
+      .mask_rsp_o (mask_rsp),
       .init_done_o(mask_init_done)
   );
 
@@ -143,7 +155,21 @@ module vy_tower_cond
       .init_done_o    (hot_init_done)
   );
 
-  assign init_done_o = mask_init_done && hot_init_done;
+  // TABLE PORT REGISTERS
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_rsp_q  <= '0;
+      init_done_q <= 1'b0;
+    end else begin
+      mask_rsp_q  <= mask_rsp;
+      init_done_q <= mask_init_done && hot_init_done;
+    end
+  end
+
+  assign mask_rsp_o  = mask_rsp_q;
+  assign init_done_o = init_done_q;
 
   // STAGE 1: MASKS, SATURATION AND SCALE PRODUCT
   logic [N_PHI-1:0] zero1;
@@ -170,20 +196,23 @@ module vy_tower_cond
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_ctl_q <= '0;
+      s2_ctl_q         <= '0;
+      s2_auto_masked_q <= 1'b0;
     end else begin
       s2_ctl_q <= s1_ctl_q;
+      if (s1_ctl_q.valid) begin
+        s2_auto_masked_q <= |auto_mask1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_ctl_q.valid) begin
-      s2_zero_q        <= zero1;
-      s2_sat_q         <= sat1;
-      s2_em_q          <= em1;
-      s2_product_q     <= product1;
-      s2_parity_q      <= s1_parity_q;
-      s2_auto_masked_q <= |auto_mask1;
+      s2_zero_q    <= zero1;
+      s2_sat_q     <= sat1;
+      s2_em_q      <= em1;
+      s2_product_q <= product1;
+      s2_parity_q  <= s1_parity_q;
     end
   end
 
@@ -221,18 +250,21 @@ module vy_tower_cond
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_ctl_q <= '0;
+      s3_ctl_q         <= '0;
+      s3_auto_masked_q <= 1'b0;
     end else begin
       s3_ctl_q <= s2_ctl_q;
+      if (s2_ctl_q.valid) begin
+        s3_auto_masked_q <= s2_auto_masked_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s2_ctl_q.valid) begin
-      s3_towers_q      <= towers2;
-      s3_above_zs_q    <= above_zs2;
-      s3_parity_q      <= s2_parity_q;
-      s3_auto_masked_q <= s2_auto_masked_q;
+      s3_towers_q   <= towers2;
+      s3_above_zs_q <= above_zs2;
+      s3_parity_q   <= s2_parity_q;
     end
   end
 
@@ -261,13 +293,40 @@ module vy_tower_cond
     end
   end
 
+  // Row counts
+  localparam int unsigned COUNT_ZS = 0;
+  localparam int unsigned COUNT_PARITY = 1;
+  localparam int unsigned COUNT_SAT = 2;
+  localparam int unsigned COUNT_SET = 3;
+  localparam int unsigned COUNT_RELEASED = 4;
+  localparam int unsigned N_ROW_COUNTS = 5;
+
+  logic [N_ROW_COUNTS-1:0][N_PHI-1:0] count_bits;
+  logic [N_ROW_COUNTS-1:0][ROW_COUNT_W-1:0] row_count;
+
+  assign count_bits[COUNT_ZS] = s3_above_zs_q;
+  assign count_bits[COUNT_PARITY] = s3_parity_q;
+  assign count_bits[COUNT_SAT] = sat3;
+  assign count_bits[COUNT_SET] = mask_set3;
+  assign count_bits[COUNT_RELEASED] = mask_released3;
+
+  for (genvar c = 0; c < N_ROW_COUNTS; c++) begin : g_row_count
+    vy_popcount #(
+        .WIDTH  (N_PHI),
+        .COUNT_W(ROW_COUNT_W)
+    ) u_count (
+        .bits_i (count_bits[c]),
+        .count_o(row_count[c])
+    );
+  end
+
   // Every sum restarts at row 0 of an event.
   always_comb begin
-    zs_sum          = ZS_COUNT_W'(count_towers(s3_above_zs_q));
-    parity_sum      = ZS_COUNT_W'(count_towers(s3_parity_q));
-    sat_sum         = ZS_COUNT_W'(count_towers(sat3));
-    set_sum         = ZS_COUNT_W'(count_towers(mask_set3));
-    released_sum    = ZS_COUNT_W'(count_towers(mask_released3));
+    zs_sum          = ZS_COUNT_W'(row_count[COUNT_ZS]);
+    parity_sum      = ZS_COUNT_W'(row_count[COUNT_PARITY]);
+    sat_sum         = ZS_COUNT_W'(row_count[COUNT_SAT]);
+    set_sum         = ZS_COUNT_W'(row_count[COUNT_SET]);
+    released_sum    = ZS_COUNT_W'(row_count[COUNT_RELEASED]);
     auto_masked_any = s3_auto_masked_q;
     if (!s3_ctl_q.first) begin
       zs_sum          = zs_sum + zs_acc_q;
@@ -363,7 +422,6 @@ module vy_tower_cond
 
   assign settled = settle_q == SETTLE_W'(LAT_COND);
 
-  `VY_ASSERT_INIT(a_tree_fits_row, N_PHI % 24 == 0)
   `VY_ASSERT(a_valid_latency, settled |-> row_ctl_o.valid == $past(row_ctl_i.valid, LAT_COND))
   `VY_ASSERT(a_ctl_latency, row_ctl_o.valid |-> row_ctl_o == $past(row_ctl_i, LAT_COND))
   `VY_ASSERT_KNOWN(a_valid_known, row_ctl_o.valid)
@@ -380,6 +438,10 @@ module vy_tower_cond
   `VY_ASSERT(a_event_held, !event_o.valid |-> $stable(event_o.tag) && $stable(event_o.quality)
                            && $stable(event_o.zs_count))
   `VY_ASSERT(a_stats_with_event, stats_o.valid == event_o.valid)
+  `VY_ASSERT(a_mask_ack_pulse, mask_rsp_o.ack |=> !mask_rsp_o.ack)
+  `VY_ASSERT(a_mask_ack_on_request, mask_rsp_o.ack |-> mask_req_i.req)
+  `VY_ASSERT(a_mask_one_access, mask_rsp_o.ack |-> !mask_req.req)
+  `VY_ASSERT(a_no_table_request_before_init, mask_req_i.req || hot_req_i.req |-> init_done_o)
   `VY_ASSERT(a_zs_in_range, event_o.valid |-> 32'(event_o.zs_count) <= N_TOWERS)
 
 endmodule

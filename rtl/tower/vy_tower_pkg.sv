@@ -33,31 +33,4 @@ package vy_tower_pkg;
 
   localparam int unsigned HOT_ROW_W = $bits(hot_row_t);
 
-  // Number of set bits among the towers of one row, as an adder tree.
-  function automatic logic [ROW_COUNT_W-1:0] count_towers(input logic [N_PHI-1:0] bits);
-    logic [N_PHI/3-1:0][1:0] level0;
-    logic [N_PHI/6-1:0][2:0] level1;
-    logic [N_PHI/12-1:0][3:0] level2;
-    logic [N_PHI/24-1:0][4:0] level3;
-    logic [ROW_COUNT_W-1:0] total;
-
-    for (int i = 0; i < N_PHI / 3; i++) begin
-      level0[i] = 2'(bits[3*i]) + 2'(bits[3*i+1]) + 2'(bits[3*i+2]);
-    end
-    for (int i = 0; i < N_PHI / 6; i++) begin
-      level1[i] = 3'(level0[2*i]) + 3'(level0[2*i+1]);
-    end
-    for (int i = 0; i < N_PHI / 12; i++) begin
-      level2[i] = 4'(level1[2*i]) + 4'(level1[2*i+1]);
-    end
-    for (int i = 0; i < N_PHI / 24; i++) begin
-      level3[i] = 5'(level2[2*i]) + 5'(level2[2*i+1]);
-    end
-    total = '0;
-    for (int i = 0; i < N_PHI / 24; i++) begin
-      total = total + ROW_COUNT_W'(level3[i]);
-    end
-    return total;
-  endfunction
-
 endpackage
