@@ -188,6 +188,7 @@ module vy_link_lock
   logic [H_W-1:0] best_h_q;
   bcid_t best_e_q;
   logic [N_LANES-1:0] lane_hit;
+  logic [COUNT_W-1:0] hit_count;
   logic [COUNT_W-1:0] enabled_count;
 
   assign cand_idx = in_loop ? RECORD_IDX_W'(q_q - Q_W'(LOCK_CAND_Q)) : '0;
@@ -265,9 +266,26 @@ module vy_link_lock
       c4_valid_q <= c3_valid_q && !clear;
       c4_h_q <= c3_h_q;
       c4_e_q <= c3_e_q;
-      c4_count_q <= lane_count(c3_hit_q);
+      c4_count_q <= hit_count;
     end
   end
+
+  // LANE COUNTS
+  vy_popcount #(
+      .WIDTH  (N_LANES),
+      .COUNT_W(COUNT_W)
+  ) u_hit_count (
+      .bits_i (c3_hit_q),
+      .count_o(hit_count)
+  );
+
+  vy_popcount #(
+      .WIDTH  (N_LANES),
+      .COUNT_W(COUNT_W)
+  ) u_enabled_count (
+      .bits_i (search_enable_q),
+      .count_o(enabled_count)
+  );
 
   // BEST CANDIDATE
   // Only a strictly higher count replaces the best, so ties go to the
@@ -289,7 +307,6 @@ module vy_link_lock
   end
 
   // DECISION
-  assign enabled_count = lane_count(search_enable_q);
   assign lock_o = enabled_count == '0 || {best_count_q, 1'b0} > {1'b0, enabled_count};
   assign phase0_h_o = enabled_count == '0 ? '0 : best_h_q;
   assign bcid_o = enabled_count == '0 ? '0 : best_e_q;

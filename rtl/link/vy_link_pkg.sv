@@ -107,15 +107,6 @@ package vy_link_pkg;
     return value;
   endfunction
 
-  function automatic logic [LANE_W:0] lane_count(input logic [N_LANES-1:0] bits);
-    logic [LANE_W:0] count;
-    count = '0;
-    for (int l = 0; l < N_LANES; l++) begin
-      count = count + (LANE_W + 1)'(bits[l]);
-    end
-    return count;
-  endfunction
-
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
