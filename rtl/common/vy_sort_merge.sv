@@ -146,20 +146,24 @@ module vy_sort_merge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m2_write_q <= 1'b0;
+      m2_dest_b_q <= 1'b0;
+      m2_acc_zero_q <= 1'b0;
       f1_go_q <= 1'b0;
+      f1_y_zero_q <= 1'b0;
+      f1_tag_q <= '0;
     end else begin
       m2_write_q <= row_valid && !row_last;
+      m2_dest_b_q <= dest_b;
+      m2_acc_zero_q <= acc_zero;
       f1_go_q <= row_valid && row_last && (open_q || row_first);
+      f1_y_zero_q <= !dest_b && (row_first || b_fresh_q);
+      f1_tag_q <= row_ctl_i.tag;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    m2_dest_b_q <= dest_b;
-    m2_acc_zero_q <= acc_zero;
     acc_wins_q <= compare_lists(acc_in, top_i);
     new_q <= top_i;
-    f1_y_zero_q <= !dest_b && (row_first || b_fresh_q);
-    f1_tag_q <= row_ctl_i.tag;
   end
 
   // ACCUMULATOR MERGE, SECOND CLOCK
@@ -242,26 +246,32 @@ module vy_sort_merge
   logic f2_y_zero_q;
   event_tag_t f2_tag_q;
 
+  // The last row and the compare bits are held here because the next
+  // event's rows may already pass through the first merge clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_go_q <= 1'b0;
+      f2_dest_b_q <= 1'b0;
+      f2_x_zero_q <= 1'b0;
+      f2_y_zero_q <= 1'b0;
+      f2_tag_q <= '0;
     end else begin
       f2_go_q <= f1_go_q;
+      if (f1_go_q) begin
+        f2_dest_b_q <= m2_dest_b_q;
+        f2_x_zero_q <= m2_acc_zero_q;
+        f2_y_zero_q <= f1_y_zero_q;
+        f2_tag_q <= f1_tag_q;
+      end
     end
   end
 
-  // The last row and the compare bits are held here because the next
-  // event's rows may already pass through the first merge clock.
   always_ff @(posedge clk_i) begin
     if (f1_go_q) begin
       x_wins_last_q <= acc_wins_q;
       x_wins_y_q <= x_wins_y;
       y_wins_last_q <= y_wins_new;
       last_q <= new_q;
-      f2_dest_b_q <= m2_dest_b_q;
-      f2_x_zero_q <= m2_acc_zero_q;
-      f2_y_zero_q <= f1_y_zero_q;
-      f2_tag_q <= f1_tag_q;
     end
   end
 

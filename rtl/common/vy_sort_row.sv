@@ -35,8 +35,8 @@ module vy_sort_row
   localparam int unsigned SLOT_VALID = SLOT_WORD_W - 1;
   localparam int unsigned ENTRY_VALID = ENTRY_W - 1;
 
-  typedef logic [SLOT_WORD_W-1:0] slot_t;
-  typedef logic [SLOTS-1:0][SLOT_WORD_W-1:0] slot_row_t;
+  typedef logic [SLOT_VALID-1:0] slot_t;  // {flags, phi, et}
+  typedef logic [SLOTS-1:0][SLOT_VALID-1:0] slot_row_t;
   typedef logic [SLOT_KEY_W-1:0] slot_key_t;
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [N_OUT-1:0][SLOTS-1:0] place_t;
@@ -45,9 +45,9 @@ module vy_sort_row
   // share the lowest key.
   // The flags take no part in the order.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic slot_key_t slot_key(input slot_t slot);
+  function automatic slot_key_t slot_key(input logic valid, input slot_t slot);
     /* verilator lint_on UNUSEDSIGNAL */
-    return slot[SLOT_VALID] ? {1'b1, slot[ET_W-1:0], ~slot[PHI_LSB+:PHI_W]} : '0;
+    return valid ? {1'b1, slot[ET_W-1:0], ~slot[PHI_LSB+:PHI_W]} : '0;
   endfunction
 
   function automatic int unsigned pair_index(input int unsigned low, input int unsigned high);
@@ -55,19 +55,27 @@ module vy_sort_row
   endfunction
 
   // INPUT REGISTER
+  // The valid bits of the slots travel with reset beside the slot words.
   row_ctl_t  ctl0_q;
+  logic [SLOTS-1:0] valid0_q;
   slot_row_t slots0_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl0_q <= '0;
+      ctl0_q   <= '0;
+      valid0_q <= '0;
     end else begin
       ctl0_q <= row_ctl_i;
+      for (int s = 0; s < SLOTS; s++) begin
+        valid0_q[s] <= slots_i[s][SLOT_VALID];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    slots0_q <= slots_i;
+    for (int s = 0; s < SLOTS; s++) begin
+      slots0_q[s] <= slots_i[s][SLOT_VALID-1:0];
+    end
   end
 
   // PAIR COMPARE
@@ -76,22 +84,26 @@ module vy_sort_row
   logic [N_SLOT_PAIRS-1:0] high_wins_d;
   logic [N_SLOT_PAIRS-1:0] high_wins1_q;
   row_ctl_t ctl1_q;
+  logic [SLOTS-1:0] valid1_q;
   slot_row_t slots1_q;
 
   always_comb begin
     high_wins_d = '0;
     for (int low = 0; low < SLOTS; low++) begin
       for (int high = low + 1; high < SLOTS; high++) begin
-        high_wins_d[pair_index(low, high)] = slot_key(slots0_q[high]) > slot_key(slots0_q[low]);
+        high_wins_d[pair_index(low, high)] = slot_key(valid0_q[high], slots0_q[high]) >
+            slot_key(valid0_q[low], slots0_q[low]);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl1_q <= '0;
+      ctl1_q   <= '0;
+      valid1_q <= '0;
     end else begin
-      ctl1_q <= ctl0_q;
+      ctl1_q   <= ctl0_q;
+      valid1_q <= valid0_q;
     end
   end
 
@@ -140,18 +152,22 @@ module vy_sort_row
 
   place_t place2_q;
   row_ctl_t ctl2_q;
+  logic [SLOTS-1:0] valid2_q;
   slot_row_t slots2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctl2_q <= '0;
+      ctl2_q   <= '0;
+      valid2_q <= '0;
+      place2_q <= '0;
     end else begin
-      ctl2_q <= ctl1_q;
+      ctl2_q   <= ctl1_q;
+      valid2_q <= valid1_q;
+      place2_q <= place_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    place2_q <= place_d;
     slots2_q <= slots1_q;
   end
 
@@ -162,7 +178,7 @@ module vy_sort_row
     for (int p = 0; p < N_OUT; p++) begin
       top_d[p] = '0;
       for (int s = 0; s < SLOTS; s++) begin
-        if (place2_q[p][s] && slots2_q[s][SLOT_VALID]) begin
+        if (place2_q[p][s] && valid2_q[s]) begin
           top_d[p] = top_d[p] | {
             1'b1,
             slots2_q[s][FLAGS_LSB+:FLAG_W],
