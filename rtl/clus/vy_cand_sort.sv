@@ -85,16 +85,14 @@ module vy_cand_sort
       count_valid0_q <= 1'b0;
       count_first0_q <= 1'b0;
       count_last0_q  <= 1'b0;
+      slot_valid0_q  <= '0;
     end else begin
       count_valid0_q <= row_ctl_i.valid;
       count_first0_q <= row_ctl_i.first;
       count_last0_q  <= row_ctl_i.last;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < N_CLUS_SLOTS; s++) begin
-      slot_valid0_q[s] <= slots_i[s].valid;
+      for (int s = 0; s < N_CLUS_SLOTS; s++) begin
+        slot_valid0_q[s] <= slots_i[s].valid;
+      end
     end
   end
 
@@ -118,15 +116,13 @@ module vy_cand_sort
       count_valid1_q <= 1'b0;
       count_first1_q <= 1'b0;
       count_last1_q  <= 1'b0;
+      row_count1_q   <= '0;
     end else begin
       count_valid1_q <= count_valid0_q;
       count_first1_q <= count_first0_q;
       count_last1_q  <= count_last0_q;
+      row_count1_q   <= row_count_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    row_count1_q <= row_count_d;
   end
 
   // EVENT SUM
@@ -160,14 +156,12 @@ module vy_cand_sort
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q <= '0;
+      done_q  <= '0;
+      total_q <= '0;
     end else begin
-      done_q <= {done_q[FOUND_DELAY-2:0], event_done};
+      done_q  <= {done_q[FOUND_DELAY-2:0], event_done};
+      total_q <= {total_q[FOUND_DELAY-2:0], sum_d};
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    total_q <= {total_q[FOUND_DELAY-2:0], sum_d};
   end
 
   found_t found_q;

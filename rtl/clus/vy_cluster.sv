@@ -109,8 +109,10 @@ module vy_cluster
   iso_line_t eg_line;
   iso_line_t tau_line;
 
-  always_ff @(posedge clk_i) begin
-    if (ctl_q[BIN_STAGE].row < row_t'(N_ROWS)) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eta_bin_q <= '0;
+    end else if (ctl_q[BIN_STAGE].row < row_t'(N_ROWS)) begin
       eta_bin_q <= settings_i[ctl_q[BIN_STAGE].tag.bank].calib_bin[ctl_q[BIN_STAGE].row];
     end else begin
       eta_bin_q <= '0;

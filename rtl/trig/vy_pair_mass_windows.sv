@@ -116,8 +116,15 @@ module vy_pair_mass_windows
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    count_q      <= count;
     max_level2_q <= max_level2;
   end
 
