@@ -65,18 +65,17 @@ module vy_local_max
   );
 
   // ROW CONTROL
-  row_ctl_t [STAGES-1:0] ctl_q;
+  row_ctl_t [STAGES:1] ctl_q;  // win_ctl_i of k clocks before in ctl_q[k]
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl_q <= '0;
-    end else begin
-      ctl_q[0] <= win_ctl_i;
-      for (int stage = 1; stage < STAGES; stage++) begin
-        ctl_q[stage] <= ctl_q[stage-1];
-      end
-    end
-  end
+  vy_delay #(
+      .WIDTH($bits(row_ctl_t)),
+      .DEPTH(STAGES)
+  ) u_ctl_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(win_ctl_i),
+      .taps_o(ctl_q)
+  );
 
   // STRIP SUM AND LARGEST STRIP
   sum_row_t sum1_q;
@@ -156,7 +155,7 @@ module vy_local_max
       if (!rst_ni) begin
         keep3_q[p] <= 1'b0;
       end else begin
-        keep3_q[p] <= ctl_q[1].valid && peak2_q[p] && above_zero;
+        keep3_q[p] <= ctl_q[2].valid && peak2_q[p] && above_zero;
       end
     end
   end
@@ -199,7 +198,7 @@ module vy_local_max
     end
   end
 
-  assign row_ctl_o = ctl_q[STAGES-1];
+  assign row_ctl_o = ctl_q[STAGES];
   assign cands_o   = cands_q;
 
   // ASSERTIONS

@@ -203,10 +203,17 @@ module vy_window
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else if (c1_valid_q) begin
+      age_q <= age_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (c1_valid_q) begin
       col9_q <= col9_d;
-      age_q  <= age_d;
     end
     col3_q   <= col3_d;
     colsat_q <= colsat_d;
@@ -360,22 +367,21 @@ module vy_window
   );
 
   // ROW CONTROL
-  row_ctl_t [LATENCY-1:0] ctl_q;
+  row_ctl_t [LATENCY:1] ctl_q;  // row_ctl_i of k clocks before in ctl_q[k]
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl_q <= '0;
-    end else begin
-      ctl_q[0] <= row_ctl_i;
-      for (int stage = 1; stage < LATENCY; stage++) begin
-        ctl_q[stage] <= ctl_q[stage-1];
-      end
-    end
-  end
+  vy_delay #(
+      .WIDTH($bits(row_ctl_t)),
+      .DEPTH(LATENCY)
+  ) u_ctl_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(row_ctl_i),
+      .taps_o(ctl_q)
+  );
 
   // OUTPUT
-  assign row_ctl_o             = ctl_q[LATENCY-1];
-  assign wsum_ctl_o            = ctl_q[WSUM_LATENCY-1];
+  assign row_ctl_o             = ctl_q[LATENCY];
+  assign wsum_ctl_o            = ctl_q[WSUM_LATENCY];
   assign wsum_o                = wsum_q;
   assign window_o.sum          = sum_q;
   assign window_o.strip_top    = top_q;
