@@ -145,53 +145,36 @@ module vy_ctrl_counters
     end
   end
 
-  // EVENTS
-  localparam int unsigned N_EVENT_COUNTS = 3;
+  // EVENTS, VETOES AND ITEMS
+  // Every counter that steps by one per event is one of these.
   localparam int unsigned EVENT_DECIDED = 0;
   localparam int unsigned EVENT_ACCEPTED = 1;
   localparam int unsigned EVENT_DROPPED = 2;
+  localparam int unsigned EVENT_VETO = 3;
+  localparam int unsigned EVENT_FIRED = EVENT_VETO + N_VETO_CAUSES;
+  localparam int unsigned EVENT_ITEM_ACCEPTED = EVENT_FIRED + N_ITEMS;
+  localparam int unsigned N_EVENT_COUNTS = EVENT_ITEM_ACCEPTED + N_ITEMS;
 
+  event_count_t [N_EVENT_COUNTS-1:0] event_count_q;
+  logic [N_EVENT_COUNTS-1:0] event_hit;
   event_count_t decided_count_q;
   event_count_t accepted_count_q;
   event_count_t dropped_count_q;
   event_count_t [N_VETO_CAUSES-1:0] veto_count_q;
-  event_count_t [N_EVENT_COUNTS-1:0] event_count;
-  event_count_t [N_EVENT_COUNTS-1:0] event_next;
+  event_count_t [N_ITEMS-1:0] fired_count_q;
+  event_count_t [N_ITEMS-1:0] item_accepted_count_q;
 
-  assign event_count[EVENT_DECIDED]  = decided_count_q;
-  assign event_count[EVENT_ACCEPTED] = accepted_count_q;
-  assign event_count[EVENT_DROPPED]  = dropped_count_q;
-
-  for (genvar e = 0; e < N_EVENT_COUNTS; e++) begin : g_event_inc
-    vy_sat_add #(
-        .WIDTH   (EVENT_COUNT_W),
-        .AMOUNT_W(1),
-        .LOW_W   (STEP_W),
-        .STEP_W  (STEP_W)
-    ) u_inc (
-        .count_i (event_count[e]),
-        .amount_i(1'b1),
-        .count_o (event_next[e])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      decided_count_q  <= '0;
-      accepted_count_q <= '0;
-      dropped_count_q  <= '0;
-    end else if (clear_i) begin
-      decided_count_q  <= '0;
-      accepted_count_q <= '0;
-      dropped_count_q  <= '0;
-    end else begin
-      if (decided_q) decided_count_q <= event_next[EVENT_DECIDED];
-      if (accepted_q) accepted_count_q <= event_next[EVENT_ACCEPTED];
-      if (dropped_q) dropped_count_q <= event_next[EVENT_DROPPED];
-    end
-  end
+  assign event_hit[EVENT_DECIDED] = decided_q;
+  assign event_hit[EVENT_ACCEPTED] = accepted_q;
+  assign event_hit[EVENT_DROPPED] = dropped_q;
+  assign event_hit[EVENT_FIRED+:N_ITEMS] = fired_q;
+  assign event_hit[EVENT_ITEM_ACCEPTED+:N_ITEMS] = item_accepted_q;
 
   for (genvar c = 0; c < N_VETO_CAUSES; c++) begin : g_veto
+    assign event_hit[EVENT_VETO+c] = vetoed_q && veto_q[c];
+  end
+
+  for (genvar e = 0; e < N_EVENT_COUNTS; e++) begin : g_event
     event_count_t next;
 
     vy_sat_add #(
@@ -200,65 +183,28 @@ module vy_ctrl_counters
         .LOW_W   (STEP_W),
         .STEP_W  (STEP_W)
     ) u_inc (
-        .count_i (veto_count_q[c]),
+        .count_i (event_count_q[e]),
         .amount_i(1'b1),
         .count_o (next)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        veto_count_q[c] <= '0;
+        event_count_q[e] <= '0;
       end else if (clear_i) begin
-        veto_count_q[c] <= '0;
-      end else if (vetoed_q && veto_q[c]) begin
-        veto_count_q[c] <= next;
+        event_count_q[e] <= '0;
+      end else if (event_hit[e]) begin
+        event_count_q[e] <= next;
       end
     end
   end
 
-  // ITEMS
-  event_count_t [N_ITEMS-1:0] fired_count_q;
-  event_count_t [N_ITEMS-1:0] item_accepted_count_q;
-
-  for (genvar i = 0; i < N_ITEMS; i++) begin : g_item
-    event_count_t fired_next;
-    event_count_t accepted_next;
-
-    vy_sat_add #(
-        .WIDTH   (EVENT_COUNT_W),
-        .AMOUNT_W(1),
-        .LOW_W   (STEP_W),
-        .STEP_W  (STEP_W)
-    ) u_fired_inc (
-        .count_i (fired_count_q[i]),
-        .amount_i(1'b1),
-        .count_o (fired_next)
-    );
-
-    vy_sat_add #(
-        .WIDTH   (EVENT_COUNT_W),
-        .AMOUNT_W(1),
-        .LOW_W   (STEP_W),
-        .STEP_W  (STEP_W)
-    ) u_accepted_inc (
-        .count_i (item_accepted_count_q[i]),
-        .amount_i(1'b1),
-        .count_o (accepted_next)
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        fired_count_q[i] <= '0;
-        item_accepted_count_q[i] <= '0;
-      end else if (clear_i) begin
-        fired_count_q[i] <= '0;
-        item_accepted_count_q[i] <= '0;
-      end else begin
-        if (fired_q[i]) fired_count_q[i] <= fired_next;
-        if (item_accepted_q[i]) item_accepted_count_q[i] <= accepted_next;
-      end
-    end
-  end
+  assign decided_count_q = event_count_q[EVENT_DECIDED];
+  assign accepted_count_q = event_count_q[EVENT_ACCEPTED];
+  assign dropped_count_q = event_count_q[EVENT_DROPPED];
+  assign veto_count_q = event_count_q[EVENT_VETO+:N_VETO_CAUSES];
+  assign fired_count_q = event_count_q[EVENT_FIRED+:N_ITEMS];
+  assign item_accepted_count_q = event_count_q[EVENT_ITEM_ACCEPTED+:N_ITEMS];
 
   // READ
   // Each counter group registers its word at the read strobe, and the group
