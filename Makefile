@@ -9,7 +9,7 @@ MACRO_MODELS := rtl/common/macro_models/fakeram7_64x256.sv \
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-long model-check elab formal coverage mutants synth clean
+.PHONY: all lint lint-verilator lint-slang test test-long model-check elab unit-outputs formal coverage mutants synth clean
 
 all: lint test elab
 
@@ -90,6 +90,14 @@ include tools/gls.mk
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call elab_cmd,$(TOP),$(TOP_F))
+
+# UNIT OUTPUTS
+# Every output of every laid-out unit leaves a register, a macro or a
+# constant. The three chip pins named here are driven by logic and covered
+# by the output delay of the constraints.
+unit-outputs:
+	python3 scripts/unit_outputs.py --build $(BUILD)/unit_outputs \
+	  --allow vy_ctrl.pready_o vy_ctrl.pslverr_o vy_jet_out.m_tvalid_o -- $(PNR_UNITS)
 
 # SYNTHESIS (outside CI)
 synth:
