@@ -58,6 +58,13 @@ output delay, every output         924 ps maximum, 20 ps minimum
 set and clear pins                 untimed before placement, timed after it
 =================================  ===========================================
 
+Every output of every unit leaves a register, a macro or a constant (``make
+unit-outputs``), so a path between units starts at a register of one unit
+and ends at a register of the other, and the two port budgets bound it. The
+chip pins ``pready_o``, ``pslverr_o`` and ``jet_tvalid_o`` are driven by
+logic inside their third of the period. ``INIT_DONE`` passes one AND gate in
+the top, outside every unit.
+
 Before placement the reset is a single unbuffered net to every register, so
 only data pins are timed then. Once placement has buffered it, the
 exception is removed and recovery and removal are timed at both corners.

@@ -95,7 +95,9 @@ an earlier neighbour of zero fails only a seed of ET 0, which fails anyway
 against its left neighbour, and a later neighbour of zero always passes.
 
 Rows are taken from the first row 0 after reset, so an event cut by a reset
-gives empty slots. Its rows still pass on ``row_ctl_o``.
+gives empty slots. Its rows still pass on ``row_ctl_o``. The eta bin that
+selects the isolation thresholds of a row takes the reset with the row
+controls.
 
 Two seeds of one row are at least two phi apart, so slot ``s`` holds at most
 one seed, on phi ``2s+1`` when that phi has one and on ``2s`` otherwise. Both

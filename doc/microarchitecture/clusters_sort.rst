@@ -91,7 +91,8 @@ the clock of the list pulse.
 
 The merge gives no list for a last row whose first row came before a reset,
 so an event cut by a reset is dropped. The found count follows the same rule
-with its own copy of the merge's open flag, and ``a_found_with_list`` checks
+with its own copy of the merge's open flag. The slot valid bits, row counts
+and sums of the count path take the reset. ``a_found_with_list`` checks
 that its load and the list pulse coincide. The count covers every candidate
 of the event, while the list keeps at most 12, so a list always holds
 ``min(found_o, 12)`` valid entries (``a_found_fills_list``).

@@ -48,8 +48,10 @@ accepted, the rest). In ``APB_READ`` the still stable index picks the group
 and the region, and ``prdata`` is registered. A write completes with 2 wait
 states and a read with 3.
 
-The table request is one ``tbl_req_t`` register whose ``req`` bit is gated
-onto the port of the addressed table. It is dropped in the clock after the
+The write flag, address and data of a table request are one register shared
+by every table port, and each port has its own ``req`` flop, set from the
+decoded region when the request is raised. Every bit of a request therefore
+leaves a register. The ``req`` flop is dropped in the clock after the
 acknowledge, so a unit never sees one access twice.
 
 The e/γ and tau isolation windows (0x5000 and 0x5400) form one region with
@@ -136,6 +138,11 @@ that carry byte by byte, each byte taking the AND of the bytes below as its
 carry in, and the counter saturates on the carry out of the top byte. Written
 as a plain ``+ 1``, an area-driven synthesis built a single ripple chain of 32
 gates that missed the clock by 340 ps.
+
+Every counter that steps by one per event (decided, accepted, dropped, the
+four veto causes, and fired and accepted per item) is one entry of a single
+array with one adder and one hit bit each. The named counters are slices of
+that array.
 
 The lane counters are read through a view padded to 64 lanes by 8 kinds, so a
 read index never runs past the array.

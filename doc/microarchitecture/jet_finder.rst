@@ -188,6 +188,12 @@ Both units take rows only from the first row 0 after reset. The rest of an
 event cut by a reset still passes on ``row_ctl_o`` with its tag, and all its
 slots stay empty.
 
+Control state takes the reset: the row controls of both units, which pass
+through the common delay line ``vy_delay`` with one tap per clock, the valid
+bits and row indices of every stage, the peak and keep bits, and the rows
+since the last saturated tower of each column. Sums, strips and ET values are
+loaded every clock or with a valid row and carry no reset.
+
 Choices left open by the specification
 --------------------------------------
 

@@ -264,6 +264,12 @@ The first row of an event clears both accumulators. A last row that comes
 without its first row since reset gives no list, so an event cut by a reset
 is dropped. An event with fewer than 56 rows is sorted from the rows it has.
 
+The accumulators, the new row, the compare bits and the event list data are
+loaded under their valid bits and carry no reset. Everything that steers
+them takes the reset: the valid, destination and zero flags and the tag of
+every merge stage, and in the row sorter the slot valid bits and the place
+selects.
+
 Energy sums
 -----------
 

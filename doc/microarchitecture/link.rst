@@ -194,7 +194,8 @@ it directly.
   ``i = q - 324`` in the order lane 0 window A, lane 0 window B, lane 1 window
   A and so on. A four-stage pipeline selects it, forms ``e - 9`` modulo
   ``ORBIT``, compares it with all 72 records at once and counts the lanes of
-  ``search_enable_q`` with a matching record.
+  ``search_enable_q`` with a matching record. Both lane counts of the search
+  (matching lanes and enabled lanes) are the common ``vy_popcount``.
 * Decision. When the counter reaches 400 (``q`` = 402 at the lane input) the
   best count (the first of equal counts) is compared with the number of lanes
   in ``search_enable_q``. The lock is taken when twice the count is above that

@@ -14,7 +14,7 @@ Files:
 =====================  ==========================================================
 file                   content
 =====================  ==========================================================
-``vy_tower_pkg.sv``    local widths, hot-tower entry layout, row bit-count tree
+``vy_tower_pkg.sv``    local widths, hot-tower entry layout
 ``vy_tower_cond.sv``   conditioning pipeline, event counts, ``event_o``, ``stats_o``
 ``vy_tower_mask.sv``   manual mask array and its table port
 ``vy_hot_tower.sv``    occupancy counts, auto-mask bits, clear, table port, init
@@ -60,8 +60,8 @@ t+1      manual and auto-mask bits arrive, zero, saturation and em decisions,
          10x10 scale product, hot count step
 t+2      product floor and clamp to 1,022, zero-suppression compare, hot
          mask hysteresis
-t+3      conditioned row on ``row_towers_o``, hot write-back, row counts added
-         to the event sums
+t+3      conditioned row on ``row_towers_o``, hot write-back, row counts
+         (the common ``vy_popcount``) added to the event sums
 t+4      ``event_o.valid`` and ``stats_o.valid`` after row 55
 =======  =====================================================================
 
@@ -115,16 +115,19 @@ The 4,032 mask bits sit in three one-port RAMs of 56 words behind
 its own RAM, so a software write of one word needs no read-modify-write. All
 three are read with the row address in the clock in which the row enters.
 
-A table request is taken in the first clock in which no row enters, and
-acknowledged in the next clock (``rdata`` valid with ``ack``). The request and
-acknowledge engine is the common ``vy_table_port`` without its read data
-register, so the word comes from the RAM output in the clock of the
-acknowledge. Rows of an
-event come back to back, so a request raised while an event enters waits for
-the end of its rows. The longest wait is for a request raised with row 0, which
-is acknowledged 57 clocks later. In the gap between events the acknowledgement
-comes one clock after the request. A write therefore lands between events,
-and the next event to enter uses it.
+A table request is taken in the first clock in which no row enters, and the
+array answers in the next clock (``rdata`` valid with ``ack``). The request
+and acknowledge engine is the common ``vy_table_port`` without its read data
+register, so the word comes from the RAM output in that clock. The
+conditioner registers the answer before ``mask_rsp_o``, so that the port
+leaves a flop, and the acknowledge reaches the register block 2 clocks after
+the request was taken. The register block still holds the request in the
+clock of that acknowledge, so the conditioner keeps it from the array in that
+clock. Rows of an event come back to back, so a request raised while an
+event enters waits for the end of its rows. The longest wait is for a request
+raised with row 0, which is acknowledged 58 clocks later. In the gap between
+events the acknowledgement comes 2 clocks after the request. A write
+therefore lands between events, and the next event to enter uses it.
 
 Table address ``row * 4 + w`` selects word ``w`` of the row. An address with
 a row above 55, word 3 or any bit above bit 7 set reads 0 and writes nothing.
@@ -210,7 +213,8 @@ Reset and initialization
 
 After reset both memories are cleared: the hot-tower banks in 28 clocks
 (both banks in parallel) and the manual mask array in 56 clocks.
-``init_done_o`` rises when both are done, 56 clocks after reset release. No
+``init_done_o`` is registered and rises in the clock after both are done,
+57 clocks after reset release. No
 row and no table request may arrive before it. The aligner does not start
 before ``INIT_DONE`` and the register block holds table requests until then,
 and assertions check both.
@@ -221,8 +225,9 @@ reset release and raises its done flag in the clock after the write of the
 last entry, so the table is free from the first clock in which the flag is
 high. The address and the flag are reset, and the walk stops at the flag.
 
-Control state is reset: the stage valid bits, the clear request, sums,
-``event_o`` and ``stats_o``. In the hot-tower monitor this includes the row
+Control state is reset: the stage valid bits, the clear request, the
+auto-mask flags of stages 2 and 3, sums, the answer register of the mask
+port, ``init_done_o``, ``event_o`` and ``stats_o``. In the hot-tower monitor this includes the row
 index, bank and clear flag of every stage, the fire and hold bits and the old
 mask bits, because they steer the count step, the hysteresis and the
 write-back. The counts, the write-back data and the other datapath registers
@@ -309,6 +314,8 @@ assertion                       checks
 ``a_ack_one_clock``             acknowledgements last one clock and only answer a request
 ``a_ack_after_read/issue``      an acknowledge comes 2 clocks (1 in the mask array) after its
                                 request was taken
+``a_mask_one_access``           the mask array sees no request in the clock of the registered
+                                acknowledge
 ``a_addr_steps``                the sweep address moves only by one
 ``a_done_after_last``           the done flag rises only after the last entry
 ``a_done_held``                 the done flag stays high until reset

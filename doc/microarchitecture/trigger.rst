@@ -255,7 +255,7 @@ assertion                   checks
 
 The pair pipeline and the maximum tree keep their data in registers without
 reset. Their valid bits, the saturation, zero-product and forcing flags of
-every pair, the window hits and the output tag are reset, and every check on
+every pair, the window hits and counts and the output tag are reset, and every check on
 the data is qualified by a valid pulse. The force-zero flags reset set, which
 is their value with no valid pair in the pipeline, so the checks on the
 normalized mantissas stay quiet until the first list arrives.
