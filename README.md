@@ -156,7 +156,7 @@ full size from the same configuration and constraints (`syn/`).
 | `doc/` | specification, interface, microarchitecture, verification, coverage, synthesis, layout, sign-off, review, known issues |
 | `syn/` | timing constraints and the layout configuration |
 | `sw/` | C register header |
-| `scripts/` | table generators, the mutant scripts and the layout report |
+| `scripts/` | table generators, the mutant scripts, the unit output check and the layout report |
 | `tools/` | everything that names a particular simulator or synthesis tool (see *Tool flow* in `tools/`) |
 
 ## Running
@@ -165,6 +165,7 @@ full size from the same configuration and constraints (`syn/`).
 make lint     # Verilator -Wall and slang, flop and macro builds
 make test     # reference-model checks and the cocotb suite on fixed seeds
 make elab     # synthesis elaboration: no latch, loop, undriven or multiply driven net
+make unit-outputs  # every output of every laid-out unit leaves a register, a macro or a constant
 make formal   # SymbiYosys proofs: aligner timing, bucket bounds, skew FIFO, counters
 make coverage # the ci suite under Verilator: line and branch coverage, cover points
 make mutants  # one-line faults against the unit tests
