@@ -15,7 +15,7 @@ Failing tests
   interface is reached and not only checked. The calibration and
   conditioner units hold such a write until the rows of the event in flight
   have passed (a LUT write issued at phases 86 to 143 completes at phase
-  151, a mask write issued at phases 69 to 125 at phase 131), which the
+  151, a mask write issued at phases 69 to 125 at phase 132), which the
   interface allows, so no stimulus reaches the split. The isolation tables
   do take writes between rows, and ``top/clusters`` requires such a split.
 
@@ -44,20 +44,18 @@ corner after layout (``make pnr``, see *Layout results*).
   layout and by +43.7 ps under ideal clocks (``make synth``). The margin moves
   by tens of picoseconds from one synthesis run to the next, and every unit
   has at least +549 ps after its own layout.
-- Not every path between units starts at a register. A check of the
-  synthesized unit netlists of ``make pnr`` (every output bit traced back
-  through buffers and inverters) finds these unit outputs driven by logic:
-  the read data and acknowledge of the table ports of the conditioner
-  (``mask_rsp_o``, ``hot_rsp_o``) and of the spy buffer (``spy_rsp_o``),
-  the conditioner's ``init_done_o``, and one bit of each table request of
-  the register block (``mask_req_o``, ``hot_req_o``, ``lut_req_o``,
-  ``iso_req_o``, ``spy_req_o``). Every other output of every unit comes from
-  a register, a macro or a constant, including all ports between the lane
-  receivers and the aligner and every port of the candidate unit and the
-  candidate sorter. The paths named here are timed whole only in the
-  synthesis of the top. The chip pins ``pready_o``, ``pslverr_o`` and
-  ``jet_tvalid_o`` are also driven by logic, which the output delay of the
-  SDC covers.
+- Every output of every laid-out unit comes from a register, a macro or a
+  constant (``make unit-outputs``, which traces each output bit of the
+  elaborated RTL back through buffers and inverters). The exceptions are the
+  chip pins ``pready_o`` and ``pslverr_o`` of the register block and
+  ``jet_tvalid_o`` of the record output, which are driven by logic and
+  covered by the output delay of the SDC. The synthesized unit netlists of
+  ``make pnr`` were not checked again after the table ports were registered,
+  and the units were not laid out again.
+- One gate sits between units in the top: ``INIT_DONE`` is the AND of the
+  registered flags of the conditioner and of the calibration unit, and feeds
+  the aligner and the register block. That path is timed whole only in the
+  synthesis of the top.
 - The bank copy strobe and the active bank bit drive the load enables of
   about 10,800 bank flops, and the counter clear about 5,300 counter flops,
   with no register tree. Both stay inside the register block, which meets
@@ -134,14 +132,12 @@ Weaknesses
 - ``CFG_ERROR`` read in the first APB transfer after a ``COMMIT`` copy can
   still show the check of the old bank. It is correct from 4 clocks after
   the copy, as the interface states.
-- The destination and zero flags and the tags of the sorter merge travel
-  beside a reset valid bit without a reset of their own. No output reads
-  them while their valid bit is low, so this affects no result, but it
-  departs from resetting all control state.
-- Logic written more than once: the population count of the link package
-  (``lane_count``) and of the conditioner's zero-suppressed count, and the
-  row-control delay lines of the jet path, are still written in place
-  rather than through the shared modules of ``rtl/common``.
+- Logic written more than once: the row-control delay lines of the
+  calibration unit and of the candidate unit are still written in place
+  rather than through the shared delay line of ``rtl/common``, which the
+  window and the local maximum use. The calibration unit was being changed
+  on another branch, and the reset line of the candidate unit's delay line
+  is the line of a mutant row.
 - The found count of a candidate kind saturates at 1,023, but an event holds
   at most 1,008 seeds (seeds are never 8-neighbours, so 28 rows of 36), so
   the saturation is reached only in the unit test of the candidate sorter.
