@@ -285,6 +285,7 @@ assertion                      checks
 =============================  ==================================================
 ``a_tbl_req_held``             a table request is held unchanged until acknowledged
 ``a_tbl_one_hot``              at most one table port is requested
+``a_tbl_req_in_table``         a request flop is set only in ``APB_TABLE``
 ``a_no_write_while_pending``   no staging write under a pending commit
 ``a_no_underflow``             an event decision matches an event in flight
 ``a_no_overflow``              no more events in flight than the counter holds

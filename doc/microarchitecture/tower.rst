@@ -316,6 +316,7 @@ assertion                       checks
                                 request was taken
 ``a_mask_one_access``           the mask array sees no request in the clock of the registered
                                 acknowledge
+``a_table_after_init``          no mask or hot-tower request before ``init_done_o``
 ``a_addr_steps``                the sweep address moves only by one
 ``a_done_after_last``           the done flag rises only after the last entry
 ``a_done_held``                 the done flag stays high until reset

@@ -441,7 +441,7 @@ module vy_tower_cond
   `VY_ASSERT(a_mask_ack_pulse, mask_rsp_o.ack |=> !mask_rsp_o.ack)
   `VY_ASSERT(a_mask_ack_on_request, mask_rsp_o.ack |-> mask_req_i.req)
   `VY_ASSERT(a_mask_one_access, mask_rsp_o.ack |-> !mask_req.req)
-  `VY_ASSERT(a_no_table_request_before_init, mask_req_i.req || hot_req_i.req |-> init_done_o)
+  `VY_ASSERT(a_table_after_init, mask_req_i.req || hot_req_i.req |-> init_done_o)
   `VY_ASSERT(a_zs_in_range, event_o.valid |-> 32'(event_o.zs_count) <= N_TOWERS)
 
 endmodule
