@@ -48,8 +48,10 @@ accepted, the rest). In ``APB_READ`` the still stable index picks the group
 and the region, and ``prdata`` is registered. A write completes with 2 wait
 states and a read with 3.
 
-The table request is one ``tbl_req_t`` register whose ``req`` bit is gated
-onto the port of the addressed table. It is dropped in the clock after the
+The write flag, address and data of a table request are one register shared
+by every table port, and each port has its own ``req`` flop, set from the
+decoded region when the request is raised. Every bit of a request therefore
+leaves a register. The ``req`` flop is dropped in the clock after the
 acknowledge, so a unit never sees one access twice.
 
 The e/γ and tau isolation windows (0x5000 and 0x5400) form one region with
@@ -167,6 +169,11 @@ that carry byte by byte, each byte taking the AND of the bytes below as its
 carry in, and the counter saturates on the carry out of the top byte. Written
 as a plain ``+ 1``, an area-driven synthesis built a single ripple chain of 32
 gates that missed the clock by 340 ps.
+
+Every counter that steps by one per event (decided, accepted, dropped, the
+four veto causes, and fired and accepted per item) is one entry of a single
+array with one adder and one hit bit each. The named counters are slices of
+that array.
 
 The lane counters are read through a view padded to 64 lanes by 8 kinds, so a
 read index never runs past the array.
@@ -309,6 +316,7 @@ assertion                      checks
 =============================  ==================================================
 ``a_tbl_req_held``             a table request is held unchanged until acknowledged
 ``a_tbl_one_hot``              at most one table port is requested
+``a_tbl_req_in_table``         a request flop is set only in ``APB_TABLE``
 ``a_no_write_while_pending``   no staging write under a pending commit
 ``a_no_underflow``             an event decision matches an event in flight
 ``a_no_overflow``              no more events in flight than the counter holds
