@@ -172,7 +172,9 @@ proof                design and size                         property           
                                                              later, clear first            (steps 3 to 65)
 ``spy_addr.sby``     ``vy_ctrl`` at full size, counters      ``SPY_ADDR`` steps by one     k-induction, k = 2, pass;
                      of 2 bits                               after a read, wraps from      cover reaches the wrap
-                                                             4,095 to 0, else holds        (step 10)
+                                                             4,095 to 0, else holds; no    (step 10)
+                                                             register read in the first
+                                                             clock after reset
 ``inflight.sby``     ``vy_ctrl_stage`` at full size,         the count per bank equals     k-induction, k = 3, pass;
                      releases at least 81 clocks apart,      the events in flight, never   cover reaches two events
                      each decided 102 clocks later           above 2 in all, never 3       in flight (step 83)
@@ -287,6 +289,7 @@ assertion                      checks
 ``a_tbl_one_hot``              at most one table port is requested
 ``a_tbl_req_in_table``         a request flop is set only in ``APB_TABLE``
 ``a_no_write_while_pending``   no staging write under a pending commit
+``a_no_read_after_reset``      no register read in the first clock after reset
 ``a_no_underflow``             an event decision matches an event in flight
 ``a_no_overflow``              no more events in flight than the counter holds
 ``a_lane_count`` and others    every counter follows its plain saturating count

@@ -1,4 +1,4 @@
-// Proof harness: SPY_ADDR advance and wrap in the register block.
+// Proof harness: SPY_ADDR advance and wrap, and no register read in the first clock after reset.
 module vy_ctrl_formal
   import vy_pkg::*;
   import vy_reg_pkg::*;
@@ -137,9 +137,24 @@ module vy_ctrl_formal
     end
   end
 
+  // FIRST CLOCK AFTER RESET
+  // The configuration-error flags take their first computed value at the
+  // first edge after reset, so their reset value would reach software only
+  // through a register read in that clock.
+  logic fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b1;
+    end else begin
+      fresh_q <= 1'b0;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_ni && !first_q) begin
+      a_no_read_after_reset : assert (!(fresh_q && u_ctrl.ctrl_read));
       a_spy_addr_advance : assert (!advance_q || write_q
                                    || addr == ((addr_q == SPY_ADDR_W'(4095)) ? '0 : addr_q + 1'b1));
       a_spy_addr_held : assert (advance_q || write_q || addr == addr_q);

@@ -383,6 +383,7 @@ module vy_ctrl_apb
   `VY_ASSERT(a_tbl_after_init,
              mask_req_o.req || hot_req_o.req || lut_req_o.req || iso_req_o.req |-> init_done_i)
   `VY_ASSERT(a_no_write_while_pending, stage_write_o |-> !commit_pending_i)
+  `VY_ASSERT(a_no_read_after_reset, ctrl_read_o |-> $past(rst_ni))
   `VY_ASSERT_KNOWN(a_pready_known, pready_o)
   `VY_COVER(c_write_waits, state_q == APB_EXEC && write_q && write_blocked)
   `VY_COVER(c_table_waits_init, state_q == APB_EXEC && is_table && !access_error && !init_done_i)
