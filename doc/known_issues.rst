@@ -103,6 +103,12 @@ Not built or not run
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
+- ``make mutants`` was not run whole after row 26 was retired with its line
+  and row 45 drawn in its place. Rows 8 and 45 were run alone
+  (``scripts/mutants/run.py --ids``): row 8 is proved equivalent by eqy with
+  the shared delay line in its file list, and row 45 survives its test and is
+  shown equivalent by the register-block proof. The mutant figures of the
+  README come from the last whole run, with row 26 caught.
 - The unit-alone synthesis figures in the design notes were run by hand.
   No make target synthesizes a single unit.
 
