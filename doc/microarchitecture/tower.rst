@@ -110,21 +110,30 @@ behind in the next one.
 Manual mask array
 -----------------
 
-The 4,032 mask bits sit in three one-port RAMs of 56 words behind
-``vy_ram_1p`` (32, 32 and 8 bits wide, all in flops). Word ``w`` of a row is
-its own RAM, so a software write of one word needs no read-modify-write. All
-three are read with the row address in the clock in which the row enters.
+The 4,032 mask bits sit in three RAMs of 56 words behind ``vy_ram_1r1w``
+(32, 32 and 8 bits wide, all in flops), each with one read and one write
+port. Word ``w`` of a row is its own RAM, so a software write of one word
+needs no read-modify-write. All three are read with the row address in the
+clock in which the row enters. Rows own the read ports and software writes
+own the write ports.
 
-A table request is taken in the first clock in which no row enters, and
-acknowledged in the next clock (``rdata`` valid with ``ack``). The request and
-acknowledge engine is the common ``vy_table_port`` without its read data
-register, so the word comes from the RAM output in the clock of the
-acknowledge. Rows of an
-event come back to back, so a request raised while an event enters waits for
-the end of its rows. The longest wait is for a request raised with row 0, which
-is acknowledged 57 clocks later. In the gap between events the acknowledgement
-comes one clock after the request. A write therefore lands between events,
-and the next event to enter uses it.
+A write request is taken in the first clock in which the port is not busy
+with the acknowledge of the one before, whether a row enters or not, and
+acknowledged in the next clock. The word is written at the end of the clock
+in which the request is taken. A row read in that clock gets the old word,
+even when it reads the row written, and every row read later gets the new
+one. A write therefore lands between two rows of the event that is entering,
+or between events, and never waits for rows.
+
+A read request needs the read port, so it is taken in the first clock in
+which no row enters and acknowledged in the next clock (``rdata`` valid with
+``ack``). The request and acknowledge engine is the common
+``vy_table_port`` without its read data register, so the word comes from the
+RAM output in the clock of the acknowledge. Rows of an event come back to
+back, so a read raised while an event enters waits for the end of its rows.
+The longest wait is for a read raised with row 0, which is acknowledged 57
+clocks later. In the gap between events the acknowledgement comes one clock
+after the request.
 
 Table address ``row * 4 + w`` selects word ``w`` of the row. An address with
 a row above 55, word 3 or any bit above bit 7 set reads 0 and writes nothing.
@@ -309,6 +318,10 @@ assertion                       checks
 ``a_ack_one_clock``             acknowledgements last one clock and only answer a request
 ``a_ack_after_read/issue``      an acknowledge comes 2 clocks (1 in the mask array) after its
                                 request was taken
+``a_read_port_one_user``        a software mask read never takes a clock in which a row enters
+``a_rows_see_writes_in_order``  each row's mask bits equal a reference copy that takes every
+                                write at the end of its clock (old bits in the write's own
+                                clock, new bits in every later row)
 ``a_addr_steps``                the sweep address moves only by one
 ``a_done_after_last``           the done flag rises only after the last entry
 ``a_done_held``                 the done flag stays high until reset

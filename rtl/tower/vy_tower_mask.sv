@@ -53,9 +53,11 @@ module vy_tower_mask
   assign req_in_range = (mask_req_i.addr[TBL_ADDR_W-1:MASK_WORD_SEL_W+MASK_ROW_ADDR_W] == '0)
       && (32'(req_row) < N_ROWS) && (32'(req_word) < MASK_WORDS);
 
-  // Software takes the port only on clocks without a row read. Rows of one
-  // event come back to back, so this is the gap between events. The read
-  // word comes straight from the array in the clock of the acknowledge.
+  // Rows own the read port of every word and software writes own the write
+  // port, so a write is taken in any clock and lands between two rows. A
+  // software read needs the read port and waits for a clock without a row.
+  // The read word comes straight from the array in the clock of the
+  // acknowledge.
   vy_table_port #(
       .RDATA_REG(1'b0)
   ) u_port (
@@ -63,7 +65,7 @@ module vy_tower_mask
       .rst_ni (rst_ni),
       .req_i  (mask_req_i),
       .rsp_o  (mask_rsp_o),
-      .free_i (init_done && !row_valid_i),
+      .free_i (init_done && (mask_req_i.write || !row_valid_i)),
       .issue_o(req_issue),
       .rdata_i(read_word)
   );
@@ -80,54 +82,57 @@ module vy_tower_mask
 
   // MASK WORDS
   logic [MASK_WORDS-1:0][MASK_WORD_W-1:0] word_rdata;
+  logic [MASK_WORDS-1:0] sw_read;
+  logic [MASK_WORDS-1:0] sw_write;
 
   for (genvar w = 0; w < MASK_WORDS; w++) begin : g_word
     localparam int unsigned LSB = w * MASK_WORD_W;
     localparam int unsigned WIDTH = (N_PHI - LSB < MASK_WORD_W) ? N_PHI - LSB : MASK_WORD_W;
 
-    logic ram_en;
-    logic ram_we;
-    logic [MASK_ROW_ADDR_W-1:0] ram_addr;
-    logic [WIDTH-1:0] ram_wdata;
-    logic [WIDTH-1:0] ram_rdata;
-    logic sw_access;
+    logic rd_en;
+    logic [MASK_ROW_ADDR_W-1:0] rd_addr;
+    logic wr_en;
+    logic [MASK_ROW_ADDR_W-1:0] wr_addr;
+    logic [WIDTH-1:0] wr_data;
+    logic [WIDTH-1:0] rd_data;
+    logic word_hit;
 
-    assign sw_access = req_issue && req_in_range && (req_word == MASK_WORD_SEL_W'(w));
+    assign word_hit = req_issue && req_in_range && (req_word == MASK_WORD_SEL_W'(w));
+    assign sw_read[w] = word_hit && !mask_req_i.write;
+    assign sw_write[w] = word_hit && mask_req_i.write;
 
+    // Read port
+    assign rd_en = row_valid_i || sw_read[w];
+    assign rd_addr = row_valid_i ? row_i[MASK_ROW_ADDR_W-1:0] : req_row;
+
+    // Write port
     always_comb begin
-      ram_en    = 1'b0;
-      ram_we    = 1'b0;
-      ram_addr  = row_i;
-      ram_wdata = '0;
+      wr_en   = sw_write[w];
+      wr_addr = req_row;
+      wr_data = mask_req_i.wdata[WIDTH-1:0];
       if (!init_done) begin
-        ram_en   = 1'b1;
-        ram_we   = 1'b1;
-        ram_addr = sweep_addr;
-      end else if (row_valid_i) begin
-        ram_en = 1'b1;
-      end else if (sw_access) begin
-        ram_en    = 1'b1;
-        ram_we    = mask_req_i.write;
-        ram_addr  = req_row;
-        ram_wdata = mask_req_i.wdata[WIDTH-1:0];
+        wr_en   = 1'b1;
+        wr_addr = sweep_addr;
+        wr_data = '0;
       end
     end
 
-    vy_ram_1p #(
+    vy_ram_1r1w #(
         .DEPTH(N_ROWS),
         .WIDTH(WIDTH)
     ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .en_i   (ram_en),
-        .we_i   (ram_we),
-        .addr_i (ram_addr),
-        .wdata_i(ram_wdata),
-        .rdata_o(ram_rdata)
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(rd_data),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(wr_data)
     );
 
-    assign mask_o[LSB+:WIDTH] = ram_rdata;
-    assign word_rdata[w] = MASK_WORD_W'(ram_rdata);
+    assign mask_o[LSB+:WIDTH] = rd_data;
+    assign word_rdata[w] = MASK_WORD_W'(rd_data);
   end
 
   // READ WORD
@@ -144,5 +149,43 @@ module vy_tower_mask
   `VY_ASSERT_INIT(a_words_cover_row, MASK_WORDS <= (1 << MASK_WORD_SEL_W))
   `VY_ASSERT(a_no_request_before_init, mask_req_i.req |-> init_done)
   `VY_ASSERT(a_no_row_before_init, row_valid_i |-> init_done)
+  `VY_ASSERT(a_read_port_one_user, !(row_valid_i && (sw_read != '0)))
+  `VY_ASSERT(a_write_after_init, (sw_write != '0) |-> init_done)
+
+`ifdef VY_ASSERTIONS_ON
+  // ROW ORDER CHECK
+  // A reference copy of the array takes every write at the end of its clock.
+  // A row read in the clock of a write to its word must get the old bits, and
+  // every row read later the new ones.
+  logic [N_ROWS-1:0][N_PHI-1:0] shadow_q;
+  logic [N_PHI-1:0] shadow_row_q;
+  logic row_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q   <= '0;
+      row_read_q <= 1'b0;
+    end else begin
+      for (int p = 0; p < N_PHI; p++) begin
+        if (sw_write[p/MASK_WORD_W]) begin
+          shadow_q[req_row][p] <= mask_req_i.wdata[p%MASK_WORD_W];
+        end
+      end
+      row_read_q <= row_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_valid_i) begin
+      shadow_row_q <= shadow_q[row_i];
+    end
+  end
+
+  `VY_ASSERT(a_rows_see_writes_in_order, row_read_q |-> mask_o == shadow_row_q)
+`endif
+
+  `VY_COVER(c_write_with_row, row_valid_i && (sw_write != '0))
+  `VY_COVER(c_write_on_row_read, row_valid_i && (sw_write != '0)
+                                 && (req_row == row_i[MASK_ROW_ADDR_W-1:0]))
 
 endmodule
