@@ -56,7 +56,8 @@ one read per row serves all 18 slots. Row ``r`` enters in clock ``t``:
 =======  =====================================================================
 clock    work
 =======  =====================================================================
-t        eta bin from ``calib_bin[r]``, LUT word read, ET bin of every slot
+t        eta bin from ``calib_bin[r]``, LUT word read if the row has a
+         candidate, ET bin of every slot
 t+1      LUT word arrives, each slot picks the entry of its ET bin
 t+2      partial products and offset reduced to a sum and a carry row, low
          18 bits of the rows added
@@ -102,10 +103,14 @@ macros enabled the wrapper places it on five ``fakeram7_64x256`` macros, of
 which 16 words and 1,088 columns are used. The port does one read or one write
 per clock, and an assertion checks that it is never asked for both.
 
-Rows always win the port. After reset the unit writes the identity word
-(multiplier 1,024, offset 0) to the 16 addresses in the clocks that no row
-takes, and sets ``init_done_o`` after the last one, 16 clocks after reset
-when no rows come.
+A row with at least one valid candidate always wins the port. A row without
+one reads nothing, because none of its slots uses an entry, and leaves its
+clock to the unit as it leaves the gap between events. The entries that its
+slots pick up in clock ``t+1`` are whatever the RAM output holds and are
+never used. After reset the unit writes the identity word (multiplier 1,024,
+offset 0) to the 16 addresses in the clocks that no row takes, and sets
+``init_done_o`` after the last one, 16 clocks after reset when no rows
+come.
 
 Software access
 ~~~~~~~~~~~~~~~
@@ -131,16 +136,21 @@ The APB window never produces one.
 
 Because the macro has no write mask, a write is a read of the whole word, the
 merge of the new field, and a write of the word in the next clock. If a row
-takes that clock, its read replaces the word on the RAM output, so the access
-goes back and reads again. Both the read and the write use only clocks without
-a row. With 56 back-to-back rows per event and events at least 81 clocks
-apart, the ack comes at most 59 clocks after a read request is raised and at
-most 60 clocks after a write request.
+with a candidate takes that clock, its read replaces the word on the RAM
+output, so the access goes back and reads again. A write therefore needs two
+clocks in a row without a candidate row, and a read needs one. Two empty rows
+in a row let a write land between rows of the event that is passing. When
+every row of an event has a candidate, the access waits for the end of its
+rows. With 56 rows per event and events at least 81 clocks apart, the ack
+comes at most 59 clocks after a read request is raised and at most 60 clocks
+after a write request.
 
-Each row reads its word in the clock it enters. Rows of an event that enter
-before a write see the old entry and rows that enter after it see the new
-one, so an event in flight can see either. All slots of one row see the same
-word.
+Each row with a candidate reads its word in the clock it enters. A write
+lands at the end of the clock of its RAM write, and the ack follows one clock
+later. Rows that enter before the RAM write see the old entry and rows that
+enter after it see the new one, so an event in flight can see the old entry
+in its early rows and the new one in its later rows, but never the reverse.
+All slots of one row see the same word.
 
 Sorting
 -------
@@ -347,6 +357,10 @@ Assertions
 assertion                         check
 ================================  ================================================
 ``a_ram_one_op``                  LUT port never read and written in one clock
+``a_jet_row_reads``               a row with a candidate reads the word of its
+                                  eta bin and no write takes its clock
+``a_rows_after_write_agree``      every row that reads the bin of the last write
+                                  after it landed gets exactly the word written
 ``a_row_latency_fwd``, ``_back``  calibrated row leaves exactly 4 clocks after it
                                   enters, with the same control
 ``a_lut_req_held``                request and its fields held until the ack

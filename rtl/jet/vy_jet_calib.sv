@@ -85,6 +85,7 @@ module vy_jet_calib
   calib_word_t ram_rdata;
 
   logic row_rd;
+  logic row_has_jet;
   eta_bin_t row_bin;
   logic init_wr;
   logic acc_rd;
@@ -93,12 +94,21 @@ module vy_jet_calib
   eta_bin_t init_addr_q;
   calib_word_t merged_word;
 
-  assign row_rd = row_ctl_i.valid;
+  always_comb begin
+    row_has_jet = 1'b0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      row_has_jet = row_has_jet || cands_i[s].valid;
+    end
+  end
+
+  assign row_rd = row_ctl_i.valid && row_has_jet;
   assign row_bin = (row_ctl_i.row < ROW_W'(N_ROWS))
       ? settings_i[row_ctl_i.tag.bank].calib_bin[row_ctl_i.row] : '0;
 
-  // Rows always win the port. Initialization and software accesses take the
-  // clocks between rows.
+  // A row with a candidate always wins the port. A row without one needs no
+  // word, so initialization and software accesses take its clock as they take
+  // the gap between events, and a write can land between two rows. The entries
+  // such a row picks up are never used, because all its slots are empty.
   assign init_wr = !init_done_q && !row_rd;
   assign ram_rd = row_rd || acc_rd;
   assign ram_wr = init_wr || acc_wr;
@@ -409,7 +419,40 @@ module vy_jet_calib
   end
 `endif
 
+  `VY_ASSERT(a_jet_row_reads, row_ctl_i.valid && (cand_valid != '0) |-> ram_rd && !ram_wr
+                                && ram_addr == row_bin)
+
+`ifdef VY_ASSERTIONS_ON
+  // LAST WRITE SEEN BY LATER ROWS
+  // Every row that reads the bin of the last software write after it landed
+  // must get exactly the word written, so no row goes back to the old one.
+  logic written_q;
+  logic row_after_write_q;
+  eta_bin_t written_bin_q;
+  calib_word_t written_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= 1'b0;
+      row_after_write_q <= 1'b0;
+    end else begin
+      written_q <= written_q || acc_wr;
+      row_after_write_q <= row_rd && written_q && (row_bin == written_bin_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_wr) begin
+      written_bin_q  <= ram_addr;
+      written_word_q <= ram_wdata;
+    end
+  end
+
+  `VY_ASSERT(a_rows_after_write_agree, row_after_write_q |-> ram_rdata == written_word_q)
+`endif
+
   `VY_COVER(c_write_retry, acc_state_q == ACC_MERGE && lut_req_i.write && row_rd)
   `VY_COVER(c_read_waits, acc_state_q == ACC_READ && row_rd)
+  `VY_COVER(c_write_between_rows, acc_wr && row_ctl_i.valid)
 
 endmodule
