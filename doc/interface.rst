@@ -384,6 +384,18 @@ see a new multiplier with the old offset. A mask or LUT read returns the last
 value written. A hot-tower read returns the content before or after the
 update of an event in flight.
 
+The tables differ in how long a write can wait for the rows of an event:
+
+* A mask write never waits for rows. When it arrives while an event is
+  being conditioned, it lands between two of its rows.
+* A LUT write needs two clocks in a row in which no row with a jet
+  candidate is calibrated. Rows without candidates leave such clocks, so a
+  write can land between two rows of the event being calibrated. When every
+  row of that event has a candidate, the write waits for the end of its rows
+  and completes by phase 151 of the event.
+* A mask read waits for the end of the rows being conditioned, and a LUT
+  read for one clock without a candidate row.
+
 ==========  ===================================  ======  ====================================================
 window      offset of entry                      access  data
 ==========  ===================================  ======  ====================================================

@@ -9,15 +9,7 @@ it.
 Failing tests
 -------------
 
-- ``top/tables`` ``test_row_split_reached`` fails on every seed and is listed
-  in ``dv/known_failures.txt``. It asks that at least one LUT or mask write
-  lands between two rows of one event, so that the row order rule of the
-  interface is reached and not only checked. The calibration and
-  conditioner units hold such a write until the rows of the event in flight
-  have passed (a LUT write issued at phases 86 to 143 completes at phase
-  151, a mask write issued at phases 69 to 125 at phase 131), which the
-  interface allows, so no stimulus reaches the split. The isolation tables
-  do take writes between rows, and ``top/clusters`` requires such a split.
+None at present.
 
 Targets
 -------
@@ -117,10 +109,6 @@ Weaknesses
 - Spy reads started during the captured event's release are answered after
   its last row, and the clock at which each row is stored is not specified,
   so such a read is checked only as the old or the new word.
-- LUT and mask writes never land between two rows of one event, because
-  the units hold them until the rows in flight have passed (see *Failing
-  tests*). The row order rule of the interface is therefore checked for
-  these tables but not reached.
 - An APB access phase that a master holds through a reset is carried out
   after the release, because the register block cannot tell it from an access
   that starts in the first clock after the reset (the interface states both
