@@ -80,6 +80,7 @@ class Bench:
         self.jets = 0
         self.watcher = cocotb.start_soon(self.monitor())
         self.pending = {}  # (eta bin, ET bin) -> set of allowed entries while a write overlaps rows
+        self.seen = {}  # input clock of a row -> (row, output slots)
         self.collect = True  # cleared while rows are lost to a reset
 
     def program(self, bank, settings):
@@ -123,6 +124,7 @@ class Bench:
             ctl_in, row, slots = want
             self.fail.check(ctl == ctl_in, f"cycle {cycle}: row_ctl_o {ctl:x}, sent {ctl_in:x}")
             jets = [unpack_fields(CJET_SPEC, w) for w in unpack_array(resolved(dut.jets_o), N_SLOTS, CJET_W)]
+            self.seen[cycle - LAT_CALIB] = (row, jets)
             for s, (got, allowed) in enumerate(zip(jets, slots)):
                 key = (got["valid"], got["sat"], got["phi"], got["et"])
                 self.fail.check(key in allowed, f"cycle {cycle} row {row} slot {s}: {key}, model {sorted(allowed)}")
@@ -340,6 +342,69 @@ async def access_during_rows(dut):
         bench.pending.clear()
     dut._log.info(f"longest wait for an ack with rows flowing: {worst} clocks")
     bench.fail.check(worst <= 60, f"table ack took {worst} clocks")
+    await bench.finish()
+
+
+# one candidate in every fourth row, all in one ET bin of one eta bin
+SPARSE_ETA_BIN = 5
+SPARSE_RAW = 2100
+SPARSE_STEP = 15
+SPARSE_MULTS = [1536, 700, 1900, 1300, 850, 2200, 760, 1650]
+
+
+@cocotb.test()
+async def write_between_rows(dut):
+    """Multiplier writes raised at rows spread over events whose rows hold a candidate in every
+    fourth row: each write lands between two candidate rows of its event, the rows that enter
+    before its ack take the old entry and the rows from the ack on the new one."""
+    bench = await setup(dut)
+    s = Settings()
+    s.calib_bin = [SPARSE_ETA_BIN] * N_ROWS
+    bench.program(0, s)
+    bench.program(1, s)
+    bin_index = et_bin(SPARSE_RAW)
+    rows = [[None] * N_SLOTS for _ in range(N_ROWS)]
+    jet_rows = list(range(0, N_ROWS, 4))
+    for row in jet_rows:
+        raw = SPARSE_RAW + SPARSE_STEP * row
+        assert et_bin(raw) == bin_index
+        rows[row][row % N_SLOTS] = (4 * (row % N_SLOTS), raw, False)
+    mults = iter(SPARSE_MULTS * 8)
+    for start_row in range(2, 48, 1 if long_run() else 5):
+        old = bench.lut.entry(SPARSE_ETA_BIN, bin_index)
+        mult = next(mults)
+        ack = []
+
+        async def writer():
+            await skip(dut, start_row)
+            bench.pending[(SPARSE_ETA_BIN, bin_index)] = {(old.mult, old.offset), (mult, old.offset)}
+            raised = cycle_now()
+            _, waited = await bench.access(True, lut_table_addr(SPARSE_ETA_BIN, bin_index, 0), mult)
+            ack.append(raised + waited)
+            bench.lut.set(SPARSE_ETA_BIN, bin_index, mult, old.offset)
+
+        bench.seen.clear()
+        await bench.event(bank=0, rows=rows, during=writer())
+        await skip(dut, LAT_CALIB + 1)
+        bench.pending.clear()
+
+        before = after = 0
+        for clock, (row, jets) in sorted(bench.seen.items()):
+            if row not in jet_rows:
+                continue
+            new_entry = clock >= ack[0]
+            probe = CalibLut()
+            probe.set(SPARSE_ETA_BIN, bin_index, mult if new_entry else old.mult, old.offset)
+            want, _ = probe.calibrate(SPARSE_RAW + SPARSE_STEP * row, False, SPARSE_ETA_BIN)
+            got = jets[row % N_SLOTS]["et"]
+            bench.fail.check(got == want, f"write raised at row {start_row}, acknowledged at clock {ack[0]}: "
+                                          f"row {row} entered at clock {clock} gave ET {got}, the "
+                                          f"{'new' if new_entry else 'old'} entry gives {want}")
+            before += not new_entry
+            after += new_entry
+        dut._log.info(f"write raised at row {start_row}: {before} candidate rows before its ack, {after} after")
+        bench.fail.check(before and after, f"write raised at row {start_row} did not land between the candidate "
+                                           f"rows of its event ({before} before its ack, {after} after)")
     await bench.finish()
 
 
