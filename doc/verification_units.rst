@@ -540,6 +540,11 @@ Calibration (``dv/tests/unit/jet_calib``):
 * ``access_during_rows`` raises writes and reads at rows spread over an
   event. The rows after the write may show the old or the new entry, and the
   longest wait for an acknowledge is printed (60 clocks at most).
+* ``write_between_rows`` raises a multiplier write at rows spread over
+  events whose rows hold a candidate in every fourth row, all in the written
+  entry. Every write must land between two candidate rows of its event, the
+  rows that enter before its acknowledge must take the old entry and the
+  rows from the acknowledge on the new one.
 * ``reset_restores_identity`` resets in the middle of an event after LUT
   writes. Rows in flight are lost, and the LUT reads identity again.
 
