@@ -460,3 +460,43 @@ async def test_em_bit(dut):
     await cb.drain()
     assert cb.results[-1].em[44].all()
     cb.finish()
+
+
+def mask_word_bits(mask, row, word):
+    return sum(1 << k for k in range(32) if 32 * word + k < N_PHI and mask[row, 32 * word + k])
+
+
+@cocotb.test()
+async def test_mask_write_between_rows(dut):
+    """Mask words of an early and a late row written while the rows of an event enter, between
+    the two: the early row keeps the old bits, the late row takes the new ones, and each write
+    is acknowledged without waiting for the rows to pass."""
+    rng = seed_rng()
+    cb = await start_bench(dut, budget=1000000)
+    early, late = 10, 40
+    for trial in range(24 if LONG else 6):
+        old = cb.manual.copy()
+        new = old.copy()
+        phis = [int(p) for p in rng.integers(0, N_PHI, size=2)]
+        new[early, phis[0]] = not old[early, phis[0]]
+        new[late, phis[1]] = not old[late, phis[1]]
+        raw = quiet_event()
+        raw[early, phis[0]] = frames.make_tower(int(rng.integers(300, 900)))
+        raw[late, phis[1]] = frames.make_tower(int(rng.integers(300, 900)))
+        seen = old.copy()
+        seen[late:] = new[late:]
+        cb.manual = seen
+        start = cb.add_event(raw, [towers.GOOD] * N_LANES)
+        cb.manual = new
+        await cb.wait_until(start + early + 2 + trial)
+        for row, phi in ((early, phis[0]), (late, phis[1]))[::1 if trial % 2 else -1]:
+            word = phi // 32
+            await cb.mask_port.write(mask_addr(row, word), mask_word_bits(new, row, word))
+        done = cb.bench.cycle
+        assert done < start + late - 1, (f"mask writes of trial {trial} acknowledged at cycle {done}, "
+                                         f"row {late} entered at cycle {start + late}")
+        dut._log.info(f"trial {trial}: writes raised at row {early + 2 + trial}, done at row {done - start}")
+        await cb.drain(extra=4)
+        cb.next_start = cb.bench.cycle + 4
+    await cb.check_manual_mask()
+    cb.finish()
