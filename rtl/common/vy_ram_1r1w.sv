@@ -2,8 +2,8 @@
 `include "vy_assert.svh"
 
 module vy_ram_1r1w #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 32,
     parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk_i,

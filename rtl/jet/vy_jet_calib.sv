@@ -419,8 +419,8 @@ module vy_jet_calib
   end
 `endif
 
-  `VY_ASSERT(a_jet_row_reads, row_ctl_i.valid && (cand_valid != '0) |-> ram_rd && !ram_wr
-                                && ram_addr == row_bin)
+  `VY_ASSERT(a_jet_row_reads,
+             row_ctl_i.valid && (cand_valid != '0) |-> ram_rd && !ram_wr && ram_addr == row_bin)
 
 `ifdef VY_ASSERTIONS_ON
   // LAST WRITE SEEN BY LATER ROWS

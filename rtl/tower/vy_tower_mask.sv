@@ -185,7 +185,7 @@ module vy_tower_mask
 `endif
 
   `VY_COVER(c_write_with_row, row_valid_i && (sw_write != '0))
-  `VY_COVER(c_write_on_row_read, row_valid_i && (sw_write != '0)
-                                 && (req_row == row_i[MASK_ROW_ADDR_W-1:0]))
+  `VY_COVER(c_write_on_row_read,
+            row_valid_i && (sw_write != '0) && (req_row == row_i[MASK_ROW_ADDR_W-1:0]))
 
 endmodule
