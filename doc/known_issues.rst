@@ -72,6 +72,11 @@ Not built or not run
   last run before the rule for the clock at which a search compares
   ``SLOT`` was corrected.
 
+- The synthesis, layout, equivalence, gate-level, coverage and mutant
+  figures were measured before the mask array took its own write port and
+  the calibration unit gave the LUT port to software in rows without a
+  candidate. They have not been repeated on that RTL.
+
 - The equivalence check proves the routed units one by one. The 36 lane
   receivers are proved as one ``vy_link_rx`` with ``LANE`` at 0, and places
   where the RTL leaves a value undefined are not covered by the proof (see
