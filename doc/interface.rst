@@ -384,7 +384,8 @@ see a new multiplier with the old offset. A mask or LUT read returns the last
 value written. A hot-tower read returns the content before or after the
 update of an event in flight.
 
-The tables differ in how long a write can wait for the rows of an event:
+The mask array and the LUT differ in how long a write can wait for the rows
+of an event:
 
 * A mask write never waits for rows. When it arrives while an event is
   being conditioned, it lands between two of its rows.
