@@ -94,6 +94,13 @@ whole design (``make synth``)   40 to 59     964
 
 The latest path is now the add of the upper rows with the floor and clamp.
 
+Since a row without candidates leaves the LUT port to software, the valid
+bits of the 18 slots steer the port enable, the address and the write data
+select. In the unit alone, the path from ``cands_i`` through their OR to the
+macro enable has become the latest, with 779 ps of slack under the input
+delay of the SDC, where the same run of the unit before that change gave
+923 ps. Both runs were made by hand, as above.
+
 LUT storage
 ~~~~~~~~~~~
 
