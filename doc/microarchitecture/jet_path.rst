@@ -98,8 +98,9 @@ Since a row without candidates leaves the LUT port to software, the valid
 bits of the 18 slots steer the port enable, the address and the write data
 select. In the unit alone, the path from ``cands_i`` through their OR to the
 macro enable has become the latest, with 779 ps of slack under the input
-delay of the SDC, where the same run of the unit before that change gave
-923 ps. Both runs were made by hand, as above.
+delay of the SDC. The same run on the RTL just before that change gave
+923 ps, less than the 1,014 ps of the table, which came from an earlier run
+that we did not repeat. Both new runs were made by hand, as above.
 
 LUT storage
 ~~~~~~~~~~~
