@@ -392,8 +392,8 @@ of an event:
 * A LUT write needs two clocks in a row in which no row with a jet
   candidate is calibrated. Rows without candidates leave such clocks, so a
   write can land between two rows of the event being calibrated. When every
-  row of that event has a candidate, the write waits for the end of its rows
-  and completes by phase 151 of the event.
+  row of that event has a candidate, the write waits for the end of its
+  rows, and one issued at phases 86 to 143 completes at phase 151.
 * A mask read waits for the end of the rows being conditioned, and a LUT
   read for one clock without a candidate row.
 
