@@ -89,10 +89,10 @@ tower_cond ``test_em_bit``                        ci 1, 2              every fra
                                                                        banks, then em clear on every tower the conditioner zeroes
                                                                        (every bad verdict, parity errors, manual and auto-mask bits),
                                                                        and em by the rule again once the hot monitor is off (DR14)
-tower_cond ``test_mask_write_between_rows``       ci 1, 2              mask words of rows 10 and 40 written while rows 12 to 17 of an
-                                                                       event enter: row 10 keeps the old bits, row 40 takes the new,
-                                                                       and every write is acknowledged before row 39 (6 events, 24
-                                                                       long)
+tower_cond ``test_mask_write_between_rows``       ci 1, 2              mask words of rows 10 and 40 written while rows 12 to 17 (12 to
+                                                                       27 long) of an event enter: row 10 keeps the old bits, row 40
+                                                                       takes the new, and every write is acknowledged before row 39
+                                                                       (6 events, 24 long)
 ================================================  ===================  ===============================================================
 
 Electron, photon and tau candidates

@@ -488,14 +488,15 @@ async def test_mask_write_between_rows(dut):
         cb.manual = seen
         start = cb.add_event(raw, [towers.GOOD] * N_LANES)
         cb.manual = new
-        await cb.wait_until(start + early + 2 + trial)
+        raise_row = early + 2 + trial % 16
+        await cb.wait_until(start + raise_row)
         for row, phi in ((early, phis[0]), (late, phis[1]))[::1 if trial % 2 else -1]:
             word = phi // 32
             await cb.mask_port.write(mask_addr(row, word), mask_word_bits(new, row, word))
         done = cb.bench.cycle
         assert done < start + late - 1, (f"mask writes of trial {trial} acknowledged at cycle {done}, "
                                          f"row {late} entered at cycle {start + late}")
-        dut._log.info(f"trial {trial}: writes raised at row {early + 2 + trial}, done at row {done - start}")
+        dut._log.info(f"trial {trial}: writes raised at row {raise_row}, done at row {done - start}")
         await cb.drain(extra=4)
         cb.next_start = cb.bench.cycle + 4
     await cb.check_manual_mask()
