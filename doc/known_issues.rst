@@ -67,7 +67,9 @@ Not built or not run
 - ``make test-long`` was not run whole on version 1.1. The long seeds of the
   candidate unit and sorter, the conditioner, the jet finder and jet sorter,
   ``top/clusters``, ``top/clears`` and ``top/tables`` were run on its RTL and
-  pass, the tables directory but for its known failure. The other long
+  pass. Since the mask array and the LUT take writes between rows, only the
+  long seeds of ``top/tables``, the conditioner and the calibration unit have
+  been run again, and they pass. The other long
   directories last passed on version 1.0, and ``top/run_changes`` long was
   last run before the rule for the clock at which a search compares
   ``SLOT`` was corrected.

@@ -113,7 +113,7 @@ named beside it.
 | cover points of the test plan | every point hit | 219 of 222 hit in the last full run, the overflow verdict excluded because it is proved unreachable. The two found-count saturation points of the candidate sorter were missed there because its testbench did not build its cover module; with that fixed they are hit in a run of unit/cand_sort, and the full run has not been repeated (*Known issues*) | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded): aligner release timing with the registered receiver boundary, bucket bounds, skew FIFO never full for any lane input, every counter at its limit, the shared saturating adder, spy address wrap, settings banks in flight, pair-mass code exponent below saturation, each with cover traces where the harness has them | `make formal` |
 | mutants | 30 one-line faults, each caught or proved equivalent | 36 rows (18 control, 18 data, six of them drawn for the candidate units): 31 caught, 3 proved equivalent (two by eqy, one by a proof that the changed compare never decides), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | not run whole on this version. Run on its RTL: the long seeds of unit/cluster, unit/cand_sort, unit/jet_sort, unit/tower_cond and unit/jet_finder (90 of 90 tests), top/clusters (44 of 44), top/clears (12 of 12) and top/tables (every test but the known row-split failure) | `make test-long` |
+| long random suite | every seed passes | not run whole on this version. Run on its RTL: the long seeds of unit/cluster, unit/cand_sort, unit/jet_sort, unit/tower_cond and unit/jet_finder (90 of 90 tests), top/clusters (44 of 44), top/clears (12 of 12); after the table write change, top/tables (28 of 28 on seeds 11 to 14), unit/tower_cond (21 of 21) and unit/jet_calib (14 of 14) | `make test-long` |
 | synthesis of the whole top | 2,772 ps at the slow corner | met: +43.7 ps under ideal clocks, +11 ps by the layout estimate; 1,013,977 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +549 ps (slow), worst hold +0.2 ps (fast) (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 15 of 15 proved (*Sign-off runs*) | `make equiv` |
