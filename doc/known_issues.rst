@@ -9,15 +9,7 @@ it.
 Failing tests
 -------------
 
-- ``top/tables`` ``test_row_split_reached`` fails on every seed and is listed
-  in ``dv/known_failures.txt``. It asks that at least one LUT or mask write
-  lands between two rows of one event, so that the row order rule of the
-  interface is reached and not only checked. The calibration and
-  conditioner units hold such a write until the rows of the event in flight
-  have passed (a LUT write issued at phases 86 to 143 completes at phase
-  151, a mask write issued at phases 69 to 125 at phase 132), which the
-  interface allows, so no stimulus reaches the split. The isolation tables
-  do take writes between rows, and ``top/clusters`` requires such a split.
+None at present.
 
 Targets
 -------
@@ -69,10 +61,17 @@ Not built or not run
 - ``make test-long`` was not run whole on version 1.1. The long seeds of the
   candidate unit and sorter, the conditioner, the jet finder and jet sorter,
   ``top/clusters``, ``top/clears`` and ``top/tables`` were run on its RTL and
-  pass, the tables directory but for its known failure. The other long
+  pass. Since the mask array and the LUT take writes between rows, only the
+  long seeds of ``top/tables``, the conditioner and the calibration unit have
+  been run again, and they pass. The other long
   directories last passed on version 1.0, and ``top/run_changes`` long was
   last run before the rule for the clock at which a search compares
   ``SLOT`` was corrected.
+
+- The synthesis, layout, equivalence, gate-level, coverage and mutant
+  figures were measured before the mask array took its own write port and
+  the calibration unit gave the LUT port to software in rows without a
+  candidate. They have not been repeated on that RTL.
 
 - The equivalence check proves the routed units one by one. The 36 lane
   receivers are proved as one ``vy_link_rx`` with ``LANE`` at 0, and places
@@ -117,10 +116,6 @@ Weaknesses
 - Spy reads started during the captured event's release are answered after
   its last row, and the clock at which each row is stored is not specified,
   so such a read is checked only as the old or the new word.
-- LUT and mask writes never land between two rows of one event, because
-  the units hold them until the rows in flight have passed (see *Failing
-  tests*). The row order rule of the interface is therefore checked for
-  these tables but not reached.
 - An APB access phase that a master holds through a reset is carried out
   after the release, because the register block cannot tell it from an access
   that starts in the first clock after the reset (the interface states both

@@ -89,6 +89,10 @@ tower_cond ``test_em_bit``                        ci 1, 2              every fra
                                                                        banks, then em clear on every tower the conditioner zeroes
                                                                        (every bad verdict, parity errors, manual and auto-mask bits),
                                                                        and em by the rule again once the hot monitor is off (DR14)
+tower_cond ``test_mask_write_between_rows``       ci 1, 2              mask words of rows 10 and 40 written while rows 12 to 17 (12 to
+                                                                       27 long) of an event enter: row 10 keeps the old bits, row 40
+                                                                       takes the new, and every write is acknowledged before row 39
+                                                                       (6 events, 24 long)
 ================================================  ===================  ===============================================================
 
 Electron, photon and tau candidates
@@ -551,6 +555,11 @@ Calibration (``dv/tests/unit/jet_calib``):
 * ``access_during_rows`` raises writes and reads at rows spread over an
   event. The rows after the write may show the old or the new entry, and the
   longest wait for an acknowledge is printed (60 clocks at most).
+* ``write_between_rows`` raises a multiplier write at rows spread over
+  events whose rows hold a candidate in every fourth row, all in the written
+  entry. Every write must land between two candidate rows of its event, the
+  rows that enter before its acknowledge must take the old entry and the
+  rows from the acknowledge on the new one.
 * ``reset_restores_identity`` resets in the middle of an event after LUT
   writes. Rows in flight are lost, and the LUT reads identity again.
 
