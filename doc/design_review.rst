@@ -243,3 +243,37 @@ plan before any RTL was written.
        setting.
      - ``top/clusters`` test_em_bit_fraction_and_fine_grain,
        ``unit/tower_cond`` test_em_bit
+
+Review of the table write and boundary changes
+----------------------------------------------
+
+Before layout, a reviewer who had no part in the change read the mask array
+and calibration writes between rows, the registered unit outputs of the table
+ports and the settings split, and worked cases through them: a write and a
+read of one row in one clock, a write and an immediate read of one word,
+resets between a request and its acknowledge, an access in the first clock
+after reset, a LUT read-merge-write split by a candidate row, and a commit
+during an event. Scratch simulations of the mask and calibration units
+confirmed each case except the one below, which was in the interface text
+and not in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR15
+     - Every row of an event has a candidate. The interface said a LUT write
+       issued at phases 86 to 143 completes at phase 151. A write whose APB
+       setup phase is at 86 reads the LUT at 90 and writes it at 91, before
+       row 0 reaches calibration at phase 92, so it completes at 93. One set
+       up at 144 completes at 151, outside the stated range.
+     - low
+     - The interface names the APB setup phase and gives 87 to 144.
+     - ``unit/jet_calib`` write_between_rows (the 60-clock bound at the
+       unit); the phase range itself was traced in the scratch simulation
+       only

@@ -393,7 +393,9 @@ of an event:
   candidate is calibrated. Rows without candidates leave such clocks, so a
   write can land between two rows of the event being calibrated. When every
   row of that event has a candidate, the write waits for the end of its
-  rows, and one issued at phases 86 to 143 completes at phase 151.
+  rows. A write whose APB setup phase falls at phase 87 to 144 of that
+  event then completes (``pready_o``) at phase 151, and one set up at
+  phase 86 or earlier completes before the first row.
 * A mask read waits for the end of the rows being conditioned, and a LUT
   read for one clock without a candidate row.
 
