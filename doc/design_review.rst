@@ -253,9 +253,10 @@ ports and the settings split, and worked cases through them: a write and a
 read of one row in one clock, a write and an immediate read of one word,
 resets between a request and its acknowledge, an access in the first clock
 after reset, a LUT read-merge-write split by a candidate row, and a commit
-during an event. Scratch simulations of the mask and calibration units
-confirmed each case except the one below, which was in the interface text
-and not in the RTL.
+during an event. The mask cases, the resets around a mask write and the LUT
+writes between rows were run in scratch simulations of those units, and the
+other cases were traced by hand. The one finding below was in the interface
+text and not in the RTL.
 
 .. list-table::
    :header-rows: 1
