@@ -72,13 +72,19 @@ corner after layout (``make pnr``, see *Layout results*).
 Not built or not run
 --------------------
 
-- ``make test-long`` was not run whole on version 1.1. The long seeds of the
-  candidate unit and sorter, the conditioner, the jet finder and jet sorter,
-  ``top/clusters``, ``top/clears`` and ``top/tables`` were run on its RTL and
-  pass, the tables directory but for its known failure. The other long
-  directories last passed on version 1.0, and ``top/run_changes`` long was
-  last run before the rule for the clock at which a search compares
-  ``SLOT`` was corrected.
+- ``make test-long`` was not run whole on version 1.1 in one invocation.
+  Every long directory but the aligner's event-number wrap was run on its
+  RTL, directory by directory, and every test that ran passed, the tables
+  directory but for its known failure (see *Run times* in the verification
+  notes). ``top/run_changes`` long passed on all four seeds after the rule
+  for the clock at which a search compares ``SLOT`` was corrected. Seeds 13
+  and 14 of ``dv/tests/top/long`` reached the wall-clock limit of 1,800 s on
+  a loaded machine, so those two runs failed as a whole. The tests they had
+  not reached were run alone on the same seeds and passed. Neither
+  seed has run whole under the new limit of 3,600 s.
+- The aligner's event-number wrap (``dv/tests/unit/aligner/wrap``) was not
+  run on version 1.1. On a shared machine at a load of about 20 it reached
+  event 8,192 of 65,544 in 944 s and was stopped.
 
 - The equivalence check proves the routed units one by one. The 36 lane
   receivers are proved as one ``vy_link_rx`` with ``LANE`` at 0, and places
@@ -126,7 +132,8 @@ Weaknesses
   that starts in the first clock after the reset (the interface states both
   outcomes). A master on the same reset never does this.
 - The wrap of the 16-bit event number runs in the long suite only, in the
-  aligner unit testbench (about half an hour).
+  aligner unit testbench. It took about half an hour on version 1.0, and
+  would take an estimated two hours on a loaded machine on version 1.1.
 - An ``ORBIT`` write cannot complete at exactly ``q`` = 0 of a search that
   ``RUN`` starts from idle, since the earliest write after the ``RUN`` write
   completes after that search has started. ``ORBIT`` at the start of a

@@ -681,6 +681,46 @@ version (``long`` under ``top/clusters``, ``top/run_changes``,
 ``top/clears``, ``top/tables``, ``unit/cluster`` and ``unit/cand_sort``)
 have not yet been measured.
 
+On version 1.1 we ran the long directories that had last run on version 1.0,
+and ``top/run_changes``, with the runner of ``make test-long``
+(``dv/sim/run_suite.py --suite long``), three runs at a time. The machine
+was shared, and its load average stood between 12 and 26 on 8 cores through
+all but the first runs, so the times are longer than an idle machine would
+give. ``top/corners`` runs in the ci suite only.
+
+=======================  =======  =======  ============  =======================  =================
+directory                seeds    tests    result        wall time of one seed    load at the end
+=======================  =======  =======  ============  =======================  =================
+top/run_changes/long     11-14    12       pass          239 s to 287 s           12 to 13
+top/long                 11-14    29       see below     1,658 s to 1,666 s       20
+top/control/long         11-14    5        pass          266 s to 312 s           15 to 19
+top/hardening/long       11-14    7        pass          287 s to 475 s           20 to 26
+unit/aligner/long        11-12    12       pass          788 s to 850 s           20 to 22
+unit/aligner/wrap        11       1        not run       stopped at 944 s         15
+unit/ctrl/long           2        19       pass          177 s                    22
+unit/menu/long           2-3      9        pass          122 s to 131 s           21 to 22
+unit/jet_out/long        2-3      9        pass          60 s to 62 s             21 to 22
+unit/throttle/long       2-3      8        pass          245 s to 253 s           19 to 20
+unit/pair_mass/long      2-3      4        pass          584 s to 649 s           17 to 20
+unit/energy_sums/long    2-3      5        pass          32 s to 35 s             21
+unit/jet_calib/long      2-3      6        pass          41 s to 43 s             20
+=======================  =======  =======  ============  =======================  =================
+
+Seeds 11 and 12 of ``top/long`` passed all 29 tests. Seeds 13 and 14 reached
+the wall-clock limit of a run, then 1,800 s, in the spy and e2e tests, after
+26 and 23 tests had passed, so those two runs failed. The limit of that
+directory is now 3,600 s, because the run only guards against a hung
+simulator and every test keeps its own clock budget. We then ran the tests
+that those two runs had not reached alone on the same seeds (the stimulus of
+a test depends on the seed only). The three spy tests passed on seed 13
+(316 s), and ``test_hot_tower_and_manual_mask`` with the three spy tests
+passed on seed 14 (343 s), as did ``test_busy_sampling`` and
+``test_commit_storm`` on seed 14 (42 s).
+
+The event-number wrap of the aligner had reached event 8,192 of 65,544 when
+we stopped it after 944 s, which puts the whole test at an estimated two hours
+on that machine. It has not been run on version 1.1.
+
 Not covered
 -----------
 

@@ -315,8 +315,9 @@ about 4.5 minutes a seed in the ``make test-long`` of version 1.0, where
 every test of that version passed on all four seeds with no assertion
 message. The RTL of version 1.0 showed ``link_stats_o`` at phase 73 and
 ``searching_o`` rising 1 clock after RUN and 1 or 2 clocks after the end of a
-release. ``stop_at_phase0`` was added in this version, and its results are
-not yet recorded here.
+release. ``stop_at_phase0`` was added in this version. On version 1.1 all
+12 tests passed on both long seeds with no assertion message (see *Run
+times* in the verification notes).
 
 ``event_number_wrap`` runs in the long suite only and took 27 minutes (5.3
 million clocks, ``make test-long`` of version 1.0) on a loaded machine. Its
@@ -610,7 +611,9 @@ In version 1.0 all back-half tests passed in the ci suite on seed 1
 the register block on seed 2), with no assertion message. The times are
 wall-clock times of one seed on a shared machine, from those runs. The menu,
 record output and register block benches gained the candidate tests in this
-version, and their results and times are not yet measured.
+version. Their ci results and times are not yet measured. In the long suite
+every back-half bench passed on version 1.1 with the candidate tests (see
+*Run times* in the verification notes).
 
 ==================  =====  ================  ================
 unit                tests  ci time (s)       long time (s)
