@@ -6,10 +6,10 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 30
+cover: depth 20
 
 [engines]
-smtbmc yices
+smtbmc --nomem yices
 
 [script]
 read_slang -DVY_NO_ASSERT vy_pkg.sv vy_link_pkg.sv vy_link_fifo.sv vy_link_rx.sv vy_link_lane.sv vy_link_lock.sv vy_link_store.sv vy_aligner.sv vy_link_fifo_formal.sv --top vy_link_fifo_formal
