@@ -441,10 +441,17 @@ invariants that tie the FIFO count, the head row and the order of the rows
 in it to the phase, and the receiver's word index to the rows already
 pushed. Outside the due rows of an event the FIFO is empty, except in the
 clock of a ``cancel``, when it holds at most one row. The ``prove`` task
-passes by k-induction with k = 4, a proof for every depth (30 s to 2
-minutes in ``make formal``). The ``cover`` task reaches a cancel with a row
-in the FIFO at step 5 and a FIFO holding 15 rows at step 19 of a depth of 30
-(5 to 9 minutes). Besides the internal names of the timing proof it reads
+passes by k-induction with k = 4, a proof for every depth. The ``cover``
+task reaches a cancel with a row in the FIFO at step 5 and a FIFO holding 15
+rows at step 19. Its depth is 20, the least that reaches step 19, so a
+change that makes either trace longer fails the task at once instead of
+searching further. Both tasks give the solver the FIFO storage as plain
+registers (the engine option ``--nomem``), which is how the FIFO is built.
+On one shared 8-core machine, with the storage as an SMT array the cover
+task took 765 s (322 s of CPU time, nearly all of it in the search at step
+19) at a load of 5 to 15. With registers the prove task took 24 s and the
+cover task 41 s (13 s of CPU time) at a load of 24 (``sby -f
+link_fifo.sby``). Besides the internal names of the timing proof it reads
 ``keep_q``, ``parse_q``, ``index_q`` and ``header_q`` of the receiver, the
 FIFO occupancy bits and storage, and the lane state of lane 0.
 
