@@ -9,22 +9,32 @@ MACRO_MODELS := rtl/common/macro_models/fakeram7_64x256.sv \
 
 include tools/flow.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-long model-check elab formal coverage mutants synth clean
+.PHONY: all lint lint-verilator lint-slang lint-verilator-flops lint-verilator-macros \
+        lint-slang-flops lint-slang-macros test test-long model-check elab formal coverage mutants synth clean
 
 all: lint test elab
 
 # LINT
 # Each shipped build is linted twice: with storage in flops and with the
-# PDK macro wrappers selected.
+# PDK macro wrappers selected. The four runs are independent, so make -j
+# runs them side by side (CI runs them beside elab).
 lint: lint-verilator lint-slang
 
-lint-verilator:
+lint-verilator: lint-verilator-flops lint-verilator-macros
+
+lint-slang: lint-slang-flops lint-slang-macros
+
+lint-verilator-flops:
 	verilator --lint-only -Wall -Irtl/common -F $(TOP_F) --top-module $(TOP)
+
+lint-verilator-macros:
 	verilator --lint-only -Wall -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) \
 	  -F $(TOP_F) --top-module $(TOP)
 
-lint-slang:
+lint-slang-flops:
 	slang --quiet -Irtl/common -F $(TOP_F) --top $(TOP)
+
+lint-slang-macros:
 	slang --quiet -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) -F $(TOP_F) --top $(TOP)
 
 # TESTS
