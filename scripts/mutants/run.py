@@ -9,10 +9,14 @@ the synthesis view of its unit, or by a SymbiYosys proof that the line it
 changes never decides, and at most two others may be waived.
 
 Baselines and mutants share one pool of --jobs workers. Each mutant starts
-once the baseline of its own test has passed, and the longest go first:
-baselines by the times of an earlier suite run given by --times, mutants by
-their baseline's time, with those listed for a proof ahead. A failed
-baseline stops every mutant not yet started.
+once the baseline of its own test has passed. The pool always starts the
+waiting run with the longest path to the end of the run: a baseline counts
+its own time and that of its mutants behind it, a mutant its baseline's
+time, and a mutant listed for a proof the time-out on top. Times come from
+an earlier suite run given by --times. So the baseline of a top-level test
+starts first, and the mutants of a unit test start as soon as their
+baseline has passed, beside baselines still running. A failed baseline
+stops every run not yet started.
 """
 import argparse
 import csv
@@ -165,8 +169,8 @@ def run_pool(jobs, baselines, after_baseline):
             if stopped or not queue or running >= jobs:
                 lock.wait()
                 continue
-            # Baselines before mutants, then the longest first, then table order.
-            queue.sort(key=lambda item: (item[1], -item[0]))
+            # Longest path first; baselines first among equals, then table order.
+            queue.sort(key=lambda item: (-item[0], item[1]))
             _, stage, key, work = queue.pop(0)
             running += 1
             threading.Thread(target=worker, args=(stage, key, work), daemon=True).start()
@@ -234,11 +238,12 @@ def main():
         return [(secs + (args.timeout if row["id"] in proofs else 0), ("mutant", row["id"]),
                  lambda row=row: one(row)) for row in mutants_of[key[1]]]
 
-    # Without earlier times the tests with more mutants go first.
+    # A baseline is followed by its mutants, each about as long as the
+    # baseline. Without earlier times the tests with more mutants go first.
     def baseline_estimate(test):
         proof = any(row["id"] in proofs for row in mutants_of[test])
-        return (known.get(test.replace("/", "_"), 0.0) + len(mutants_of[test]) / 1000.0
-                + (args.timeout if proof else 0))
+        own = known.get(test.replace("/", "_"), 0.0)
+        return 2 * own + len(mutants_of[test]) / 1000.0 + (args.timeout if proof else 0)
 
     starts = [(baseline_estimate(test), ("baseline", test), lambda test=test: baseline(test))
               for test in tests]
