@@ -17,15 +17,41 @@ model. A ``test.cfg`` may hold ``verilator = no`` with a reason in
 ``verilator_reason``, and such a directory is listed in the output and not
 run. No directory does so at present.
 
+A model makes public only the signals that its tests read, so that
+Verilator can optimize the rest. These are the ports of the toplevel (the
+names ending in ``_i``, ``_ni`` and ``_o``), written by
+``run_verilator.sh`` into the build folder, and for the top-level harness
+the signals listed in ``dv/sim/verilator_public.vlt``: its per-lane streams,
+its ports without those suffixes and the ports of ``vy_l1t_top`` below it.
+A testbench that reads an internal signal must add it there. The genvar of
+``g_lane`` must stay private, because cocotb takes a generate block with a
+public name of its own for a plain scope and can no longer index the lanes.
+The package parameters are public too. A package with nothing public is
+dropped, and with it the coverage points of its functions that no logic
+calls, so the totals would count fewer points than before.
+
 All models are built side by side in one pool of ``JOBS`` slots. Every model
-is verilated first, one slot each. The C++ compiles follow, largest first,
-and each holds one slot per make job, about one job per 8 MB of generated
-C++ and at most half the pool. Each run starts as soon as its model exists.
-A failed build fails every run of its model. The results are printed in
-suite order once every run has ended, with one line per model build. The
-models are built at Verilator's default C++ optimisation. Built at ``-O1``
-or ``-O2``, the pair-mass model took as long or longer to build and run, and
-at ``-O0`` its run was more than three times slower.
+is verilated in one slot, the largest group of test directories first. Once
+a model is verilated, its precompiled headers, then each of its C++ files,
+then its link join the pool as tasks of one slot each. The files of all
+models go largest first and ahead of every run, so the top-level model,
+which is verilated last, takes every slot that frees up until it is built,
+while the small models and their runs use the slots before that. Each run
+starts as soon as its model exists. A failed build fails every run of its
+model. The results are printed in suite order once every run has ended,
+with one line per model build and the seconds that its build tasks took
+together. The models are built at Verilator's default C++ optimisation.
+Built at ``-O1`` or ``-O2``, the pair-mass model took as long or longer to
+build and run, and at ``-O0`` its run was more than three times slower.
+
+Earlier, every model was built with ``--public-flat-rw``, which made every
+signal public. On the same shared machine, the top-level model
+then had 214 MB of C++ in 157 files with precompiled headers of 124 MB,
+and its compile had finished 47 of its files after 40 minutes on two make
+jobs. With only the signals above public it has 125 MB in 137 files, and
+the whole compile took 24 minutes on four make jobs (23 minutes of CPU
+time, at a load of 11 to 25 on 8 cores). Verilation took 205 s (90 s of
+CPU time).
 
 How points are counted
 ----------------------

@@ -9,10 +9,10 @@ directories are listed and not run. The run fails when a build or a test
 fails, or when no coverage data appears.
 
 All models are built side by side and every run starts as soon as its model
-is there, in one pool of --jobs slots. A C++ compile takes as many slots as
-it gives make jobs, and the largest models are compiled first and widest.
-A failed build fails every run of its model. Results are printed in suite
-order once everything has ended.
+is there, in one pool of --jobs slots. Each model is verilated in one slot,
+and its C++ is then compiled file by file, one slot per file, the largest
+files of all models first, and linked. A failed build fails every run of
+its model. Results are printed in suite order once everything has ended.
 
 Coverage is counted in Verilator's coverage points: a line point stands for
 a block of statements, a branch point for one arm of an if or case. Points
@@ -60,9 +60,9 @@ def run_job(name, seed, cfg, build, model):
     return proc.returncode, proc.stdout + proc.stderr, time.time() - start
 
 
-def build_step(step, cfg, folder, make_jobs=1):
-    """Verilate or compile the model of a toplevel and filelist in folder/obj."""
-    env = dict(os.environ, VERILATOR_BUILD_ONLY=step, VERILATOR_JOBS=str(make_jobs))
+def verilate(cfg, folder):
+    """Verilate the model of a toplevel and filelist into folder/obj."""
+    env = dict(os.environ, VERILATOR_BUILD_ONLY="verilate")
     env.pop("VERILATOR_MODEL", None)
     start = time.time()
     proc = subprocess.run(
@@ -71,24 +71,60 @@ def build_step(step, cfg, folder, make_jobs=1):
     return proc.returncode == 0, proc.stdout + proc.stderr, time.time() - start
 
 
-def cxx_bytes(folder):
-    """Size of the C++ that Verilator wrote for a model."""
-    return sum(path.stat().st_size for path in (folder / "obj").glob("*.cpp"))
+def make_model(folder, *targets):
+    """Make targets of the Verilator makefile in folder/obj, one job."""
+    start = time.time()
+    proc = subprocess.run(
+        ["make", "-s", "--no-print-directory", "-j", "1", "-C", str(folder / "obj"),
+         "-f", "Vtop.mk", *targets],
+        capture_output=True, text=True)
+    return proc.returncode == 0, proc.stdout + proc.stderr, time.time() - start
+
+
+# The makefile of a model knows its objects only once it is read, so a goal
+# of our own prints them.
+LIST_OBJECTS = ("vy-objects: ; @echo $(VM_PARALLEL_BUILDS) $(VK_PCH_H)"
+                " $(VK_OBJS) $(VK_GLOBAL_OBJS) $(VK_USER_OBJS)")
+
+
+def model_objects(folder):
+    """The precompiled headers and the objects of a verilated model, each
+    object with the size of its source for the order of the compiles."""
+    proc = subprocess.run(
+        ["make", "-s", "--no-print-directory", "-C", str(folder / "obj"), "-f", "Vtop.mk",
+         f"--eval={LIST_OBJECTS}", "vy-objects"],
+        capture_output=True, text=True)
+    words = proc.stdout.split()
+    if proc.returncode != 0 or len(words) < 3:
+        raise RuntimeError(f"no object list from {folder / 'obj'}: {proc.stdout}{proc.stderr}")
+    parallel, header, objects = words[0], words[1], list(dict.fromkeys(words[2:]))
+    headers = [f"{header}.fast.gch", f"{header}.slow.gch"] if parallel == "1" else []
+    sizes = {}
+    for name in objects:
+        source = folder / "obj" / (name[:-2] + ".cpp")
+        if source.is_file():
+            sizes[name] = source.stat().st_size
+        elif name.endswith("__ALL.o"):
+            sizes[name] = sum(path.stat().st_size for path in (folder / "obj").glob("*.cpp"))
+        else:
+            sizes[name] = 0
+    return headers, sizes
 
 
 class Task:
     """One build step or run, with the slots it holds and what it waits for.
 
-    A task with a plan sets its rank and slots when it becomes ready.
+    A task with an expand hook returns, once it has ended, further tasks for
+    the pool, and may add them to what other tasks wait for.
     """
 
-    def __init__(self, rank, slots, work, failed, after=(), plan=None):
+    def __init__(self, rank, slots, work, failed, after=(), expand=None):
         self.rank = rank
         self.slots = slots
         self.work = work
         self.failed = failed
         self.after = list(after)
-        self.plan = plan
+        self.expand = expand
         self.result = None
 
 
@@ -109,6 +145,10 @@ def schedule(tasks, slots):
             task.result = (task.failed, f"FAIL: {exc!r}", 0.0)
         finally:
             with lock:
+                # The new tasks join before this one counts as ended, so
+                # that nothing waiting for them starts early.
+                if task.expand:
+                    pending.extend(task.expand(task))
                 free += task.slots
                 running -= 1
                 finished.add(id(task))
@@ -117,10 +157,6 @@ def schedule(tasks, slots):
     with lock:
         while pending or running:
             ready = [t for t in pending if all(id(a) in finished for a in t.after)]
-            for task in ready:
-                if task.plan:
-                    task.plan(task)
-                    task.plan = None
             ready.sort(key=lambda task: task.rank)
             # Strictly in rank order, so that a wide compile is not starved by
             # narrow tasks. A task wider than the pool runs alone.
@@ -394,47 +430,68 @@ def main():
     dat_files = []
 
     # BUILDS AND RUNS
-    # Every model is verilated first, one slot each, and no C++ compile
-    # starts before the last one is done. The compiles then go largest first,
-    # each holding one slot per make job: about one job per 8 MB of C++, at
-    # most half the pool, unless VERILATOR_JOBS sets every width. Otherwise
-    # the small models fill the pool while the top is still being verilated,
-    # and the large ones start last and end the run. Runs go last, in group
-    # order, the largest group first.
+    # Every model is verilated in one slot, the largest group first. Once a
+    # model is verilated, its precompiled headers, then its objects, then
+    # the link join the pool, one slot each. Objects of every model go
+    # largest first, ahead of every run, so the top-level model, whose
+    # verilation ends last, takes each slot that frees up until it is built,
+    # and the small models and their runs fill the pool meanwhile. Runs go
+    # last, in group order, the largest group first.
     order = sorted(groups, key=lambda key: -len(groups[key]))
-    fixed = os.environ.get("VERILATOR_JOBS")
-    widest = max(1, args.jobs // 2)
     steps = []
     builds = {}
     runs = []
 
-    def plan_compile(task):
-        if not task.verilate.result[0]:
-            task.rank, task.slots = (1, 0), 1
-            return
-        size = cxx_bytes(task.folder)
-        width = max(1, int(fixed)) if fixed else max(1, min(widest, size // 8_000_000))
-        task.rank, task.slots, task.width = (1, -size), min(width, args.jobs), width
+    def expand_model(task):
+        """The compile tasks of a verilated model, each one slot."""
+        link = task.link
+        if not task.result[0]:
+            return []
+        try:
+            headers, sizes = model_objects(task.folder)
+        except Exception as exc:  # noqa: BLE001
+            link.error = f"FAIL: {exc}"
+            return []
+        total = sum(sizes.values())
+        first = []
+        if headers:
+            first = [Task((1, 0, -total), 1, lambda: make_model(task.folder, *headers), False)]
+        objects = [Task((1, 1, -size, name), 1, lambda name=name: make_model(task.folder, name),
+                        False, after=first)
+                   for name, size in sizes.items()]
+        link.parts = first + objects
+        link.after.extend(link.parts)
+        return link.parts
 
-    def compile_work(task, cfg):
-        verilated, out, secs = task.verilate.result
+    def link_work(link):
+        verilated, out, secs = link.verilate.result
         if not verilated:
             return False, out, secs
-        built, more, more_secs = build_step("compile", cfg, task.folder, task.width)
-        built = built and (task.folder / "obj" / "Vtop").is_file()
-        return built, out + more, secs + more_secs
+        if link.error:
+            return False, out + link.error, secs
+        failed = [part for part in link.parts if not part.result[0]]
+        cpu = secs + sum(part.result[2] for part in link.parts)
+        if failed:
+            return False, out + "".join(part.result[1] for part in failed), cpu
+        built, more, more_secs = make_model(link.folder)
+        built = built and (link.folder / "obj" / "Vtop").is_file()
+        return built, out + more, cpu + more_secs
 
     for position, key in enumerate(order):
         toplevel, filelist = key
         members = groups[key]
         folder = build_root / "model" / (toplevel + "." + filelist.replace("/", "_"))
         cfg = members[0][2]
-        verilate = Task((0, position), 1,
-                        lambda cfg=cfg, folder=folder: build_step("verilate", cfg, folder), False)
-        build = Task(None, 1, None, False, after=[verilate], plan=plan_compile)
-        build.work = lambda build=build, cfg=cfg: compile_work(build, cfg)
-        build.verilate = verilate
+        step = Task((0, position), 1, lambda cfg=cfg, folder=folder: verilate(cfg, folder), False,
+                    expand=expand_model)
+        step.folder = folder
+        build = Task((1, -1), 1, None, False, after=[step])
+        build.work = lambda build=build: link_work(build)
+        build.verilate = step
         build.folder = folder
+        build.parts = []
+        build.error = None
+        step.link = build
         builds[key] = build
         for index, (name, seed, cfg) in enumerate(members):
             run_dir = build_root / name.replace("/", "_") / f"seed{seed}"
@@ -448,16 +505,15 @@ def main():
             task.key = (name, seed)
             task.group = key
             runs.append(task)
-        steps.append(verilate)
-    for build in builds.values():
-        build.after = list(steps)
+        steps.append(step)
     schedule(steps + list(builds.values()) + runs, max(1, args.jobs))
 
     # RESULTS IN SUITE ORDER
     for key, members in groups.items():
         build = builds[key]
         built, out, secs = build.result
-        print(f"== model {key[0]} ({key[1]}): {'built' if built else 'FAILED'} ({secs:.0f} s)")
+        print(f"== model {key[0]} ({key[1]}): {'built' if built else 'FAILED'} "
+              f"({secs:.0f} s of build jobs)")
         if not built:
             for line in out.splitlines():
                 print(f"   {line}")

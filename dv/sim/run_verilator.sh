@@ -49,13 +49,25 @@ if [ -z "${VERILATOR_MODEL:-}" ]; then
     cd "$build"
     if [ "$step" != compile ]; then
       rm -rf obj
+
+      # Only what the tests read is public, so that Verilator optimizes the
+      # rest: the ports of the toplevel here, the harness signals and the
+      # package parameters in verilator_public.vlt.
+      {
+        echo '`verilator_config'
+        for suffix in _i _ni _o; do
+          echo "public_flat_rw -module \"$top\" -var \"*$suffix\""
+        done
+      } >public_top.vlt
+
       verilator -cc --exe -Mdir obj --top-module "$top" --prefix Vtop -o Vtop \
-        --vpi --public-flat-rw --timescale 1ns/1ps \
+        --vpi --timescale 1ns/1ps \
         --assert --coverage-line --coverage-user \
         --x-assign unique --x-initial unique \
         -Wno-fatal -Wno-lint -Wno-style \
         -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
-        -I"$root/rtl/common" -F "$root/$flist" "$main_cpp"
+        -I"$root/rtl/common" public_top.vlt "$root/dv/sim/verilator_public.vlt" \
+        -F "$root/$flist" "$main_cpp"
     fi &&
       if [ "$step" != verilate ]; then
         make -s -C obj -j "${VERILATOR_JOBS:-2}" -f Vtop.mk
