@@ -33,10 +33,13 @@ calls, so the totals would count fewer points than before.
 All models are built side by side in one pool of ``JOBS`` slots. Every model
 is verilated in one slot, the largest group of test directories first. Once
 a model is verilated, its precompiled headers, then each of its C++ files,
-then its link join the pool as tasks of one slot each. The files of all
-models go largest first and ahead of every run, so the top-level model,
-which is verilated last, takes every slot that frees up until it is built,
-while the small models and their runs use the slots before that. Each run
+then its link join the pool as tasks of one slot each. The files go ahead of
+every run, the largest model first and within a model the largest file
+first, so the top-level model, which is verilated last, takes every slot
+that frees up until it is built, while the small models and their runs use
+the slots before that. The objects of the Verilator runtime count with
+their own model, because ranked by the size of their source alone they
+came after the files of every other model and held up every link. Each run
 starts as soon as its model exists. A failed build fails every run of its
 model. The results are printed in suite order once every run has ended,
 with one line per model build and the seconds that its build tasks took

@@ -432,11 +432,14 @@ def main():
     # BUILDS AND RUNS
     # Every model is verilated in one slot, the largest group first. Once a
     # model is verilated, its precompiled headers, then its objects, then
-    # the link join the pool, one slot each. Objects of every model go
-    # largest first, ahead of every run, so the top-level model, whose
-    # verilation ends last, takes each slot that frees up until it is built,
-    # and the small models and their runs fill the pool meanwhile. Runs go
-    # last, in group order, the largest group first.
+    # the link join the pool, one slot each. Objects go ahead of every run,
+    # the largest model first and within it the largest file first, so the
+    # top-level model, whose verilation ends last, takes each slot that
+    # frees up until it is built, and the small models and their runs fill
+    # the pool meanwhile. The objects of the Verilator runtime, whose source
+    # lies outside the model, go with the rest of their model, so that no
+    # link waits for the runtime objects of every other model. Runs go last,
+    # in group order, the largest group first.
     order = sorted(groups, key=lambda key: -len(groups[key]))
     steps = []
     builds = {}
@@ -456,8 +459,8 @@ def main():
         first = []
         if headers:
             first = [Task((1, 0, -total), 1, lambda: make_model(task.folder, *headers), False)]
-        objects = [Task((1, 1, -size, name), 1, lambda name=name: make_model(task.folder, name),
-                        False, after=first)
+        objects = [Task((1, 1, -total, -size, name), 1,
+                        lambda name=name: make_model(task.folder, name), False, after=first)
                    for name, size in sizes.items()]
         link.parts = first + objects
         link.after.extend(link.parts)
