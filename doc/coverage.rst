@@ -28,7 +28,11 @@ A testbench that reads an internal signal must add it there. The genvar of
 public name of its own for a plain scope and can no longer index the lanes.
 The package parameters are public too. A package with nothing public is
 dropped, and with it the coverage points of its functions that no logic
-calls, so the totals would count fewer points than before.
+calls, so the totals would count fewer points than before. With these
+settings every one of the 14 models declares the same line, branch and
+cover points as with every signal public, and the runs of ``unit/menu`` and
+``unit/jet_out`` give the same figures for every file and the same cover
+points.
 
 All models are built side by side in one pool of ``JOBS`` slots. Every model
 is verilated in one slot, the largest group of test directories first. Once

@@ -681,6 +681,57 @@ version (``long`` under ``top/clusters``, ``top/run_changes``,
 ``top/clears``, ``top/tables``, ``unit/cluster`` and ``unit/cand_sort``)
 have not yet been measured.
 
+CI run
+------
+
+``.ci/run`` installs what it uses and runs the six targets with ``JOBS`` set
+to the number of cores. The order puts single-threaded work beside work
+that fills the cores:
+
+* ``make formal`` starts first, in the background, on a quarter of the cores
+  (at least one), because every task is one solver process. The run waits
+  for it after ``make test``, prints its log, and stops there if a task
+  failed or was undecided.
+* The four lint runs (Verilator and slang, each on the flop build and on the
+  macro build) and ``make elab`` run side by side (``make -k -j -O lint
+  elab``). ``make lint`` alone still runs the four one after another unless
+  it is given ``-j``.
+* ``make test``, ``make coverage`` and ``make mutants`` then each spread over
+  all cores. *Line and branch coverage* describes how the coverage builds
+  share them.
+* ``make mutants`` keeps baselines and mutants in one queue and always
+  starts the waiting run with the longest path to the end of the target. A
+  baseline counts twice its time in the ``make test`` of the same run,
+  because its mutants follow it, and a mutant counts its baseline's time,
+  plus the time-out if it is listed for a proof. The ``top/link`` baseline
+  therefore starts first, and the mutants of a unit test start as soon as
+  their baseline has passed, beside baselines that are still running.
+  Before, every baseline started ahead of every mutant.
+
+We measured each change on the shared 8-core build machine while other
+jobs ran, so the load is given beside each figure. Times taken at different
+loads compare only roughly. The two ``make formal`` runs ran side by side.
+In the run before the change the skew FIFO cover task alone took 1,325 s.
+
+=====================  ================================  ================================
+target                 before                            after
+=====================  ================================  ================================
+lint and elab          536 s, one after another          298 s, side by side
+                       (load 14 to 18)                   (load 18)
+formal, ``JOBS=2``     2,318 s, 769 s of CPU time        379 s, 433 s of CPU time
+                       (load 18 to 26)                   (load 18 to 26)
+skew FIFO cover task   765 s, 322 s of CPU time          41 s, 13 s of CPU time
+                       (load 5 to 15)                    (load 24)
+top-level model build  47 of 157 C++ files compiled      all 137 files compiled in
+                       after 40 minutes on two make      24 minutes on four make jobs
+                       jobs (load 5 to 25)               (load 11 to 25)
+=====================  ================================  ================================
+
+The whole of ``make coverage`` and ``make mutants`` has not been timed
+before and after the change, nor has a whole CI run on 2 cores. A run of
+four rows of the mutant table (``--ids 21 22 31 32``, ``JOBS=2``) with the
+new order gave the outcomes of the table's last report in 510 s.
+
 Not covered
 -----------
 
