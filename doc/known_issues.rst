@@ -37,8 +37,9 @@ corner after layout (``make pnr``, see *Layout results*).
   by tens of picoseconds from one synthesis run to the next, and every unit
   has at least +549 ps after its own layout.
 - Every output of every laid-out unit comes from a register, a macro or a
-  constant (``make unit-outputs``, which traces each output bit of the
-  elaborated RTL back through buffers and inverters). The exceptions are the
+  constant, by a trace of each output bit of the elaborated RTL of each unit
+  back through buffers and inverters, made once with Yosys and not kept as a
+  make target. The exceptions are the
   chip pins ``pready_o`` and ``pslverr_o`` of the register block and
   ``jet_tvalid_o`` of the record output, which are driven by logic and
   covered by the output delay of the SDC. The synthesized unit netlists of
