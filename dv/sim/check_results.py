@@ -67,10 +67,10 @@ def main():
         ok = False
     if failed:
         ok = False
-    if assert_hits and not known_failed:
+    if assert_hits:
         print(f"FAIL: {len(assert_hits)} assertion message(s) in {args.log}, first: {assert_hits[0]}")
         ok = False
-    if args.sim_exit != 0 and not known_failed:
+    if args.sim_exit != 0:
         print(f"FAIL: simulator exit code {args.sim_exit}, see {args.log}")
         ok = False
     print(f"{len(passed)} passed, {len(failed) + len(known_failed)} failed")
