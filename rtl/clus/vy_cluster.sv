@@ -49,13 +49,15 @@ module vy_cluster
   // ROW CONTROL
   row_ctl_t [LAT_CLUSTER:1] ctl_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl_q <= '0;
-    end else begin
-      ctl_q <= {ctl_q[LAT_CLUSTER-1:1], row_ctl_i};
-    end
-  end
+  vy_delay #(
+      .WIDTH($bits(row_ctl_t)),
+      .DEPTH(LAT_CLUSTER)
+  ) u_ctl_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(row_ctl_i),
+      .taps_o(ctl_q)
+  );
 
   // INPUT DELAY
   // The rows wait here rather than the slots after the search. A row of

@@ -253,15 +253,25 @@ module vy_jet_calib
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl_q <= '0;
-      slot_valid_q <= '0;
-    end else begin
-      ctl_q <= {ctl_q[LAT_CALIB-1:1], row_ctl_i};
-      slot_valid_q <= {slot_valid_q[SLOT_STAGES-1:1], cand_valid};
-    end
-  end
+  vy_delay #(
+      .WIDTH($bits(row_ctl_t)),
+      .DEPTH(LAT_CALIB)
+  ) u_ctl_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(row_ctl_i),
+      .taps_o(ctl_q)
+  );
+
+  vy_delay #(
+      .WIDTH(N_SLOTS),
+      .DEPTH(SLOT_STAGES)
+  ) u_slot_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(cand_valid),
+      .taps_o(slot_valid_q)
+  );
 
   always_ff @(posedge clk_i) begin
     sat_q <= {sat_q[SLOT_STAGES-1:1], cand_sat};
