@@ -6,12 +6,15 @@ statements inside modules are taken: no declarations, comments, ports,
 assertions, resets, loop headers or includes. A line whose text is not unique
 in its file is left out, because its row could not be found again once lines
 move. So is a line that only feeds assertions: it assigns a signal that is
-read by assertion or cover statements and by nothing else in the logic.
+read by assertion or cover statements and by nothing else in the logic, or it
+belongs to a function that only assertions call.
+A line inside the reset branch of an always_ff loads a reset value, which is
+control state, so it is classed as control whatever it names.
 """
 import re
 import sys
 
-from operators import CONTROL_WORDS, mutate
+from operators import is_control, mutate
 
 SKIP = re.compile(
     r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|"
@@ -30,6 +33,7 @@ DECLARED = re.compile(
     r"^\s*(import|module|input|output|parameter|localparam|logic|typedef|genvar|function|"
     r"package)\b")
 DECLARATION = re.compile(r"^\s*[A-Za-z_]\w*(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*,\s*[A-Za-z_]\w*)*\s*;")
+RESET_BRANCH = re.compile(r"^\s*if\s*\(\s*!\s*rst\w*\s*\)\s*(begin\b)?")
 TARGET = re.compile(r"^([A-Za-z_]\w*)((?:\s*\[[^\]]*\]|\.\w+)*)\s*(<=|=)(?!=)(.*)$")
 
 
@@ -60,6 +64,78 @@ def check_lines(lines):
         if depth > 0:
             marked.add(i)
             depth = max(depth + code.count("(") - code.count(")"), 0)
+    return marked
+
+
+def reset_lines(lines):
+    """Indices of lines inside the reset branch of an always_ff."""
+    marked = set()
+    depth = 0
+    single = False
+    for i, text in enumerate(lines):
+        code = code_of(text)
+        if depth == 0 and not single:
+            match = RESET_BRANCH.match(code)
+            if match:
+                # A branch without begin holds one statement up to its semicolon.
+                if match.group(1):
+                    depth = 1
+                else:
+                    single = True
+                    rest = code[match.end():]
+                    if rest.strip():
+                        marked.add(i)
+                        single = ";" not in rest
+            continue
+        if single:
+            marked.add(i)
+            single = ";" not in code
+            continue
+        # The branch closes at the 'end' that takes the depth to zero, even
+        # when an 'else begin' follows on the same line.
+        for word in re.findall(r"\b(begin|end)\b", code):
+            depth += 1 if word == "begin" else -1
+            if depth == 0:
+                break
+        if depth > 0:
+            marked.add(i)
+    return marked
+
+
+def check_functions(lines, checks):
+    """Indices of the body lines of functions that only assertions call.
+    Package functions are left alone, because other files call them."""
+    bodies = {}
+    name = None
+    in_module = False
+    for i, text in enumerate(lines):
+        code = code_of(text)
+        if re.match(r"^\s*module\b", code):
+            in_module = True
+        elif re.match(r"^\s*endmodule\b", code):
+            in_module = False
+        match = re.match(r"^\s*function\b.*?(\w+)\s*\(", code)
+        if match and in_module:
+            name = match.group(1)
+            bodies[name] = [i]
+        elif name is not None:
+            bodies[name].append(i)
+            if re.match(r"^\s*endfunction\b", code):
+                name = None
+    marked = set()
+    changed = True
+    while changed:
+        changed = False
+        for function, body in bodies.items():
+            if body[0] in marked:
+                continue
+            called = re.compile(r"\b" + function + r"\s*\(")
+            users = [i for i, text in enumerate(lines)
+                     if i not in body and i not in checks and i not in marked
+                     and called.search(code_of(text))]
+            if not users:
+                marked |= set(body)
+                changed = True
     return marked
 
 
@@ -151,6 +227,8 @@ def main(files):
             lines = handle.read().splitlines()
         only, parsed = assertion_only(lines)
         checks = check_lines(lines)
+        checks |= check_functions(lines, checks)
+        resets = reset_lines(lines)
         counts = {}
         for text in lines:
             counts[text.strip()] = counts.get(text.strip(), 0) + 1
@@ -167,7 +245,10 @@ def main(files):
                 continue
             if counts[text.strip()] > 1 or parsed[number - 1][0] in only:
                 continue
-            kind = "control" if CONTROL_WORDS.search(code_of(text)) else "data"
+            if number - 1 in resets or is_control(code_of(text)):
+                kind = "control"
+            else:
+                kind = "data"
             print(f"{kind}\t{path}\t{number}")
 
 

@@ -26,6 +26,27 @@ CONTROL_WORDS = re.compile(
     r"\b(if|else|case|unique|valid|ready|first|last|state|phase|pending|enable|"
     r"req|ack|lock|count|done|bank|full|empty|push|pop|we|en)\w*\b")
 
+# The same words as one part of a longer name (o_valid_q, read_bank_q, rd_en),
+# and the parts that name tags, selects, addresses, slots, word and table
+# indices and flags
+CONTROL_PARTS = re.compile(
+    r"(?<![A-Za-z0-9])(valid|ready|first|last|state|phase|pending|enable|req|ack|lock|"
+    r"count|done|bank|full|empty|push|pop|we|en|tag|ctl|wr|rd|sel|idx|index|addr|ptr|"
+    r"slot|word|bin|flag|flags|live|seen|flush|cancel|age)\d*(?![A-Za-z0-9])")
+
+# A row index: a name that ends in row, but not the row field of a record
+ROW_INDEX = re.compile(r"(?<![.\w])(?:\w*_)?row\d*(?:_[qdio])?\b")
+
+# A statement that loads a single-bit constant sets or clears a flag
+FLAG_LOAD = re.compile(r"(?<![=!<>])<?=\s*1'b[01]\s*;")
+
+
+def is_control(code):
+    """True when a line names control state: a condition, a handshake, a flag,
+    a tag, a count or a row index."""
+    return bool(CONTROL_WORDS.search(code) or CONTROL_PARTS.search(code)
+                or ROW_INDEX.search(code) or FLAG_LOAD.search(code))
+
 
 def mutate(text):
     """Return (operator name, new text) or None when nothing applies."""
