@@ -63,6 +63,11 @@ def prove(row, work, spec, jobs):
     files_gold = " ".join(str(ROOT / f) for f in spec["files"].split())
     files_gate = " ".join(str(work / f) for f in spec["files"].split())
     include = ROOT / "rtl" / "common"
+    # Nets named in the unmatched column are not paired, so the wide adder
+    # trees they belong to fall into a few larger partitions instead of
+    # thousands of one-net ones.
+    unmatched = "".join(f"gold-nomatch {pattern}\n"
+                        for pattern in (spec.get("unmatched") or "").split())
     config = work / "equivalence.eqy"
     config.write_text(
         "[gold]\n"
@@ -71,7 +76,8 @@ def prove(row, work, spec, jobs):
         "[gate]\n"
         f"read_slang -D SYNTHESIS -I {include} {files_gate} --top {spec['top']}\n"
         f"prep -top {spec['top']}\n\n"
-        "[strategy simple]\nuse sat\n")
+        + (f"[match *]\n{unmatched}\n" if unmatched else "")
+        + "[strategy simple]\nuse sat\n")
     proc = subprocess.run(["eqy", "-f", "-j", str(jobs), str(config)], cwd=work,
                           capture_output=True, text=True)
     (work / "equivalence.log").write_text(proc.stdout + proc.stderr)
@@ -181,6 +187,8 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--proof-jobs", type=int,
+                        help="workers of each equivalence proof (default: --jobs)")
     parser.add_argument("--times", help="build folder of an earlier suite run, to start the longest tests first")
     parser.add_argument("--report")
     parser.add_argument("--waivers", default=str(ROOT / "dv" / "mutants" / "waivers.csv"))
@@ -219,7 +227,7 @@ def main():
         work = build_root / f"m{int(row['id']):03d}"
         outcome = prepare(row, work) or classify(work, row["test"], args.timeout)
         if outcome == "survived" and row["id"] in proofs:
-            outcome = prove(row, work, proofs[row["id"]], args.jobs)
+            outcome = prove(row, work, proofs[row["id"]], args.proof_jobs or args.jobs)
         return outcome
 
     tests = sorted({row["test"] for row in rows})
