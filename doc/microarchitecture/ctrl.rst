@@ -230,6 +230,13 @@ handshaken, so the queue never adds a third record of room.
 Besides the 7,552 bits of the two slots, the unit holds the capture
 registers of every field, including 720 bits of candidate lists.
 
+The write data is taken from a view of the record padded to 64 words, so the
+six-bit word index always selects a defined word. ``formal/jet_out`` proves
+with free inputs that the fill index never leaves words 0 to 58, so a padding
+word is never written (k-induction at depth 2 in a few seconds,
+``make formal``). The proof also shows that mutant row 71, which sets the
+padding words to ones, cannot change any output.
+
 Timing
 ------
 

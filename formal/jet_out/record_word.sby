@@ -1,0 +1,23 @@
+[tasks]
+prove
+
+[options]
+prove: mode prove
+prove: depth 2
+
+[engines]
+prove: smtbmc bitwuzla
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_ram_1p.sv vy_jet_out.sv vy_jet_out_formal.sv --top vy_jet_out_formal
+hierarchy -top vy_jet_out_formal
+proc
+flatten
+prep -top vy_jet_out_formal
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/common/vy_ram_1p.sv
+../../rtl/trig/vy_jet_out.sv
+vy_jet_out_formal.sv

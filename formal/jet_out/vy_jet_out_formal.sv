@@ -1,0 +1,78 @@
+// Proof harness for the record word index of the event record writer.
+module vy_jet_out_formal
+  import vy_pkg::*;
+(
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          list_valid_i,
+    input event_tag_t                    list_tag_i,
+    input jet_list_t                     list_i,
+    input logic                          sums_valid_i,
+    input sums_t                         sums_i,
+    input logic                          masses_valid_i,
+    input masses_t                       masses_i,
+    input cond_event_t                   cond_event_i,
+    input decision_t                     decision_i,
+    input logic                          eg_valid_i,
+    input clus_list_t                    eg_list_i,
+    input logic       [CLUS_FOUND_W-1:0] eg_found_i,
+    input logic                          tau_valid_i,
+    input clus_list_t                    tau_list_i,
+    input logic       [CLUS_FOUND_W-1:0] tau_found_i,
+    input logic                          m_tready_i
+);
+
+  logic             tvalid;
+  logic [REC_W-1:0] tdata;
+  logic             tlast;
+  logic             dropped;
+
+  vy_jet_out u_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .list_valid_i  (list_valid_i),
+      .list_tag_i    (list_tag_i),
+      .list_i        (list_i),
+      .sums_valid_i  (sums_valid_i),
+      .sums_i        (sums_i),
+      .masses_valid_i(masses_valid_i),
+      .masses_i      (masses_i),
+      .cond_event_i  (cond_event_i),
+      .decision_i    (decision_i),
+      .eg_valid_i    (eg_valid_i),
+      .eg_list_i     (eg_list_i),
+      .eg_found_i    (eg_found_i),
+      .tau_valid_i   (tau_valid_i),
+      .tau_list_i    (tau_list_i),
+      .tau_found_i   (tau_found_i),
+      .m_tvalid_o    (tvalid),
+      .m_tready_i    (m_tready_i),
+      .m_tdata_o     (tdata),
+      .m_tlast_o     (tlast),
+      .dropped_o     (dropped)
+  );
+
+  // RESET AT THE START
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+  end
+
+  // PROPERTIES
+  // The fill index stays inside the record, so every RAM write selects a
+  // record word and never one of the padding words of the write view.
+  always_comb begin
+    if (!first_q) begin
+      assert (32'(u_out.fill_word_q) < REC_WORDS);
+      if (u_out.accept_record || u_out.filling_q) begin
+        assert (32'(u_out.write_word) < REC_WORDS);
+      end
+    end
+  end
+
+endmodule
