@@ -97,7 +97,13 @@ against its left neighbour, and a later neighbour of zero always passes.
 Rows are taken from the first row 0 after reset, so an event cut by a reset
 gives empty slots. Its rows still pass on ``row_ctl_o``. The eta bin that
 selects the isolation thresholds of a row takes the reset with the row
-controls.
+controls. Its lookup is guarded against a row above 55, and
+``formal/cluster`` proves with free inputs that every valid row in the row
+control delay line is one of the 56 eta rows, given valid rows below 56 at
+the input (k-induction at depth 2 in a few seconds, ``make formal``). The
+guard therefore decides only for rows that are not valid, whose bin the
+isolation tables never read, which also shows that mutant row 74 cannot
+change any output.
 
 Two seeds of one row are at least two phi apart, so slot ``s`` holds at most
 one seed, on phi ``2s+1`` when that phi has one and on ``2s`` otherwise. Both

@@ -1,0 +1,27 @@
+[tasks]
+prove
+
+[options]
+prove: mode prove
+prove: depth 2
+
+[engines]
+prove: smtbmc bitwuzla
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_cluster_pkg.sv vy_delay.sv vy_cluster_find.sv vy_cluster_iso_table.sv vy_cluster.sv vy_cluster_formal.sv --top vy_cluster_formal
+hierarchy -top vy_cluster_formal
+proc
+flatten
+opt_clean
+prep -top vy_cluster_formal
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/clus/vy_cluster_pkg.sv
+../../rtl/common/vy_delay.sv
+../../rtl/clus/vy_cluster_find.sv
+../../rtl/clus/vy_cluster_iso_table.sv
+../../rtl/clus/vy_cluster.sv
+vy_cluster_formal.sv
