@@ -156,7 +156,7 @@ full size from the same configuration and constraints (`syn/`).
 | `doc/` | specification, interface, microarchitecture, verification, coverage, synthesis, layout, sign-off, review, known issues |
 | `syn/` | timing constraints and the layout configuration |
 | `sw/` | C register header |
-| `scripts/` | table generators, the mutant scripts, the unit output check and the layout report |
+| `scripts/` | table generators, the mutant scripts and the layout report |
 | `tools/` | everything that names a particular simulator or synthesis tool (see *Tool flow* in `tools/`) |
 
 ## Running
