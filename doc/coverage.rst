@@ -118,14 +118,15 @@ tested there.
 Results
 -------
 
-The ci suite ran 24 seed runs in 21 test directories under Verilator 5.052
-(``make coverage`` in the CI run of this version), and every test passed.
+The ci suite ran 29 seed runs in 26 test directories under Verilator 5.052
+(``make coverage`` in the CI run of this version on an idle 8-core machine),
+and every test passed.
 
 ==========  =================  =================
 total       covered            points
 ==========  =================  =================
-lines       95.4%              641 of 672
-branches    96.1%              636 of 662
+lines       95.0%              705 of 742
+branches    96.9%              750 of 774
 ==========  =================  =================
 
 Files below 90% in lines or branches:
@@ -135,26 +136,30 @@ file                              lines            branches         points not r
 ================================  ===============  ===============  =================================================
 ``rtl/common/vy_csa_tree.sv``     0.0% (0/4)       none             the functions ``rows_at`` and ``level_count``,
                                                                     which only set local parameters
+``rtl/common/vy_popcount.sv``     0.0% (0/4)       none             the functions ``counts_at`` and ``level_count``,
+                                                                    which only set local parameters
 ``rtl/common/vy_ram_1p.sv``       75.0% (3/4)      100% (2/2)       zero read data for an address past the last word
-``rtl/ctrl/vy_ctrl_counters.sv``  100% (49/49)     77.3% (34/44)    a counter at its 16-bit or 32-bit limit, and the
+``rtl/common/vy_ram_1r1w.sv``     100% (1/1)       83.3% (5/6)      zero read data for an address past the last word
+``rtl/common/vy_sat_add.sv``      100% (2/2)       50.0% (1/2)      one arm, not traced further
+``rtl/ctrl/vy_ctrl_counters.sv``  100% (36/36)     75.0% (21/28)    a counter at its 16-bit or 32-bit limit, and the
                                                                     same limits in the reference counts of the
                                                                     assertions. The limits are proved at reduced
                                                                     widths (``make formal``)
-``rtl/pkg/vy_reg_pkg.sv``         52.0% (13/25)    50.0% (4/8)      the functions ``counter_mapped``, ``item_words``,
-                                                                    ``rule_word`` and ``stage_from_settings``, none
-                                                                    of which runs during the tests
+``rtl/pkg/vy_pkg.sv``             100% (20/20)     83.3% (5/6)      one arm, not traced further
+``rtl/pkg/vy_reg_pkg.sv``         51.7% (15/29)    50.0% (4/8)      functions of the register map that no logic calls
+                                                                    during the tests, ``stage_from_settings`` among
+                                                                    them
 ``rtl/top/vy_l1t_top.sv``         88.9% (8/9)      100% (8/8)       body of the property ``p_decision_at_latency``
-``rtl/trig/vy_energy_sums.sv``    88.1% (37/42)    88.9% (16/18)    the bodies of ``quarter_table``, which only sets
-                                                                    local parameters, and of ``biased``, which
-                                                                    Verilator reports unreached although the unit
-                                                                    test sends every phi. We have not traced the
-                                                                    second further
-``rtl/trig/vy_pair_mass.sv``      80.0% (4/5)      100% (6/6)       ``pair_index``, which only sets local parameters
+``rtl/trig/vy_energy_sums.sv``    87.5% (35/40)    87.5% (14/16)    the bodies of functions that only set local
+                                                                    parameters, and of ``biased``, which Verilator
+                                                                    reports unreached although the unit test sends
+                                                                    every phi. We have not traced the second further
+``rtl/trig/vy_pair_mass.sv``      83.3% (5/6)      100% (6/6)       ``pair_index``, which only sets local parameters
 ``rtl/trig/vy_trigger_rule.sv``   100% (6/6)       66.7% (4/6)      an age already at its maximum, a limit above the
                                                                     history depth
 ================================  ===============  ===============  =================================================
 
-Of the 185 cover points, 184 were hit and one is excluded:
+Of the 222 cover points, 221 were hit and one is excluded:
 
 =======================================  ============================================================
 point                                    reason for the exclusion
@@ -166,13 +171,11 @@ point                                    reason for the exclusion
 =======================================  ============================================================
 
 The directed tests of ``dv/tests/top/corners`` are the only ones that reach
-``c_rule2_at_limit`` and ``c_rule3_at_limit``. Most bucket and window points
-are otherwise hit only by the unit tests of the throttle and the pair masses.
-Two points are hit by unit tests alone: ``c_calib_clamp_zero`` and
-``c_prescale_ratio_below_one``.
+``c_rule2_at_limit`` and ``c_rule3_at_limit``. Of the 23 cover properties
+inside the RTL, which are reported and do not decide the run, 22 were
+reached. ``vy_ctrl_stage.c_copy_at_release_start`` (a bank copy in the clock
+in which an event starts its release) was not.
 
-The run took 15 minutes in the CI run of this version on an idle 8-core
-machine. The longest chain is the build of the top-level model (461 s),
-then its longest run, top/link (203 s). It has not been timed on 2 cores.
-The corners directory took 65 s under Verilator and 40 s in the simulator
-(``make test``) in the same run.
+The coverage target took 460 s in that CI run, after the lint, tests and
+proofs, against 21 minutes in the CI run before the public signals were cut
+down and the C++ files were compiled in the shared pool.
