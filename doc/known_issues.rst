@@ -85,21 +85,6 @@ Not built or not run
 - The gate-level test runs one seed of a few events on the synthesized
   netlist of the top, without timing, and reads back no counters. It runs on
   no routed netlist.
-- The CI run (``.ci/run``) misses its half-hour target on version 1.1. On
-  a clean clone with an empty ``HOME`` on 8 cores it reached the end of
-  ``make coverage`` after 56 minutes (lint, 215 tests and 92 model checks,
-  elaboration and every proof passed on the way). Coverage alone took
-  41 minutes, 26 of them in the build of the top-level Verilator model,
-  which grew with the candidate units. That run then failed on the two
-  found-count cover points of the candidate sorter, which its testbench did
-  not yet collect (fixed since, and hit in a coverage run of that test
-  directory), so ``make mutants`` ran on its own afterwards. The longer
-  top-level ci runs of this version (the table sweeps, every counter clear
-  phase and the search-clock tests) and the slower cover task of the skew
-  FIFO proof add to it. CI has not been timed on 2 cores.
-- The last full ``make coverage`` run was made before that fix, so the
-  coverage figures of the README come from a run in which those two points
-  were missed.
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.

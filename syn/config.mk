@@ -47,9 +47,10 @@ export HOLD_SLACK_MARGIN ?= 10
 
 # The jet finder's input registers and the spy buffer's macro address pins
 # sit right behind their ports, and with the minimum input delay of the SDC
-# the routed hold slack there ends within a few picoseconds of zero. A larger
-# repair margin keeps it positive.
-ifneq ($(filter vy_jet_finder vy_spy,$(DESIGN_NAME)),)
+# the routed hold slack there ends within a few picoseconds of zero. In the
+# pair-mass engine the extracted wires took back more than the 10 ps margin
+# (-4.7 ps at the fast corner). A larger repair margin keeps each positive.
+ifneq ($(filter vy_jet_finder vy_spy vy_pair_mass,$(DESIGN_NAME)),)
   export HOLD_SLACK_MARGIN = 20
 endif
 export TNS_END_PERCENT = 100
