@@ -20,15 +20,15 @@ Totals
 =============================================  ===================
 figure                                         value
 =============================================  ===================
-cells                                          1,013,977
-registers                                      189,357
-area                                           216,713 um²
+cells                                          1,011,280
+registers                                      189,467
+area                                           216,758 um²
 macros (``fakeram7_64x256``)                   42
-setup slack, estimate of the layout            +11 ps
-worst setup slack, ideal clocks                +43.7 ps
+setup slack, estimate of the layout            +13 ps
+worst setup slack, ideal clocks                +35.4 ps
 total negative setup slack, ideal clocks       0
 worst hold slack, fast corner, ideal clocks    -43.7 ps
-total negative hold slack, fast corner         -1,678,126 ps
+total negative hold slack, fast corner         -1,680,387 ps
 =============================================  ===================
 
 Hold is timed under ideal clocks and without wires, before any hold repair,
@@ -65,33 +65,35 @@ before hold repair.
 ==================  ==============  =========  =============  ================
 instance            setup WC (ps)   endpoints  hold BC (ps)   hold failing
 ==================  ==============  =========  =============  ================
-``u_menu``          44              1,818      -14.1          991
-``g_lane`` (x36)    146             25,992     -27.7          22,554
-``u_aligner``       324             6,263      -38.4          3,530
-``u_jet_finder``    324             36,073     -38.8          26,875
-``u_energy_sums``   326             2,384      -28.3          1,348
-``u_jet_sort``      358             4,344      -28.3          2,294
-``u_pair_mass``     497             31,663     -28.3          12,875
-``u_tower_cond``    545             10,705     -40.5          8,689
-``u_jet_out``       594             11,340     -18.0          11,088
-``u_throttle``      656             3,237      -19.2          1,642
-``u_eg_sort``       735             5,869      -28.3          2,990
-``u_cluster``       751             23,043     -28.3          14,444
-``u_tau_sort``      796             5,869      -28.3          3,006
-``u_spy``           892             1,385      -43.7          1,294
-``u_jet_calib``     937             4,172      -28.3          1,372
-``u_ctrl``          943             24,873     -31.4          11,931
+``u_menu``          35              1,818      -15.0          1,001
+``u_jet_finder``    100             36,073     -38.8          26,944
+``g_lane`` (x36)    199             25,992     -30.7          22,614
+``u_energy_sums``   325             2,384      -28.3          1,355
+``u_pair_mass``     470             31,663     -28.3          13,092
+``u_eg_sort``       530             5,905      -28.3          2,949
+``u_aligner``       697             6,263      -38.4          3,532
+``u_throttle``      702             3,237      -19.2          1,701
+``u_tower_cond``    726             10,739     -40.5          8,951
+``u_cluster``       736             23,043     -28.3          14,195
+``u_jet_sort``      740             4,344      -28.3          2,157
+``u_tau_sort``      779             5,905      -28.3          3,125
+``u_ctrl``          823             24,877     -28.5          12,068
+``u_jet_out``       868             11,340     -18.0          11,092
+``u_jet_calib``     887             4,172      -28.3          1,405
+``u_spy``           1,004           1,385      -43.7          1,299
 ==================  ==============  =========  =============  ================
 
 The output ports meet hold without repair (at least +9.4 ps), and the reset
 synchronizer misses by 19.2 ps like the other short register paths.
 
-The menu stays under a tenth of the period in this run (+43.7 ps), although
-it has +549 ps at the slow corner once laid out (``make pnr``, *Layout
+The menu stays under a tenth of the period in this run (+35.4 ps), although
+it has +566 ps at the slow corner once laid out (``make pnr``, *Layout
 results*). Synthesis trades spare time for area, so a path with room to
 spare can come out close to the clock. We take the routed figure as the one
 that counts. The estimate of the layout has its worst path in the tower
-conditioner (the eta scale product), at +11 ps. Version 1.0 gave +49.6 ps
+conditioner (the eta scale product), at +13 ps. The run before the settings
+split, the registered unit outputs and the table write ports gave +43.7 ps
+under ideal clocks and +11 ps by the estimate. Version 1.0 gave +49.6 ps
 under ideal clocks and +13 ps by the estimate, and the RTL before it +99 ps
 and +53 ps, so these figures move by some tens of picoseconds from one run
 of synthesis to the next. Version 1.1 adds about 236,000 cells, most of them
