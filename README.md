@@ -90,7 +90,10 @@ The `ID` register reads 0x56590101 ("VY", version 1.1).
 - A 59-word record per event with the jets, sums, masses, decision and both
   candidate lists.
 - APB4 register block with two settings banks committed at event
-  boundaries, error and event counters, and a spy buffer for one event.
+  boundaries, each unit fed with its own settings of both banks, error and
+  event counters, and a spy buffer for one event. Mask, LUT and isolation
+  table writes can take effect between the rows of an event in flight, in
+  APB order.
 
 The ports and registers are specified in *Veery-L1T interface* and the C
 header is `sw/vy_l1t_regs.h`. The rules of operation are in *Veery-L1T
