@@ -18,33 +18,32 @@ Every figure of the requirements that the tests measure is met (see the
 README). Every unit meets setup at the slow corner and hold at the fast
 corner after layout (``make pnr``, see *Layout results*).
 
-- The whole top is not laid out in one piece. At about 780,000 cells it does
+- The whole top is not laid out in one piece. At about 1,010,000 cells it does
   not fit the build machine's memory and time, so every unit is laid out
   alone at full size. Paths between units are timed only through the port
   budgets of the SDC (a third of the period on each side), not through real
   wires.
 - The hold margin at the fast corner is thin in several routed units:
-  ``vy_pair_mass`` (+0.2 ps), ``vy_jet_finder`` (+4.2 ps), ``vy_aligner``
-  (+4.6 ps), ``vy_ctrl`` (+5.2 ps) and ``vy_spy`` (+5.5 ps). The jet finder
-  and the spy buffer reach it only with a repair margin of 20 ps instead of
-  10 ps (``syn/config.mk``), because their input registers and macro
-  address pins sit right behind the ports.
+  ``vy_aligner`` (+1.0 ps), ``vy_cluster`` (+4.8 ps), ``vy_jet_calib``
+  (+4.9 ps), ``vy_tower_cond`` and ``vy_energy_sums`` (+5.2 ps). The jet
+  finder and the spy buffer reach it only with a repair margin of 20 ps
+  instead of 10 ps, and the pair-mass engine with 30 ps (``syn/config.mk``):
+  its hold slack was -4.7 ps with 10 ps and 0.0 ps with 20 ps.
 - Synthesis of the whole top reports hold at the fast corner before any
   repair, with ideal clocks and no wires (worst -43.7 ps, ``make synth``).
   The repair is made in layout, which the top has not had.
-- Synthesis of the whole top meets the clock by +11 ps by its estimate of the
-  layout and by +43.7 ps under ideal clocks (``make synth``). The margin moves
+- Synthesis of the whole top meets the clock by +13 ps by its estimate of the
+  layout and by +35.4 ps under ideal clocks (``make synth``). The margin moves
   by tens of picoseconds from one synthesis run to the next, and every unit
-  has at least +549 ps after its own layout.
+  has at least +509 ps after its own layout.
 - Every output of every laid-out unit comes from a register, a macro or a
   constant, by a trace of each output bit of the elaborated RTL of each unit
   back through buffers and inverters, made once with Yosys and not kept as a
   make target. The exceptions are the
   chip pins ``pready_o`` and ``pslverr_o`` of the register block and
   ``jet_tvalid_o`` of the record output, which are driven by logic and
-  covered by the output delay of the SDC. The synthesized unit netlists of
-  ``make pnr`` were not checked again after the table ports were registered,
-  and the units were not laid out again.
+  covered by the output delay of the SDC. The trace was run on the RTL of
+  this version, not on the synthesized or routed unit netlists.
 - One gate sits between units in the top: ``INIT_DONE`` is the AND of the
   registered flags of the conditioner and of the calibration unit, and feeds
   the aligner and the register block. That path is timed whole only in the
@@ -52,7 +51,7 @@ corner after layout (``make pnr``, see *Layout results*).
 - The bank copy strobe and the active bank bit drive the load enables of
   about 10,800 bank flops, and the counter clear about 5,300 counter flops,
   with no register tree. Both stay inside the register block, which meets
-  setup by +1,073 ps after layout. The settings bus of 13,150 wires (the
+  setup by +1,137 ps after layout. The settings bus of 13,150 wires (the
   unit settings ports of both banks) from the register block to the units
   has not been placed at the top.
 

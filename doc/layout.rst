@@ -5,12 +5,12 @@ We lay out Veery-L1T unit by unit in the ASAP7 PDK with the stock
 OpenROAD-flow-scripts, from one configuration and one SDC for every unit.
 ``make pnr`` synthesizes each unit at the slow corner, then places, builds
 the clock tree, routes and extracts it, and prints the table below. ``make
-pnr UNIT=name`` runs one unit. The whole top (1,013,977 cells and 42 macros
+pnr UNIT=name`` runs one unit. The whole top (1,011,280 cells and 42 macros
 after synthesis, ``make synth``) is not laid out in one piece, and we did not
-try it. The largest unit, ``vy_pair_mass``, took 21 minutes on four cores
-with other runs sharing the machine, and the top, three times its size, would
-not have fitted the time or the memory that the shared build machine has to
-spare.
+try it. The largest unit, ``vy_pair_mass``, took 6 to 21 minutes on three to
+five cores with other runs sharing the machine, and the top, three times its
+size, would not have fitted the time or the memory that the shared build
+machine has to spare.
 
 Each unit is one top-level instance of ``vy_l1t_top``. The 36 lane receivers
 are one ``vy_link_rx`` (lane 0) laid out once, and the two candidate sorters
@@ -27,10 +27,10 @@ Flow
 * The layout starts from that netlist. Timing is repaired and reported at
   two corners: the slow corner (WC, 0.63 V, 100 C) for setup and the fast
   corner (BC, 0.77 V, 25 C) for hold.
-* Pins take every track of M4 to M7. Most units carry both settings banks
-  as ports, over 12,700 pins, and for the smallest of them (``vy_menu``,
-  ``vy_throttle``) the pins set the die size, at 12% core utilization. The
-  others are placed at 40%.
+* Pins take every track of M4 to M7. Each unit takes only its own settings
+  of both banks, so the largest pin counts are those of the register block
+  (14,055), which drives every unit's settings, and of the menu (10,198).
+  Every unit is placed at 40% core utilization.
 * After placement the constraints are read again in their placed form (see
   below). After the clock tree, hold is repaired a second time without the
   flow's cap of one buffer for every five instances, because ports that feed
@@ -59,8 +59,9 @@ set and clear pins                 untimed before placement, timed after it
 =================================  ===========================================
 
 Every output of every unit leaves a register, a macro or a constant (traced
-once in the elaborated RTL of each unit, see *Known issues*), so a path between units starts at a register of one unit
-and ends at a register of the other, and the two port budgets bound it. The
+once in the elaborated RTL of each unit, see *Known issues*), so a path
+between units starts at a register of one unit and ends at a register of the
+other, and the two port budgets bound it. The
 chip pins ``pready_o``, ``pslverr_o`` and ``jet_tvalid_o`` are driven by
 logic inside their third of the period. ``INIT_DONE`` passes one AND gate in
 the top, outside every unit.
@@ -84,37 +85,43 @@ at the fast corner are positive, with the minimum and maximum port delays
 above. ``make pnr`` measured every figure. Cells are counted after layout
 without fillers and taps, so they include the clock tree, the port buffers
 and the hold buffers. Area is that of those cells and the macros. Minutes
-are wall time on three or four cores with other runs sharing the machine,
-synthesis included. Every unit is laid out at full size.
+are wall time on three to five cores with other runs sharing the machine,
+synthesis included. The runs of the tower conditioner and the register
+block were stopped for 28 minutes while a CI run was timed, and their
+minutes leave that pause out. Pins are those of the routed layout (one pin a
+port bit). Every unit is laid out at full size.
 
-==================  =======  ======  ==========  =============  ============  ===  ========  =======
-unit                cells    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes
-==================  =======  ======  ==========  =============  ============  ===  ========  =======
-``vy_link_rx``      4,056    0       531         +1,072.5       +8.8          0    0         1.2
-``vy_aligner``      36,393   10      20,096      +1,062.5       +4.6          0    0         3.5
-``vy_tower_cond``   74,800   6       18,782      +791.1         +7.5          0    0         10.4
-``vy_spy``          11,976   5       8,890       +917.6         +5.5          0    0         3.6
-``vy_jet_out``      66,940   0       8,666       +1,215.2       +7.3          0    0         3.5
-``vy_menu``         40,350   0       4,602       +549.1         +8.9          0    0         3.7
-``vy_throttle``     29,198   0       3,712       +744.2         +8.0          0    0         2.4
-``vy_ctrl``         141,421  0       19,821      +1,072.8       +5.2          0    0         10.6
-``vy_jet_finder``   197,810  16      50,547      +895.7         +4.2          0    0         8.9
-``vy_jet_calib``    41,085   5       13,171      +984.7         +6.3          0    0         3.1
-``vy_jet_sort``     45,325   0       5,865       +1,203.2       +7.7          0    0         3.7
-``vy_energy_sums``  34,125   0       4,325       +550.0         +8.7          0    0         3.7
-``vy_pair_mass``    314,635  0       40,326      +666.8         +0.2          0    0         20.9
-``vy_cluster``      152,202  0       20,221      +991.9         +8.4          0    0         11.8
-``vy_cand_sort``    74,124   0       9,170       +1,148.0       +9.3          0    0         10.0
-==================  =======  ======  ==========  =============  ============  ===  ========  =======
+==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
+unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes
+==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
+``vy_link_rx``      4,056    109     0       531         +1,072.5       +8.8          0    0         0.7
+``vy_aligner``      35,972   3,933   10      20,056      +1,021.6       +1.0          0    0         2.3
+``vy_tower_cond``   74,391   3,694   6       18,781      +892.6         +5.2          0    0         3.6
+``vy_spy``          13,252   1,429   5       8,955       +892.6         +12.5         0    0         0.9
+``vy_jet_out``      66,940   3,583   0       8,666       +1,215.2       +7.3          0    0         2.6
+``vy_menu``         38,992   10,198  0       4,497       +565.7         +8.8          0    0         2.3
+``vy_throttle``     28,057   3,093   0       3,637       +906.1         +8.9          0    0         1.2
+``vy_ctrl``         141,611  14,055  0       19,891      +1,136.5       +6.6          0    0         4.9
+``vy_jet_finder``   201,101  2,694   16      50,777      +878.3         +9.0          0    0         6.5
+``vy_jet_calib``    40,457   1,528   5       13,109      +1,006.2       +4.9          0    0         2.5
+``vy_jet_sort``     45,413   894     0       5,866       +1,188.5       +8.3          0    0         2.8
+``vy_energy_sums``  34,171   1,091   0       4,333       +509.9         +5.2          0    0         1.5
+``vy_pair_mass``    333,885  3,456   0       42,011      +681.2         +12.1         0    0         6.2
+``vy_cluster``      151,564  4,503   0       20,222      +965.5         +4.8          0    0         4.9
+``vy_cand_sort``    73,262   1,306   0       9,284       +1,233.0       +7.8          0    0         3.9
+==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
 
 The other two corners are met as well: setup at the fast corner by at least
-1,194 ps and hold at the slow corner by at least 24 ps.
+1,197 ps and hold at the slow corner by at least 18.8 ps.
 
-The tightest figure is the hold slack of ``vy_pair_mass`` (+0.2 ps). The
-flow repairs hold to a 10 ps margin on the estimated wires, and the extracted
+The tightest figures are the hold slacks at the fast corner of
+``vy_aligner`` (+1.0 ps), ``vy_cluster`` (+4.8 ps), ``vy_jet_calib``
+(+4.9 ps), ``vy_tower_cond`` and ``vy_energy_sums`` (+5.2 ps). The flow
+repairs hold to a 10 ps margin on the estimated wires, and the extracted
 wires take part of that margin back. ``vy_jet_finder`` and ``vy_spy`` are
 repaired to a 20 ps margin, because their input registers and macro address
-pins sit right behind the ports (see *History*).
+pins sit right behind the ports, and ``vy_pair_mass`` to 30 ps (see
+*History*).
 
 For the equivalence check, each unit leaves its routed netlist without SDC,
 the synthesized netlist, the intermediate stages of synthesis and the
@@ -157,3 +164,11 @@ History
   input port path into its window registers, and ``vy_spy`` by 6.2 ps on a
   port path into a macro address pin. Both met hold with the repair margin
   raised to 20 ps for those two units. The table gives those runs.
+* For the settings split, the registered unit outputs and the table write
+  ports every unit was laid out again. The menu and the throttle no longer
+  need a low utilization for their pins and are placed at 40% like the
+  others. ``vy_pair_mass`` missed hold at the fast corner by 4.7 ps with the
+  10 ps repair margin and met it at exactly 0.0 ps with 20 ps, so it is
+  repaired to 30 ps, which gave +12.1 ps. ``vy_cluster`` was laid out a
+  second time after its row control moved to the shared delay line. The
+  table gives the final runs.

@@ -35,36 +35,36 @@ time-out or a crash fails the unit. The wall budget is 900 s unless a unit
 is given a larger one, as the large units are. The table gives the budget of
 each unit in the run.
 
-The table gives the last full run of ``make equiv``, on the RTL of this
-version (``EQUIV_NETLISTS`` pointing at the routed netlists of *Layout
-results*, ``BUILD/pnr/U/final/U.v``). Every unit was synthesized from the
-RTL the reference read, by the checksums kept beside each netlist. The
-assertion added to the pair-mass lane afterwards is not part of synthesis.
-Cells are the instances of the routed netlist. Times are wall times on 1
-thread, three units at a time, with other runs sharing the machine.
+The table gives the last runs of ``make equiv`` on the RTL of this version
+(``EQUIV_NETLISTS`` pointing at the routed netlists of *Layout results*,
+``BUILD/pnr/U/final/U.v``): one run of 14 units, two at a time, and one run
+of ``vy_pair_mass`` after it was laid out again with its larger hold repair
+margin. Every unit was synthesized from the RTL the reference read, by the
+checksums kept beside each netlist. Cells are the instances of the routed
+netlist. Times are wall times on 1 thread, with other runs sharing the
+machine.
 
 ==================  =======  ======  ========  ==========  =========
 unit                cells    result  time (s)  budget (s)  note
 ==================  =======  ======  ========  ==========  =========
-``vy_link_rx``      4,056    proved  12        900
-``vy_aligner``      36,403   proved  55        3,600       undefined
-``vy_tower_cond``   74,806   proved  129       3,600       undefined
-``vy_spy``          11,981   proved  4         900
-``vy_jet_finder``   197,826  proved  151       5,400
-``vy_jet_calib``    41,090   proved  82        900         undefined
-``vy_jet_sort``     45,325   proved  64        3,600
-``vy_energy_sums``  34,125   proved  102       900
-``vy_pair_mass``    314,635  proved  273       5,400
-``vy_menu``         40,350   proved  77        900
-``vy_throttle``     29,198   proved  79        900
-``vy_jet_out``      66,940   proved  47        1,800       undefined
-``vy_ctrl``         141,421  proved  149       1,800       undefined
-``vy_cluster``      152,202  proved  157       900         undefined
-``vy_cand_sort``    74,124   proved  88        900
+``vy_link_rx``      4,056    proved  3         900
+``vy_aligner``      35,982   proved  18        3,600       undefined
+``vy_tower_cond``   74,397   proved  51        3,600       undefined
+``vy_spy``          13,257   proved  3         900
+``vy_jet_finder``   201,117  proved  91        5,400
+``vy_jet_calib``    40,462   proved  32        900         undefined
+``vy_jet_sort``     45,413   proved  25        3,600
+``vy_energy_sums``  34,171   proved  20        900
+``vy_pair_mass``    333,885  proved  147       5,400
+``vy_menu``         38,992   proved  24        900
+``vy_throttle``     28,057   proved  18        900
+``vy_jet_out``      66,940   proved  20        1,800       undefined
+``vy_ctrl``         141,611  proved  65        1,800       undefined
+``vy_cluster``      151,564  proved  86        900         undefined
+``vy_cand_sort``    73,262   proved  54        900
 ==================  =======  ======  ========  ==========  =========
 
-All 15 units are proved (``make equiv``). ``vy_spy`` was proved in a run of
-its own after it was laid out again with the larger hold margin.
+All 15 units are proved (``make equiv``).
 
 Units marked "undefined" have a place where the RTL leaves a value as ``x``:
 an explicit ``x`` constant (aligner, output buffer, control block, candidate
@@ -82,7 +82,7 @@ current RTL, both prove.
 Gate-level test of the top
 --------------------------
 
-The netlist of ``make synth`` (1,013,977 cells and 42 macros) runs on the
+The netlist of ``make synth`` (1,011,280 cells and 42 macros) runs on the
 simulator with the ASAP7 functional cell models, without timing, and with
 the macro models of ``rtl/common/macro_models``. The harness of the
 top-level tests (``dv/tests/top/tb/vy_tb_top.sv``) is used unchanged with the
@@ -106,19 +106,20 @@ the test skips the read-back of the counters. The run covers 1,953 clocks.
 
 ========================  =====================================================
 netlist                   synthesized from the RTL of this version
-                          (1,013,977 cells, 42 macros)
+                          (1,011,280 cells, 42 macros)
 events sent, decided      11 sent, 7 decided after the lock at clock 981
 lane errors               in 5 of the 7 decided events (CRC, header, length
                           and late verdicts)
 records                   6 kept and 1 dropped at 30 % backpressure, as the
                           model predicts for the 59-word record
 result                    pass, every decision and record as the model
-wall time                 1,975 s (``make gls``), with other runs sharing the
+wall time                 about 1,016 s (``make gls``, 1,020 s with the start
+                          from unknown state), with other runs sharing the
                           machine
 ========================  =====================================================
 
 The netlist of version 1.0 (778,067 cells) passed it with 7 records of 47
-words and none dropped. The test was not run on the RTL of this version.
+words and none dropped.
 
 Start from unknown state
 ------------------------
@@ -149,7 +150,7 @@ clocks checked            600 after the release, none with an unknown control
 ``STATUS``                known on every read, ``INIT_DONE`` set
 spare flop and macro      unknown, so the run started from unknown state
 result                    pass
-wall time                 10 s (``make gls``)
+wall time                 4 s (``make gls``)
 ========================  =====================================================
 
 We also checked that the harness can fail. Started without any reset pulse,

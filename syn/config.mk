@@ -47,11 +47,15 @@ export HOLD_SLACK_MARGIN ?= 10
 
 # The jet finder's input registers and the spy buffer's macro address pins
 # sit right behind their ports, and with the minimum input delay of the SDC
-# the routed hold slack there ends within a few picoseconds of zero. In the
-# pair-mass engine the extracted wires took back more than the 10 ps margin
-# (-4.7 ps at the fast corner). A larger repair margin keeps each positive.
-ifneq ($(filter vy_jet_finder vy_spy vy_pair_mass,$(DESIGN_NAME)),)
+# the routed hold slack there ends within a few picoseconds of zero. A larger
+# repair margin keeps it positive. In the pair-mass engine the extracted
+# wires took back the whole margin (-4.7 ps at the fast corner with 10 ps,
+# 0.0 ps with 20 ps), so it is repaired to 30 ps.
+ifneq ($(filter vy_jet_finder vy_spy,$(DESIGN_NAME)),)
   export HOLD_SLACK_MARGIN = 20
+endif
+ifeq ($(DESIGN_NAME),vy_pair_mass)
+  export HOLD_SLACK_MARGIN = 30
 endif
 export TNS_END_PERCENT = 100
 

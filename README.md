@@ -126,23 +126,24 @@ named beside it.
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
 
-| unit | cells | setup, slow corner | hold, fast corner | equivalence (`make equiv`) |
-| --- | --- | --- | --- | --- |
-| `vy_link_rx` (lane 0 of 36) | 4,056 | +1,072.5 ps | +8.8 ps | proved |
-| `vy_aligner` | 36,393 | +1,062.5 ps | +4.6 ps | proved |
-| `vy_tower_cond` | 74,800 | +791.1 ps | +7.5 ps | proved |
-| `vy_spy` | 11,976 | +917.6 ps | +5.5 ps | proved |
-| `vy_jet_finder` | 197,810 | +895.7 ps | +4.2 ps | proved |
-| `vy_jet_calib` | 41,085 | +984.7 ps | +6.3 ps | proved |
-| `vy_jet_sort` | 45,325 | +1,203.2 ps | +7.7 ps | proved |
-| `vy_energy_sums` | 34,125 | +550.0 ps | +8.7 ps | proved |
-| `vy_pair_mass` | 314,635 | +666.8 ps | +0.2 ps | proved |
-| `vy_menu` | 40,350 | +549.1 ps | +8.9 ps | proved |
-| `vy_throttle` | 29,198 | +744.2 ps | +8.0 ps | proved |
-| `vy_jet_out` | 66,940 | +1,215.2 ps | +7.3 ps | proved |
-| `vy_ctrl` | 141,421 | +1,072.8 ps | +5.2 ps | proved |
-| `vy_cluster` | 152,202 | +991.9 ps | +8.4 ps | proved |
-| `vy_cand_sort` (one of two) | 74,124 | +1,148.0 ps | +9.3 ps | proved |
+| unit | cells | pins | setup, slow corner | hold, fast corner | equivalence (`make equiv`) |
+| --- | --- | --- | --- | --- | --- |
+| `vy_link_rx` (lane 0 of 36) | 4,056 | 109 | +1,072.5 ps | +8.8 ps | proved |
+| `vy_aligner` | 35,972 | 3,933 | +1,021.6 ps | +1.0 ps | proved |
+| `vy_tower_cond` | 74,391 | 3,694 | +892.6 ps | +5.2 ps | proved |
+| `vy_spy` | 13,252 | 1,429 | +892.6 ps | +12.5 ps | proved |
+| `vy_jet_out` | 66,940 | 3,583 | +1,215.2 ps | +7.3 ps | proved |
+| `vy_menu` | 38,992 | 10,198 | +565.7 ps | +8.8 ps | proved |
+| `vy_throttle` | 28,057 | 3,093 | +906.1 ps | +8.9 ps | proved |
+| `vy_ctrl` | 141,611 | 14,055 | +1,136.5 ps | +6.6 ps | proved |
+| `vy_jet_finder` | 201,101 | 2,694 | +878.3 ps | +9.0 ps | proved |
+| `vy_jet_calib` | 40,457 | 1,528 | +1,006.2 ps | +4.9 ps | proved |
+| `vy_jet_sort` | 45,413 | 894 | +1,188.5 ps | +8.3 ps | proved |
+| `vy_energy_sums` | 34,171 | 1,091 | +509.9 ps | +5.2 ps | proved |
+| `vy_pair_mass` | 333,885 | 3,456 | +681.2 ps | +12.1 ps | proved |
+| `vy_cluster` | 151,564 | 4,503 | +965.5 ps | +4.8 ps | proved |
+| `vy_cand_sort` (one of two) | 73,262 | 1,306 | +1,233.0 ps | +7.8 ps | proved |
+worst setup WC 509.9 worst hold BC 1.0 setup BC min 1197.1 hold WC min 18.8
 
 The whole top is not laid out in one piece. At about 1,010,000 cells it does
 not fit the build machine, so each of the 15 units of the top (one lane
