@@ -495,8 +495,8 @@ Sums
 ================  ============================================================  ==========
 quantity          value                                                         at most
 ================  ============================================================  ==========
-e/γ ET            ``E(c, p)`` plus the largest of ``E(c-1, p)``, ``E(c+1, p)``,  2,046
-                  ``E(c, p-1)`` and ``E(c, p+1)``
+e/γ ET            ``E(c, p)`` plus the largest of ``E(c-1, p)``,                2,046
+                  ``E(c+1, p)``, ``E(c, p-1)`` and ``E(c, p+1)``
 e/γ isolation     sum of ``E`` over rows ``c-2`` to ``c+2`` and phi ``p-2`` to   23,529
                   ``p+2``, minus the e/γ ET
 tau ET            sum of ``E`` over rows ``c-1`` to ``c+1`` and phi ``p-1`` to   9,207

@@ -688,7 +688,7 @@ was shared, and its load average stood between 12 and 26 on 8 cores through
 all but the first runs, so the times are longer than an idle machine would
 give. ``top/corners`` runs in the ci suite only.
 
-=======================  =======  =======  ============  =======================  ==========
+=======================  =======  =======  ============  =======================  =================
 directory                seeds    tests    result        wall time of one seed    load at the end
 =======================  =======  =======  ============  =======================  =================
 top/run_changes/long     11-14    12       pass          239 s to 287 s           12 to 13
@@ -720,7 +720,6 @@ passed on seed 14 (343 s), as did ``test_busy_sampling`` and
 The event-number wrap of the aligner had reached event 8,192 of 65,544 when
 we stopped it after 944 s, which puts the whole test at an estimated two hours
 on that machine. It has not been run on version 1.1.
-=======
 CI run
 ------
 
@@ -770,7 +769,7 @@ top-level model build  47 of 157 C++ files compiled      all 137 files compiled 
 A run of four rows of the mutant table (``--ids 21 22 31 32``, ``JOBS=2``)
 with the new order gave the outcomes of the table's last report in 510 s.
 
-The whole CI run of this version was timed on a clean clone with an empty
+We ran the whole CI of this version on a clean clone with an empty
 ``HOME``, once on an idle 8-core machine and once held to two CPUs with
 ``taskset -c 6,7 bash .ci/run`` (``nproc`` then reports 2, so every target
 runs with ``JOBS=2``). The run prints the time at which each target ends.
@@ -780,13 +779,18 @@ end of                                 8 cores         2 CPUs
 =====================================  ==============  ==============
 lint and elaboration                   54 s            82 s
 tests (proofs beside them)             290 s           972 s
-coverage                               750 s           TWOCOV
-mutants, whole run                     1,482 s         TWOALL
+coverage                               750 s           2,522 s
+mutants, whole run                     1,482 s         not finished
 =====================================  ==============  ==============
 
 The 8-core run passed 219 tests and 92 model checks, every proof, coverage
 of 95.0% of lines and 96.9% of branches with 221 of 222 cover points, and
-the 64 mutant rows (51 caught, 11 proved equivalent, 2 waived). TWONOTE
+the 64 mutant rows (51 caught, 11 proved equivalent, 2 waived). The run on
+2 CPUs passed every target up to coverage with the same results, and was
+still in ``make mutants`` (in the eqy proofs of the equivalent rows, which
+take one of the two slots each) when this version was committed, so its
+whole time is not known. It was started while layouts of the units ran on
+the other six cores.
 
 Not covered
 -----------
