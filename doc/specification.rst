@@ -492,18 +492,18 @@ One seed can be both.
 Sums
 ~~~~
 
-================  ============================================================  ==========
-quantity          value                                                         at most
-================  ============================================================  ==========
-e/γ ET            ``E(c, p)`` plus the largest of ``E(c-1, p)``,                2,046
+================  ==============================================================  ==========
+quantity          value                                                           at most
+================  ==============================================================  ==========
+e/γ ET            ``E(c, p)`` plus the largest of ``E(c-1, p)``,                  2,046
                   ``E(c+1, p)``, ``E(c, p-1)`` and ``E(c, p+1)``
-e/γ isolation     sum of ``E`` over rows ``c-2`` to ``c+2`` and phi ``p-2`` to   23,529
+e/γ isolation     sum of ``E`` over rows ``c-2`` to ``c+2`` and phi ``p-2`` to    23,529
                   ``p+2``, minus the e/γ ET
-tau ET            sum of ``E`` over rows ``c-1`` to ``c+1`` and phi ``p-1`` to   9,207
+tau ET            sum of ``E`` over rows ``c-1`` to ``c+1`` and phi ``p-1`` to    9,207
                   ``p+1``
-tau isolation     the jet window sum ``S`` of ``(c, p)`` (*Jet finding*), minus  73,656
+tau isolation     the jet window sum ``S`` of ``(c, p)`` (*Jet finding*), minus   73,656
                   the tau ET
-================  ============================================================  ==========
+================  ==============================================================  ==========
 
 An e/γ candidate is saturated when the seed or an edge neighbour with the
 largest ET has the saturation flag. A tau candidate is saturated when any
