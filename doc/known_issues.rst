@@ -58,24 +58,30 @@ corner after layout (``make pnr``, see *Layout results*).
 Not built or not run
 --------------------
 
-- ``make test-long`` was not run whole on version 1.1 in one invocation.
-  Every long directory but the aligner's event-number wrap was run on its
-  RTL, directory by directory, and every test that ran passed, the tables
-  directory but for its known failure (see *Run times* in the verification
-  notes). ``top/run_changes`` long passed on all four seeds after the rule
-  for the clock at which a search compares ``SLOT`` was corrected. Seeds 13
-  and 14 of ``dv/tests/top/long`` reached the wall-clock limit of 1,800 s on
-  a loaded machine, so those two runs failed as a whole. The tests they had
-  not reached were run alone on the same seeds and passed. Neither
-  seed has run whole under the new limit of 3,600 s.
-- The aligner's event-number wrap (``dv/tests/unit/aligner/wrap``) was not
-  run on version 1.1. On a shared machine at a load of about 20 it reached
-  event 8,192 of 65,544 in 944 s and was stopped.
-
-- The synthesis, layout, equivalence, gate-level, coverage and mutant
-  figures were measured before the mask array took its own write port and
-  the calibration unit gave the LUT port to software in rows without a
-  candidate. They have not been repeated on that RTL.
+- ``make test-long`` was not run whole in one invocation on the RTL of this
+  release. Its long directories were run on it directory by directory with
+  the runner of ``make test-long`` (``dv/sim/run_suite.py --suite long``),
+  with layouts sharing the machine: every unit directory but the aligner's
+  (29 runs, 202 tests, 17 minutes at two runs at a time) and ``top/tables``,
+  ``top/control``, ``top/clusters``, ``top/clears``, ``top/hardening`` and
+  ``top/run_changes`` (24 runs, 180 tests, 14 minutes at five at a time),
+  and every test passed. ``dv/tests/top/long`` (link, run control, e2e and
+  spy), the aligner's long seeds and its event-number wrap were started on
+  this RTL but had not finished when it was committed. They last passed on
+  the version 1.1 RTL before the settings split, the registered unit outputs
+  and the table write ports (see *Run times* in the verification notes),
+  where seeds 13 and 14 of ``dv/tests/top/long`` first reached the wall-clock
+  limit of 1,800 s on a loaded machine and their remaining tests passed when
+  run alone. The limit of that directory is now 3,600 s.
+- The aligner's event-number wrap (``dv/tests/unit/aligner/wrap``) has not
+  been run to its end on version 1.1. On a shared machine at a load of
+  about 20 it reached event 8,192 of 65,544 in 944 s and was stopped.
+- The whole CI run has not been timed on two CPUs. Held to two CPUs
+  (``taskset -c 6,7 bash .ci/run``) it passed lint, the tests, the proofs
+  and coverage by 2,522 s, and was then stopped in ``make mutants``, because
+  the build disk ran full while layouts and long runs shared the machine and
+  the release could not wait for it. On 8 cores the whole run took 1,482 s,
+  of which the mutants took 732 s.
 
 - The equivalence check proves the routed units one by one. The 36 lane
   receivers are proved as one ``vy_link_rx`` with ``LANE`` at 0, and places

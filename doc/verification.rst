@@ -720,6 +720,15 @@ passed on seed 14 (343 s), as did ``test_busy_sampling`` and
 The event-number wrap of the aligner had reached event 8,192 of 65,544 when
 we stopped it after 944 s, which puts the whole test at an estimated two hours
 on that machine. It has not been run on version 1.1.
+
+On the RTL of this release, after the settings split, the registered unit
+outputs and the table write ports, we ran the long seeds of every unit
+directory but the aligner's (29 runs and 202 tests in 17 minutes, two runs at
+a time) and of ``top/tables``, ``top/control``, ``top/clusters``,
+``top/clears``, ``top/hardening`` and ``top/run_changes`` (24 runs and 180
+tests in 14 minutes, five at a time), with layouts sharing the machine. Every
+test passed. The slowest of those seeds took 225 s. ``dv/tests/top/long`` and
+the aligner's runs had not finished on this RTL when it was committed.
 CI run
 ------
 
@@ -786,11 +795,11 @@ mutants, whole run                     1,482 s         not finished
 The 8-core run passed 219 tests and 92 model checks, every proof, coverage
 of 95.0% of lines and 96.9% of branches with 221 of 222 cover points, and
 the 64 mutant rows (51 caught, 11 proved equivalent, 2 waived). The run on
-2 CPUs passed every target up to coverage with the same results, and was
-still in ``make mutants`` (in the eqy proofs of the equivalent rows, which
-take one of the two slots each) when this version was committed, so its
-whole time is not known. It was started while layouts of the units ran on
-the other six cores.
+2 CPUs passed every target up to coverage with the same results. It was
+started while layouts of the units ran on the other six cores, and it was
+stopped in ``make mutants`` (in the eqy proofs of the equivalent rows, which
+take one of the two slots each) when the build disk ran full, so its whole
+time is not known.
 
 Not covered
 -----------

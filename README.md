@@ -116,12 +116,12 @@ named beside it.
 | cover points of the test plan | every point hit | 221 of 222 hit, the overflow verdict excluded because it is proved unreachable | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 10 configurations: aligner release timing with the registered receiver boundary, bucket bounds, skew FIFO never full for any lane input, every counter at its limit, the shared saturating adder, spy address wrap and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent below saturation, record word index inside the record, valid rows of the candidate unit inside the 56 eta rows, each with cover traces where the harness has them | `make formal` |
 | mutants | 30 one-line faults, each caught or proved equivalent | 64 rows (32 control, 32 data): 51 caught, 11 proved equivalent (seven by eqy, four by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | not run whole on this version. Run on its RTL: the long seeds of unit/cluster, unit/cand_sort, unit/jet_sort, unit/tower_cond and unit/jet_finder (90 of 90 tests), top/clusters (44 of 44), top/clears (12 of 12); after the table write change, top/tables (28 of 28 on seeds 11 to 14), unit/tower_cond (21 of 21) and unit/jet_calib (14 of 14) | `make test-long` |
+| long random suite | every seed passes | not run whole in one invocation on this RTL. Run on it directory by directory, all passing: every unit directory but the aligner (29 runs, 202 tests) and top/tables, top/control, top/clusters, top/clears, top/hardening and top/run_changes (24 runs, 180 tests). dv/tests/top/long and the aligner runs had not finished on this RTL (*Known issues*) | `make test-long` |
 | synthesis of the whole top | 2,772 ps at the slow corner | met: +35.4 ps under ideal clocks, +13 ps by the layout estimate; 1,011,280 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +509.9 ps (slow), worst hold +1.0 ps (fast) (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 15 of 15 proved (*Sign-off runs*) | `make equiv` |
 | gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 7 events with lane errors and backpressure, every decision and 59-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone | within half an hour on 8 cores, well inside two hours on 2 | met on 8 cores: 1,482 s (lint and elaboration 54 s, tests 236 s with the proofs beside them, coverage 460 s, mutants 732 s), 219 tests and 92 model checks passed; 2 cores: see below | `.ci/run` on an idle machine with an empty `HOME`; 2 cores: `taskset -c 6,7 .ci/run` |
+| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | 8 cores: 1,482 s (lint and elaboration 54 s, tests 236 s with the proofs beside them, coverage 460 s, mutants 732 s), 219 tests and 92 model checks passed. 2 CPUs: lint, tests, proofs and coverage passed by 2,522 s, and the run was stopped in its mutants when the build disk ran full, so the whole time is not known (*Known issues*) | `.ci/run` on an idle machine; `taskset -c 6,7 bash .ci/run` for 2 CPUs |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
