@@ -65,14 +65,13 @@ Not built or not run
   (29 runs, 202 tests, 17 minutes at two runs at a time) and ``top/tables``,
   ``top/control``, ``top/clusters``, ``top/clears``, ``top/hardening`` and
   ``top/run_changes`` (24 runs, 180 tests, 14 minutes at five at a time),
-  and every test passed. ``dv/tests/top/long`` (link, run control, e2e and
-  spy), the aligner's long seeds and its event-number wrap were started on
-  this RTL but had not finished when it was committed. They last passed on
-  the version 1.1 RTL before the settings split, the registered unit outputs
-  and the table write ports (see *Run times* in the verification notes),
-  where seeds 13 and 14 of ``dv/tests/top/long`` first reached the wall-clock
-  limit of 1,800 s on a loaded machine and their remaining tests passed when
-  run alone. The limit of that directory is now 3,600 s.
+  and ``dv/tests/top/long`` (link, run control, e2e and spy, 4 runs and 116
+  tests, each seed about 16 minutes under the new wall-clock limit of
+  3,600 s), and every test passed. The aligner's long seeds and its
+  event-number wrap were started on this RTL but had not finished when it
+  was committed. They last passed on the version 1.1 RTL before the settings
+  split, the registered unit outputs and the table write ports (see *Run
+  times* in the verification notes).
 - The aligner's event-number wrap (``dv/tests/unit/aligner/wrap``) has not
   been run to its end on version 1.1. On a shared machine at a load of
   about 20 it reached event 8,192 of 65,544 in 944 s and was stopped.

@@ -727,8 +727,10 @@ directory but the aligner's (29 runs and 202 tests in 17 minutes, two runs at
 a time) and of ``top/tables``, ``top/control``, ``top/clusters``,
 ``top/clears``, ``top/hardening`` and ``top/run_changes`` (24 runs and 180
 tests in 14 minutes, five at a time), with layouts sharing the machine. Every
-test passed. The slowest of those seeds took 225 s. ``dv/tests/top/long`` and
-the aligner's runs had not finished on this RTL when it was committed.
+test passed. The slowest of those seeds took 225 s. The four seeds of
+``dv/tests/top/long`` then passed all 29 tests each, in about 16 minutes a
+seed at seven runs at a time. The aligner's long and wrap runs had not
+finished on this RTL when it was committed.
 CI run
 ------
 
