@@ -15,6 +15,7 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+DEFAULT_TIMEOUT = 1800
 
 
 def read_cfg(path):
@@ -74,6 +75,9 @@ def main():
     if not jobs:
         print(f"FAIL: no test directory in suite '{args.suite}'")
         return 1
+    # Runs given a longer time-out are the longer ones, so they start first
+    # and the pool does not end on one of them alone.
+    jobs.sort(key=lambda job: -int(job[2].get("timeout", DEFAULT_TIMEOUT)))
     build_root = Path(args.build)
     failures = 0
     total_pass = total_fail = 0
