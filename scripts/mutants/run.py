@@ -137,12 +137,13 @@ def run_pool(jobs, baselines, after_baseline):
 
     baselines holds (estimate, key, work). after_baseline(key, outcome, secs)
     returns the (estimate, key, work) tasks released by a finished baseline,
-    or None to stop everything not yet started. Every outcome is returned by
-    key.
+    or None to stop everything not yet started. Every outcome and its
+    seconds are returned by key.
     """
     lock = threading.Condition()
     queue = [(estimate, 0, key, work) for estimate, key, work in baselines]
     results = {}
+    elapsed = {}
     running = 0
     stopped = False
 
@@ -156,6 +157,7 @@ def run_pool(jobs, baselines, after_baseline):
         secs = time.time() - start
         with lock:
             results[key] = outcome
+            elapsed[key] = secs
             try:
                 if stage == 0:
                     released = after_baseline(key, outcome, secs)
@@ -180,7 +182,7 @@ def run_pool(jobs, baselines, after_baseline):
             _, stage, key, work = queue.pop(0)
             running += 1
             threading.Thread(target=worker, args=(stage, key, work), daemon=True).start()
-    return results
+    return results, elapsed
 
 
 def main():
@@ -255,12 +257,14 @@ def main():
 
     starts = [(baseline_estimate(test), ("baseline", test), lambda test=test: baseline(test))
               for test in tests]
-    outcomes = run_pool(max(1, args.jobs), starts, released)
+    outcomes, elapsed = run_pool(max(1, args.jobs), starts, released)
 
     bases = {test: outcomes.get(("baseline", test), "not run") for test in tests}
     broken = [test for test, outcome in bases.items() if outcome != "survived"]
     for test in tests:
-        print(f"baseline {test:<18} {'passes' if test not in broken else 'FAILS: ' + bases[test]}")
+        secs = elapsed.get(("baseline", test), 0.0)
+        print(f"baseline {test:<18} {'passes' if test not in broken else 'FAILS: ' + bases[test]}"
+              f" ({secs:.0f} s)")
     if broken:
         print("FAIL: mutants need tests that pass on the design: " + ", ".join(broken))
         return 1
@@ -269,7 +273,9 @@ def main():
     for row in rows:
         outcome = outcomes.get(("mutant", row["id"]), "not run")
         results.append((row, outcome))
-        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome}", flush=True)
+        secs = elapsed.get(("mutant", row["id"]), 0.0)
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome:<17} ({secs:.0f} s)",
+              flush=True)
     crashed = [row["id"] for row, outcome in results if outcome == "not run" or outcome.startswith("error")]
     if crashed:
         print("FAIL: mutants not run to an outcome: " + ", ".join(crashed))
