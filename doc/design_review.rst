@@ -222,8 +222,8 @@ plan before any RTL was written.
        until the sums arrive. Thresholds are 16 bits, sums above 65,535 count as
        65,535, and each table is 4,096 bits in flops.
      - ``top/clusters`` test_tau_isolation_above_16_bits, ``unit/cluster``
-       test_isolation_edges, ``unit/jet_finder`` (window sums against the
-       model)
+       test_isolation_edges, ``unit/jet_finder`` test_directed, test_random
+       (window sums against the model)
    * - DR13
      - An event with 20 e/γ candidates keeps 12. A header count of "valid
        candidates" reads 12 in one reading and 20 in the other, in 4 or 10
