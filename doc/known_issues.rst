@@ -92,15 +92,18 @@ Not built or not run
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
-- The unit-alone synthesis figures in the design notes were run by hand.
-  No make target synthesizes a single unit.
+- The unit-alone synthesis figures in the design notes were run by hand
+  with the synthesis script of the top. No make target runs that script on
+  a single unit. ``make pnr UNIT=name`` synthesizes one unit only as the
+  first step of its layout.
 
 Weaknesses
 ----------
 
-- Counters reach their limits only in proofs at reduced widths
-  (``make formal``). The 16-bit lane error counter limit is also tested in
-  the long suite.
+- The 32-bit counters reach their limits only in proofs at reduced widths
+  (``make formal``). The 16-bit lane error counters are proved there too,
+  and their limit is also simulated for one error kind on every lane, in
+  the long suite of the register block only.
 - Spy reads started during the captured event's release are answered after
   its last row, and the clock at which each row is stored is not specified,
   so such a read is checked only as the old or the new word.
@@ -118,12 +121,6 @@ Weaknesses
 - ``CFG_ERROR`` read in the first APB transfer after a ``COMMIT`` copy can
   still show the check of the old bank. It is correct from 4 clocks after
   the copy, as the interface states.
-- Logic written more than once: the row-control delay lines of the
-  calibration unit and of the candidate unit are still written in place
-  rather than through the shared delay line of ``rtl/common``, which the
-  window and the local maximum use. The calibration unit was being changed
-  on another branch, and the reset line of the candidate unit's delay line
-  is the line of a mutant row.
 - The found count of a candidate kind saturates at 1,023, but an event holds
   at most 1,008 seeds (seeds are never 8-neighbours, so 28 rows of 36), so
   the saturation is reached only in the unit test of the candidate sorter.
