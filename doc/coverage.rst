@@ -35,7 +35,7 @@ cover points as with every signal public, and the runs of ``unit/menu`` and
 points.
 
 All models are built side by side in one pool of ``JOBS`` slots. Every model
-is verilated in one slot, the largest group of test directories first. Once
+is verilated in one slot, the model with the most runs first. Once
 a model is verilated, its precompiled headers, then each of its C++ files,
 then its link join the pool as tasks of one slot each. The files go ahead of
 every run, the largest model first and within a model the largest file
@@ -70,7 +70,7 @@ How points are counted
 * Points are merged by source position. A point is covered when any test
   reaches it in any instance of its module, whatever the parameters, so the
   36 lane receivers count once.
-* Only files under ``rtl/`` count. There are no exclusions.
+* Only files under ``rtl/`` count. No line or branch is excluded.
 
 Cover points
 ------------
@@ -100,7 +100,8 @@ coverage module.
 Every point not hit, excluded or missing is printed, and
 ``cover_points.txt`` in the build folder lists every point with its hit count
 and the test directories that hit it. The cover properties inside the RTL
-(``VY_COVER`` in the aligner and the register block) are printed with their
+(``VY_COVER`` in the aligner, the mask array, the calibration unit, the sort
+merge, the record output and the register block) are printed with their
 count but do not decide the run.
 
 Start state
@@ -118,7 +119,7 @@ tested there.
 Results
 -------
 
-The ci suite ran 29 seed runs in 26 test directories under Verilator 5.052
+The ci suite ran 29 seed runs in 24 test directories under Verilator 5.052
 (``make coverage`` in the CI run of this version on an idle 8-core machine),
 and every test passed.
 
