@@ -444,8 +444,9 @@ conditioner module applies the em rule of the event's bank to the raw tower
 words of good lanes. The candidate sorter is placed twice at the top, so its
 points merge the e/γ and the tau instance. The simulator builds the same
 modules, so every run of ``make test`` elaborates them too. ``make
-coverage`` collects the points under Verilator and fails on any point not hit
-(see *Line and branch coverage*, section *Cover points*).
+coverage`` collects the points under Verilator and fails on any point that
+is neither hit nor excluded with a reason (see *Line and branch coverage*,
+section *Cover points*).
 
 A row with ``NN`` stands for 32 points, one per item bucket (00 to 31), a row
 with ``W`` for 8 points, one per mass window (0 to 7), and a row with ``R``
@@ -679,7 +680,8 @@ event-number wrap of the aligner 25 minutes, a front-half unit seed about one
 minute, and the whole suite 43 minutes. The long directories added in this
 version (``long`` under ``top/clusters``, ``top/run_changes``,
 ``top/clears``, ``top/tables``, ``unit/cluster`` and ``unit/cand_sort``)
-have not yet been measured.
+have no figure of version 1.0. Their runs on version 1.1 and on the RTL of
+this release follow.
 
 On version 1.1 we ran the long directories that had last run on version 1.0,
 and ``top/run_changes``, with the runner of ``make test-long``
@@ -731,6 +733,7 @@ test passed. The slowest of those seeds took 225 s. The four seeds of
 ``dv/tests/top/long`` then passed all 29 tests each, in about 16 minutes a
 seed at seven runs at a time. The aligner's long and wrap runs had not
 finished on this RTL when it was committed.
+
 CI run
 ------
 
@@ -752,11 +755,13 @@ that fills the cores:
 * ``make mutants`` keeps baselines and mutants in one queue and always
   starts the waiting run with the longest path to the end of the target. A
   baseline counts twice its time in the ``make test`` of the same run,
-  because its mutants follow it, and a mutant counts its baseline's time,
-  plus the time-out if it is listed for a proof. The ``top/link`` baseline
-  therefore starts first, and the mutants of a unit test start as soon as
-  their baseline has passed, beside baselines that are still running.
-  Before, every baseline started ahead of every mutant.
+  because its mutants follow it, plus the time-out (900 s) when one of its
+  mutants is listed for a proof. A mutant counts its baseline's time, plus
+  the time-out if it is listed for a proof. The baselines of the unit tests
+  with such rows (jet finder, candidate unit, pair masses, record output and
+  register block) therefore start first, and the mutants of a unit test
+  start as soon as their baseline has passed, beside baselines that are
+  still running. Before, every baseline started ahead of every mutant.
 
 We measured each change on the shared 8-core build machine while other
 jobs ran, so the load is given beside each figure. Times taken at different
@@ -814,8 +819,10 @@ Not covered
   ``stop_at_phase0`` stops runs exactly at a phase 0.
 * Jitter during the lock search is covered by one directed test only. The
   other searches see the lanes at their plain skews.
-* Counter saturation in simulation. Every counter is proved to saturate or
-  wrap at its limit at reduced widths (``make formal``). ``COUNTER_CLEAR``
+* Counter saturation at the top level. Every counter is proved to saturate
+  or wrap at its limit at reduced widths (``make formal``), and the unit
+  test of the register block reaches the 16-bit lane counter limit in the
+  long suite only. ``COUNTER_CLEAR``
   meets every phase of every counting range only over the ci seed and the
   four long seeds together. On the ci seed alone it meets eight of those
   phases, besides the first phase, one phase inside and one clock past the
