@@ -206,8 +206,10 @@ cand_sort ``test_reset_rows_after_cut``           ci 1, 2              resets of
                                                                        list and outputs zero (25 more cuts long)
 ================================================  ===================  ===============================================================
 
-These benches were added in this version. Their results and run times are
-not recorded here yet and are left for the CI run of this version.
+These benches were added in this version. Every test of both passed on the
+ci seeds in the CI run of this version and on the long seeds on the RTL of
+this release (see *Veery-L1T verification*, sections *Run times* and *CI
+run*). Their run times are not recorded here.
 
 Aligner
 -------
@@ -363,8 +365,8 @@ Reference model
 file              content
 ================  ================================================================
 ``settings.py``   ``Settings`` with the fields and defaults of ``settings_t``, packing
-                  to the ``settings_t`` bit vector and to both banks of a
-                  ``settings_t [1:0]`` port, the depth rule of ``CFG_ERROR``
+                  to the ``settings_t`` bit vector and the bit offset of every
+                  field, the depth rule of ``CFG_ERROR``
 ``regs.py``       register map, staging words of a settings set, APB writes between
                   two sets, implemented bits, table window addresses
 ``calib.py``      ET bins and the calibration LUT with clamp and saturation bypass
@@ -450,7 +452,8 @@ Running
 
 A unit runs with ``python3 dv/sim/run_suite.py --suite ci jet_sort`` (or any
 other unit directory name). The ``long`` suite runs the same modules with the
-plusarg ``+vy_long``, which raises the event counts, on seeds 2 and 3. Every
+plusarg ``+vy_long``, which raises the event counts, on seeds 2 and 3 (the
+register block on seed 2). Every
 test starts from random register state and runs with the assertions of the
 RTL on. The model checks run with ``python3 -m pytest -q dv/model``.
 
@@ -629,11 +632,16 @@ Results
 In version 1.0 all back-half tests passed in the ci suite on seed 1
 (``make test``) and in the long suite on seeds 2 and 3 (``make test-long``,
 the register block on seed 2), with no assertion message. The times are
-wall-clock times of one seed on a shared machine, from those runs. The menu,
+wall-clock times of one seed on a shared machine, from those runs, with the
+number of tests of that version where it has grown since. The menu,
 record output and register block benches gained the candidate tests in this
-version. Their ci results and times are not yet measured. In the long suite
-every back-half bench passed on version 1.1 with the candidate tests (see
-*Run times* in the verification notes).
+version, and the calibration bench gained ``write_between_rows`` with the
+table write ports. Every back-half test passed on the ci seed in the CI run
+of this version and on the long seeds on the RTL of this release. The long
+seeds of every back-half bench but the jet sorter's also passed on version
+1.1 before the table write ports (see *Veery-L1T verification*, sections
+*Run times* and *CI run*). The ci times of this version are not recorded
+here.
 
 ==================  =====  ================  ================
 unit                tests  ci time (s)       long time (s)
@@ -641,11 +649,11 @@ unit                tests  ci time (s)       long time (s)
 ``vy_pair_mass``    4      32                240
 ``vy_jet_sort``     4      19                55
 ``vy_throttle``     8      52                85
-``vy_jet_calib``    6      24                15
+``vy_jet_calib``    7      24 (6 tests)      15 (6 tests)
 ``vy_energy_sums``  5      14                10
-``vy_menu``         9      not yet measured  not yet measured
-``vy_jet_out``      9      not yet measured  not yet measured
-``vy_ctrl``         19     not yet measured  not yet measured
+``vy_menu``         9      27 (5 tests)      30 (5 tests)
+``vy_jet_out``      9      22 (5 tests)      15 (5 tests)
+``vy_ctrl``         19     36 (13 tests)     45 (13 tests)
 ==================  =====  ================  ================
 
 In the version 1.0 runs the worst relative error of the pair-mass engine for
