@@ -155,7 +155,7 @@ full size from the same configuration and constraints (`syn/`).
 | folder | content |
 | --- | --- |
 | `rtl/` | RTL, one module per file, with `.f` file lists (`rtl/vy_l1t.f` is the whole design) |
-| `dv/` | reference model (`dv/model`), cocotb tests (`dv/tests`), cover points (`dv/cover`), mutant table (*Mutants*, `dv/mutants`) |
+| `dv/` | reference model (`dv/model`), cocotb tests (`dv/tests`), suite, coverage and result-check scripts (`dv/sim`), cover points (`dv/cover`), mutant table (*Mutants*, `dv/mutants`) |
 | `formal/` | formal proofs, each a SymbiYosys configuration and its harness |
 | `doc/` | specification, interface, microarchitecture, verification, coverage, synthesis, layout, sign-off, review, known issues |
 | `syn/` | timing constraints and the layout configuration |
@@ -169,9 +169,9 @@ full size from the same configuration and constraints (`syn/`).
 make lint     # Verilator -Wall and slang, flop and macro builds
 make test     # reference-model checks and the cocotb suite on fixed seeds
 make elab     # synthesis elaboration: no latch, loop, undriven or multiply driven net
-make formal   # SymbiYosys proofs: aligner timing, bucket bounds, skew FIFO, counters
+make formal   # SymbiYosys proofs and cover traces of every configuration in formal/
 make coverage # the ci suite under Verilator: line and branch coverage, cover points
-make mutants  # one-line faults against the unit tests
+make mutants  # one-line faults, each against the test named in its row
 make synth    # synthesis at the ASAP7 slow corner, hold at the fast corner (outside CI)
 make pnr      # layout of every unit, or UNIT=name (outside CI)
 make equiv    # equivalence of the routed units (outside CI, after make pnr)
