@@ -385,11 +385,12 @@ file              content
                   event to its decision and record
 ================  ================================================================
 
-Every unit takes its own settings struct of both banks. The testbenches
-drive it with ``pack_unit_banks`` of ``dv/tests/top/vytb/svpack.py``, which
-takes the fields of the unit struct from the package through the package
-parser and their values from two model ``Settings`` objects at the
-``settings_t`` positions of those fields. A nested struct that is not a field
+Every unit that has settings takes its own settings struct of both banks
+(the sorters and the record output have none). The testbenches drive it
+with ``pack_unit_banks`` of ``dv/tests/top/vytb/svpack.py``, which takes
+the fields of the unit struct from the package through the package parser
+and their values from two model ``Settings`` objects at the ``settings_t``
+positions of those fields. A nested struct that is not a field
 of ``settings_t`` (the ``hot`` fields of the conditioner) is taken field by
 field, so no struct layout is written twice.
 
