@@ -822,11 +822,10 @@ Not covered
 * Counter saturation at the top level. Every counter is proved to saturate
   or wrap at its limit at reduced widths (``make formal``), and the unit
   test of the register block reaches the 16-bit lane counter limit in the
-  long suite only. ``COUNTER_CLEAR``
-  meets every phase of every counting range only over the ci seed and the
-  four long seeds together. On the ci seed alone it meets eight of those
-  phases, besides the first phase, one phase inside and one clock past the
-  range of each group.
+  long suite only. ``COUNTER_CLEAR`` meets every phase of every counting
+  range only over the ci seed and the four long seeds together. On the ci
+  seed alone it meets eight of those phases, besides the first phase, one
+  phase inside and one clock past the range of each group.
 * A found count of 1,023 from real towers. Two seeds are never
   8-neighbours, so a 2x2 block of towers holds at most one and an event at
   most 28 x 36 = 1,008 seeds. The saturation of the found count at 1,023 is
