@@ -535,8 +535,9 @@ threshold per entry. A candidate is isolated when its isolation sum, taken as
 bin. A threshold of 65,535 therefore passes every sum, and 65,534 fails the
 tau sums of 65,535 and more. Both tables are 65,535 in every entry after reset, so
 every candidate is isolated until software writes them. Isolation is a flag of
-the candidate and removes nothing. The tables are written like the
-calibration LUT (see *Veery-L1T interface*, section *Table windows*).
+the candidate and removes nothing. Software writes the tables through their
+table windows (section *Settings* below, and *Veery-L1T interface*, section
+*Table windows*).
 
 Candidate lists
 ~~~~~~~~~~~~~~~
@@ -710,10 +711,11 @@ address            content
 =================  ===========================================================
 
 Other addresses read zero. ``SPY_ADDR`` wraps from 4,095 to 0, and reads of
-the buffer do not wait for ``INIT_DONE``. A read waits only while a row of
-the captured event is being stored, so it can wait up to one event. At other
-times, during the rows of events that are not captured too, it is answered
-without that wait.
+the buffer do not wait for ``INIT_DONE``. A read waits while a row of the
+captured event is being stored, so it can wait up to one event. It also waits
+while the buffer is cleared after reset, in the first 56 clocks after the
+reset reaches it. At other times, during the rows of events that are not
+captured too, it is answered without that wait.
 
 Arming does not clear the buffer. While it is armed, a read returns the
 previous capture until the captured event starts its release. During that
@@ -727,18 +729,32 @@ Settings
 --------
 
 Software writes settings into a staging copy. Writing 1 to ``COMMIT`` copies
-the staging copy into the bank that the events in flight do not use, and the
-next event to start its release carries that bank's index and reads every
-setting from it in every unit. An event is in flight from the release of its
-row 0 to its decision, the clock of the decision pulse included. While another
-event still names the other bank, the commit is pending, ``COMMIT`` reads 1,
-and every write to a staging register or to ``COMMIT`` waits (``pready_o`` low)
-until the copy is made.
+the staging copy into the bank that the events in flight do not use and makes
+that bank the active one. Every event takes the index of the active bank into
+its tag in the clock before its row 0 is released, and every unit reads the
+event's settings from that bank. An event is in flight from the release of
+its row 0 to its decision, the clock of the decision pulse included. While
+another event still names the other bank, the commit is pending, ``COMMIT``
+reads 1, and every write to a staging register or to ``COMMIT`` waits
+(``pready_o`` low) until the copy is made.
 
-The manual mask array, the calibration LUT, the two isolation tables and the
-hot-tower counters are not banked. Their writes are carried out between rows
-or between events, and an event in flight may see the old or the new content
-of the entries touched.
+The manual mask array, the calibration LUT and the two isolation tables are
+not banked. Software writes them through their table windows, and a write
+lands between two rows of an event or between events:
+
+* A write to the mask array or to an isolation table lands at the end of the
+  clock in which its unit takes it, whatever the rows are doing.
+* A write to the calibration LUT needs two clocks in a row without a row that
+  holds a jet candidate. When no two consecutive rows of an event are free of
+  candidates, it waits for the end of those rows.
+
+In each table a row read in the clock of the write or earlier sees the old
+content, and every later row, of the same event or of a later one, sees the
+new content. An
+event in flight can therefore see the old content of the entries touched in
+its early rows and the new content in its later rows, never the reverse. The
+hot-tower memory is read-only to software. Only the update of each event and
+``HOT_CLEAR`` change it.
 
 Resets
 ------
@@ -746,6 +762,7 @@ Resets
 ``rst_ni`` is the only reset. It is asserted asynchronously and released
 through a synchronizer. While it is asserted no lane or APB transfer is
 accepted and no output is valid. After release the block is idle, unlocked,
-with its default settings, and initializes the calibration LUT and hot-tower
-memory before it sets ``INIT_DONE``. Events in flight at reset are lost. An
-APB access to a table before ``INIT_DONE`` waits.
+with its default settings. It clears the manual mask array and the hot-tower
+memory and writes identity into every calibration LUT entry before it sets
+``INIT_DONE``. Events in flight at reset are lost. An APB access to a table
+window before ``INIT_DONE`` waits.
