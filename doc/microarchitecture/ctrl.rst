@@ -32,13 +32,16 @@ The states are:
 * ``APB_DECODE`` registers the region, word index, mapped and read-only flags
   and the table address from the captured address.
 * ``APB_EXEC`` answers an error at once, raises a table request once
-  ``init_done_i`` is high, performs a register write unless a commit is
-  pending, or strobes the read of the addressed region.
+  ``init_done_i`` is high (a ``SPY_DATA`` read at once, because
+  ``INIT_DONE`` does not cover the spy buffer), performs a register write
+  unless a commit is pending, or strobes the read of the addressed region.
 * ``APB_READ`` selects among the registered words of the three register
   regions.
 * ``APB_TABLE`` holds the table request until the unit acknowledges it. A
   ``SPY_DATA`` read takes the same path to the spy buffer, with ``SPY_ADDR``
-  as the table address, and advances ``SPY_ADDR`` on the acknowledge.
+  as the table address. The acknowledge sets a registered advance pulse, so
+  ``SPY_ADDR`` steps in the clock of ``pready_o`` and the acknowledge does
+  not feed the increment.
 * ``APB_DONE`` drives ``pready_o`` for one clock.
 
 The read multiplexers are split across ``APB_EXEC`` and ``APB_READ``. At the
@@ -54,13 +57,25 @@ decoded region when the request is raised. Every bit of a request therefore
 leaves a register. The ``req`` flop is dropped in the clock after the
 acknowledge, so a unit never sees one access twice.
 
+The answers come from registers as well. The conditioner registers the
+answer of the mask array, the hot-tower monitor and the spy buffer answer
+from the read data register of the common ``vy_table_port``, and the LUT and
+the isolation tables from their own response registers. A path between the
+register block and a table unit therefore starts and ends at a flop. Of the
+chip outputs of the register block only ``pready_o`` and ``pslverr_o`` are
+decoded from the state register, and ``prdata_o`` leaves its own register.
+
 The e/γ and tau isolation windows (0x5000 and 0x5400) form one region with
 one table port, ``iso_req_o`` and ``iso_rsp_i``. The decode puts the ET bin in
 table address bits 3:0, the eta bin in 7:4 and the kind in bit 8 (1 for tau,
 from a compare with the tau window base), so the port serves both tables as
 the LUT port serves the multiplier and offset words. The region adds one
 range compare to the decode stage and one input to the acknowledge
-multiplexer, and every access to it sees the same wait states as a LUT access.
+multiplexer. The isolation tables acknowledge in the clock after they first
+see the request, whatever the rows are doing, so an access to them waits less
+than a LUT access, which first needs a clock without a candidate row to read
+the LUT word and, for a write, the clock after it free as well to write the
+word back.
 
 Staging words and banks
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -250,9 +265,9 @@ The candidate lists and found counts are captured at ``eg_valid_i`` and
 slot of a two-slot buffer, if there is one, and writes its word 0, then the
 candidate words 47 to 58, then words 1 to 46, one per clock. Each slot is a
 ``vy_ram_1p`` of 59 words of 64 bits, which the wrapper keeps in flops. The
-next event's candidate lists can arrive while a record is still being
-written (54 clocks after the decision, never before 37), so the candidate
-words go first and are written within 13 clocks of the decision. The next
+next event's candidate lists arrive while a record is still being written,
+53 clocks after the decision (``PHASE_CLUS_LIST`` of that event), so the
+candidate words go first and are written within 13 clocks of the decision. The next
 jet list comes 64 clocks after the decision, after the last write at 59.
 Assertions check that no result, decision or candidate list arrives while
 the words it feeds are being written. The slots are used as a ring with one write and one read pointer
@@ -326,12 +341,15 @@ assertion                      checks
 ``a_tbl_req_held``             a table request is held unchanged until acknowledged
 ``a_tbl_one_hot``              at most one table port is requested
 ``a_tbl_req_in_table``         a request flop is set only in ``APB_TABLE``
+``a_tbl_after_init``           no mask, hot-tower, LUT or isolation request before
+                               ``init_done_i``
 ``a_no_write_while_pending``   no staging write under a pending commit
 ``a_no_read_after_reset``      no register read in the first clock after reset
 ``a_no_underflow``             an event decision matches an event in flight
 ``a_no_overflow``              no more events in flight than the counter holds
 ``a_lane_count`` and others    every counter follows its plain saturating count
 ``a_spy_addr_advance``         ``SPY_ADDR`` steps by one and wraps from 4,095 to 0
+``a_spy_addr_held``            ``SPY_ADDR`` holds without a read or a write
 ``a_copy_only_free_bank``      the copy target has no event in flight
 ``a_start_uses_active``        an event starts with the active bank
 ``a_stream_held``              AXI4-Stream payload stable while not accepted
