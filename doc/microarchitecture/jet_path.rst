@@ -18,6 +18,8 @@ file                                  content
 ``rtl/common/vy_sort_row.sv``         top 12 of the slots of one row
 ``rtl/common/vy_sort_merge.sv``       two accumulators and the final merge
 ``rtl/common/vy_popcount.sv``         count of set bits, balanced adder tree
+``rtl/common/vy_delay.sv``            delay line with reset (row control, slot
+                                      valid bits, event tag)
 ``rtl/trig/vy_energy_sums.sv``        HT, MHT x and y, MHT2 and the threshold bits
 ``rtl/trig/vy_trig_tables_pkg.sv``    cos and sin tables, written by
                                       ``scripts/gen_trig_tables.py``
@@ -93,6 +95,11 @@ whole design (``make synth``)   40 to 59     964
 ==============================  ===========  ==========
 
 The latest path is now the add of the upper rows with the floor and clamp.
+
+The row control and the valid bits of the 18 slots move down beside the data
+through the common delay line ``vy_delay``, which takes the reset. The
+saturation flag and phi of every slot ride in plain registers, because the
+valid bit qualifies them at the output.
 
 Since a row without candidates leaves the LUT port to software, the valid
 bits of the 18 slots steer the port enable, the address and the write data
@@ -216,9 +223,10 @@ candidates.
 ``vy_popcount`` counts the set bits of a vector. It adds the bits three at a
 time in full adders and then the counts in pairs, each add only as wide as
 its counts can grow. One module serves the ranks of the row stage, the place
-counts of the final merge and the found count of the candidate sorter. The
-counts of 17 and 12 bits that the jet sorter wrote out by hand before had the
-same shape. Synthesized alone by hand before and after the change, the jet
+counts of the final merge and the found count of the candidate sorter, and
+also the row counts of the conditioner, the two lane counts of the lock
+search and the window counts of the pair-mass engine. The counts of 17 and 12
+bits that the jet sorter wrote out by hand before had the same shape. Synthesized alone by hand before and after the change, the jet
 sorter keeps its 4,509 registers and its cell count went from 35,348 to
 35,363.
 
@@ -282,11 +290,15 @@ The first row of an event clears both accumulators. A last row that comes
 without its first row since reset gives no list, so an event cut by a reset
 is dropped. An event with fewer than 56 rows is sorted from the rows it has.
 
-The accumulators, the new row, the compare bits and the event list data are
-loaded under their valid bits and carry no reset. Everything that steers
-them takes the reset: the valid, destination and zero flags and the tag of
-every merge stage, and in the row sorter the slot valid bits and the place
-selects.
+The accumulators, the new row list, the compare bits and the held last row
+are loaded under their valid bits and carry no reset. Everything that steers
+them takes the reset: the alternation, fresh and open flags of the
+accumulators, the write, destination and zero flags and the tag of both
+merge stages, and the list pulse, tag and list of the output, which read zero
+until the first pulse. The flags and the tag of the hold stage load only with
+the last row, like the data they steer. In the row sorter the row control of
+every stage, the slot valid bits, the place selects and the row list take
+the reset, and only the slot fields and the pair compare bits carry none.
 
 Energy sums
 -----------
@@ -312,7 +324,8 @@ Pipeline
 ~~~~~~~~
 
 The list is taken in clock ``c`` when ``list_valid_i`` is high. Every event
-carries its own tag down the pipeline, so events may come on any clock.
+carries its valid bit and tag down the pipeline in the common delay line
+``vy_delay``, which takes the reset, so events may come on any clock.
 
 =======  =====================================================================
 clock    work
