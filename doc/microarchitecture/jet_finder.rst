@@ -257,7 +257,8 @@ Checks
   below 90% of its lines or branches (*Line and branch coverage*).
 * The synthesis figures of the unit are in *Synthesis results*
   (``make synth``, instance ``u_jet_finder``), and its layout is in *Layout
-  results* (``make pnr``). Both predate the early 9x9 sums.
+  results* (``make pnr``). Both were run on the current RTL, with the early
+  9x9 sums.
 
 The three-way pick of the row maximum was made for timing. The worst
 register-to-register slack under ideal clocks, before and after it, is given
