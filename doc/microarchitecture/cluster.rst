@@ -94,6 +94,9 @@ the event reads as zero, which gives the seed test of the specification:
 an earlier neighbour of zero fails only a seed of ET 0, which fails anyway
 against its left neighbour, and a later neighbour of zero always passes.
 
+The row control passes through the common delay line ``vy_delay``, which
+takes the reset. The search, the eta bin lookup, the table read and
+``row_ctl_o`` take it from the taps of that line.
 Rows are taken from the first row 0 after reset, so an event cut by a reset
 gives empty slots. Its rows still pass on ``row_ctl_o``. The eta bin that
 selects the isolation thresholds of a row takes the reset with the row
