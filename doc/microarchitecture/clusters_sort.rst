@@ -91,8 +91,9 @@ the clock of the list pulse.
 
 The merge gives no list for a last row whose first row came before a reset,
 so an event cut by a reset is dropped. The found count follows the same rule
-with its own copy of the merge's open flag. The slot valid bits, row counts
-and sums of the count path take the reset. ``a_found_with_list`` checks
+with its own copy of the merge's open flag. Every register of the count path
+takes the reset: the row controls and slot valid bits, the row counts, the
+sum and its open flag, the four-stage delay line and ``found_o``. ``a_found_with_list`` checks
 that its load and the list pulse coincide. The count covers every candidate
 of the event, while the list keeps at most 12, so a list always holds
 ``min(found_o, 12)`` valid entries (``a_found_fills_list``).
@@ -144,12 +145,13 @@ Synthesized alone by hand with the constraints of the project, the unit has
 535 ps of the 2,772 ps clock, and the latest path is the final compare of the
 merge, as in the jet sorter.
 
-The unit was laid out alone by the layout script of ``make pnr`` and meets
-every target of *Layout results*. Its routed netlist was proved equal to the
-RTL by the script of ``make equiv`` in 43 s of its 900 s budget.
+The unit was laid out alone by ``make pnr`` on the current RTL and meets
+every target of *Layout results*, which the table repeats. Its routed netlist
+was proved equal to the RTL by ``make equiv`` in 54 s of its 900 s budget
+(*Sign-off runs*).
 
 ================  =======  ======  ==========  =============  ============  ===  ========
 unit              cells    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted
 ================  =======  ======  ==========  =============  ============  ===  ========
-``vy_cand_sort``  74,124   0       9,170       +1,148.0       +9.3          0    0
+``vy_cand_sort``  73,262   0       9,284       +1,233.0       +7.8          0    0
 ================  =======  ======  ==========  =============  ============  ===  ========
