@@ -235,9 +235,10 @@ reset release and raises its done flag in the clock after the write of the
 last entry, so the table is free from the first clock in which the flag is
 high. The address and the flag are reset, and the walk stops at the flag.
 
-Control state is reset: the stage valid bits, the clear request, the
-auto-mask flags of stages 2 and 3, sums, the answer register of the mask
-port, ``init_done_o``, ``event_o`` and ``stats_o``. In the hot-tower monitor this includes the row
+Control state is reset: the row control of every stage, the clear request,
+the auto-mask flags of stages 2 and 3, the event sums, the quality register,
+the answer register of the mask port, ``init_done_o``, ``event_o`` and
+``stats_o``. In the hot-tower monitor this includes the row
 index, bank and clear flag of every stage, the fire and hold bits and the old
 mask bits, because they steer the count step, the hysteresis and the
 write-back. The counts, the write-back data and the other datapath registers
