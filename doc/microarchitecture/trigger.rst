@@ -4,8 +4,9 @@ Pair masses, menu and throttle
 The back end of the event path is three fixed pipelines. The pair-mass engine
 takes the sorted jet list, the menu combines the masses with the sums and the
 quality flags into 32 item bits, and the throttle turns those bits into the
-decision. None of them stalls, and each reads the settings bank named in its
-event tag. The pair-mass engine and the menu need list pulses at least 11
+decision. None of them stalls. Each takes its own settings struct of both
+banks from the register block (``mass_settings_t``, ``menu_settings_t`` and
+``throttle_settings_t``) and reads the bank named in its event tag. The pair-mass engine and the menu need list pulses at least 11
 clocks apart and the throttle needs menu results at least 2 clocks apart.
 The 81-clock event spacing always gives both.
 
