@@ -4,9 +4,10 @@ Veery-L1T interface
 Veery-L1T has one clock (``clk_i``, 360.72 MHz) and one asynchronous
 active-low reset (``rst_ni``). It takes 36 AXI4-Stream tower lanes, gives one
 decision pulse and one 59-word record per event, and is programmed over
-APB4. Every port is sampled or driven on the rising edge of ``clk_i``. The
-functions behind the ports are given in *Veery-L1T functional specification*,
-and this note gives what software and a testbench see at the pins.
+APB4. Every port other than ``rst_ni`` and ``daq_busy_i`` is sampled or
+driven on the rising edge of ``clk_i``. The functions behind the ports are
+given in *Veery-L1T functional specification*, and this note gives what
+software and a testbench see at the pins.
 
 Ports
 -----
@@ -43,6 +44,15 @@ port               dir    width        meaning
 
 Lane ``l`` of ``lane_tdata_i`` is bits ``32l+31:32l``.
 
+The lanes are AXI4-Stream slaves and the record output is an AXI4-Stream
+master, each with ``tvalid``, ``tready``, ``tdata`` and ``tlast`` only. The
+register port is an APB4 slave. A data output (``jet_tdata_o``,
+``jet_tlast_o``, ``dec_accept_o``, ``dec_bcid_o``, ``dec_items_o``,
+``prdata_o`` and ``pslverr_o``) is defined only in a clock in which its
+``jet_tvalid_o``, ``dec_valid_o`` or ``pready_o`` is high, and its value in
+other clocks is not specified. What each port does in reset is given in
+*Resets* below.
+
 Lanes
 -----
 
@@ -52,9 +62,9 @@ section *Lanes and frames*. The timing that a lane must meet to be on time is
 in its section *Event timebase*. Every receiver holds ``tready`` high from the
 third rising clock edge after ``rst_ni`` rises until the next reset, so a lane
 never sees backpressure. A word offered in the first two clocks after the
-release is not taken. A lane that breaks the protocol
-changes only its own verdict, and only in the events its words reach (see the
-specification's section *Broken lanes*).
+release is not taken. A lane that breaks the protocol changes only its own
+verdict, and only in the events its words reach (see the specification's
+section *Broken lanes*).
 
 Decision
 --------
@@ -65,7 +75,10 @@ specification*, section *Outputs*). ``dec_accept_o``, ``dec_bcid_o`` and
 ``dec_items_o`` are valid only in that clock. ``dec_items_o`` carries the
 fired items, after prescale and ``ITEM_MASK``, whether or not the event was
 accepted. ``daq_busy_i`` passes a two-flop synchronizer before the throttle
-uses it.
+uses it. The throttle takes busy for an event from the level of
+``daq_busy_i`` at the rising edge that ends the event's phase 172, three
+clocks before its decision pulse (see the specification's section
+*Throttle*). Its level in any other clock has no effect on that event.
 
 Jet record stream
 -----------------
@@ -89,6 +102,10 @@ A record is copied into its slot one word per clock, and its word 0 is
 presented 62 clocks after the decision pulse at the earliest. With
 ``jet_tready_i`` held high the 59 words follow back to back and a slot is held
 for 120 clocks, so the two slots keep up with one event every 81 clocks.
+
+A reset cuts the record being sent. The downstream sees its words end without
+``jet_tlast_o``, and the first record after the reset starts with its word 0.
+The drop bit is clear in that record.
 
 APB registers
 -------------
@@ -115,7 +132,8 @@ The rules are:
   address (holes inside a block included), a write to a read-only register or
   to the hot-tower window, and a write to a table window with ``pstrb_i`` other
   than ``0xF``. An error is answered after the 2 clocks above, without
-  waiting for a commit or for ``INIT_DONE``.
+  waiting for a commit or for ``INIT_DONE``. The ``prdata_o`` of a read
+  answered with an error is not specified.
 * While a commit is pending (``STATUS.COMMIT_PENDING``), a write to a staging
   register or to ``COMMIT`` waits with ``pready_o`` low until the copy is
   made. Reads never wait for a commit.
@@ -182,7 +200,9 @@ note describes version 1.1.
 ``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units
 (0 after reset), ``COMMIT_PENDING`` as ``COMMIT`` reads, and ``ACTIVE_BANK``
 as the bank that the next event to start its release will carry (0 after
-reset).
+reset). ``INIT_DONE`` stays set until the next reset. ``SEARCHING`` is set
+while a lock search runs and stays set until ``LOCKED`` rises, in the clock
+after phase 0 of the first event (see the specification's section *Lock*).
 
 ``RUN``, ``LANE_ENABLE``, ``SLOT`` and ``ORBIT`` are live. Their outputs
 change in the clock in which ``pready_o`` completes the write, and the aligner
@@ -196,16 +216,20 @@ buffer*, which also gives the word addresses behind ``SPY_ADDR``. ``ARM`` and
 the clock in which ``pready_o`` completes the write. ``SPY_STATUS`` and
 ``SPY_EVENT`` read the spy buffer live and are 0 after reset. A read of
 ``SPY_DATA`` is passed to the spy buffer like a table access and waits until
-it answers (up to one event). It does not wait for ``INIT_DONE``. After the
-answer ``SPY_ADDR`` advances by one, wrapping from 4,095 to 0, so a block is
-read by one ``SPY_ADDR`` write and repeated ``SPY_DATA`` reads. A write to
-``SPY_DATA`` is an error and leaves ``SPY_ADDR`` unchanged.
+it answers (up to one event). It does not wait for ``INIT_DONE``. After
+reset the buffer is cleared in 56 clocks, and a read made during the clear
+waits for its end. After the answer ``SPY_ADDR`` advances by one, wrapping
+from 4,095 to 0, so a block is read by one ``SPY_ADDR`` write and repeated
+``SPY_DATA`` reads. A write to ``SPY_DATA`` is an error and leaves
+``SPY_ADDR`` unchanged.
 
 Bit ``n`` of ``CFG_ERROR`` (``n`` = 32 for the global bucket, in
 ``CFG_ERROR_HI``) is set when the bucket's depth in the active bank breaks the
 rule ``DEPTH >= COST_BASE + COST_PER_TOWER * 4032 - 1 + CREDIT``, evaluated
-without overflow. It follows a commit within 4 clocks. With the reset values
-every term is zero and no bit is set.
+without overflow. It shows the check of the new bank from 4 clocks after the
+copy clock of a commit, so a read in the first transfer after the ``COMMIT``
+write can still show the old bank. With the reset values every term is zero
+and no bit is set.
 
 Counters
 ~~~~~~~~
@@ -219,10 +243,10 @@ offset                                   name                         counts
 =======================================  ===========================  ===============================================
 0x0400 + 0x20 * lane + 4 * kind          ``LANE_ERR[lane][kind]``     events with that lane verdict, kind 0 length,
                                                                       1 header, 2 crc, 3 overflow, 4 late
-0x0900                                   ``PARITY_ERRORS``            towers with a parity error
-0x0904                                   ``SATURATED_TOWERS``         saturated towers
-0x0908                                   ``MASKS_SET``                auto-mask bits set
-0x090C                                   ``MASKS_RELEASED``           auto-mask bits cleared
+0x0900                                   ``PARITY_ERRORS``            towers of good lanes with a parity error
+0x0904                                   ``SATURATED_TOWERS``         conditioned towers with the saturation flag
+0x0908                                   ``MASKS_SET``                auto-mask bits set by an event's update
+0x090C                                   ``MASKS_RELEASED``           auto-mask bits cleared, by ``HOT_CLEAR`` too
 0x0910                                   ``EVENTS_DECIDED``           decisions
 0x0914                                   ``EVENTS_ACCEPTED``          accepted decisions
 0x0918                                   ``RECORDS_DROPPED``          records dropped at the output buffer
@@ -369,23 +393,35 @@ bits   name              meaning
 27:16  ``WINDOW``        W in events, 1 to 4,095
 =====  ================  ====================================
 
+A ``MAX_ACCEPTS`` or ``WINDOW`` outside the ranges above, and an
+``ITEM_PRESCALE`` below 256 (1.0), act as the specification's sections
+*Throttle* and *Trigger menu* give. The prescaler accumulators, the bucket
+levels and the accept history of the rules are cleared by reset only. A
+commit, ``COUNTER_CLEAR``, ``RESYNC`` or a ``RUN`` clear leaves them as they
+are, and the buckets gain credit only at events, so they do not fill while no
+event runs.
+
 Table windows
 ~~~~~~~~~~~~~
 
 The manual mask array, the calibration LUT, the two isolation tables and the
-hot-tower memory are not banked. An access to a window is passed to the unit that holds the table and
-waits until that unit answers. A write takes effect between rows or between
-events, so an event in flight can see the old or the new content of the
-entries touched. Writes take effect in APB order, and once a row sees a
-write, every later row and every later event sees it too. An event whose
-release starts after the write's ``pready_o`` sees the new content. The
-multiplier and the offset of a LUT entry are separate words, so an event can
-see a new multiplier with the old offset. A mask or LUT read returns the last
-value written. A hot-tower read returns the content before or after the
-update of an event in flight.
+hot-tower memory are not banked. An access to a window is passed to the
+unit that holds the table and waits until that unit answers. A write takes
+effect between rows or between events, so an event in flight can see the old
+or the new content of the entries touched. Writes take effect in APB order,
+and once a row sees a write, every later row and every later event sees it
+too. An event whose release starts after the write's ``pready_o`` sees the
+new content. The multiplier and the offset of a LUT entry are separate words,
+so an event can see a new multiplier with the old offset.
 
-The mask array and the LUT differ in how long a write can wait for the rows
-of an event:
+A write stores only the bits of the entry's field, given in the table below,
+and a read returns zero in every other bit. The LUT offset therefore reads
+back in bits 15:0 without sign extension, and bits 31:8 of mask word 2 read
+zero. A mask, LUT or isolation read returns the last value written. A
+hot-tower read returns the content before or after the update of an event in
+flight, never a mix of the two.
+
+The tables differ in how long an access can wait for the rows of an event:
 
 * A mask write never waits for rows. When it arrives while an event is
   being conditioned, it lands between two of its rows.
@@ -398,6 +434,11 @@ of an event:
   phase 86 or earlier completes before the first row.
 * A mask read waits for the end of the rows being conditioned, and a LUT
   read for one clock without a candidate row.
+* An isolation table read or write never waits for rows. A write lands in
+  the clock in which the unit takes it, between two rows when an event is
+  passing, and every row reads the thresholds of both kinds in one clock.
+* A hot-tower read waits until no row of an event is in the hot-tower
+  monitor, up to one event.
 
 ==========  ===================================  ======  ====================================================
 window      offset of entry                      access  data
@@ -411,12 +452,12 @@ hot tower   0x8000 + 512 * row + 4 * phi         RO      count in 7:0, auto-mask
 ==========  ===================================  ======  ====================================================
 
 Row is 0 to 55, phi 0 to 71, bin 0 to 15, etbin 0 to 31 and isobin 0 to 15
-(the isolation ET bin). Mask word 3 of a
-row, phi 72 to 127 of a hot-tower row and rows above 55 are unmapped. The
-manual mask array is zero after reset. The LUT is identity (multiplier 1,024,
-offset 0) and the hot-tower memory is zero once ``INIT_DONE`` is set. Every
-isolation threshold is 65,535 after reset. A threshold write applies to whole
-rows, so the candidates of one row of one kind always see one table state.
+(the isolation ET bin). Mask word 3 of a row, phi 72 to 127 of a hot-tower
+row and rows above 55 are unmapped. The manual mask array is zero after
+reset. The LUT is identity (multiplier 1,024, offset 0) and the hot-tower
+memory is zero once ``INIT_DONE`` is set. Every isolation threshold is 65,535
+after reset. A threshold write applies to whole rows, so the candidates of
+one row of one kind always see one table state.
 
 Settings banks
 --------------
@@ -445,8 +486,12 @@ whose release starts in the next clock may carry either, and every event
 whose release starts later carries the new one.
 
 Since an event is released 81 clocks after the one before and decided 102
-clocks after its own release, at most two events are in flight, and a commit
-waits at most about 100 clocks under steady traffic.
+clocks after its own release, at most two events are in flight. The last
+event that can carry the old bank starts its release in the clock after the
+copy and is decided 102 clocks later, so the old bank is free again no later
+than 104 clocks after the copy. A commit whose ``COMMIT`` write completes
+after that is copied in the next clock, and an earlier one waits at most
+until 105 clocks after the copy before it.
 
 Resets
 ------
@@ -458,9 +503,13 @@ While it is asserted, ``lane_tready_o``, ``jet_tvalid_o``, ``dec_valid_o`` and
 * every register, staging register and both banks hold their reset values,
   ``ACTIVE_BANK`` is 0 and no commit is pending,
 * every counter is zero,
+* the bucket levels, the prescaler accumulators and the accept history of
+  the rules are zero, and the first event released has event number 0,
 * the output buffer is empty and no drop is pending,
-* the block is idle and unlocked, and the units initialize the LUT and the
-  hot-tower memory before ``INIT_DONE`` is set,
+* the block is idle and unlocked, and the units clear the manual mask array
+  and the hot-tower memory and write the identity LUT before ``INIT_DONE`` is
+  set. The isolation tables hold their reset values at once. The spy buffer
+  is cleared on its own and does not hold back ``INIT_DONE``,
 * events in flight at the reset are lost, without decision or record.
 
 An APB access to an ordinary register in the first clock after release works.
@@ -477,40 +526,77 @@ staging write and commit copy                  cannot meet: the write waits whil
                                                one that completes after it is not.
 ``COMMIT`` write while a commit is pending     waits until the pending copy is made, then starts a new commit
 event release start and commit copy            the event keeps the old bank (see *Settings banks*)
-decision freeing a bank and commit copy        the copy is made no earlier than 2 clocks after the decision
+decision freeing a bank and commit copy        the copy is made 2 clocks after the decision pulse of the last
+                                               event that names the target bank, or in the clock after the
+                                               ``COMMIT`` write completes when that is later
 read of a staging register while pending       returns the staging value, without waiting
+``CFG_ERROR`` read and commit copy             can show the old bank's check until 4 clocks after the copy clock,
+                                               and shows the new bank's from then on
 counter increment and ``COUNTER_CLEAR``        statistics that reach the counter ports before the clock in which
                                                ``pready_o`` completes the clear are cleared, those of that clock
-                                               and later are counted. The phases at which an
-                                               event's figures arrive are in *Counters*.
+                                               and later are counted. The phases at which an event's figures
+                                               arrive are in *Counters*.
+counter read and counter increment             order free: the read returns the value of one clock of its
+                                               transfer, with or without an increment that arrives during the
+                                               transfer
 counter increment at the largest value         the counter holds its largest value
 table write and an event reading that entry    order free: the event sees the old or the new content
 table read and an event updating that entry    order free: the read returns the content before or after the update
+table write and a read of the same entry       cannot meet: APB transfers are serial, and the read returns the
+                                               last value written (see *Table windows*)
+table write and the initialization             cannot meet: the write waits for ``INIT_DONE`` and lands after the
+                                               initialization, which never overwrites it
 ``HOT_CLEAR`` and an event in flight           ``hot_clear`` is a one-clock pulse with ``pready_o``. The first
                                                event that starts its conditioning after the pulse writes zero to
                                                every count and mask bit, and an event already being conditioned
                                                updates as usual.
 ``HOT_CLEAR`` twice before an event            the clears merge into one
+``HOT_CLEAR`` and a hot-tower read             the memory keeps its old content until the clearing event updates
+                                               it, so a read before that event returns the old content
+``ARM`` and the release of an event            an ``ARM`` that completes by phase 71 of an event can capture that
+                                               event, one that completes from phase 75 on waits for the next
+                                               event, and one at phase 72 to 74 may do either
+``ARM`` during a capture                       the capture stops, ``CAPTURED`` stays clear, and the buffer is
+                                               armed for the events that start their release later. Rows stored by
+                                               the stopped capture stay until they are overwritten.
+``MODE`` or ``SPY_BCID`` write while armed     applies to the events whose release starts after it, with the
+                                               phases given for ``ARM``
 ``SPY_DATA`` read and a capture in progress    the word of a row is the previous capture's until that row is
                                                stored and the new one's after it. The verdict and tag words are
                                                old or new until ``CAPTURED`` sets (see the specification).
 ``SPY_DATA`` read while armed, before capture  the previous capture, since arming does not clear the buffer
 ``SPY_ADDR`` write and its advance             cannot meet: both come from APB transfers, which are serial
-``RESYNC`` or ``RUN`` clear and an event       every event already started is released and decided (see the
+``RUN`` set before ``INIT_DONE``               the search starts once ``INIT_DONE`` is set (see the
                                                specification's section *Lock*)
-``RESYNC`` during a search                     the search restarts with its records dropped, ``SEARCHING``
-                                               stays set (see the specification's section *Lock*)
-``SLOT`` or lane enable write while locked     the lock is kept. Each event takes both at its phase 72, so a
-                                               write by phase 70 applies to the event and one from phase 73 on
-                                               to the next (see the specification's section *Lock*)
+``RESYNC`` or ``RUN`` clear and an event       every event already started is released and decided (see the
+                                               specification's section *Lock*). A write that completes by phase 78
+                                               stops the event of the next phase 0, one that completes from phase
+                                               1 on lets the event of the phase 0 before it run, and one at phase
+                                               79, 80 or 0 may do either. A ``RUN`` clear that is undone before
+                                               the next phase 0 still stops the events, as a ``RESYNC`` does.
+``RESYNC`` during a search                     the search restarts with its records dropped, ``SEARCHING`` stays
+                                               set (see the specification's section *Lock*)
+lane enable or ``SLOT`` write during a search  the search goes on. It uses the enables of ``q`` = 323 and ``SLOT``
+                                               as it is 2 clocks after each header reaches the lane input (see the
+                                               specification's section *Lock*)
+``SLOT`` or lane enable write while locked     the lock is kept. Each event takes both at its phase 72, so a write
+                                               by phase 70 applies to the event and one from phase 73 on to the
+                                               next (see the specification's section *Lock*)
+``ORBIT`` write while searching or locked      the value in use is kept. The next search takes the new one at its
+                                               ``q`` = 0, after ``RESYNC``, after ``RUN`` is cleared and set
+                                               again, or after a search without a majority (see the
+                                               specification's section *Lock*)
 live register write and an event in flight     the new value is out from the clock in which the write completes.
                                                Units take it where the specification says.
+``daq_busy_i`` and a decision                  only the level at the edge that ends phase 172 of the event counts
+                                               (see *Decision*)
 two decisions and one free slot                the first record takes the slot, the second is dropped
-room check and a slot being emptied            a slot is free from the clock after its word 46 handshake, so a
+room check and a slot being emptied            a slot is free from the clock after its word 58 handshake, so a
                                                record checked in the clock of the handshake sees it occupied
-a dropped record and the next record           the drop bit is carried by the next record kept. Further
-                                               dropped records leave it set, and one record carries it.
+a dropped record and the next record           the drop bit is carried by the next record kept. Further dropped
+                                               records leave it set, and one record carries it.
 decision and a full output buffer              the decision is never delayed
+reset and a record being sent                  the record is cut and lost (see *Jet record stream*)
 APB access and reset                           ``pready_o`` stays low in reset. A master that holds its access
                                                phase through the reset has that transfer carried out after the
                                                release, as if it had started then.
