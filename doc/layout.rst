@@ -7,10 +7,10 @@ OpenROAD-flow-scripts, from one configuration and one SDC for every unit.
 the clock tree, routes and extracts it, and prints the table below. ``make
 pnr UNIT=name`` runs one unit. The whole top (1,011,280 cells and 42 macros
 after synthesis, ``make synth``) is not laid out in one piece, and we did not
-try it. The largest unit, ``vy_pair_mass``, took 6 to 21 minutes on three to
-five cores with other runs sharing the machine, and the top, three times its
-size, would not have fitted the time or the memory that the shared build
-machine has to spare.
+try it. The largest unit, ``vy_pair_mass``, took 6.2 minutes on five cores in
+its last run and 9.2 minutes in the run before it, with other runs sharing the
+machine. The top, three times its size, would not have fitted the time or the
+memory that the shared build machine has to spare.
 
 Each unit is one top-level instance of ``vy_l1t_top``. The 36 lane receivers
 are one ``vy_link_rx`` (lane 0) laid out once, and the two candidate sorters
@@ -25,8 +25,8 @@ Flow
   Registers keep the polarity of the RTL, and the intermediate stages are
   kept for the equivalence check.
 * The layout starts from that netlist. Timing is repaired and reported at
-  two corners: the slow corner (WC, 0.63 V, 100 C) for setup and the fast
-  corner (BC, 0.77 V, 25 C) for hold.
+  two corners: the slow corner (WC, SS libraries at 0.63 V and 100 C) for
+  setup and the fast corner (BC, FF libraries at 0.77 V and 0 C) for hold.
 * Pins take every track of M4 to M7. Each unit takes only its own settings
   of both banks, so the largest pin counts are those of the register block
   (14,055), which drives every unit's settings, and of the menu (10,198).
@@ -82,14 +82,27 @@ Results
 Every unit meets every target at 2,772 ps: all nets are routed, the detailed
 router leaves no DRC violation, setup slack at the slow corner and hold slack
 at the fast corner are positive, with the minimum and maximum port delays
-above. ``make pnr`` measured every figure. Cells are counted after layout
-without fillers and taps, so they include the clock tree, the port buffers
-and the hold buffers. Area is that of those cells and the macros. Minutes
-are wall time on three to five cores with other runs sharing the machine,
-synthesis included. The runs of the tower conditioner and the register
-block were stopped for 28 minutes while a CI run was timed, and their
-minutes leave that pause out. Pins are those of the routed layout (one pin a
-port bit). Every unit is laid out at full size.
+above. The figures come from the unit runs and the table of ``make pnr``.
+We started the unit runs by hand, three units at a time on three cores each,
+where the target runs them one after the other. ``vy_cluster`` and
+``vy_pair_mass`` were run again alone (see *History*), the last pair-mass run
+on five cores, and the table was then made again from all 15 summaries.
+
+Cells are counted after layout without fillers and taps, so they include the
+clock tree, the port buffers and the hold buffers. Area is that of those
+cells and the macros. Pins are those of the routed layout, one a port bit
+and two for the supplies. Minutes are wall time, synthesis included, with
+other runs sharing the machine. The runs of the tower conditioner and the
+register block were stopped for about 28 minutes while a CI run was timed,
+the first in its final report and the second in detailed routing. For those
+two we count the stopped stage at its CPU time over the three cores it had,
+so their minutes are estimates (the measured wall times are 31.9 and 33.2
+minutes).
+
+Every unit was synthesized from the RTL of this version, by the checksums of
+its own RTL files kept beside the netlist. The ``vy_jet_finder`` run started
+a few minutes before the last RTL change, which touched only the calibration
+and the candidate unit.
 
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
 unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes
@@ -131,10 +144,13 @@ A ``DONE`` file beside it is written last, when the unit has finished.
 History
 -------
 
+The first six items are from version 1.0, and none of their runs is in the
+table.
+
 * The first ``vy_menu`` run stopped at pin placement, because 13,558 pins
   on every second track of M4 and M5 need 1,300 um of die perimeter. Pins
-  now take every track of M4 to M7, and the pin-bound units a lower
-  utilization.
+  have since taken every track of M4 to M7, and until the settings split the
+  pin-bound units took a lower utilization.
 * The first ``vy_aligner`` run missed hold by 194 ps at the fast corner (and
   by 310 ps at the slow one). Port delays counted from the ideal clock edge
   while the registers saw 200 to 300 ps of insertion delay, and the flow's
@@ -149,26 +165,25 @@ History
   target before the second hold repair was added, and were laid out again
   with it. The first two gave the same figures. ``vy_jet_out`` gained 32
   hold buffers, and its hold slack at the fast corner went from +7.5 ps to
-  +1.1 ps on the extracted wires. The table gives the runs with the
-  second hold repair.
+  +1.1 ps on the extracted wires.
 * ``vy_menu`` and ``vy_throttle`` were laid out again after changes to
-  their RTL. The figures above are from the second runs.
+  their RTL.
 * ``vy_aligner`` was laid out again after the lock search took the lane
   enables into one register, and ``vy_jet_calib``, ``vy_energy_sums`` and
   ``vy_pair_mass`` after their carry-save trees became one shared module.
-  The figures above are from those runs. The pair-mass netlist came out of
-  synthesis the same as before.
+  The pair-mass netlist came out of synthesis the same as before.
 * For version 1.1 every unit was laid out again: the candidate unit and the
   candidate sorter are new, and every unit that reads settings has wider
   ports. ``vy_jet_finder`` missed hold by 0.8 ps at the fast corner on an
   input port path into its window registers, and ``vy_spy`` by 6.2 ps on a
   port path into a macro address pin. Both met hold with the repair margin
-  raised to 20 ps for those two units. The table gives those runs.
+  raised to 20 ps for those two units.
 * For the settings split, the registered unit outputs and the table write
   ports every unit was laid out again. The menu and the throttle no longer
   need a low utilization for their pins and are placed at 40% like the
   others. ``vy_pair_mass`` missed hold at the fast corner by 4.7 ps with the
   10 ps repair margin and met it at exactly 0.0 ps with 20 ps, so it is
-  repaired to 30 ps, which gave +12.1 ps. ``vy_cluster`` was laid out a
-  second time after its row control moved to the shared delay line. The
-  table gives the final runs.
+  repaired to 30 ps, which gave +12.1 ps. The first two pair-mass runs
+  wrote into the folder of the third, so their reports are not kept.
+  ``vy_cluster`` was laid out a second time after its row control moved to
+  the shared delay line. The table gives the final runs.
