@@ -32,7 +32,7 @@ the run, with the same defines as synthesis. The setup is:
 
 Only a proof passes. A difference, no answer within the wall budget, a
 time-out or a crash fails the unit. The wall budget is 900 s unless a unit
-is given a larger one, as the large units are. The table gives the budget of
+is given a larger one, as seven units are. The table gives the budget of
 each unit in the run.
 
 The table gives the last runs of ``make equiv`` on the RTL of this version
@@ -40,9 +40,10 @@ The table gives the last runs of ``make equiv`` on the RTL of this version
 ``BUILD/pnr/U/final/U.v``): one run of 14 units, two at a time, and one run
 of ``vy_pair_mass`` after it was laid out again with its larger hold repair
 margin. Every unit was synthesized from the RTL the reference read, by the
-checksums kept beside each netlist. Cells are the instances of the routed
-netlist. Times are wall times on 1 thread, with other runs sharing the
-machine.
+checksums of the unit's own RTL files kept beside each netlist. Cells are the
+instances of the routed netlist, macros included, so a unit with macros
+counts that many more than in *Layout results*. Times are wall times on 2
+threads a unit, with other runs sharing the machine.
 
 ==================  =======  ======  ========  ==========  =========
 unit                cells    result  time (s)  budget (s)  note
@@ -73,11 +74,11 @@ output buffer) or an index past the end of an array indexed by a 6-bit row
 (calibration and candidate unit, rows 56 to 63). The checker lets the netlist take any value there, so
 these places are not covered by the proof.
 
-Two earlier runs are worth noting. At first the menu and throttle netlists
-failed with a difference at ``menu_fired_o``, because both units had been
-laid out before the RTL change that registers the prescaler excess a clock
-earlier, and before the throttle's operand registers. Laid out again from the
-current RTL, both prove.
+During version 1.0 the menu and throttle netlists at first failed with a
+difference at ``menu_fired_o``, because both units had been laid out before
+the RTL change that registers the prescaler excess a clock earlier, and
+before the throttle's operand registers. Laid out again from the RTL of the
+time, both proved.
 
 Gate-level test of the top
 --------------------------
@@ -100,9 +101,10 @@ also requires at least 3 decided events, one of them flagged with a lane
 error, in one run of decisions. The run starts from random register state,
 as the RTL suite does. It is in neither the ci nor the long suite.
 
-A netlist clock takes about a second of wall time through the cocotb
-interface, about a hundred times longer than without it (``make gls``), so
-the test skips the read-back of the counters. The run covers 1,953 clocks.
+A netlist clock takes about half a second of wall time through the cocotb
+interface (1,953 clocks in 987 s of test time, ``make gls``), so the test
+skips the read-back of the counters. The start from unknown state, which
+runs without that interface, takes 4 s in all.
 
 ========================  =====================================================
 netlist                   synthesized from the RTL of this version
@@ -113,7 +115,7 @@ lane errors               in 5 of the 7 decided events (CRC, header, length
 records                   6 kept and 1 dropped at 30 % backpressure, as the
                           model predicts for the 59-word record
 result                    pass, every decision and record as the model
-wall time                 about 1,016 s (``make gls``, 1,020 s with the start
+wall time                 1,014 s (``make gls``, 1,020 s with the start
                           from unknown state), with other runs sharing the
                           machine
 ========================  =====================================================
