@@ -4,14 +4,15 @@ Synthesis results
 The whole design is synthesized at the ASAP7 slow corner (RVT, SS libraries)
 with one 2,772 ps clock, the constraints of ``syn/vy_l1t.sdc`` and the memory
 wrappers mapped to the PDK's one-port macros. ``make synth`` runs it, times
-hold of the netlist at the fast corner (RVT, FF libraries), and prints the
-figures below into ``BUILD/synth/summary.txt``. The whole top is not laid
-out, so every slack here is an estimate. The units are laid out one by one
-(*Layout results*).
+hold of the netlist at the fast corner (RVT, FF libraries), and writes the
+figures below into ``BUILD/synth/summary.txt``, except the estimate of the
+layout, which it prints from the synthesis log, and the macro count, which is
+in the cell report beside it. The whole top is not laid out, so every slack
+here is an estimate. The units are laid out one by one (*Layout results*).
 
-Two figures of slack are given. Synthesis reports its own estimate of the
-layout (wires, clock tree and port buffers), and a timing report of the
-netlist under ideal clocks with wires estimated from fan-out alone. We take
+Two figures of slack are given. Synthesis estimates the slack after layout,
+with wires, a clock tree and port buffers, and it also times the netlist
+under ideal clocks with wires estimated from fan-out alone. We take
 the worse of the two as the figure to fix against.
 
 Totals
@@ -88,15 +89,15 @@ synchronizer misses by 19.2 ps like the other short register paths.
 
 The menu stays under a tenth of the period in this run (+35.4 ps), although
 it has +566 ps at the slow corner once laid out (``make pnr``, *Layout
-results*). Synthesis trades spare time for area, so a path with room to
-spare can come out close to the clock. We take the routed figure as the one
-that counts. The estimate of the layout has its worst path in the tower
+results*). Where a path has room, synthesis picks smaller and slower cells,
+so such a path can come out close to the clock. We take the routed figure as
+the one that counts. The estimate of the layout has its worst path in the tower
 conditioner (the eta scale product), at +13 ps. The run before the settings
 split, the registered unit outputs and the table write ports gave +43.7 ps
 under ideal clocks and +11 ps by the estimate. Version 1.0 gave +49.6 ps
 under ideal clocks and +13 ps by the estimate, and the RTL before it +99 ps
 and +53 ps, so these figures move by some tens of picoseconds from one run
-of synthesis to the next. Version 1.1 adds about 236,000 cells, most of them
+of synthesis to the next. Version 1.1 adds about 233,000 cells, most of them
 in the candidate unit and the two candidate sorters.
 
 History
