@@ -8,9 +8,10 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # PORTS
 # A third of the period is left to the neighbour for the maximum and a short
-# wire for the minimum. Every unit output leaves a register, so the third on
-# the output side is wire only. The chip pins pready_o, pslverr_o and
-# jet_tvalid_o are driven by logic, which their third covers.
+# wire for the minimum. Every unit output leaves a register, a macro or a
+# constant, so the third on the output side is wire only. The chip pins
+# pready_o, pslverr_o and jet_tvalid_o are driven by logic, which their third
+# covers.
 set io_max [expr {$clock_period / 3.0}]
 set io_min 20
 
