@@ -2,8 +2,8 @@
 """Fail unless a cocotb run executed tests and every one passed.
 
 A test listed in the known-failures file may fail without failing the run.
-A missing or empty results file, a simulator error exit or an assertion
-message in the log is a failure.
+A missing or empty results file, a skipped test, a missing log, a simulator
+error exit or an assertion message in the log is a failure.
 """
 import argparse
 import re
@@ -40,18 +40,21 @@ def main():
         return 1
 
     root = ET.parse(results).getroot()
-    passed, failed, known_failed = [], [], []
+    passed, failed, known_failed, skipped = [], [], [], []
     for case in root.iter("testcase"):
         name = f"{case.get('classname')}.{case.get('name')}"
         bad = case.find("failure") is not None or case.find("error") is not None
-        if not bad:
+        if case.find("skipped") is not None:
+            skipped.append(name)
+        elif not bad:
             passed.append(name)
         elif name in known:
             known_failed.append(name)
         else:
             failed.append(name)
 
-    log_text = Path(args.log).read_text(errors="replace") if Path(args.log).exists() else ""
+    log_found = Path(args.log).is_file()
+    log_text = Path(args.log).read_text(errors="replace") if log_found else ""
     assert_hits = ASSERT_PATTERN.findall(log_text)
 
     for name in passed:
@@ -60,12 +63,17 @@ def main():
         print(f"KNOWN-FAIL {name}")
     for name in failed:
         print(f"FAIL {name}")
+    for name in skipped:
+        print(f"FAIL {name} (skipped, so not run)")
 
     ok = True
     if not passed and not known_failed and not failed:
         print("FAIL: no test executed")
         ok = False
-    if failed:
+    if failed or skipped:
+        ok = False
+    if not log_found:
+        print(f"FAIL: no simulator log {args.log}")
         ok = False
     if assert_hits:
         print(f"FAIL: {len(assert_hits)} assertion message(s) in {args.log}, first: {assert_hits[0]}")
@@ -73,7 +81,7 @@ def main():
     if args.sim_exit != 0:
         print(f"FAIL: simulator exit code {args.sim_exit}, see {args.log}")
         ok = False
-    print(f"{len(passed)} passed, {len(failed) + len(known_failed)} failed")
+    print(f"{len(passed)} passed, {len(failed) + len(known_failed) + len(skipped)} failed")
     return 0 if ok else 1
 
 
