@@ -19,6 +19,8 @@ hierarchy -top vy_bucket_formal
 proc
 flatten
 prep -top vy_bucket_formal
+prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 
 [files]
 ../../rtl/common/vy_assert.svh

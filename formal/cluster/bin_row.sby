@@ -15,6 +15,7 @@ proc
 flatten
 opt_clean
 prep -top vy_cluster_formal
+prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
 
 [files]
 ../../rtl/common/vy_assert.svh

@@ -18,6 +18,8 @@ proc
 flatten
 setundef -undriven -anyseq
 prep -top vy_link_fifo_formal
+prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 
 [files]
 ../../rtl/common/vy_assert.svh

@@ -14,6 +14,7 @@ hierarchy -top vy_pair_code_formal
 proc
 flatten
 prep -top vy_pair_code_formal
+prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
 
 [files]
 ../../rtl/common/vy_assert.svh
