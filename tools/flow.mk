@@ -30,7 +30,9 @@ define synth_cmd
 	@grep -h "FLOW-04[0-2]" $(SYNTH_DIR)/run.log | cut -c 1-200
 	SYNTH_DIR=$(SYNTH_DIR) SYNTH_TOP=$(TOP) $(PNR_TOOL) -exit tools/synth_hold.tcl \
 	  > $(SYNTH_DIR)/hold.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/hold.log; exit 1; }
-	python3 tools/synth_summary.py $(SYNTH_DIR) | tee $(SYNTH_DIR)/summary.txt
+	python3 tools/synth_summary.py $(SYNTH_DIR) > $(SYNTH_DIR)/summary.txt \
+	  || { cat $(SYNTH_DIR)/summary.txt; exit 1; }
+	@cat $(SYNTH_DIR)/summary.txt
 endef
 
 # Layout unit by unit: gatesyn, then laypnr under the stock flow with
