@@ -31,6 +31,8 @@ export COCOTB_RANDOM_SEED=$seed
 export PYGPI_PYTHON_BIN=$(command -v python3)
 export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
 export PYTHONPATH=$root/dv:$root/dv/tests/unit:$root/dv/tests/top${PYTHONPATH:+:$PYTHONPATH}
+# A filter left in the calling shell would run part of the module and pass.
+unset COCOTB_TESTCASE COCOTB_TEST_FILTER
 if [ -n "${TESTCASE:-}" ]; then
   export COCOTB_TEST_FILTER=$TESTCASE
 fi
