@@ -170,11 +170,19 @@ def schedule(tasks, slots):
             threading.Thread(target=worker, args=(start,), daemon=True).start()
 
 
+def point_lines(path):
+    """The point lines of a coverage file. Any line other than a point, a
+    comment or a blank line stops the run, so that no point is dropped."""
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if line.startswith("C '"):
+            yield line
+        elif line.strip() and not line.startswith("#"):
+            raise SystemExit(f"FAIL: line {number} of {path} not understood: {line[:80]!r}")
+
+
 def read_points(path):
     """Yield (file, key, kind, count) for every point of a coverage file."""
-    for line in path.read_text(errors="replace").splitlines():
-        if not line.startswith("C '"):
-            continue
+    for line in point_lines(path):
         body, count = line[3:].rsplit("' ", 1)
         fields = dict(KEY_FIELD.findall(body))
         kind = fields.get("t")
@@ -252,9 +260,7 @@ def read_user_points(dat_files):
     cover_dir = COVER_DIR.resolve()
     rtl = (ROOT / "rtl").resolve()
     for dat in dat_files:
-        for line in dat.read_text(errors="replace").splitlines():
-            if not line.startswith("C '"):
-                continue
+        for line in point_lines(dat):
             body, count = line[3:].rsplit("' ", 1)
             fields = dict(KEY_FIELD.findall(body))
             if fields.get("t") != "user":
