@@ -44,8 +44,10 @@ test: model-check
 test-long:
 	python3 dv/sim/run_suite.py --suite long --jobs $(JOBS) --build $(BUILD)/sim-long
 
+# The register map check reads another tree when VY_REGMAP_ROOT is set, so
+# the variable is cleared here and the check always reads this one.
 model-check:
-	python3 -m pytest -q dv/model
+	unset VY_REGMAP_ROOT; python3 -m pytest -q dv/model
 
 # COVERAGE
 # The ci suite again under Verilator for line and branch coverage and the
