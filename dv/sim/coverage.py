@@ -52,6 +52,8 @@ def run_job(name, seed, cfg, build, model):
         env["SIM_TIMEOUT"] = cfg["timeout"]
     env["PYTHONPATH"] = str(cfg_dir(name)) + (":" + env["PYTHONPATH"] if env.get("PYTHONPATH") else "")
     env["VERILATOR_MODEL"] = str(model)
+    # Left set from the calling shell, it would end every run before its tests.
+    env.pop("VERILATOR_BUILD_ONLY", None)
     args = cfg.get("args", "").split()
     start = time.time()
     proc = subprocess.run(
