@@ -12,6 +12,10 @@ VETO_NO_ITEM = 3
 # synchronizer.
 BUSY_SAMPLE_LEAD = 3
 
+# Rule fields outside their ranges: N above 16 acts as 16, W = 0 acts as 1.
+RULE_MAX_ACCEPTS = 16
+RULE_MIN_WINDOW = 1
+
 
 def sampled_busy(level_in_clock, decision_clock):
     """Busy as the decision at decision_clock uses it, from level_in_clock(clock) -> 0 or 1."""
@@ -38,13 +42,15 @@ class Throttle:
         self.veto_count = [0] * 4
 
     def accepts_before(self, events):
-        """Accepts in the given number of events before this one."""
-        events = min(events, len(self.accepts) - 1)
+        """Accepts in the given number of events before this one, none for a count below one."""
+        events = max(0, min(events, len(self.accepts) - 1))
         return self.accepts[-1] - self.accepts[-1 - events]
 
     def rules_allow(self, settings):
         for rule in settings.rule:
-            if rule.enable and self.accepts_before(rule.window - 1) >= rule.max_accepts:
+            limit = min(rule.max_accepts, RULE_MAX_ACCEPTS)
+            window = max(rule.window, RULE_MIN_WINDOW)
+            if rule.enable and self.accepts_before(window - 1) >= limit:
                 return False
         return True
 
