@@ -361,3 +361,64 @@ async def busy_every_clock_near_decision(dut):
                                                           f"{len(patterns)} events")
     bench.fail.check(0 < vetoed < len(patterns), "busy patterns do not mix sampled levels")
     bench.fail.done()
+
+
+RULE_MAX_FIELD = 31  # largest MAX_ACCEPTS the 5-bit field holds
+RULE_WINDOW_FIELD = 4095
+
+
+@cocotb.test()
+async def rule_fields_out_of_range(dut):
+    """MAX_ACCEPTS above 16, MAX_ACCEPTS 0, WINDOW 0 and the largest WINDOW, alone, beside other
+    rules and with the two banks holding different limits."""
+    bench = await setup(dut)
+    r = rng("rule_fields")
+    fire_rates = {"every": 1.0, "most": 0.8, "half": 0.5}
+
+    # one rule at a time, the largest window first while the history is empty
+    cases = [(RULE_MAX_FIELD, RULE_WINDOW_FIELD, "every"), (20, 30, "every"), (RULE_MAX_FIELD, 24, "most"),
+             (17, 20, "half"), (16, 30, "every"), (2, 0, "every"), (RULE_MAX_FIELD, 0, "most"),
+             (0, 5, "every"), (0, 0, "every"), (0, RULE_WINDOW_FIELD, "most"), (1, RULE_WINDOW_FIELD, "every")]
+    for n, w, rate in cases:
+        s = bucket_settings(cost=0, credit=0, depth=0)
+        s.rule[1].enable, s.rule[1].max_accepts, s.rule[1].window = 1, n, w
+        bank = len(bench.decisions) % 2
+        bench.program(bank, s)
+        span = 3 * w if 0 < w < 100 else 40
+        accepted = 0
+        for _ in range(span):
+            d = await bench.event(int(r.random() < fire_rates[rate]), bank=bank)
+            accepted += int(d.accept)
+        dut._log.info(f"MAX_ACCEPTS {n}, WINDOW {w}: model accepts {accepted} of {span} events")
+
+    # a zero window and a limit above 16 beside limiting rules
+    mixed = bucket_settings(cost=0, credit=0, depth=0)
+    for index, (n, w) in enumerate([(20, 0), (2, 5), (RULE_MAX_FIELD, 40), (0, 0)]):
+        mixed.rule[index].enable, mixed.rule[index].max_accepts, mixed.rule[index].window = int(index < 3), n, w
+    bench.program(0, mixed)
+    for _ in range(100):
+        await bench.event(1, bank=0)
+
+    # banks with different limits share one accept history
+    for bank, (n, w) in enumerate([(RULE_MAX_FIELD, 30), (3, 0)]):
+        s = bucket_settings(cost=0, credit=0, depth=0)
+        s.rule[3].enable, s.rule[3].max_accepts, s.rule[3].window = 1, n, w
+        bench.program(bank, s)
+    for _ in range(150):
+        await bench.event(r.choice([0, 1, 1, 1 << 30, 0xFFFFFFFF]), busy=r.random() < 0.05,
+                          bank=int(r.random() < 0.3))
+
+    # the largest window reopening after 4,095 events
+    if long_run():
+        for n in (RULE_MAX_FIELD, 1):
+            s = bucket_settings(cost=0, credit=0, depth=0)
+            s.rule[0].enable, s.rule[0].max_accepts, s.rule[0].window = 1, n, RULE_WINDOW_FIELD
+            bench.program(0, s)
+            bench.program(1, s)
+            for _ in range(RULE_WINDOW_FIELD + 40):
+                await bench.event(1)
+
+    await bench.finish()
+    bench.fail.check(len(bench.decisions) == bench.events, f"{len(bench.decisions)} decisions for "
+                                                           f"{bench.events} events")
+    bench.fail.done()
