@@ -30,6 +30,8 @@ def main():
     parser.add_argument("--log", required=True)
     parser.add_argument("--sim-exit", type=int, default=0)
     parser.add_argument("--known", default=None)
+    parser.add_argument("--modules", default="",
+                        help="comma list of test modules, each of which must run a test")
     args = parser.parse_args()
 
     known = load_known(args.known)
@@ -70,6 +72,11 @@ def main():
     if not passed and not known_failed and not failed:
         print("FAIL: no test executed")
         ok = False
+    ran = {case.get("classname") for case in root.iter("testcase")}
+    for module in filter(None, (m.strip() for m in args.modules.split(","))):
+        if module not in ran:
+            print(f"FAIL: module {module} ran no test")
+            ok = False
     if failed or skipped:
         ok = False
     if not log_found:

@@ -109,7 +109,8 @@ python3 "$root/dv/sim/check_results.py" \
   --results "$COCOTB_RESULTS_FILE" \
   --log "$build/sim.log" \
   --sim-exit "$rc" \
-  --known "$root/dv/known_failures.txt"
+  --known "$root/dv/known_failures.txt" \
+  --modules "$module"
 
 if [ ! -s "$build/coverage.dat" ]; then
   echo "FAIL: no coverage data in $build/coverage.dat"
