@@ -47,4 +47,5 @@ python3 "$root/dv/sim/check_results.py" \
   --results "$COCOTB_RESULTS_FILE" \
   --log "$build/sim.log" \
   --sim-exit "$rc" \
-  --known "$root/dv/known_failures.txt"
+  --known "$root/dv/known_failures.txt" \
+  --modules "$module"
