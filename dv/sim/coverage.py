@@ -48,6 +48,7 @@ KINDS = ("line", "branch")
 
 def run_job(name, seed, cfg, build, model):
     env = dict(os.environ, SEED=seed)
+    env.pop("TESTCASE", None)  # a suite always runs whole modules
     if "timeout" in cfg:
         env["SIM_TIMEOUT"] = cfg["timeout"]
     env["PYTHONPATH"] = str(cfg_dir(name)) + (":" + env["PYTHONPATH"] if env.get("PYTHONPATH") else "")

@@ -18,13 +18,20 @@ ROOT = Path(__file__).resolve().parents[2]
 DEFAULT_TIMEOUT = 1800
 
 
+KEYS = {"toplevel", "filelist", "module", "suites", "seeds", "args", "timeout",
+        "verilator", "verilator_reason"}
+
+
 def read_cfg(path):
     cfg = {}
-    for line in path.read_text().splitlines():
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
-        if "=" in line:
-            key, value = line.split("=", 1)
-            cfg[key.strip()] = value.strip()
+        if not line:
+            continue
+        key, equals, value = line.partition("=")
+        if not equals or key.strip() not in KEYS:
+            raise SystemExit(f"{path}:{number}: not a known key: {line}")
+        cfg[key.strip()] = value.strip()
     for key in ("toplevel", "filelist", "module", "suites"):
         if key not in cfg:
             raise SystemExit(f"{path}: missing '{key}'")
@@ -48,6 +55,7 @@ def jobs_for(suite, only):
 def run_job(name, seed, cfg, build_root):
     build = build_root / name.replace("/", "_") / f"seed{seed}"
     env = dict(os.environ, SEED=seed)
+    env.pop("TESTCASE", None)  # a suite always runs whole modules
     if "timeout" in cfg:
         env["SIM_TIMEOUT"] = cfg["timeout"]
     env["PYTHONPATH"] = str(cfg_dir(name)) + (":" + env["PYTHONPATH"] if env.get("PYTHONPATH") else "")
