@@ -3,24 +3,28 @@
 
 These are deliberate test bugs, applied only to copies under the build folder.
 A mutant is killed when its test fails (a failed check, an assertion or the
-testbench's cycle watchdog). A build error or a wall-clock time-out is not a
-kill. A survivor listed in equivalence.csv is proved equivalent with eqy on
-the synthesis view of its unit, or by a SymbiYosys proof that the line it
+testbench's cycle watchdog). A build error, a wall-clock time-out or a run
+that fails with every test passed and no assertion message is not a kill. A
+survivor listed in equivalence.csv is proved equivalent with eqy on the
+synthesis view of its unit, or by a SymbiYosys proof that the line it
 changes never decides, and at most two others may be waived.
 
 Baselines and mutants share one pool of --jobs workers. Each mutant starts
 once the baseline of its own test has passed. The pool always starts the
 waiting run with the longest path to the end of the run: a baseline counts
-its own time and that of its mutants behind it, a mutant its baseline's
-time, and a mutant listed for a proof the time-out on top. Times come from
-an earlier suite run given by --times. So the baseline of a top-level test
-starts first, and the mutants of a unit test start as soon as their
-baseline has passed, beside baselines still running. A failed baseline
-stops every run not yet started.
+twice its own time and the test time-out on top when one of its mutants is
+listed for a proof, a mutant its baseline's time, and a mutant listed for a
+proof the time-out on top. Times come from an earlier suite run given by
+--times. So the baselines of the unit tests with proof rows start first,
+and the mutants of a test start as soon as its baseline has passed, beside
+baselines still running. A failed baseline stops every run not yet started.
 """
 import argparse
 import csv
+import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -30,6 +34,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 COPY_DIRS = ["rtl", "dv", "tools", "scripts"]
+sys.path.insert(0, str(ROOT / "dv" / "sim"))
+from check_results import ASSERT_PATTERN  # noqa: E402
+INIT_PATTERN = re.compile(r"initial check \S+ failed")
 
 
 def prepare(row, work):
@@ -54,16 +61,19 @@ def prepare(row, work):
     return None
 
 
-def prove(row, work, spec, jobs):
+def prove(row, work, spec, jobs, timeout):
     """Prove a surviving mutant equivalent to the design with eqy, or, for a
     row whose top is 'sby', by the named SymbiYosys proof that the line it
-    changes never decides."""
+    changes never decides. A proof past the time-out proves nothing."""
     if spec["top"] == "sby":
         config = ROOT / spec["files"]
-        proc = subprocess.run(["sby", "-f", "--prefix", str(work / "proof"), config.name],
-                              cwd=config.parent, capture_output=True, text=True)
-        (work / "equivalence.log").write_text(proc.stdout + proc.stderr)
-        return "proved-equivalent" if proc.returncode == 0 else "survived"
+        finished = run_limited(["sby", "-f", "--prefix", str(work / "proof"), config.name],
+                               config.parent, timeout)
+        (work / "equivalence.log").write_text(finished[1] if finished else "time-out\n")
+        return "proved-equivalent" if finished and finished[0] == 0 else "survived"
+    if row["file"] not in spec["files"].split():
+        # Without the changed file both sides would be the design itself.
+        return f"error: {row['file']} is not among the files of its proof"
     files_gold = " ".join(str(ROOT / f) for f in spec["files"].split())
     files_gate = " ".join(str(work / f) for f in spec["files"].split())
     include = ROOT / "rtl" / "common"
@@ -82,22 +92,33 @@ def prove(row, work, spec, jobs):
         f"prep -top {spec['top']}\n\n"
         + (f"[match *]\n{unmatched}\n" if unmatched else "")
         + "[strategy simple]\nuse sat\n")
-    proc = subprocess.run(["eqy", "-f", "-j", str(jobs), str(config)], cwd=work,
-                          capture_output=True, text=True)
-    (work / "equivalence.log").write_text(proc.stdout + proc.stderr)
-    return "proved-equivalent" if proc.returncode == 0 else "survived"
+    finished = run_limited(["eqy", "-f", "-j", str(jobs), str(config)], work, timeout)
+    (work / "equivalence.log").write_text(finished[1] if finished else "time-out\n")
+    return "proved-equivalent" if finished and finished[0] == 0 else "survived"
+
+
+def run_limited(command, cwd, timeout):
+    """Run a command in a process group of its own. Past the time-out the
+    whole group is killed, simulator and solvers included, and None is
+    returned instead of (exit code, output)."""
+    proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
+    try:
+        output, _ = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        return None
+    return proc.returncode, output
 
 
 def classify(work, test, timeout):
     build = work / "build" / "sim"
-    try:
-        proc = subprocess.run(
-            ["python3", "dv/sim/run_suite.py", "--suite", "ci", "--jobs", "1",
-             "--build", str(build), test],
-            cwd=work, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    finished = run_limited(["python3", "dv/sim/run_suite.py", "--suite", "ci", "--jobs", "1",
+                            "--build", str(build), test], work, timeout)
+    if finished is None:
         return "timeout"
-    if proc.returncode == 0:
+    if finished[0] == 0:
         return "survived"
     failed = False
     found = False
@@ -107,11 +128,13 @@ def classify(work, test, timeout):
             if case.find("failure") is not None or case.find("error") is not None:
                 failed = True
     logs = "".join(p.read_text(errors="replace") for p in build.rglob("sim.log"))
-    if failed or "assertion" in logs:
+    if failed or ASSERT_PATTERN.search(logs) or INIT_PATTERN.search(logs):
         return "killed"
     if not found:
         return "no-build"
-    return "killed"
+    # A run that failed with every test passed and no assertion message (a
+    # simulator error exit, say) is no kill.
+    return "no-verdict"
 
 
 def earlier_times(folder):
@@ -192,6 +215,8 @@ def main():
     parser.add_argument("--ids", nargs="*", help="run only these rows of the table")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--proof-timeout", type=int, default=3600,
+                        help="wall seconds of one equivalence proof")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--proof-jobs", type=int,
                         help="workers of each equivalence proof (default: --jobs)")
@@ -233,7 +258,8 @@ def main():
         work = build_root / f"m{int(row['id']):03d}"
         outcome = prepare(row, work) or classify(work, row["test"], args.timeout)
         if outcome == "survived" and row["id"] in proofs:
-            outcome = prove(row, work, proofs[row["id"]], args.proof_jobs or args.jobs)
+            outcome = prove(row, work, proofs[row["id"]], args.proof_jobs or args.jobs,
+                            args.proof_timeout)
         return outcome
 
     tests = sorted({row["test"] for row in rows})
