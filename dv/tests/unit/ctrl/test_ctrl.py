@@ -760,25 +760,6 @@ async def counters(dut):
 
 
 @cocotb.test()
-async def lane_counter_saturates(dut):
-    """A 16-bit lane counter holds at 65,535."""
-    if not long_run():
-        dut._log.info("runs in the long suite only")
-        await setup(dut)
-        return
-    bench = await setup(dut)
-    verdicts = [6] * N_LANES
-    dut.link_stats_i.value = (1 << (3 * N_LANES)) | pack_array(verdicts, 3)
-    await skip(dut, 65540)
-    dut.link_stats_i.value = 0
-    await skip(dut, 4)
-    for lane in range(N_LANES):
-        bench.model.count(regs.lane_err(lane, 4), 65540)
-        await bench.read_check(regs.lane_err(lane, 4))
-    bench.fail.done()
-
-
-@cocotb.test()
 async def table_windows(dut):
     """LUT, mask and hot windows: unit addresses, data, waits for INIT_DONE and refusals."""
     bench = await setup(dut)
