@@ -57,6 +57,10 @@ module vy_cluster_cover
   logic tau_sat;
   logic eg_not_iso;
   logic tau_not_iso;
+  logic eg_sat_iso;
+  logic eg_sat_not_iso;
+  logic tau_sat_iso;
+  logic tau_sat_not_iso;
   logic tie_phi_won;
   logic tie_eta_won;
 
@@ -70,6 +74,10 @@ module vy_cluster_cover
     tau_sat = 1'b0;
     eg_not_iso = 1'b0;
     tau_not_iso = 1'b0;
+    eg_sat_iso = 1'b0;
+    eg_sat_not_iso = 1'b0;
+    tau_sat_iso = 1'b0;
+    tau_sat_not_iso = 1'b0;
     tie_phi_won = 1'b0;
     tie_eta_won = 1'b0;
     for (int s = 0; s < N_CLUS_SLOTS; s++) begin
@@ -92,6 +100,10 @@ module vy_cluster_cover
       if (tau.valid && tau.sat) tau_sat = 1'b1;
       if (eg.valid && !eg.iso) eg_not_iso = 1'b1;
       if (tau.valid && !tau.iso) tau_not_iso = 1'b1;
+      if (eg.valid && eg.sat && eg.iso) eg_sat_iso = 1'b1;
+      if (eg.valid && eg.sat && !eg.iso) eg_sat_not_iso = 1'b1;
+      if (tau.valid && tau.sat && tau.iso) tau_sat_iso = 1'b1;
+      if (tau.valid && tau.sat && !tau.iso) tau_sat_not_iso = 1'b1;
     end
   end
 
@@ -106,6 +118,12 @@ module vy_cluster_cover
   `VY_COVER(c_clus_tau_saturated, row_ctl_o.valid && tau_sat)
   `VY_COVER(c_clus_eg_not_isolated, row_ctl_o.valid && eg_not_iso)
   `VY_COVER(c_clus_tau_not_isolated, row_ctl_o.valid && tau_not_iso)
+
+  // SATURATED CANDIDATES, BOTH ISOLATION OUTCOMES
+  `VY_COVER(c_clus_eg_saturated_isolated, row_ctl_o.valid && eg_sat_iso)
+  `VY_COVER(c_clus_eg_saturated_not_isolated, row_ctl_o.valid && eg_sat_not_iso)
+  `VY_COVER(c_clus_tau_saturated_isolated, row_ctl_o.valid && tau_sat_iso)
+  `VY_COVER(c_clus_tau_saturated_not_isolated, row_ctl_o.valid && tau_sat_not_iso)
 
   // TABLE PORT
   `VY_COVER(c_iso_write_during_rows, iso_rsp_o.ack && iso_req_i.write && row_ctl_i.valid)
