@@ -117,26 +117,46 @@ The registers sit on a 16-bit byte address (``paddr_i[15:0]``). Every register
 is 32 bits and word aligned. The block takes the transfer in its setup phase
 and holds ``pready_o`` low for the first 2 clocks of the access phase of a
 write or of a transfer answered with an error, and the first 3 of a register
-read, because decode and the read multiplexer are pipelined. Waits for a
-commit or a table add to that. ``pprot_i`` is ignored.
+read, because decode and the read multiplexer are pipelined. A wait for a
+commit adds to that. A register read returns the value that the register
+holds in the second clock of its access phase. ``pprot_i`` is ignored.
+
+A table window or ``SPY_DATA`` access takes longer, because it is passed to
+the unit that holds the table. When nothing holds it back, ``pready_o`` stays
+low for the first clocks of the access phase as follows and rises in the next
+one:
+
+* 4 clocks for an isolation table read or write,
+* 5 clocks for a mask read or write, a hot-tower read and a ``SPY_DATA``
+  read,
+* 6 clocks for a LUT read or write.
+
+A table access can wait longer for the rows of an event, as *Table windows*
+below gives, and every table window access waits for ``INIT_DONE``.
+
 The rules are:
 
 * Bits not listed in a register read as zero and ignore writes.
 * ``pstrb_i`` selects the bytes written in an ordinary register. A write with
-  ``pstrb_i`` zero changes nothing and completes without error.
+  ``pstrb_i`` zero changes nothing and completes without error. A read
+  ignores ``pstrb_i``, so a read with strobes set is an ordinary read and
+  is not an error.
 * A register marked W1P acts when its byte 0 strobe is set and bit 0 of the
   written data is 1. It reads as zero.
 * ``COMMIT``, marked RW1, acts on a write like a W1P register and reads 1
   while its commit is pending.
 * ``pslverr_o`` is set, and nothing is changed, for an unmapped or unaligned
   address (holes inside a block included), a write to a read-only register or
-  to the hot-tower window, and a write to a table window with ``pstrb_i`` other
-  than ``0xF``. An error is answered after the 2 clocks above, without
-  waiting for a commit or for ``INIT_DONE``. The ``prdata_o`` of a read
-  answered with an error is not specified.
+  to the hot-tower window whatever its strobes (``pstrb_i`` zero included),
+  and a write to a table window with ``pstrb_i`` other than ``0xF``. An
+  error is answered after the 2 clocks above, without waiting for a commit
+  or for ``INIT_DONE``. The ``prdata_o`` of a read answered with an error is
+  not specified.
 * While a commit is pending (``STATUS.COMMIT_PENDING``), a write to a staging
   register or to ``COMMIT`` waits with ``pready_o`` low until the copy is
-  made. Reads never wait for a commit.
+  made. This holds whatever the data and strobes, so a ``COMMIT`` write with
+  bit 0 or its byte 0 strobe clear also waits, and then completes without
+  starting a commit. Reads never wait for a commit.
 * Until ``STATUS.INIT_DONE`` is set, every access to a table window waits with
   ``pready_o`` low.
 * While ``rst_ni`` is asserted ``pready_o`` is low and no transfer is taken.
@@ -199,10 +219,21 @@ note describes version 1.1.
 
 ``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units
 (0 after reset), ``COMMIT_PENDING`` as ``COMMIT`` reads, and ``ACTIVE_BANK``
-as the bank that the next event to start its release will carry (0 after
-reset). ``INIT_DONE`` stays set until the next reset. ``SEARCHING`` is set
-while a lock search runs and stays set until ``LOCKED`` rises, in the clock
-after phase 0 of the first event (see the specification's section *Lock*).
+as the active bank (0 after reset), which an event takes in the clock before
+its release starts (see *Settings banks*). ``SEARCHING`` is set while a lock
+search runs and stays set until ``LOCKED`` rises, in the clock after phase 0
+of the first event (see the specification's section *Lock*). ``LOCKED``
+falls in the clock after the phase 0 at which a ``RUN`` clear or ``RESYNC``
+stops the events, while the events already started are still being released
+and decided. After a ``RESYNC`` with ``RUN`` set, ``SEARCHING`` rises again
+once the release of the last event has ended.
+
+``INIT_DONE`` is set from the 59th rising edge of ``clk_i`` after ``rst_ni``
+rises, when the clear of the manual mask array has ended, and stays set until
+the next reset. With the sampling clock given in *Transfers*, a ``STATUS``
+read whose setup phase starts at the 57th edge or later, so whose
+``pready_o`` is high from the 61st edge on, reads it as 1. An earlier read
+reads 0.
 
 ``RUN``, ``LANE_ENABLE``, ``SLOT`` and ``ORBIT`` are live. Their outputs
 change in the clock in which ``pready_o`` completes the write, and the aligner
@@ -213,7 +244,12 @@ clock.
 The spy registers follow *Veery-L1T functional specification*, section *Spy
 buffer*, which also gives the word addresses behind ``SPY_ADDR``. ``ARM`` and
 ``MODE`` can be written together. The ``ARM`` pulse reaches the spy buffer in
-the clock in which ``pready_o`` completes the write. ``SPY_STATUS`` and
+the clock in which ``pready_o`` completes the write. The buffer decides
+whether to capture an event in the clock of its row 0 release, at its
+phase 73, from the arming it holds at the start of that clock and the
+``MODE`` and ``SPY_BCID`` values of that clock. An ``ARM`` that completes by
+phase 72 can therefore capture the event, and a ``MODE`` or ``SPY_BCID``
+write that completes by phase 73 applies to it. ``SPY_STATUS`` and
 ``SPY_EVENT`` read the spy buffer live and are 0 after reset. A read of
 ``SPY_DATA`` is passed to the spy buffer like a table access and waits until
 it answers (up to one event). It does not wait for ``INIT_DONE``. After
@@ -225,11 +261,13 @@ from 4,095 to 0, so a block is read by one ``SPY_ADDR`` write and repeated
 
 Bit ``n`` of ``CFG_ERROR`` (``n`` = 32 for the global bucket, in
 ``CFG_ERROR_HI``) is set when the bucket's depth in the active bank breaks the
-rule ``DEPTH >= COST_BASE + COST_PER_TOWER * 4032 - 1 + CREDIT``, evaluated
-without overflow. It shows the check of the new bank from 4 clocks after the
-copy clock of a commit, so a read in the first transfer after the ``COMMIT``
-write can still show the old bank. With the reset values every term is zero
-and no bit is set.
+rule ``BUCKET_DEPTH >= COST_BASE + COST_PER_TOWER * 4032 - 1 +
+BUCKET_CREDIT``, evaluated without overflow. It shows the check of the new
+bank from 4 clocks after the copy clock of a commit. The check is pipelined,
+so in the 3 clocks before, it shows the new bank checked wholly or in part
+on the content that bank held before the copy. A read in the first transfer
+after the ``COMMIT`` write can therefore show a value that is neither the old
+nor the new check. With the reset values every term is zero and no bit is set.
 
 Counters
 ~~~~~~~~
@@ -279,6 +317,11 @@ leaves the event's figures counted in that group, and one that completes after
 the last phase clears them. One that completes inside the range does either,
 for the whole group. With events in flight a clear can so split one event
 between groups, for example clear its lane errors and count its decision.
+
+In this design each group takes an event's figures in one fixed clock. A
+clear that completes at or before phase 73 (``LANE_ERR``), 132 (tower counters), 175
+(decision counters) or 177 (``RECORDS_DROPPED``) leaves the event's figures
+counted in that group, and one that completes a clock later clears them.
 
 Staging settings
 ~~~~~~~~~~~~~~~~
@@ -427,11 +470,13 @@ The tables differ in how long an access can wait for the rows of an event:
   being conditioned, it lands between two of its rows.
 * A LUT write needs two clocks in a row in which no row with a jet
   candidate is calibrated. Rows without candidates leave such clocks, so a
-  write can land between two rows of the event being calibrated. When every
-  row of that event has a candidate, the write waits for the end of its
-  rows. A write whose APB setup phase falls at phase 87 to 144 of that
-  event then completes (``pready_o``) at phase 151, and one set up at
-  phase 86 or earlier completes before the first row.
+  write can land between two rows of the event being calibrated. The rows
+  of an event are calibrated at its phases 92 to 147. When every row of
+  that event has a candidate, the write waits for the end of its rows. A
+  write whose APB setup phase falls at phase 87 to 144 of that event then
+  completes (``pready_o``) at phase 151. One set up at phase 86 or earlier
+  lands before the first row and completes in the usual 7 clocks after its
+  setup phase.
 * A mask read waits for the end of the rows being conditioned, and a LUT
   read for one clock without a candidate row.
 * An isolation table read or write never waits for rows. A write lands in
@@ -470,8 +515,9 @@ clock in which the aligner releases its row 0 until its decision pulse.
 Writing 1 to ``COMMIT`` requests a copy of the whole staging set into the bank
 that is not active. The copy is made in the clock after the first clock in
 which the commit is pending, no event in flight names that bank and no event
-starts its release naming it. In the copy clock the bank also becomes active,
-so the next event that starts its release carries it. Until the copy is made
+starts its release naming it. At the end of the copy clock the bank also
+becomes active, and the events that start their release from the second
+clock after the copy carry it. Until the copy is made
 the commit is pending, ``COMMIT`` and ``STATUS.COMMIT_PENDING`` read 1, and
 writes to staging registers and to ``COMMIT`` wait. When the target bank is
 free, the copy is made in the clock after the one in which ``pready_o``
@@ -480,10 +526,9 @@ done.
 
 The copy and the switch of ``ACTIVE_BANK`` take effect at the end of the copy
 clock. The aligner takes the bank of an event from the active bank in the
-clock of its row 0 release or the clock before it, never earlier. An event
-whose release starts in the copy clock therefore keeps the old bank, one
-whose release starts in the next clock may carry either, and every event
-whose release starts later carries the new one.
+clock before its row 0 release (its phase 72). An event whose release starts
+in the copy clock or in the clock after it therefore keeps the old bank, and
+every event whose release starts later carries the new one.
 
 Since an event is released 81 clocks after the one before and decided 102
 clocks after its own release, at most two events are in flight. The last
@@ -525,17 +570,21 @@ staging write and commit copy                  cannot meet: the write waits whil
                                                write that completed before the ``COMMIT`` write is in the copy,
                                                one that completes after it is not.
 ``COMMIT`` write while a commit is pending     waits until the pending copy is made, then starts a new commit
-event release start and commit copy            the event keeps the old bank (see *Settings banks*)
+                                               when its byte 0 strobe and bit 0 are set, and completes without
+                                               effect otherwise
+event release start and commit copy            an event whose release starts in the copy clock or in the clock
+                                               after it keeps the old bank (see *Settings banks*)
 decision freeing a bank and commit copy        the copy is made 2 clocks after the decision pulse of the last
                                                event that names the target bank, or in the clock after the
                                                ``COMMIT`` write completes when that is later
 read of a staging register while pending       returns the staging value, without waiting
-``CFG_ERROR`` read and commit copy             can show the old bank's check until 4 clocks after the copy clock,
-                                               and shows the new bank's from then on
-counter increment and ``COUNTER_CLEAR``        statistics that reach the counter ports before the clock in which
-                                               ``pready_o`` completes the clear are cleared, those of that clock
-                                               and later are counted. The phases at which an event's figures
-                                               arrive are in *Counters*.
+``CFG_ERROR`` read and commit copy             is not specified until 4 clocks after the copy clock, and shows the
+                                               new bank's check from then on
+counter increment and ``COUNTER_CLEAR``        the clear acts in the clock in which ``pready_o`` completes it. In
+                                               each counter group an event's figures are counted when the clear
+                                               completes by the first phase of the group's range in *Counters*
+                                               and cleared when it completes after the last phase. Within a group
+                                               an event is counted or cleared whole.
 counter read and counter increment             order free: the read returns the value of one clock of its
                                                transfer, with or without an increment that arrives during the
                                                transfer
@@ -546,21 +595,33 @@ table write and a read of the same entry       cannot meet: APB transfers are se
                                                last value written (see *Table windows*)
 table write and the initialization             cannot meet: the write waits for ``INIT_DONE`` and lands after the
                                                initialization, which never overwrites it
-``HOT_CLEAR`` and an event in flight           ``hot_clear`` is a one-clock pulse with ``pready_o``. The first
-                                               event that starts its conditioning after the pulse writes zero to
-                                               every count and mask bit, and an event already being conditioned
-                                               updates as usual.
+``HOT_CLEAR`` and an event in flight           the first event that starts its conditioning after the clock in
+                                               which ``pready_o`` completes the write clears the memory. An event
+                                               starts its conditioning with its row 0 release, at its phase 73,
+                                               so a write that completes by phase 72 clears in that event and one
+                                               that completes from phase 73 on clears in the next. The clearing
+                                               event is conditioned with the old mask bits and writes zero to
+                                               every count and mask bit. An event already being conditioned
+                                               updates as usual. While no event runs, the clear waits for the
+                                               next one.
 ``HOT_CLEAR`` twice before an event            the clears merge into one
 ``HOT_CLEAR`` and a hot-tower read             the memory keeps its old content until the clearing event updates
                                                it, so a read before that event returns the old content
 ``ARM`` and the release of an event            an ``ARM`` that completes by phase 71 of an event can capture that
                                                event, one that completes from phase 75 on waits for the next
-                                               event, and one at phase 72 to 74 may do either
+                                               event, and one at phase 72 to 74 may do either. In this design
+                                               the boundary lies between phases 72 and 73 (see *Control and
+                                               status*).
 ``ARM`` during a capture                       the capture stops, ``CAPTURED`` stays clear, and the buffer is
                                                armed for the events that start their release later. Rows stored by
-                                               the stopped capture stay until they are overwritten.
+                                               the stopped capture stay until they are overwritten, and
+                                               ``SPY_STATUS``, ``SPY_EVENT`` and the verdict and tag words show the
+                                               stopped event. An ``ARM`` that completes at phase 73 of an event
+                                               that the buffer, already armed, captures stops that capture after
+                                               its row 0.
 ``MODE`` or ``SPY_BCID`` write while armed     applies to the events whose release starts after it, with the
-                                               phases given for ``ARM``
+                                               phases given for ``ARM``. In this design the boundary lies between
+                                               phases 73 and 74.
 ``SPY_DATA`` read and a capture in progress    the word of a row is the previous capture's until that row is
                                                stored and the new one's after it. The verdict and tag words are
                                                old or new until ``CAPTURED`` sets (see the specification).
@@ -572,8 +633,16 @@ table write and the initialization             cannot meet: the write waits for 
                                                specification's section *Lock*). A write that completes by phase 78
                                                stops the event of the next phase 0, one that completes from phase
                                                1 on lets the event of the phase 0 before it run, and one at phase
-                                               79, 80 or 0 may do either. A ``RUN`` clear that is undone before
-                                               the next phase 0 still stops the events, as a ``RESYNC`` does.
+                                               79, 80 or 0 may do either. In this design a write that completes
+                                               at phase 79 or 80 stops the event of the next phase 0, and one
+                                               that completes in a phase 0 clock stops the event of that phase 0.
+                                               A ``RUN`` clear that is undone before the next phase 0 still stops
+                                               the events, as a ``RESYNC`` does.
+``LOCKED`` and a ``RUN`` clear or ``RESYNC``   ``LOCKED`` falls in the clock after the phase 0 at which the events
+                                               stop, before the events already started have been decided
+``RESYNC`` while idle or draining              does nothing and is not kept. When a drain ends the aligner is idle,
+                                               and with ``RUN`` set it starts a search, whether or not a ``RESYNC``
+                                               came during the drain.
 ``RESYNC`` during a search                     the search restarts with its records dropped, ``SEARCHING`` stays
                                                set (see the specification's section *Lock*)
 lane enable or ``SLOT`` write during a search  the search goes on. It uses the enables of ``q`` = 323 and ``SLOT``
