@@ -286,8 +286,8 @@ Each tower of a released row is conditioned in this order:
 #. A tower whose manual mask bit or auto-mask bit is set becomes zero.
 #. A tower with the saturation bit set, or ET equal to 1,023, keeps ET 1,023
    and the saturation flag, and counts as saturated.
-#. Otherwise ET becomes ``min(floor(ET * SCALE[row] / 256), 1022)``, with
-   ``SCALE`` a 10-bit factor per eta row (default 256).
+#. Otherwise ET becomes ``min(floor(ET * ETA_SCALE[row] / 256), 1022)``,
+   with ``ETA_SCALE`` a 10-bit factor per eta row (default 256).
 
 The zero-suppressed count of an event is the number of conditioned towers with
 ET above ``ZS_THRESHOLD``.
@@ -317,19 +317,27 @@ raw saturation bit is set. For every tower of an event:
   cleared when it is at most ``HOT_RELEASE_LEVEL``, and kept otherwise.
 
 The mask bits used to condition event ``k`` are those left by event ``k-1``.
-A tower firing in every event is masked from event
-``ceil(HOT_MASK_LEVEL / HOT_RISE) + 1`` after it starts firing, the second
-event after the programmed window.
+Take a tower with a count of 0 that fires in every event from event 0 on,
+with ``HOT_ENABLE`` set and ``HOT_MASK_LEVEL`` and ``HOT_RISE`` at least 1.
+Its count reaches ``HOT_MASK_LEVEL`` in the update of event
+``ceil(HOT_MASK_LEVEL / HOT_RISE) - 1``, and it is masked from event
+``ceil(HOT_MASK_LEVEL / HOT_RISE)`` on. With a level of 128 and a rise of 16
+it is zeroed from event 8, the ninth event in which it fires. Every event in
+between that holds the tower (lane not good or parity error) delays this by
+one event.
 
 With ``HOT_ENABLE`` clear, counts and mask bits are held and no tower is
 auto-masked. When the new count reaches ``HOT_MASK_LEVEL`` and is also at most
 ``HOT_RELEASE_LEVEL`` (a level pair that should not be programmed), the mask
 bit is set.
 
-A clear request makes the next event that starts its conditioning after the
-request write zero to every count and mask bit, even with ``HOT_ENABLE``
-clear, while it is still conditioned with the old mask bits. Mask bits cleared
-so count as released.
+A clear request (``HOT_CLEAR``) makes the first event that starts its
+conditioning after the request write zero to every count and mask bit. An
+event starts its conditioning with its row 0 release at phase 73, so a
+request that arrives by phase 72 acts in that event and a later one in the
+next. The clearing event writes zero even with ``HOT_ENABLE`` clear, while
+it is still conditioned with the old mask bits. Mask bits cleared so count as
+released.
 
 Jet finding
 -----------
@@ -418,7 +426,9 @@ its row is within ``HT_ETA_MIN`` to ``HT_ETA_MAX`` inclusive.
 * ``MHT2 = MHT_X^2 + MHT_Y^2`` (41 bits).
 
 ``HT_PASS[n]`` is ``HT >= HT_THRESHOLD[n]`` and ``MHT_PASS[n]`` is
-``MHT2 >= MHT2_THRESHOLD[n]``, for n = 0 to 3.
+``MHT2 >= MHT2_THRESHOLD[n]``, for n = 0 to 3, where the 41-bit
+``MHT2_THRESHOLD[n]`` is ``MHT2_THRESHOLD_HI[n]`` (bits 40:32) and
+``MHT2_THRESHOLD_LO[n]`` (bits 31:0).
 
 Pair masses
 -----------
@@ -460,8 +470,8 @@ of table values are ``floor(x + 0.5)``.
 Codes order as the values do, so thresholds are programmed as codes and
 compared as unsigned integers. The engine reports every pair's code and dEta,
 the maximum code over the valid pairs (0 when no pair is valid), and for each
-of 8 windows the number of valid pairs with ``M2_LOW <= code <= M2_HIGH`` and
-``DETA_LOW <= dEta <= DETA_HIGH``.
+of 8 windows ``w`` the number of valid pairs with ``WIN_M2_LOW[w] <= code <=
+WIN_M2_HIGH[w]`` and ``WIN_DETA_LOW[w] <= dEta <= WIN_DETA_HIGH[w]``.
 
 For jets at least 5 rows or 5 phi apart the factor is at least 0.0937, and
 the code is within 2^-11 relative of a float64 evaluation of the formula on
@@ -556,17 +566,20 @@ Trigger menu
 Shared conditions are formed once per event:
 
 * 8 jet conditions, each the count of listed jets with ET at least
-  ``JET_ET`` and row within ``JET_ETA_MIN`` to ``JET_ETA_MAX`` inclusive,
+  ``JET_ET[c]`` and row within ``JET_ETA_MIN[c]`` to ``JET_ETA_MAX[c]``
+  inclusive,
 * ``HT_PASS[3:0]`` and ``MHT_PASS[3:0]``,
 * the 8 window counts,
 * 8 e/γ conditions and 8 tau conditions, each the count of listed
-  candidates of its kind with ET field at least ``ET``, row within
-  ``ETA_MIN`` to ``ETA_MAX`` inclusive and, when its ``ISO`` bit is set, the
-  isolation flag set,
+  candidates of its kind with ET field at least the ``ET`` field of
+  ``EG_COND[c]`` or ``TAU_COND[c]``, row within its ``ETA_MIN`` to
+  ``ETA_MAX`` inclusive and, when its ``ISO`` bit is set, the isolation flag
+  set,
 * the quality flags.
 
-Each of the 32 items has enable bits for seven terms. The item is true when
-at least one term is enabled and every enabled term holds:
+Each of the 32 items has enable bits for seven terms, in ``ITEM_TERMS[i]``
+and ``ITEM_CLUSTER[i]`` with the selects and minimum counts below. The item
+is true when at least one term is enabled and every enabled term holds:
 
 =========  ====================================================================
 term       holds when
@@ -575,16 +588,17 @@ jet        count of jet condition ``JET_SEL`` is at least ``JET_MIN``
 ht         ``HT_PASS[HT_SEL]``
 mht        ``MHT_PASS[MHT_SEL]``
 mass       count of window ``WIN_SEL`` is at least ``WIN_MIN``
-veto       ``quality flags & VETO_MASK`` is zero
+veto       ``quality flags & ITEM_VETO_MASK[i]`` is zero
 e/γ        count of e/γ condition ``EG_SEL`` is at least ``EG_MIN``
 tau        count of tau condition ``TAU_SEL`` is at least ``TAU_MIN``
 =========  ====================================================================
 
 A true item passes its prescaler. Each item has a 24-bit accumulator and a
-24-bit ratio ``P`` with 8 fraction bits (256 is 1.0). On every event in which
-the item is true, ``a = acc + 256``; if ``a >= P`` the item passes and
-``acc = a - P``, otherwise it does not and ``acc = a``. A ratio below 256
-acts as 256. The sum ``acc + 256`` is formed in 25 bits, without wrap.
+24-bit ratio ``P`` (``ITEM_PRESCALE[i]``) with 8 fraction bits (256 is 1.0).
+On every event in which the item is true, ``a = acc + 256``; if ``a >= P``
+the item passes and ``acc = a - P``, otherwise it does not and ``acc = a``.
+A ratio below 256 acts as 256. The sum ``acc + 256`` is formed in 25 bits,
+without wrap.
 Accumulators clear at reset only. A passed item then fires
 unless its bit in ``ITEM_MASK`` is set.
 
@@ -595,7 +609,8 @@ Every bucket (32 item buckets and one global bucket) is the byte-based leaky
 bucket of Yoshigoe and Christensen's rate control for IEEE 802.3. A bucket has
 a level, a credit per tick and a depth. The tick is one crossing of this chip.
 The chip processes one crossing in nine, so its tick comes once per event. At
-every event, before the decision, ``level = min(level + CREDIT, DEPTH)``.
+every event, before the decision, ``level = min(level + BUCKET_CREDIT[b],
+BUCKET_DEPTH[b])`` for bucket ``b``.
 Levels are zero after reset.
 
 The event cost is ``COST_BASE + COST_PER_TOWER * zs_count``. A fired item is
@@ -612,15 +627,16 @@ when
 On accept the cost is taken from the global bucket and from every eligible
 item's bucket. Nothing is taken otherwise.
 
-A trigger rule ``n`` with ``RULE_MAX`` = N and ``RULE_WINDOW`` = W allows an
-accept when fewer than N accepts fell in the W - 1 events before this one, so
-that no W consecutive events hold more than N accepts. N is 1 to 16 and W is
+A trigger rule ``n`` is enabled by ``RULE[n].ENABLE``. With
+``RULE[n].MAX_ACCEPTS`` = N and ``RULE[n].WINDOW`` = W it allows an accept
+when fewer than N accepts fell in the W - 1 events before this one, so that
+no W consecutive events hold more than N accepts. N is 1 to 16 and W is
 1 to 4,095. An enabled rule with N = 0 blocks every accept, N above 16 acts as
 16, and W = 0 acts as 1.
 
-A bucket's depth must be at least ``COST_BASE + COST_PER_TOWER * 4032 - 1 +
-CREDIT``. Every bucket below that sets its bit in ``CFG_ERROR``. The bucket
-still runs.
+A bucket's depth ``BUCKET_DEPTH[b]`` must be at least ``COST_BASE +
+COST_PER_TOWER * 4032 - 1 + BUCKET_CREDIT[b]``. Every bucket below that sets
+its bit in ``CFG_ERROR``. The bucket still runs.
 
 An event that had at least one fired item but was not accepted counts once in
 each veto counter whose cause held: busy, rule, global bucket, no eligible
@@ -693,8 +709,19 @@ start its release after the arming is captured. With ``MODE`` set the first
 such event whose crossing ID equals ``SPY_BCID`` is captured. When the last
 row is stored, ``ARMED`` clears and ``CAPTURED`` sets, and ``SPY_STATUS`` and
 ``SPY_EVENT`` give the crossing ID and event number of the captured event.
-An arming that arrives while an event is being released waits for the next
-event.
+The buffer decides whether it captures an event in the clock of the event's
+row 0 release, at phase 73, so an ``ARM`` write that completes by phase 72
+can capture the event. An arming that arrives while an event is being
+released waits for the next event.
+
+Writing ``ARM`` while a capture is in progress stops that capture.
+``CAPTURED`` stays clear and the buffer is armed again for the events that
+start their release later. The rows that the stopped capture stored stay, so
+the buffer then holds rows of two events, those of the stopped capture and
+older ones in the other rows. The verdict and tag words, ``SPY_STATUS`` and
+``SPY_EVENT`` give the stopped event. An ``ARM`` write that completes at
+phase 73 of an event that the buffer, already armed, captures stops that
+capture after its row 0.
 
 Software reads the buffer through ``SPY_ADDR`` and ``SPY_DATA``. A read of
 ``SPY_DATA`` returns the word at ``SPY_ADDR`` and then advances ``SPY_ADDR``
@@ -718,12 +745,13 @@ reset reaches it. At other times, during the rows of events that are not
 captured too, it is answered without that wait.
 
 Arming does not clear the buffer. While it is armed, a read returns the
-previous capture until the captured event starts its release. During that
-release a word of row ``r`` is the previous or the new one, and the new one
-once row ``r`` is stored. The verdict and tag words change at some point of
-that release. From the clock in which ``CAPTURED`` sets every word is the
-new capture's. The rows, verdicts and tag read before the first capture
-after reset are not defined, so software reads after ``CAPTURED`` sets.
+previous capture, or what a stopped capture left, until the captured event
+starts its release. During that release a word of row ``r`` is the previous
+or the new one, and the new one once row ``r`` is stored. The verdict and
+tag words change at some point of that release. From the clock in which
+``CAPTURED`` sets every word is the new capture's. The rows, verdicts and
+tag read before the first capture after reset are not defined, so software
+reads after ``CAPTURED`` sets.
 
 Settings
 --------
