@@ -17,8 +17,8 @@ async def test_netlist_events(dut):
 
     Only the harness ports are driven and read (packed lanes), so the test
     runs on a netlist whose internal names differ from the RTL. A netlist
-    clock costs about a second on the simulator, so the run is kept short
-    and the counters are not read back.
+    clock costs about half a second on the simulator, so the run is kept
+    short and the counters are not read back.
     """
     sc = Scenario(dut, backpressure=0.3, budget=6000)
     await sc.start(menu_settings())
@@ -28,7 +28,7 @@ async def test_netlist_events(dut):
     await sc.run_at(0, 40)
 
     # The drain waits an event and a decision phase after the RUN clear, and
-    # 200 clocks more for the last records of 47 words at 30% backpressure.
+    # 200 clocks more for the last records of 59 words at 30% backpressure.
     await sc.tb.drain(extra=200)
     result = check_run(sc.tb)
     assert_clean(dut, result)
