@@ -35,8 +35,9 @@ case $mode in
     export SEED=${SEED:-1}
     export SIM_TIMEOUT=${SIM_TIMEOUT:-9000}
     rc=0
-    # Under VPI the netlist runs about a hundred times slower than alone;
-    # keeping only the harness scope public about halves that.
+    # Under VPI the netlist takes about half a second a clock (1,953 clocks
+    # in 987 s) with only the harness scope public. A fully public netlist
+    # runs about twice as slow.
     "$root/tools/run_cocotb.sh" "$build" vy_tb_top test_gls_top dv/tests/gls/files.f \
       --public-depth 1 -nospecify "${models[@]}" "$netlist" || rc=$?
     echo "gate-level test: exit $rc after $(( $(date +%s) - start )) s (log $build/sim.log)"
