@@ -545,7 +545,7 @@ def counter_errors(result, got):
 
 @cocotb.test()
 async def test_hot_clear_at_conditioning_start(dut):
-    """HOT_CLEAR written at phases 40 to 116 of events (every phase long), across the clocks at
+    """HOT_CLEAR written at phases 40 to 119 of events (every phase long), across the clocks at
     which conditioning can start, and once twice back to back: each clear is taken by the first
     event that starts its conditioning after it, with one start offset for every clear, the
     next event is conditioned without the cleared mask bit, two clears merge, hot-tower words
