@@ -304,9 +304,9 @@ unit-level run.
 
 Each unit was synthesized alone with the project synthesis script run by hand
 with the unit as top (ASAP7 slow corner, RVT, 2,772 ps, ideal clocks), since
-no make target synthesizes a single unit. Synthesis traded spare time for
-area. The slack column is the worst endpoint. The menu and throttle rows
-predate the operand registers described above, and the menu row also
+no make target synthesizes a single unit. Synthesis used the spare slack to
+reduce area. The slack column is the worst endpoint. The menu and throttle
+rows predate the operand registers described above, and the menu row also
 predates the e/γ and tau terms. The figures of the current
 RTL are in *Synthesis results* (``make synth``) and *Layout results*
 (``make pnr``).
