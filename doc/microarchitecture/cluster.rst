@@ -175,9 +175,9 @@ Storage
 
 Synthesis of the unit alone at the slow corner, with the project's synthesis
 script and ``vy_cluster`` as top, gave 103,412 cells and 23,295 registers
-(area 16,415 µm²) and met the 2,772 ps clock with 559 ps to spare by the
-layout estimate of synthesis. The latest path runs from the row flags
-through the edge maximum to the slot registers. The registers are:
+(area 16,415 µm²) and met the 2,772 ps clock by 559 ps in synthesis, by
+its layout estimate. The latest path runs from the row flags through the
+edge maximum to the slot registers. The registers are:
 
 =====================  ============  ===============================================
 storage                bits          use
