@@ -248,8 +248,8 @@ the jets, and it still fits its clock. We synthesized the 36-slot row stage
 alone by hand with the constraints of the project (there is no make target
 for it). The latest path into the place register arrives at 1,066 ps and
 leaves 1,626 ps of slack under ideal clocks. The latest path of the stage is
-the pair compare, with 1,029 ps to spare by the estimate of the layout. A
-version that split the count over two clocks left the compare as the latest
+the pair compare, with 1,029 ps of slack in the layout estimate of synthesis.
+A version that split the count over two clocks left the compare as the latest
 path with 1,040 ps, so it was dropped and ``LAT_CLUS_SORT_ROW`` is 4.
 
 Merge across rows
