@@ -141,9 +141,9 @@ file list. The unit testbench ``dv/tests/unit/cand_sort`` tests it, and every
 cover point above was hit by that testbench on seed 1 under Verilator.
 
 Synthesized alone by hand with the constraints of the project, the unit has
-54,677 cells, 6,449 of them registers. The estimate of the layout leaves
-535 ps of the 2,772 ps clock, and the latest path is the final compare of the
-merge, as in the jet sorter.
+54,677 cells, 6,449 of them registers. It meets the 2,772 ps clock by
+535 ps in synthesis, by its layout estimate, and the latest path is the final
+compare of the merge, as in the jet sorter.
 
 The unit was laid out alone by ``make pnr`` on the current RTL and meets
 every target of *Layout results*, which the table repeats. Its routed netlist
