@@ -32,10 +32,10 @@ lint-verilator-macros:
 	  -F $(TOP_F) --top-module $(TOP)
 
 lint-slang-flops:
-	slang --quiet -Irtl/common -F $(TOP_F) --top $(TOP)
+	slang --quiet -Werror -Irtl/common -F $(TOP_F) --top $(TOP)
 
 lint-slang-macros:
-	slang --quiet -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) -F $(TOP_F) --top $(TOP)
+	slang --quiet -Werror -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) -F $(TOP_F) --top $(TOP)
 
 # TESTS
 test: model-check
