@@ -385,6 +385,54 @@ def report(dat_files):
     return total
 
 
+# Design files that hold no statement and so no coverage point.
+NO_POINTS = {
+    "rtl/jet/vy_jet_sort.sv": "instances only",
+    "rtl/tower/vy_tower_pkg.sv": "types and constants only",
+    "rtl/clus/vy_cluster_pkg.sv": "types and constants only",
+    "rtl/trig/vy_trig_tables_pkg.sv": "constant tables only",
+    "rtl/trig/vy_mass_tables_pkg.sv": "constant tables only",
+}
+
+
+def design_files(filelist=ROOT / "rtl" / "vy_l1t.f"):
+    """Source files of the whole design, through nested -F lists."""
+    files = []
+    for line in filelist.read_text().splitlines():
+        line = line.split("//", 1)[0].split("#", 1)[0].strip()
+        if line.startswith("-F"):
+            files += design_files(filelist.parent / line.split()[1])
+        elif line and not line.startswith(("+", "-")):
+            files.append((filelist.parent / line).resolve().relative_to(ROOT.resolve()).as_posix())
+    return files
+
+
+def check_design_files(dat_files):
+    """Fail when a design file has no coverage point and is not listed in
+    NO_POINTS with its reason, or is listed there and has points, so that no
+    file leaves the totals unseen."""
+    rtl = (ROOT / "rtl").resolve()
+    seen = set()
+    for dat in dat_files:
+        for source, _, _, _ in read_points(dat):
+            try:
+                seen.add(f"rtl/{source.resolve().relative_to(rtl).as_posix()}")
+            except ValueError:
+                continue
+    faults = 0
+    for name in design_files():
+        if name not in seen and name not in NO_POINTS:
+            print(f"FAIL: design file {name} has no coverage point in any model")
+            faults += 1
+        elif name in seen and name in NO_POINTS:
+            print(f"FAIL: design file {name} has coverage points but is listed as having none")
+            faults += 1
+    for name, reason in NO_POINTS.items():
+        if name not in seen:
+            print(f"no coverage point: {name} ({reason})")
+    return faults
+
+
 def meets_minimum(total, args):
     """Print the totals against the minimums and tell whether both hold."""
     ok = True
@@ -418,6 +466,7 @@ def main():
             print(f"FAIL: no coverage data of any RTL file in {args.build}")
             return 1
         faults = report_points(dat_files, Path(args.build) / "cover_points.txt")
+        faults += check_design_files(dat_files)
         return 0 if meets_minimum(total, args) and not faults else 1
 
     jobs = jobs_for(args.suite, args.only)
@@ -564,6 +613,8 @@ def main():
     if not meets_minimum(total, args):
         failures += 1
     if report_points(dat_files, build_root / "cover_points.txt"):
+        failures += 1
+    if check_design_files(dat_files):
         failures += 1
     return 1 if failures else 0
 
