@@ -530,6 +530,10 @@ point                              hit when                                     
                                                                                        ``test_isolation_at_threshold``
 ``c_clus_tau_not_isolated``        a tau candidate without the isolation flag          unit/cluster ``test_isolation_edges``, clusters
                                                                                        ``test_tau_isolation_above_16_bits``
+``c_clus_eg_sat_iso``              a saturated e/γ candidate with the isolation flag   unit/cluster ``test_isolation_edges``
+``c_clus_eg_sat_not_iso``          a saturated e/γ candidate without it                unit/cluster ``test_isolation_edges``
+``c_clus_tau_sat_iso``             a saturated tau candidate with the isolation flag   unit/cluster ``test_isolation_edges``
+``c_clus_tau_sat_not_iso``         a saturated tau candidate without it                unit/cluster ``test_isolation_edges``
 ``c_iso_write_during_rows``        an isolation table write is acknowledged in a       unit/cluster ``test_writes_during_events``,
                                    clock in which a conditioned row enters             clusters ``test_isolation_writes_race_events``
 ``c_iso_read``                     an isolation table read is acknowledged             unit/cluster ``test_table_access``, clusters

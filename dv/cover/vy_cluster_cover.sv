@@ -120,10 +120,10 @@ module vy_cluster_cover
   `VY_COVER(c_clus_tau_not_isolated, row_ctl_o.valid && tau_not_iso)
 
   // SATURATED CANDIDATES, BOTH ISOLATION OUTCOMES
-  `VY_COVER(c_clus_eg_saturated_isolated, row_ctl_o.valid && eg_sat_iso)
-  `VY_COVER(c_clus_eg_saturated_not_isolated, row_ctl_o.valid && eg_sat_not_iso)
-  `VY_COVER(c_clus_tau_saturated_isolated, row_ctl_o.valid && tau_sat_iso)
-  `VY_COVER(c_clus_tau_saturated_not_isolated, row_ctl_o.valid && tau_sat_not_iso)
+  `VY_COVER(c_clus_eg_sat_iso, row_ctl_o.valid && eg_sat_iso)
+  `VY_COVER(c_clus_eg_sat_not_iso, row_ctl_o.valid && eg_sat_not_iso)
+  `VY_COVER(c_clus_tau_sat_iso, row_ctl_o.valid && tau_sat_iso)
+  `VY_COVER(c_clus_tau_sat_not_iso, row_ctl_o.valid && tau_sat_not_iso)
 
   // TABLE PORT
   `VY_COVER(c_iso_write_during_rows, iso_rsp_o.ack && iso_req_i.write && row_ctl_i.valid)
