@@ -130,3 +130,32 @@ Weaknesses
   earlier ones.
 - The overflow verdict of a lane is proved unreachable for every lane input
   (``make formal``), and its logic is kept as a guard. No test reaches it.
+- An ``ARM`` that completes at phase 73 of an event, or any ``ARM`` written
+  during a capture, stops the capture after the rows already stored. The
+  buffer then holds rows of two events with ``CAPTURED`` clear, as the
+  interface states. A design that left the buffer untouched in that case
+  would need a change of the spy buffer.
+- The first clock at which ``STATUS.INIT_DONE`` reads 1, the exact phase
+  boundaries of ``ARM``, ``HOT_CLEAR``, ``RUN`` clear and ``RESYNC``, and the
+  wait states of each table window were read from the RTL into the
+  interface. The tests check the bands of phases the interface gives, not
+  these exact clocks.
+- No cover point marks an isolation sum equal to its threshold or a tau
+  isolation sum above 65,535, because both sums are internal to the
+  candidate unit. The directed tests that reach them (*Veery-L1T
+  verification*, section *Electron, photon and tau candidates*) check their
+  stimulus themselves.
+- The mutant table holds two control rows on the candidate unit, both proved
+  equivalent, so no control mutant of that unit is caught by a test. No row
+  lies on the data path of the candidate sorter, the ``em`` bit, the found
+  count or the candidate words of the record.
+- The four mutant rows proved by SymbiYosys (*Mutants*) prove on the design
+  that the value the mutant changes never reaches an output. The proof does
+  not read the mutated copy.
+- Four proof configurations have no cover task (the candidate unit's bin
+  row, the saturating adder, the record word index and the pair-mass code),
+  so an assumption that can never hold would go unseen there. No proof has a
+  time limit of its own, so a proof that never ends holds the CI run until
+  the run's own limit.
+- The equivalence of the routed units (``make equiv``, outside CI) reports
+  only the finding kinds that decide the proof.
