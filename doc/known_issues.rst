@@ -18,9 +18,9 @@ Every figure of the requirements that the tests measure is met (see the
 README). Every unit meets setup at the slow corner and hold at the fast
 corner after layout (``make pnr``, see *Layout results*).
 
-- The whole top is not laid out in one piece. At about 1,010,000 cells it does
-  not fit the build machine's memory and time, so every unit is laid out
-  alone at full size. Paths between units are timed only through the port
+- The whole top is not laid out in one piece, and we have not tried it. At
+  about 1,010,000 cells it is three times the largest unit laid out here, so
+  every unit is laid out alone at full size. Paths between units are timed only through the port
   budgets of the SDC (a third of the period on each side), not through real
   wires.
 - The hold margin at the fast corner is thin in several routed units:

@@ -120,7 +120,7 @@ named beside it.
 | synthesis of the whole top | 2,772 ps at the slow corner | met: +35.4 ps under ideal clocks, +13 ps by the layout estimate; 1,011,280 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +509.9 ps (slow), worst hold +1.0 ps (fast) (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 15 of 15 proved (*Sign-off runs*) | `make equiv` |
-| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 7 events with lane errors and backpressure, every decision and 59-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
+| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 59-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
 | CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | 8 cores: 1,482 s (lint and elaboration 54 s, tests 236 s with the proofs beside them, coverage 460 s, mutants 732 s), 219 tests and 92 model checks passed. 2 CPUs: lint, tests, proofs and coverage passed by 2,522 s, and the run was stopped in its mutants when the build disk ran full, so the whole time is not known (*Known issues*) | `.ci/run` on an idle machine; `taskset -c 6,7 bash .ci/run` for 2 CPUs |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
@@ -143,12 +143,13 @@ DRC violations and 0 unrouted nets in each):
 | `vy_pair_mass` | 333,885 | 3,456 | +681.2 ps | +12.1 ps | proved |
 | `vy_cluster` | 151,564 | 4,503 | +965.5 ps | +4.8 ps | proved |
 | `vy_cand_sort` (one of two) | 73,262 | 1,306 | +1,233.0 ps | +7.8 ps | proved |
-worst setup WC 509.9 worst hold BC 1.0 setup BC min 1197.1 hold WC min 18.8
 
-The whole top is not laid out in one piece. At about 1,010,000 cells it does
-not fit the build machine, so each of the 15 units of the top (one lane
-receiver for the 36, one candidate sorter for the two) is laid out alone at
-full size from the same configuration and constraints (`syn/`).
+The pin counts include the two supply pins of each unit. The whole top is not
+laid out in one piece, and we have not tried it: at about 1,010,000 cells it
+is three times the largest unit laid out here (the pair-mass engine), so each
+of the 15 units of the top (one lane receiver for the 36, one candidate
+sorter for the two) is laid out alone at full size from the same
+configuration and constraints (`syn/`).
 
 ## Layout of the repository
 
