@@ -119,8 +119,9 @@ Weaknesses
   completes after that search has started. ``ORBIT`` at the start of a
   search is tested after ``RESYNC`` and after ``RUN`` cleared and set again.
 - ``CFG_ERROR`` read in the first APB transfer after a ``COMMIT`` copy can
-  still show the check of the old bank. It is correct from 4 clocks after
-  the copy, as the interface states.
+  show a value that is neither the old nor the new bank's check, because the
+  check is pipelined. It is correct from 4 clocks after the copy, as the
+  interface states.
 - The found count of a candidate kind saturates at 1,023, but an event holds
   at most 1,008 seeds (seeds are never 8-neighbours, so 28 rows of 36), so
   the saturation is reached only in the unit test of the candidate sorter.
