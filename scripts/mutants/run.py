@@ -5,9 +5,10 @@ These are deliberate test bugs, applied only to copies under the build folder.
 A mutant is killed when its test fails (a failed check, an assertion or the
 testbench's cycle watchdog). A build error, a wall-clock time-out or a run
 that fails with every test passed and no assertion message is not a kill. A
-survivor listed in equivalence.csv is proved equivalent with eqy on the
+mutant listed in equivalence.csv is proved equivalent with eqy on the
 synthesis view of its unit, or by a SymbiYosys proof that the line it
-changes never decides, and at most two others may be waived.
+changes never decides, and runs its test only when the proof does not hold.
+At most two survivors may be waived.
 
 Baselines and mutants share one pool of --jobs workers. Each mutant starts
 once the baseline of its own test has passed. The pool always starts the
@@ -74,12 +75,18 @@ def prove(row, work, spec, jobs, timeout):
     if row["file"] not in spec["files"].split():
         # Without the changed file both sides would be the design itself.
         return f"error: {row['file']} is not among the files of its proof"
+    if spec.get("partition") not in ("net", "bit"):
+        return f"error: partition of row {row['id']} is neither net nor bit"
     files_gold = " ".join(str(ROOT / f) for f in spec["files"].split())
     files_gate = " ".join(str(work / f) for f in spec["files"].split())
     include = ROOT / "rtl" / "common"
     # Nets named in the unmatched column are not paired, so the wide adder
     # trees they belong to fall into a few larger partitions instead of
-    # thousands of one-net ones.
+    # thousands of one-net ones. A row whose partition column is "net" puts
+    # every bit of a paired net into one partition with the other bits of
+    # that net, since one proof per bit spends most of its time starting the
+    # solver. A row left at "bit" needs the bits apart to close its
+    # induction.
     unmatched = "".join(f"gold-nomatch {pattern}\n"
                         for pattern in (spec.get("unmatched") or "").split())
     config = work / "equivalence.eqy"
@@ -91,6 +98,7 @@ def prove(row, work, spec, jobs, timeout):
         f"read_slang -D SYNTHESIS -I {include} {files_gate} --top {spec['top']}\n"
         f"prep -top {spec['top']}\n\n"
         + (f"[match *]\n{unmatched}\n" if unmatched else "")
+        + ("[partition *]\nmerge * \\1\n\n" if spec.get("partition") == "net" else "")
         + "[strategy simple]\nuse sat\n")
     finished = run_limited(["eqy", "-f", "-j", str(jobs), str(config)], work, timeout)
     (work / "equivalence.log").write_text(finished[1] if finished else "time-out\n")
@@ -254,13 +262,20 @@ def main():
             shutil.copytree(ROOT / name, work / name, ignore=shutil.ignore_patterns("__pycache__"))
         return classify(work, test, args.timeout)
 
+    # A row listed for a proof is proved first, because a mutant proved
+    # equal to the design cannot fail its test. Its test runs only when the
+    # proof does not hold.
     def one(row):
         work = build_root / f"m{int(row['id']):03d}"
-        outcome = prepare(row, work) or classify(work, row["test"], args.timeout)
-        if outcome == "survived" and row["id"] in proofs:
+        outcome = prepare(row, work)
+        if outcome:
+            return outcome
+        if row["id"] in proofs:
             outcome = prove(row, work, proofs[row["id"]], args.proof_jobs or args.jobs,
                             args.proof_timeout)
-        return outcome
+            if outcome != "survived":
+                return outcome
+        return classify(work, row["test"], args.timeout)
 
     tests = sorted({row["test"] for row in rows})
     known = earlier_times(args.times)
