@@ -58,23 +58,6 @@ corner after layout (``make pnr``, see *Layout results*).
 Not built or not run
 --------------------
 
-- ``make test-long`` was not run whole in one invocation on the RTL of this
-  release. Its long directories were run on it directory by directory with
-  the runner of ``make test-long`` (``dv/sim/run_suite.py --suite long``),
-  with layouts sharing the machine: every unit directory but the aligner's
-  (29 runs, 202 tests, 17 minutes at two runs at a time) and ``top/tables``,
-  ``top/control``, ``top/clusters``, ``top/clears``, ``top/hardening`` and
-  ``top/run_changes`` (24 runs, 180 tests, 14 minutes at five at a time),
-  and ``dv/tests/top/long`` (link, run control, e2e and spy, 4 runs and 116
-  tests, each seed about 16 minutes under the new wall-clock limit of
-  3,600 s), and every test passed. The aligner's long seeds and its
-  event-number wrap were started on this RTL but had not finished when it
-  was committed. They last passed on the version 1.1 RTL before the settings
-  split, the registered unit outputs and the table write ports (see *Run
-  times* in the verification notes).
-- The aligner's event-number wrap (``dv/tests/unit/aligner/wrap``) has not
-  been run to its end on version 1.1. On a shared machine at a load of
-  about 20 it reached event 8,192 of 65,544 in 944 s and was stopped.
 - The whole CI run has not been timed on two CPUs. Held to two CPUs
   (``taskset -c 6,7 bash .ci/run``) it passed lint, the tests, the proofs
   and coverage by 2,522 s, and was then stopped in ``make mutants``, because
@@ -112,8 +95,8 @@ Weaknesses
   that starts in the first clock after the reset (the interface states both
   outcomes). A master on the same reset never does this.
 - The wrap of the 16-bit event number runs in the long suite only, in the
-  aligner unit testbench. It took about half an hour on version 1.0, and
-  would take an estimated two hours on a loaded machine on version 1.1.
+  aligner unit testbench. It took 2,641 s in the ``make test-long`` of this
+  release, the longest run of that suite.
 - An ``ORBIT`` write cannot complete at exactly ``q`` = 0 of a search that
   ``RUN`` starts from idle, since the earliest write after the ``RUN`` write
   completes after that search has started. ``ORBIT`` at the start of a

@@ -727,16 +727,45 @@ The event-number wrap of the aligner had reached event 8,192 of 65,544 when
 we stopped it after 944 s, which puts the whole test at an estimated two hours
 on that machine. It has not been run on version 1.1.
 
-On the RTL of this release, after the settings split, the registered unit
-outputs and the table write ports, we ran the long seeds of every unit
-directory but the aligner's (29 runs and 202 tests in 17 minutes, two runs at
-a time) and of ``top/tables``, ``top/control``, ``top/clusters``,
-``top/clears``, ``top/hardening`` and ``top/run_changes`` (24 runs and 180
-tests in 14 minutes, five at a time), with layouts sharing the machine. Every
-test passed. The slowest of those seeds took 225 s. The four seeds of
-``dv/tests/top/long`` then passed all 29 tests each, in about 16 minutes a
-seed at seven runs at a time. The aligner's long and wrap runs had not
-finished on this RTL when it was committed.
+On the RTL of this release we ran ``make test-long`` whole, in one
+invocation with ``JOBS=6`` on six of the eight cores, while a CI run held to
+the other two cores and proof runs shared the machine. All 60 runs were clean
+and all 523 tests passed, in 44 minutes. The runner starts the runs with the
+longest wall-clock limits first, so the event-number wrap of the aligner
+(2,641 s) started at once and ended the suite. After that run three long
+directories changed without a change of the RTL: the register-block long
+seed now takes its counter-limit test from a module of its own, the
+throttle bench gained a test of rule limits out of range, and the candidate
+sorter bench takes its limits from the model. We ran those three again on
+the final tree (``dv/sim/run_suite.py --suite long`` with the three
+directories named): 6 runs and 55 tests, all passing, so the long suite now
+holds 525 tests.
+
+=======================  =======  ============  =======================
+directory                seeds    result        wall time of one seed
+=======================  =======  ============  =======================
+top/long                 11-14    pass          1,104 s to 1,124 s
+top/clusters/long        11-14    pass          159 s to 254 s
+top/run_changes/long     11-14    pass          193 s to 224 s
+top/tables/long          11-14    pass          204 s to 224 s
+top/hardening/long       11-14    pass          149 s to 160 s
+top/clears/long          11-14    pass          105 s to 158 s
+top/control/long         11-14    pass          110 s to 122 s
+unit/aligner/wrap        11       pass          2,641 s
+unit/aligner/long        11-12    pass          443 s to 483 s
+unit/pair_mass/long      2-3      pass          339 s to 354 s
+unit/throttle/long       2-3      pass          151 s to 156 s
+unit/cand_sort/long      11-13    pass          126 s to 130 s
+unit/ctrl/long           2        pass          114 s
+unit/jet_sort/long       2-3      pass          85 s to 87 s
+unit/cluster/long        11-14    pass          73 s to 77 s
+unit/menu/long           2-3      pass          65 s to 74 s
+unit/jet_finder/long     11-14    pass          50 s to 71 s
+unit/tower_cond/long     11-13    pass          33 s to 43 s
+unit/jet_calib/long      2-3      pass          29 s to 34 s
+unit/jet_out/long        2-3      pass          26 s to 33 s
+unit/energy_sums/long    2-3      pass          13 s to 16 s
+=======================  =======  ============  =======================
 
 CI run
 ------
