@@ -116,7 +116,7 @@ named beside it.
 | cover points of the test plan | every point hit | 221 of 222 hit, the overflow verdict excluded because it is proved unreachable | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 10 configurations: aligner release timing with the registered receiver boundary, bucket bounds, skew FIFO never full for any lane input, every counter at its limit, the shared saturating adder, spy address wrap and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent below saturation, record word index inside the record, valid rows of the candidate unit inside the 56 eta rows, each with cover traces where the harness has them | `make formal` |
 | mutants | 30 one-line faults, each caught or proved equivalent | 64 rows (32 control, 32 data): 51 caught, 11 proved equivalent (seven by eqy, four by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | not run whole in one invocation on this RTL. Run on it directory by directory, all passing: every unit directory but the aligner (29 runs, 202 tests), top/tables, top/control, top/clusters, top/clears, top/hardening and top/run_changes (24 runs, 180 tests) and dv/tests/top/long (4 runs, 116 tests). The aligner runs had not finished on this RTL (*Known issues*) | `make test-long` |
+| long random suite | every seed passes | 60 of 60 runs clean, 523 tests passed in 44 minutes, in one invocation with `JOBS=6` on six of the eight cores while other runs shared the machine; the longest run is the aligner's event-number wrap (2,641 s). Three long directories changed in the testbench afterwards and passed again on the final tree (6 runs, 55 tests), so the suite now holds 525 tests (*Run times*) | `make test-long` |
 | synthesis of the whole top | 2,772 ps at the slow corner | met: +35.4 ps under ideal clocks, +13 ps by the layout estimate; 1,011,280 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +509.9 ps (slow), worst hold +1.0 ps (fast) (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 15 of 15 proved (*Sign-off runs*) | `make equiv` |
