@@ -63,7 +63,7 @@ def prepare(row, work):
 
 
 def prove(row, work, spec, jobs, timeout):
-    """Prove a surviving mutant equivalent to the design with eqy, or, for a
+    """Prove a mutant equivalent to the design with eqy, or, for a
     row whose top is 'sby', by the named SymbiYosys proof that the line it
     changes never decides. A proof past the time-out proves nothing."""
     if spec["top"] == "sby":
