@@ -127,7 +127,7 @@ and every test passed.
 total       covered            points
 ==========  =================  =================
 lines       95.0%              705 of 742
-branches    96.9%              750 of 774
+branches    97.0%              751 of 774
 ==========  =================  =================
 
 Files below 90% in lines or branches:
@@ -156,11 +156,10 @@ file                              lines            branches         points not r
                                                                     reports unreached although the unit test sends
                                                                     every phi. We have not traced the second further
 ``rtl/trig/vy_pair_mass.sv``      83.3% (5/6)      100% (6/6)       ``pair_index``, which only sets local parameters
-``rtl/trig/vy_trigger_rule.sv``   100% (6/6)       66.7% (4/6)      an age already at its maximum, a limit above the
-                                                                    history depth
+``rtl/trig/vy_trigger_rule.sv``   100% (6/6)       83.3% (5/6)      an age already at its maximum
 ================================  ===============  ===============  =================================================
 
-Of the 222 cover points, 221 were hit and one is excluded:
+Of the 226 cover points, 225 were hit and one is excluded:
 
 =======================================  ============================================================
 point                                    reason for the exclusion

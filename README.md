@@ -112,8 +112,8 @@ named beside it.
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
 | broken lanes | only the broken lane zeroed, L unchanged, recovery at the next clean frame | met for stuck valid, back-to-back, over-long, doubled and unterminated frames | `make test` (top/hardening) |
-| line and branch coverage of the RTL | 90% each | 95.0% of lines (705/742), 96.9% of branches (750/774) over the ci suite (*Line and branch coverage*) | `make coverage` |
-| cover points of the test plan | every point hit | 221 of 222 hit, the overflow verdict excluded because it is proved unreachable | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 95.0% of lines (705/742), 97.0% of branches (751/774) over the ci suite (*Line and branch coverage*) | `make coverage` |
+| cover points of the test plan | every point hit | 225 of 226 hit, the overflow verdict excluded because it is proved unreachable | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 10 configurations: aligner release timing with the registered receiver boundary, bucket bounds, skew FIFO never full for any lane input, every counter at its limit, the shared saturating adder, spy address wrap and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent below saturation, record word index inside the record, valid rows of the candidate unit inside the 56 eta rows, each with cover traces where the harness has them | `make formal` |
 | mutants | 30 one-line faults, each caught or proved equivalent | 64 rows (32 control, 32 data): 51 caught, 11 proved equivalent (seven by eqy, four by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
 | long random suite | every seed passes | 60 of 60 runs clean, 523 tests passed in 44 minutes, in one invocation with `JOBS=6` on six of the eight cores while other runs shared the machine; the longest run is the aligner's event-number wrap (2,641 s). Three long directories changed in the testbench afterwards and passed again on the final tree (6 runs, 55 tests), so the suite now holds 525 tests (*Run times*) | `make test-long` |
