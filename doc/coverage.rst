@@ -120,8 +120,8 @@ Results
 -------
 
 The ci suite ran 29 seed runs in 24 test directories under Verilator 5.052
-(``make coverage`` in the CI run of this version on an idle 8-core machine),
-and every test passed.
+(``make coverage`` in the two CI runs of this version, on an idle 8-core
+machine and held to two CPUs, with the same figures), and every test passed.
 
 ==========  =================  =================
 total       covered            points

@@ -58,13 +58,6 @@ corner after layout (``make pnr``, see *Layout results*).
 Not built or not run
 --------------------
 
-- The whole CI run has not been timed on two CPUs. Held to two CPUs
-  (``taskset -c 6,7 bash .ci/run``) it passed lint, the tests, the proofs
-  and coverage by 2,522 s, and was then stopped in ``make mutants``, because
-  the build disk ran full while layouts and long runs shared the machine and
-  the release could not wait for it. On 8 cores the whole run took 1,482 s,
-  of which the mutants took 732 s.
-
 - The equivalence check proves the routed units one by one. The 36 lane
   receivers are proved as one ``vy_link_rx`` with ``LANE`` at 0, and places
   where the RTL leaves a value undefined are not covered by the proof (see

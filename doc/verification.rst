@@ -651,31 +651,37 @@ corners ``test_hot_tower_goes_quiet``                           ci 1      a towe
 Run times
 ---------
 
-The figures are from the ``make test`` of the CI run of version 1.0, on an
-idle 8-core machine, eight runs at a time. They have not yet been measured
-for this version, whose top level holds the candidate unit and two candidate
-sorters and whose records are 59 words long. The directories added in this
-version have no figure yet.
+The figures are from the ``make test`` of the last CI run of this version,
+on an idle 8-core machine, eight runs at a time, with the proofs of ``make
+formal`` beside them on two of the cores.
 
 =====================  ===========================
 run                    wall time of one seed
 =====================  ===========================
-unit/jet_finder        10 s to 12 s
+top/run_changes        198 s
+top/clears             168 s
+top/e2e                147 s
+top/clusters           142 s
+top/link               139 s
+top/control            125 s
+top/spy                114 s
+top/tables             105 s
+top/hardening          91 s
+top/run_control        83 s
+unit/aligner           79 s
+top/corners            64 s
+unit/ctrl              42 s
+unit/throttle          29 s
+unit/cluster           25 s
+unit/pair_mass         24 s
+unit/menu              23 s
+unit/cand_sort         17 s to 18 s
 unit/tower_cond        15 s to 17 s
-unit/aligner           97 s to 102 s
-top/link               99 s
-top/run_control        64 s
-top/run_changes        65 s
-top/e2e                92 s
-top/spy                96 s
-top/control            79 s
-top/clears             81 s
-top/tables             46 s
-top/hardening          63 s
-top/corners            40 s
-unit/cluster           not yet measured
-unit/cand_sort         not yet measured
-top/clusters           not yet measured
+unit/jet_out           13 s
+unit/jet_finder        11 s to 12 s
+unit/jet_calib         11 s
+unit/jet_sort          8 s
+unit/energy_sums       5 s
 =====================  ===========================
 
 In the ``make test-long`` of version 1.0, six runs at a time on the same
@@ -795,6 +801,14 @@ that fills the cores:
   register block) therefore start first, and the mutants of a unit test
   start as soon as their baseline has passed, beside baselines that are
   still running. Before, every baseline started ahead of every mutant.
+* A mutant listed for a proof is proved first and runs its test only when
+  the proof does not hold, and the eqy proofs of the rows marked ``net`` in
+  ``equivalence.csv`` keep the bits of each net in one partition. That takes
+  the proof of the jet finder's local maximum from 5,847 solver runs to 723.
+  On one core of the shared machine, row 57 took 351 s with a partition per
+  bit and 160 s with one per net, and row 48 (already with its adder trees
+  unpaired) 115 s. Before the change, row 8 took about 14 minutes on two
+  CPUs beside another proof.
 
 We measured each change on the shared 8-core build machine while other
 jobs ran, so the load is given beside each figure. Times taken at different
@@ -819,27 +833,28 @@ A run of four rows of the mutant table (``--ids 21 22 31 32``, ``JOBS=2``)
 with the new order gave the outcomes of the table's last report in 510 s.
 
 We ran the whole CI of this version on a clean clone with an empty
-``HOME``, once on an idle 8-core machine and once held to two CPUs with
-``taskset -c 6,7 bash .ci/run`` (``nproc`` then reports 2, so every target
-runs with ``JOBS=2``). The run prints the time at which each target ends.
+``HOME``, once held to two CPUs with ``taskset -c 6,7 bash .ci/run``
+(``nproc`` then reports 2, so every target runs with ``JOBS=2``) on an
+otherwise idle machine, and once on the idle 8-core machine. The run prints
+the time at which each target ends.
 
 =====================================  ==============  ==============
 end of                                 8 cores         2 CPUs
 =====================================  ==============  ==============
-lint and elaboration                   54 s            82 s
-tests (proofs beside them)             290 s           972 s
-coverage                               750 s           2,522 s
-mutants, whole run                     1,482 s         not finished
+lint and elaboration                   60 s            78 s
+tests (proofs beside them)             311 s           543 s
+coverage                               699 s           1,853 s
+mutants, whole run                     1,165 s         3,489 s
 =====================================  ==============  ==============
 
-The 8-core run passed 219 tests and 92 model checks, every proof, coverage
-of 95.0% of lines and 96.9% of branches with 221 of 222 cover points, and
-the 64 mutant rows (51 caught, 11 proved equivalent, 2 waived). The run on
-2 CPUs passed every target up to coverage with the same results. It was
-started while layouts of the units ran on the other six cores, and it was
-stopped in ``make mutants`` (in the eqy proofs of the equivalent rows, which
-take one of the two slots each) when the build disk ran full, so its whole
-time is not known.
+Both runs passed 219 tests and 116 model checks, every proof, coverage of
+95.0% of lines and 97.0% of branches with 225 of 226 cover points, and the
+64 mutant rows (51 caught, 11 proved equivalent, 2 waived). On two CPUs the
+mutants took 1,636 s, of which the eqy proofs of the candidate unit's row 40
+(688 s, one partition per bit) and of the local maximum's rows 8 and 58
+(294 s and 264 s) were the longest single runs. On 8 cores the mutants took
+466 s. The 8-core run was made at the commit after the 2-CPU one, which
+changed documents and one docstring of the mutant script only.
 
 Not covered
 -----------
