@@ -382,7 +382,7 @@ def report(dat_files):
             total[kind][1] += entry[kind][1]
         print(f"{name:48s}  {pct(entry['line']):>20s}  {pct(entry['branch']):>20s}")
     print(f"{'total':48s}  {pct(total['line']):>20s}  {pct(total['branch']):>20s}")
-    return total
+    return total, check_design_files(per_file)
 
 
 # Design files that hold no statement and so no coverage point.
@@ -407,18 +407,10 @@ def design_files(filelist=ROOT / "rtl" / "vy_l1t.f"):
     return files
 
 
-def check_design_files(dat_files):
-    """Fail when a design file has no coverage point and is not listed in
-    NO_POINTS with its reason, or is listed there and has points, so that no
-    file leaves the totals unseen."""
-    rtl = (ROOT / "rtl").resolve()
-    seen = set()
-    for dat in dat_files:
-        for source, _, _, _ in read_points(dat):
-            try:
-                seen.add(f"rtl/{source.resolve().relative_to(rtl).as_posix()}")
-            except ValueError:
-                continue
+def check_design_files(seen):
+    """Count the design files that have no coverage point and are not listed
+    in NO_POINTS with their reason, or are listed there and have points, so
+    that no file leaves the totals unseen. seen holds the files with points."""
     faults = 0
     for name in design_files():
         if name not in seen and name not in NO_POINTS:
@@ -461,12 +453,12 @@ def main():
 
     if args.report_only:
         dat_files = sorted(Path(args.build).resolve().glob("*/seed*/coverage.dat"))
-        total = report(dat_files) if dat_files else None
-        if total is None:
+        result = report(dat_files) if dat_files else None
+        if result is None:
             print(f"FAIL: no coverage data of any RTL file in {args.build}")
             return 1
-        faults = report_points(dat_files, Path(args.build) / "cover_points.txt")
-        faults += check_design_files(dat_files)
+        total, faults = result
+        faults += report_points(dat_files, Path(args.build) / "cover_points.txt")
         return 0 if meets_minimum(total, args) and not faults else 1
 
     jobs = jobs_for(args.suite, args.only)
@@ -603,18 +595,19 @@ def main():
             print(proc.stdout + proc.stderr)
             print("FAIL: verilator_coverage could not merge the coverage files")
             failures += 1
-    total = report(dat_files) if dat_files else None
-    if total is None:
+    result = report(dat_files) if dat_files else None
+    if result is None:
         print("FAIL: no coverage data of any RTL file")
         return 1
+    total, faults = result
+    if faults:
+        failures += 1
     runs = sum(len(m) for m in groups.values())
     print(f"suite {args.suite}: {runs - failures} of {runs} runs clean, "
           f"{len(skipped)} test directories not run under Verilator")
     if not meets_minimum(total, args):
         failures += 1
     if report_points(dat_files, build_root / "cover_points.txt"):
-        failures += 1
-    if check_design_files(dat_files):
         failures += 1
     return 1 if failures else 0
 

@@ -16,8 +16,6 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 DEFAULT_TIMEOUT = 1800
-
-
 KEYS = {"toplevel", "filelist", "module", "suites", "seeds", "args", "timeout",
         "verilator", "verilator_reason"}
 
