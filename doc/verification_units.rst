@@ -528,6 +528,10 @@ Throttle (``dv/tests/unit/throttle``):
 * ``trigger_rules`` steps through ``(N, W)`` of (1, 1), (1, 2), (2, 5),
   (3, 3), (16, 20), (2, 150) and four rules at once. The long suite adds
   (4, 4,095).
+* ``rule_fields_out_of_range`` programs rules with ``MAX_ACCEPTS`` above 16
+  (17, 20 and 31), 0, a ``WINDOW`` of 0 and of 4,095, one at a time and
+  mixed, and switches banks between (31, 30) and (3, 0) under busy. The long
+  suite adds the reopening of the 4,095-event window.
 * ``busy_and_veto_causes`` toggles DAQ busy between events and mixes every
   veto cause. Busy is held from 8 clocks before the menu result to the
   decision, so the synchronizer delay does not enter the check.
@@ -615,8 +619,9 @@ Energy sums, menu, record output and register block:
   ``CFG_ERROR`` with depth 1,510 and 1,511 against cost 1,500 and credit 12,
   every counter after random events, ``COUNTER_CLEAR`` against increments on
   every clock around it, and the table windows with their unit addresses
-  and the wait for ``INIT_DONE``. The 16-bit lane counter limit runs in the
-  long suite only. The candidate tests check the reset value, implemented
+  and the wait for ``INIT_DONE``. The 16-bit lane counter limit
+  (``lane_counter_saturates``) is a module of its own that only the long
+  suite runs. The candidate tests check the reset value, implemented
   bits and byte strobes of every new staging register with the banks left
   alone until a commit, that ``0x140C + 0x10 * i`` is now ``ITEM_CLUSTER[i]``
   while ``0x138C + 0x10 * c`` stays a hole, that the candidate fields reach
@@ -649,12 +654,12 @@ unit                tests  ci time (s)       long time (s)
 ==================  =====  ================  ================
 ``vy_pair_mass``    4      32                240
 ``vy_jet_sort``     4      19                55
-``vy_throttle``     8      52                85
+``vy_throttle``     9      52 (8 tests)      85 (8 tests)
 ``vy_jet_calib``    7      24 (6 tests)      15 (6 tests)
 ``vy_energy_sums``  5      14                10
 ``vy_menu``         9      27 (5 tests)      30 (5 tests)
 ``vy_jet_out``      9      22 (5 tests)      15 (5 tests)
-``vy_ctrl``         19     36 (13 tests)     45 (13 tests)
+``vy_ctrl``         18     36 (13 tests)     45 (13 tests)
 ==================  =====  ================  ================
 
 In the version 1.0 runs the worst relative error of the pair-mass engine for
