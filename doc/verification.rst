@@ -651,9 +651,9 @@ corners ``test_hot_tower_goes_quiet``                           ci 1      a towe
 Run times
 ---------
 
-The figures are from the ``make test`` of the last CI run of this version,
-on an idle 8-core machine, eight runs at a time, with the proofs of ``make
-formal`` beside them on two of the cores.
+The figures are from the ``make test`` of the 1,165 s CI run of this version
+(see *CI run*), on an idle 8-core machine, eight runs at a time, with the
+proofs of ``make formal`` beside them on two of the cores.
 
 =====================  ===========================
 run                    wall time of one seed
@@ -841,10 +841,10 @@ the time at which each target ends.
 =====================================  ==============  ==============
 end of                                 8 cores         2 CPUs
 =====================================  ==============  ==============
-lint and elaboration                   60 s            78 s
-tests (proofs beside them)             311 s           543 s
-coverage                               699 s           1,853 s
-mutants, whole run                     1,165 s         3,489 s
+lint and elaboration                   47 s            78 s
+tests (proofs beside them)             266 s           543 s
+coverage                               642 s           1,853 s
+mutants, whole run                     1,069 s         3,489 s
 =====================================  ==============  ==============
 
 Both runs passed 219 tests and 116 model checks, every proof, coverage of
@@ -853,8 +853,11 @@ Both runs passed 219 tests and 116 model checks, every proof, coverage of
 mutants took 1,636 s, of which the eqy proofs of the candidate unit's row 40
 (688 s, one partition per bit) and of the local maximum's rows 8 and 58
 (294 s and 264 s) were the longest single runs. On 8 cores the mutants took
-466 s. The 8-core run was made at the commit after the 2-CPU one, which
-changed documents and one docstring of the mutant script only.
+427 s. The 2-CPU run was made on the code of this version before its last
+changes, which touched documents, one docstring of the mutant script and
+the way the coverage report checks that every design file has points (from
+the points it has already read, with the same outcome). The 8-core run was
+made on the final code. An earlier 8-core run between the two took 1,165 s.
 
 Not covered
 -----------

@@ -121,7 +121,7 @@ named beside it.
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +509.9 ps (slow), worst hold +1.0 ps (fast) (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 15 of 15 proved (*Sign-off runs*) | `make equiv` |
 | gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 59-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | 8 cores: 1,165 s (lint and elaboration 60 s, tests 251 s with the proofs beside them, coverage 388 s, mutants 466 s). 2 CPUs: 3,489 s, 58 minutes (lint and elaboration 78 s, tests 465 s, coverage 1,310 s, mutants 1,636 s). Both passed 219 tests and 116 model checks (*CI run*) | `.ci/run` on an idle machine; `taskset -c 6,7 bash .ci/run` for 2 CPUs |
+| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | 8 cores: 1,069 s (lint and elaboration 47 s, tests 219 s with the proofs beside them, coverage 376 s, mutants 427 s). 2 CPUs: 3,489 s, 58 minutes (lint and elaboration 78 s, tests 465 s, coverage 1,310 s, mutants 1,636 s). Both passed 219 tests and 116 model checks (*CI run*) | `.ci/run` on an idle machine; `taskset -c 6,7 bash .ci/run` for 2 CPUs |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
