@@ -36,7 +36,7 @@ import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from run_suite import ROOT, cfg_dir, jobs_for  # noqa: E402
+from run_suite import ROOT, jobs_for, job_env  # noqa: E402
 
 RUNNER = ROOT / "dv" / "sim" / "run_verilator.sh"
 COVER_DIR = ROOT / "dv" / "cover"
@@ -47,11 +47,7 @@ KINDS = ("line", "branch")
 
 
 def run_job(name, seed, cfg, build, model):
-    env = dict(os.environ, SEED=seed)
-    env.pop("TESTCASE", None)  # a suite always runs whole modules
-    if "timeout" in cfg:
-        env["SIM_TIMEOUT"] = cfg["timeout"]
-    env["PYTHONPATH"] = str(cfg_dir(name)) + (":" + env["PYTHONPATH"] if env.get("PYTHONPATH") else "")
+    env = job_env(name, seed, cfg)
     env["VERILATOR_MODEL"] = str(model)
     # Left set from the calling shell, it would end every run before its tests.
     env.pop("VERILATOR_BUILD_ONLY", None)

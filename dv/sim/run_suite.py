@@ -50,13 +50,19 @@ def jobs_for(suite, only):
     return jobs
 
 
-def run_job(name, seed, cfg, build_root):
-    build = build_root / name.replace("/", "_") / f"seed{seed}"
+def job_env(name, seed, cfg):
+    """Environment of one seed run of a test directory, for either runner."""
     env = dict(os.environ, SEED=seed)
     env.pop("TESTCASE", None)  # a suite always runs whole modules
     if "timeout" in cfg:
         env["SIM_TIMEOUT"] = cfg["timeout"]
     env["PYTHONPATH"] = str(cfg_dir(name)) + (":" + env["PYTHONPATH"] if env.get("PYTHONPATH") else "")
+    return env
+
+
+def run_job(name, seed, cfg, build_root):
+    build = build_root / name.replace("/", "_") / f"seed{seed}"
+    env = job_env(name, seed, cfg)
     args = cfg.get("args", "").split()
     start = time.time()
     proc = subprocess.run(
