@@ -596,11 +596,11 @@ def main():
         print("FAIL: no coverage data of any RTL file")
         return 1
     total, faults = result
-    if faults:
-        failures += 1
     runs = sum(len(m) for m in groups.values())
     print(f"suite {args.suite}: {runs - failures} of {runs} runs clean, "
           f"{len(skipped)} test directories not run under Verilator")
+    if faults:
+        failures += 1
     if not meets_minimum(total, args):
         failures += 1
     if report_points(dat_files, build_root / "cover_points.txt"):
