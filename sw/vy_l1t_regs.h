@@ -25,7 +25,7 @@
 #define VY_SPY_ADDR                0x0044u
 #define VY_SPY_DATA                0x0048u
 
-#define VY_ID_VALUE                0x56590101u
+#define VY_ID_VALUE                0x56590102u
 
 #define VY_RESYNC_MASK             0x1u
 #define VY_COMMIT_MASK             0x1u
@@ -37,7 +37,7 @@
 #define VY_CFG_ERROR_HI_MASK       0x1u
 #define VY_SPY_BCID_MASK           0xFFFu
 #define VY_SPY_EVENT_MASK          0xFFFFu
-#define VY_SPY_ADDR_MASK           0xFFFu
+#define VY_SPY_ADDR_MASK           0x1FFFu
 
 #define VY_CONTROL_RUN             (1u << 0)
 #define VY_STATUS_INIT_DONE        (1u << 0)
@@ -58,7 +58,7 @@
 
 /* SIZES */
 #define VY_N_LANES                 36u
-#define VY_N_ROWS                  56u
+#define VY_N_ROWS                  64u
 #define VY_N_PHI                   72u
 #define VY_N_ITEMS                 32u
 #define VY_N_BUCKETS               33u
@@ -125,6 +125,8 @@
 #define VY_MHT2_THRESHOLD_HI(n)    (0x1264u + 8u * (n))
 #define VY_EG_HAD_FRAC_MAX         0x1280u
 #define VY_EG_FG_VETO              0x1284u
+#define VY_SEED_ROW_MIN            0x1288u
+#define VY_SEED_ROW_MAX            0x128Cu
 #define VY_WIN_M2_LOW(w)           (0x1300u + 0x10u * (w))
 #define VY_WIN_M2_HIGH(w)          (0x1304u + 0x10u * (w))
 #define VY_WIN_DETA_LOW(w)         (0x1308u + 0x10u * (w))
@@ -148,7 +150,7 @@
 #define VY_ETA_SCALE_MASK          0x3FFu
 #define VY_ETA_SCALE_RESET         0x100u
 #define VY_CALIB_BIN_MASK          0xFu
-#define VY_CALIB_BIN_RESET(row)    ((16u * (row)) / 56u)
+#define VY_CALIB_BIN_RESET(row)    ((row) / 4u)
 #define VY_ZS_THRESHOLD_MASK       0x3FFu
 #define VY_HOT_ENABLE_MASK         0x1u
 #define VY_HOT_THRESHOLD_MASK      0x3FFu
@@ -165,7 +167,7 @@
 #define VY_HT_JET_THRESHOLD_MASK   0xFFFFu
 #define VY_HT_ETA_MIN_MASK         0x3Fu
 #define VY_HT_ETA_MAX_MASK         0x3Fu
-#define VY_HT_ETA_MAX_RESET        0x37u
+#define VY_HT_ETA_MAX_RESET        0x3Fu
 #define VY_COST_BASE_MASK          0xFFFFu
 #define VY_COST_PER_TOWER_MASK     0xFFu
 #define VY_EG_SEED_THRESHOLD_MASK  0x3FFu
@@ -178,23 +180,26 @@
 #define VY_EG_HAD_FRAC_MAX_MASK    0x7u
 #define VY_EG_HAD_FRAC_MAX_RESET   0x7u
 #define VY_EG_FG_VETO_MASK         0x1u
+#define VY_SEED_ROW_MIN_MASK       0x3Fu
+#define VY_SEED_ROW_MAX_MASK       0x3Fu
+#define VY_SEED_ROW_MAX_RESET      0x3Fu
 #define VY_WIN_M2_LOW_MASK         0xFFFFFFu
 #define VY_WIN_M2_HIGH_MASK        0xFFFFFFu
 #define VY_WIN_M2_HIGH_RESET       0xFFFFFFu
-#define VY_WIN_DETA_LOW_MASK       0x3Fu
-#define VY_WIN_DETA_HIGH_MASK      0x3Fu
-#define VY_WIN_DETA_HIGH_RESET     0x37u
+#define VY_WIN_DETA_LOW_MASK       0x7Fu
+#define VY_WIN_DETA_HIGH_MASK      0x7Fu
+#define VY_WIN_DETA_HIGH_RESET     0x5Fu
 #define VY_JET_ET_MASK             0xFFFFu
 #define VY_JET_ETA_MIN_MASK        0x3Fu
 #define VY_JET_ETA_MAX_MASK        0x3Fu
-#define VY_JET_ETA_MAX_RESET       0x37u
+#define VY_JET_ETA_MAX_RESET       0x3Fu
 #define VY_ITEM_VETO_MASK_MASK     0xFFFFu
 #define VY_ITEM_PRESCALE_MASK      0xFFFFFFu
 #define VY_ITEM_PRESCALE_RESET     0x100u
 #define VY_BUCKET_CREDIT_MASK      0xFFFFu
 #define VY_BUCKET_DEPTH_MASK       0xFFFFFFu
-#define VY_EG_COND_RESET           0x37000000u
-#define VY_TAU_COND_RESET          0x37000000u
+#define VY_EG_COND_RESET           0x3F000000u
+#define VY_TAU_COND_RESET          0x3F000000u
 #define VY_RULE_RESET              0x00010100u
 
 /* ITEM_TERMS fields */

@@ -6,7 +6,10 @@ package vy_pkg;
 
   // GEOMETRY
   localparam int unsigned N_LANES = 36;
-  localparam int unsigned N_ROWS = 56;
+  localparam int unsigned N_ROWS = 64;
+  localparam int unsigned N_FWD_ROWS = 4;  // forward rows on each side
+  localparam int unsigned ROW_CENTRAL_FIRST = N_FWD_ROWS;  // 4
+  localparam int unsigned ROW_CENTRAL_LAST = N_ROWS - N_FWD_ROWS - 1;  // 59
   localparam int unsigned N_PHI = 72;
   localparam int unsigned N_TOWERS = N_ROWS * N_PHI;
   localparam int unsigned ROW_W = 6;
@@ -14,16 +17,44 @@ package vy_pkg;
   localparam int unsigned LANE_W = 6;
   localparam int unsigned TOWERS_PER_LANE = 2;
 
+  // ROW POSITIONS
+  // Centre of every row in units of 0.087 counted from the lower outer edge,
+  // minus one half. Forward rows are 3, 5, 7 and 9 units wide going outwards.
+  localparam int unsigned ETA_POS_W = 7;
+  typedef logic [ETA_POS_W-1:0] eta_pos_t;
+
+  function automatic eta_pos_t eta_position(input int unsigned row);
+    case (row)
+      0: return eta_pos_t'(4);
+      1: return eta_pos_t'(12);
+      2: return eta_pos_t'(18);
+      3: return eta_pos_t'(22);
+      60: return eta_pos_t'(81);
+      61: return eta_pos_t'(85);
+      62: return eta_pos_t'(91);
+      63: return eta_pos_t'(99);
+      default: return eta_pos_t'(row + 20);
+    endcase
+  endfunction
+
+  function automatic logic [N_ROWS-1:0][ETA_POS_W-1:0] eta_position_table();
+    logic [N_ROWS-1:0][ETA_POS_W-1:0] table_value;
+    for (int unsigned r = 0; r < N_ROWS; r++) table_value[r] = eta_position(r);
+    return table_value;
+  endfunction
+
+  localparam logic [N_ROWS-1:0][ETA_POS_W-1:0] ETA_POS = eta_position_table();
+
   // EVENT TIMEBASE
   localparam int unsigned EVENT_CLKS = 81;
   localparam int unsigned PHASE_W = 8;
-  localparam int unsigned SKEW_MAX = 12;
+  localparam int unsigned SKEW_MAX = 4;
   localparam int unsigned JITTER_MAX = 2;
   localparam int unsigned RX_DELAY = 2;
-  localparam int unsigned FRAME_WORDS = 58;
+  localparam int unsigned FRAME_WORDS = 66;
   localparam int unsigned SKEW_FIFO_DEPTH = 16;
-  localparam int unsigned PHASE_TRAILER = 57;
-  localparam int unsigned PHASE_ROW0_DUE = 1 + SKEW_MAX + RX_DELAY;  // 15
+  localparam int unsigned PHASE_TRAILER = 65;
+  localparam int unsigned PHASE_ROW0_DUE = 1 + SKEW_MAX + RX_DELAY;  // 7
   localparam int unsigned PHASE_VERDICT = 72;
   localparam int unsigned PHASE_RELEASE = 73;
   localparam int unsigned LOCK_WINDOW_A = 81;
@@ -49,13 +80,13 @@ package vy_pkg;
   localparam int unsigned PHASE_CAND_ROW0 = PHASE_COND_ROW0 + LAT_WINLM;  // 92
   localparam int unsigned PHASE_CALIB_ROW0 = PHASE_CAND_ROW0 + LAT_CALIB;  // 96
   localparam int unsigned PHASE_SORT_ROW0 = PHASE_CALIB_ROW0 + LAT_SORT_ROW;  // 100
-  localparam int unsigned PHASE_LIST = PHASE_SORT_ROW0 + N_ROWS - 1 + LAT_SORT_MERGE;  // 158
+  localparam int unsigned PHASE_LIST = PHASE_SORT_ROW0 + N_ROWS - 1 + LAT_SORT_MERGE;  // 166
   localparam int unsigned PHASE_CLUS_ROW0 = PHASE_COND_ROW0 + LAT_CLUSTER;
   localparam int unsigned PHASE_CLUS_LIST = PHASE_CLUS_ROW0 + LAT_CLUS_SORT_ROW + N_ROWS - 1 +
       LAT_SORT_MERGE;
-  localparam int unsigned PHASE_MASS = PHASE_LIST + LAT_PAIR;  // 169
-  localparam int unsigned PHASE_MENU = PHASE_MASS + LAT_MENU;  // 172
-  localparam int unsigned PHASE_DECISION = PHASE_MENU + LAT_THROTTLE;  // 175
+  localparam int unsigned PHASE_MASS = PHASE_LIST + LAT_PAIR;  // 177
+  localparam int unsigned PHASE_MENU = PHASE_MASS + LAT_MENU;  // 180
+  localparam int unsigned PHASE_DECISION = PHASE_MENU + LAT_THROTTLE;  // 183
   localparam int unsigned LATENCY_L = PHASE_DECISION - PHASE_TRAILER;  // 118
 
   // FRAME FORMAT
@@ -88,7 +119,7 @@ package vy_pkg;
   localparam logic [TOWER_ET_W-1:0] TOWER_ET_FULL = 10'd1023;
   localparam logic [TOWER_ET_W-1:0] TOWER_ET_CLAMP = 10'd1022;
   localparam int unsigned SCALE_W = 10;  // 2.8 fixed point
-  localparam int unsigned ZS_COUNT_W = 13;  // 0 to 4032
+  localparam int unsigned ZS_COUNT_W = 13;  // 0 to 4608
   localparam int unsigned HOT_LEVEL_W = 8;
   typedef logic [TOWER_ET_W-1:0] tower_et_t;
 
@@ -265,7 +296,8 @@ package vy_pkg;
   localparam int unsigned M2_EXP_W = 6;
   localparam int unsigned M2_MANT_W = 18;
   localparam int unsigned M2_BIAS = 16;
-  localparam int unsigned DETA_W = 6;
+  localparam int unsigned DETA_W = 7;
+  localparam int unsigned DETA_MAX = 95;  // rows 0 and 63, in units of 0.087
   localparam int unsigned N_HT_THR = 4;
   localparam int unsigned N_MHT_THR = 4;
   localparam int unsigned N_WINDOWS = 8;
@@ -304,7 +336,7 @@ package vy_pkg;
   localparam int unsigned CREDIT_W = 16;
   localparam int unsigned DEPTH_W = 24;
   localparam int unsigned LEVEL_W = 24;
-  localparam int unsigned COST_W = 21;  // 65535 + 255 x 4032
+  localparam int unsigned COST_W = 21;  // 65535 + 255 x 4608
   localparam int unsigned N_RULES = 4;
   localparam int unsigned COST_BASE_W = 16;
   localparam int unsigned COST_PER_TOWER_W = 8;
@@ -333,6 +365,8 @@ package vy_pkg;
   localparam int unsigned REC_PAIR_WORD0 = 14;
   localparam int unsigned REC_EG_WORD0 = 47;
   localparam int unsigned REC_TAU_WORD0 = 53;
+  localparam int unsigned REC_FORMAT_W = 4;
+  localparam logic [REC_FORMAT_W-1:0] REC_FORMAT = 4'd2;  // word 0 bits 23:20, 64-row numbering
 
   // SETTINGS (one bank; the control unit holds the staging copy and two banks)
   typedef struct packed {
@@ -400,6 +434,8 @@ package vy_pkg;
     logic [HOT_LEVEL_W-1:0] hot_release_level;
     // jet finding and calibration
     tower_et_t seed_threshold;
+    row_t seed_row_min;
+    row_t seed_row_max;
     logic [N_ROWS-1:0][CALIB_BIN_W-1:0] calib_bin;
     // electron, photon and tau candidates
     logic [HAD_FRAC_W-1:0] eg_had_frac_max;
@@ -448,6 +484,8 @@ package vy_pkg;
 
   typedef struct packed {
     tower_et_t seed_threshold;
+    row_t seed_row_min;
+    row_t seed_row_max;
   } finder_settings_t;
 
   typedef struct packed {
@@ -543,12 +581,13 @@ package vy_pkg;
     s.hot_fall = 8'd1;
     s.hot_mask_level = 8'd128;
     s.hot_release_level = 8'd64;
+    s.seed_row_max = row_t'(N_ROWS - 1);
     s.ht_eta_max = row_t'(N_ROWS - 1);
     for (int n = 0; n < N_HT_THR; n++) s.ht_threshold[n] = '1;
     for (int n = 0; n < N_MHT_THR; n++) s.mht2_threshold[n] = '1;
     for (int w = 0; w < N_WINDOWS; w++) begin
       s.window[w].m2_high   = '1;
-      s.window[w].deta_high = DETA_W'(N_ROWS - 1);
+      s.window[w].deta_high = DETA_W'(DETA_MAX);
     end
     for (int c = 0; c < N_JET_CONDS; c++) s.jet_cond[c].eta_max = row_t'(N_ROWS - 1);
     s.eg_had_frac_max = '1;
@@ -586,6 +625,8 @@ package vy_pkg;
   function automatic finder_settings_t finder_settings(input settings_t s);
     finder_settings_t u;
     u.seed_threshold = s.seed_threshold;
+    u.seed_row_min = s.seed_row_min;
+    u.seed_row_max = s.seed_row_max;
     return u;
   endfunction
 

@@ -3,7 +3,7 @@ package vy_reg_pkg;
 
   import vy_pkg::*;
 
-  localparam logic [31:0] ID_VALUE = 32'h5659_0101;  // "VY", version 1.1
+  localparam logic [31:0] ID_VALUE = 32'h5659_0102;  // "VY", version 1.2
 
   // CONTROL AND STATUS
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -37,7 +37,7 @@ package vy_reg_pkg;
   localparam int unsigned SPY_STATUS_ARMED = 0;
   localparam int unsigned SPY_STATUS_CAPTURED = 1;
   localparam int unsigned SPY_STATUS_BCID = 16;  // 27:16
-  localparam int unsigned SPY_ADDR_W = 12;
+  localparam int unsigned SPY_ADDR_W = 13;
 
   // COUNTERS
   localparam logic [15:0] REG_LANE_ERR_BASE = 16'h0400;  // + 0x20 * lane + 4 * kind
@@ -81,6 +81,8 @@ package vy_reg_pkg;
   localparam logic [15:0] REG_MHT2_THRESHOLD_BASE = 16'h1260;  // + 8 * n, LO then HI
   localparam logic [15:0] REG_EG_HAD_FRAC_MAX = 16'h1280;
   localparam logic [15:0] REG_EG_FG_VETO = 16'h1284;
+  localparam logic [15:0] REG_SEED_ROW_MIN = 16'h1288;
+  localparam logic [15:0] REG_SEED_ROW_MAX = 16'h128C;
   localparam logic [15:0] REG_WINDOW_BASE = 16'h1300;  // + 0x10 * window
   localparam logic [15:0] REG_JET_COND_BASE = 16'h1380;  // + 0x10 * condition
   localparam logic [15:0] REG_ITEM_BASE = 16'h1400;  // + 0x10 * item
@@ -171,7 +173,7 @@ package vy_reg_pkg;
   localparam logic [15:0] MASK_WINDOW_END = 16'h2400;
   localparam logic [15:0] LUT_WINDOW_END = 16'h5000;
   localparam logic [15:0] ISO_WINDOW_END = 16'h5800;
-  localparam logic [15:0] HOT_WINDOW_END = 16'hF000;
+  localparam logic [16:0] HOT_WINDOW_END = 17'h1_0000;  // 64 rows fill the top half
 
   typedef enum logic [3:0] {
     REGION_NONE    = 4'd0,
@@ -302,6 +304,8 @@ package vy_reg_pkg;
     w[stage_index(REG_HOT_MASK_LEVEL)] = 32'(s.hot_mask_level);
     w[stage_index(REG_HOT_RELEASE_LEVEL)] = 32'(s.hot_release_level);
     w[stage_index(REG_SEED_THRESHOLD)] = 32'(s.seed_threshold);
+    w[stage_index(REG_SEED_ROW_MIN)] = 32'(s.seed_row_min);
+    w[stage_index(REG_SEED_ROW_MAX)] = 32'(s.seed_row_max);
     w[stage_index(REG_HT_JET_THRESHOLD)] = 32'(s.ht_jet_threshold);
     w[stage_index(REG_HT_ETA_MIN)] = 32'(s.ht_eta_min);
     w[stage_index(REG_HT_ETA_MAX)] = 32'(s.ht_eta_max);
@@ -372,6 +376,8 @@ package vy_reg_pkg;
     s.hot_mask_level = w[stage_index(REG_HOT_MASK_LEVEL)][HOT_LEVEL_W-1:0];
     s.hot_release_level = w[stage_index(REG_HOT_RELEASE_LEVEL)][HOT_LEVEL_W-1:0];
     s.seed_threshold = w[stage_index(REG_SEED_THRESHOLD)][TOWER_ET_W-1:0];
+    s.seed_row_min = w[stage_index(REG_SEED_ROW_MIN)][ROW_W-1:0];
+    s.seed_row_max = w[stage_index(REG_SEED_ROW_MAX)][ROW_W-1:0];
     s.ht_jet_threshold = w[stage_index(REG_HT_JET_THRESHOLD)][JET_ET_W-1:0];
     s.ht_eta_min = w[stage_index(REG_HT_ETA_MIN)][ROW_W-1:0];
     s.ht_eta_max = w[stage_index(REG_HT_ETA_MAX)][ROW_W-1:0];
