@@ -69,14 +69,14 @@ section *Broken lanes*).
 Decision
 --------
 
-``dec_valid_o`` is high for one clock per event, at phase 175 of the event
+``dec_valid_o`` is high for one clock per event, at phase 183 of the event
 (118 clocks after its nominal trailer, see *Veery-L1T functional
 specification*, section *Outputs*). ``dec_accept_o``, ``dec_bcid_o`` and
 ``dec_items_o`` are valid only in that clock. ``dec_items_o`` carries the
 fired items, after prescale and ``ITEM_MASK``, whether or not the event was
 accepted. ``daq_busy_i`` passes a two-flop synchronizer before the throttle
 uses it. The throttle takes busy for an event from the level of
-``daq_busy_i`` at the rising edge that ends the event's phase 172, three
+``daq_busy_i`` at the rising edge that ends the event's phase 180, three
 clocks before its decision pulse (see the specification's section
 *Throttle*). Its level in any other clock has no effect on that event.
 
@@ -174,10 +174,10 @@ range              content
 0x0000 to 0x004B   control, status and spy buffer, not banked
 0x0400 to 0x0AFF   counters, read-only
 0x1000 to 0x17FF   staging settings, banked by ``COMMIT``
-0x2000 to 0x237F   manual mask window
+0x2000 to 0x23FF   manual mask window
 0x4000 to 0x4FFF   calibration LUT window
 0x5000 to 0x57FF   isolation table windows
-0x8000 to 0xEF1F   hot-tower window, read-only
+0x8000 to 0xFF1F   hot-tower window, read-only
 =================  ====================================================
 
 Every address not listed in the tables below is unmapped.
@@ -190,7 +190,7 @@ These registers act directly and are not banked.
 ======  ==================  ======  ============  ===============================================
 offset  name                access  reset         fields
 ======  ==================  ======  ============  ===============================================
-0x0000  ``ID``              RO      0x56590101    31:0 block identifier and version
+0x0000  ``ID``              RO      0x56590102    31:0 block identifier and version
 0x0004  ``CONTROL``         RW      0x00000000    0 ``RUN``
 0x0008  ``RESYNC``          W1P     0x00000000    0 write 1 to resynchronize (one-clock pulse)
 0x000C  ``COMMIT``          RW1     0x00000000    0 write 1 to commit, reads 1 while pending
@@ -209,13 +209,14 @@ offset  name                access  reset         fields
 0x003C  ``SPY_STATUS``      RO      see fields    0 ``ARMED``, 1 ``CAPTURED``,
                                                   27:16 crossing ID of the captured event
 0x0040  ``SPY_EVENT``       RO      see fields    15:0 event number of the captured event
-0x0044  ``SPY_ADDR``        RW      0x00000000    11:0 spy buffer word address
+0x0044  ``SPY_ADDR``        RW      0x00000000    12:0 spy buffer word address
 0x0048  ``SPY_DATA``        RO      none          31:0 spy buffer word at ``SPY_ADDR``
 ======  ==================  ======  ============  ===============================================
 
 ``ID`` holds the block identifier 0x5659 ("VY") in bits 31:16 and the
 version in bits 15:0, the major number in 15:8 and the minor in 7:0. This
-note describes version 1.1.
+note describes version 1.2, whose rows are numbered as the specification's
+section *Geometry* gives (see *Converting version 1.1 settings* below).
 
 ``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units
 (0 after reset), ``COMMIT_PENDING`` as ``COMMIT`` reads, and ``ACTIVE_BANK``
@@ -253,15 +254,15 @@ write that completes by phase 73 applies to it. ``SPY_STATUS`` and
 ``SPY_EVENT`` read the spy buffer live and are 0 after reset. A read of
 ``SPY_DATA`` is passed to the spy buffer like a table access and waits until
 it answers (up to one event). It does not wait for ``INIT_DONE``. After
-reset the buffer is cleared in 56 clocks, and a read made during the clear
+reset the buffer is cleared in 64 clocks, and a read made during the clear
 waits for its end. After the answer ``SPY_ADDR`` advances by one, wrapping
-from 4,095 to 0, so a block is read by one ``SPY_ADDR`` write and repeated
+from 8,191 to 0, so a block is read by one ``SPY_ADDR`` write and repeated
 ``SPY_DATA`` reads. A write to ``SPY_DATA`` is an error and leaves
 ``SPY_ADDR`` unchanged.
 
 Bit ``n`` of ``CFG_ERROR`` (``n`` = 32 for the global bucket, in
 ``CFG_ERROR_HI``) is set when the bucket's depth in the active bank breaks the
-rule ``BUCKET_DEPTH >= COST_BASE + COST_PER_TOWER * 4032 - 1 +
+rule ``BUCKET_DEPTH >= COST_BASE + COST_PER_TOWER * 4608 - 1 +
 BUCKET_CREDIT``, evaluated without overflow. It shows the check of the new
 bank from 4 clocks after the copy clock of a commit. The check is pipelined,
 so in the 3 clocks before, it shows the new bank checked wholly or in part
@@ -307,9 +308,9 @@ fixed range of that event's phases:
 counters                                           figures of the event        phases
 =================================================  ==========================  ==========
 ``LANE_ERR`` (0x0400 to 0x08FC)                    lane verdicts               72 to 80
-tower counters (0x0900 to 0x090C)                  conditioning                129 to 160
-decision counters (0x0910, 0x0914, 0x0920 on)      decision                    175 to 178
-``RECORDS_DROPPED`` (0x0918)                       room check of its record    176 to 180
+tower counters (0x0900 to 0x090C)                  conditioning                137 to 168
+decision counters (0x0910, 0x0914, 0x0920 on)      decision                    183 to 186
+``RECORDS_DROPPED`` (0x0918)                       room check of its record    184 to 188
 =================================================  ==========================  ==========
 
 A ``COUNTER_CLEAR`` that completes by the first phase of a range therefore
@@ -319,8 +320,8 @@ for the whole group. With events in flight a clear can so split one event
 between groups, for example clear its lane errors and count its decision.
 
 In this design each group takes an event's figures in one fixed clock. A
-clear that completes at or before phase 73 (``LANE_ERR``), 132 (tower counters), 175
-(decision counters) or 177 (``RECORDS_DROPPED``) leaves the event's figures
+clear that completes at or before phase 73 (``LANE_ERR``), 140 (tower counters), 183
+(decision counters) or 185 (``RECORDS_DROPPED``) leaves the event's figures
 counted in that group, and one that completes a clock later clears them.
 
 Staging settings
@@ -346,7 +347,7 @@ offset                                   name                         reset     
 0x121C                                   ``SEED_THRESHOLD``           0x00000000    9:0
 0x1220                                   ``HT_JET_THRESHOLD``         0x00000000    15:0
 0x1224                                   ``HT_ETA_MIN``               0x00000000    5:0
-0x1228                                   ``HT_ETA_MAX``               0x00000037    5:0
+0x1228                                   ``HT_ETA_MAX``               0x0000003F    5:0
 0x122C                                   ``ITEM_MASK``                0x00000000    31:0 bit per item
 0x1230                                   ``COST_BASE``                0x00000000    15:0 bytes
 0x1234                                   ``COST_PER_TOWER``           0x00000000    7:0 bytes
@@ -357,28 +358,31 @@ offset                                   name                         reset     
 0x1264 + 8 * n                           ``MHT2_THRESHOLD_HI[n]``     0x000001FF    8:0 threshold bits 40:32
 0x1280                                   ``EG_HAD_FRAC_MAX``          0x00000007    2:0
 0x1284                                   ``EG_FG_VETO``               0x00000000    0
+0x1288                                   ``SEED_ROW_MIN``             0x00000000    5:0 lowest jet row
+0x128C                                   ``SEED_ROW_MAX``             0x0000003F    5:0 highest jet row
 0x1300 + 0x10 * w                        ``WIN_M2_LOW[w]``            0x00000000    23:0 m² code
 0x1304 + 0x10 * w                        ``WIN_M2_HIGH[w]``           0x00FFFFFF    23:0 m² code
-0x1308 + 0x10 * w                        ``WIN_DETA_LOW[w]``          0x00000000    5:0
-0x130C + 0x10 * w                        ``WIN_DETA_HIGH[w]``         0x00000037    5:0
+0x1308 + 0x10 * w                        ``WIN_DETA_LOW[w]``          0x00000000    6:0
+0x130C + 0x10 * w                        ``WIN_DETA_HIGH[w]``         0x0000005F    6:0
 0x1380 + 0x10 * c                        ``JET_ET[c]``                0x00000000    15:0
 0x1384 + 0x10 * c                        ``JET_ETA_MIN[c]``           0x00000000    5:0
-0x1388 + 0x10 * c                        ``JET_ETA_MAX[c]``           0x00000037    5:0
+0x1388 + 0x10 * c                        ``JET_ETA_MAX[c]``           0x0000003F    5:0
 0x1400 + 0x10 * i                        ``ITEM_TERMS[i]``            0x00000000    see below
 0x1404 + 0x10 * i                        ``ITEM_VETO_MASK[i]``        0x00000000    15:0 quality flags
 0x1408 + 0x10 * i                        ``ITEM_PRESCALE[i]``         0x00000100    23:0 ratio, 16.8 fixed point
 0x140C + 0x10 * i                        ``ITEM_CLUSTER[i]``          0x00000000    see below
 0x1600 + 8 * b                           ``BUCKET_CREDIT[b]``         0x00000000    15:0 bytes per event
 0x1604 + 8 * b                           ``BUCKET_DEPTH[b]``          0x00000000    23:0 bytes
-0x1720 + 4 * c                           ``EG_COND[c]``               0x37000000    see below
-0x1740 + 4 * c                           ``TAU_COND[c]``              0x37000000    see below
+0x1720 + 4 * c                           ``EG_COND[c]``               0x3F000000    see below
+0x1740 + 4 * c                           ``TAU_COND[c]``              0x3F000000    see below
 0x1780 + 4 * n                           ``RULE[n]``                  0x00010100    see below
 =======================================  ===========================  ============  ============================
 
-Row is 0 to 55, ``n`` 0 to 3, ``w`` and ``c`` 0 to 7, ``i`` 0 to 31 and ``b``
+Row is 0 to 63, ``n`` 0 to 3, ``w`` and ``c`` 0 to 7, ``i`` 0 to 31 and ``b``
 0 to 32 (bucket 32 is the global bucket). Offsets 0x138C + 0x10 * c in the jet
 condition block are unmapped. The reset value of ``CALIB_BIN[row]`` is
-``floor(16 * row / 56)``. ``EG_HAD_FRAC_MAX`` and ``EG_FG_VETO`` give the
+``floor(row / 4)``. ``SEED_ROW_MIN`` and ``SEED_ROW_MAX`` bound the rows in
+which a jet can be found (the specification's section *Pile-up and seed*). ``EG_HAD_FRAC_MAX`` and ``EG_FG_VETO`` give the
 ``em`` bit of every tower, and the seed thresholds, conditions and isolation
 tables act as the specification's section *Electron, photon and tau
 candidates* describes. With their reset values no item uses a candidate
@@ -471,10 +475,10 @@ The tables differ in how long an access can wait for the rows of an event:
 * A LUT write needs two clocks in a row in which no row with a jet
   candidate is calibrated. Rows without candidates leave such clocks, so a
   write can land between two rows of the event being calibrated. The rows
-  of an event are calibrated at its phases 92 to 147. When every row of
+  of an event are calibrated at its phases 92 to 155. When every row of
   that event has a candidate, the write waits for the end of its rows. A
-  write whose APB setup phase falls at phase 87 to 144 of that event then
-  completes (``pready_o``) at phase 151. One set up at phase 86 or earlier
+  write whose APB setup phase falls at phase 87 to 152 of that event then
+  completes (``pready_o``) at phase 159. One set up at phase 86 or earlier
   lands before the first row and completes in the usual 7 clocks after its
   setup phase.
 * A mask read waits for the end of the rows being conditioned, and a LUT
@@ -496,13 +500,45 @@ tau iso     0x5400 + 64 * bin + 4 * isobin       RW      threshold in 15:0
 hot tower   0x8000 + 512 * row + 4 * phi         RO      count in 7:0, auto-mask bit in 8
 ==========  ===================================  ======  ====================================================
 
-Row is 0 to 55, phi 0 to 71, bin 0 to 15, etbin 0 to 31 and isobin 0 to 15
-(the isolation ET bin). Mask word 3 of a row, phi 72 to 127 of a hot-tower
-row and rows above 55 are unmapped. The manual mask array is zero after
+Row is 0 to 63, phi 0 to 71, bin 0 to 15, etbin 0 to 31 and isobin 0 to 15
+(the isolation ET bin). Mask word 3 of a row and phi 72 to 127 of a hot-tower
+row are unmapped. The manual mask array is zero after
 reset. The LUT is identity (multiplier 1,024, offset 0) and the hot-tower
 memory is zero once ``INIT_DONE`` is set. Every isolation threshold is 65,535
 after reset. A threshold write applies to whole rows, so the candidates of
 one row of one kind always see one table state.
+
+Converting version 1.1 settings
+-------------------------------
+
+Version 1.2 adds four forward rows on each side, so every row index moves.
+Central row ``k`` of version 1.1 (0 to 55) is row ``k + 4``, rows 0 to 3 and
+60 to 63 are the new forward rows, and the record carries format number 2
+(word 0, bits 23:20) so that a reader sees the numbering. A setting written
+for version 1.1 converts as follows:
+
+===================================================  ==========================================================
+setting of version 1.1                               version 1.2
+===================================================  ==========================================================
+``ETA_SCALE[k]``, ``CALIB_BIN[k]``                   ``ETA_SCALE[k + 4]``, ``CALIB_BIN[k + 4]``. Rows 0 to 3
+                                                     and 60 to 63 take values of their own.
+mask word ``(k, w)``, hot-tower entry ``(k, phi)``   row ``k + 4``, same word or phi
+``HT_ETA_MIN``, ``HT_ETA_MAX``                       each plus 4
+``JET_ETA_MIN[c]``, ``JET_ETA_MAX[c]``               each plus 4
+``ETA_MIN`` and ``ETA_MAX`` of ``EG_COND[c]`` and    each plus 4
+``TAU_COND[c]``
+``WIN_DETA_LOW[w]``, ``WIN_DETA_HIGH[w]``            unchanged, since dEta of two central jets is their row
+                                                     difference. A ``WIN_DETA_HIGH`` of 55 now also counts
+                                                     forward pairs up to dEta 55.
+calibration LUT, isolation tables, thresholds        unchanged, with the eta bins of the moved ``CALIB_BIN``
+none                                                 ``SEED_ROW_MIN`` = 4 and ``SEED_ROW_MAX`` = 59 keep the
+                                                     jets to the central rows
+===================================================  ==========================================================
+
+With these settings and no energy in the forward rows, every jet, candidate,
+sum, mass, item and decision of an event is that of version 1.1 with its rows
+renumbered. The local maximum compares tower ET, so forward towers of zero ET
+neither block a central jet nor enter any sum.
 
 Settings banks
 --------------
@@ -530,13 +566,13 @@ clock before its row 0 release (its phase 72). An event whose release starts
 in the copy clock or in the clock after it therefore keeps the old bank, and
 every event whose release starts later carries the new one.
 
-Since an event is released 81 clocks after the one before and decided 102
+Since an event is released 81 clocks after the one before and decided 110
 clocks after its own release, at most two events are in flight. The last
 event that can carry the old bank starts its release in the clock after the
-copy and is decided 102 clocks later, so the old bank is free again no later
-than 104 clocks after the copy. A commit whose ``COMMIT`` write completes
+copy and is decided 110 clocks later, so the old bank is free again no later
+than 112 clocks after the copy. A commit whose ``COMMIT`` write completes
 after that is copied in the next clock, and an earlier one waits at most
-until 105 clocks after the copy before it.
+until 113 clocks after the copy before it.
 
 Resets
 ------
@@ -657,7 +693,7 @@ lane enable or ``SLOT`` write during a search  the search goes on. It uses the e
                                                specification's section *Lock*)
 live register write and an event in flight     the new value is out from the clock in which the write completes.
                                                Units take it where the specification says.
-``daq_busy_i`` and a decision                  only the level at the edge that ends phase 172 of the event counts
+``daq_busy_i`` and a decision                  only the level at the edge that ends phase 180 of the event counts
                                                (see *Decision*)
 two decisions and one free slot                the first record takes the slot, the second is dropped
 room check and a slot being emptied            a slot is free from the clock after its word 58 handshake, so a

@@ -3,8 +3,8 @@ Veery-L1T functional specification
 
 Veery-L1T is a calorimeter jet and dijet-mass trigger processor on one
 360.72 MHz clock (``clk_i``). It sees one bunch crossing in nine, so a new
-event arrives every 81 clocks. For every event it takes 4,032 towers
-(56 eta rows by 72 phi columns) over 36 lanes, finds 9x9 jets with pile-up
+event arrives every 81 clocks. For every event it takes 4,608 towers
+(64 eta rows by 72 phi columns) over 36 lanes, finds 9x9 jets with pile-up
 subtraction, keeps the 12 hardest, forms all 66 pair masses, finds
 electron, photon and tau candidates and keeps the 12 hardest of each kind,
 forms 32 trigger items, and throttles accepts with byte-based leaky buckets. Every stage after
@@ -16,6 +16,31 @@ This note gives every rule and number that the reference model and the tests
 need. Ports and registers are in *Veery-L1T interface*. The structure of the
 units is in the microarchitecture notes, from *Link receivers and aligner* to
 *Register block and record output*.
+
+Geometry
+--------
+
+An event holds 64 eta rows of 72 phi columns. Rows are numbered in eta
+order. Rows 0 to 3 are the negative forward rows (row 0 outermost), rows 4 to
+59 the 56 central rows, and rows 60 to 63 the positive forward rows (row 63
+outermost). Phi is 72 columns of 5° in every row.
+
+Eta is measured in units of 0.087. A central row is one unit wide, and the
+forward rows are 3, 5, 7 and 9 units wide going outwards, so the outer edges
+lie at 52 units (4.524) on each side. Every row has a position ``u(r)``, the
+centre of the row in units counted from the lower outer edge, minus one half:
+
+==============  =====================================
+rows            ``u(r)``
+==============  =====================================
+0, 1, 2, 3      4, 12, 18, 22
+4 to 59         ``r + 20`` (24 to 79)
+60, 61, 62, 63  81, 85, 91, 99
+==============  =====================================
+
+The centre of row ``r`` lies at eta ``0.087 * (u(r) - 51.5)``. Only the pair
+masses use ``u``. The windows, local maxima, strips and candidates work in row
+and phi index, and rows 0 and 63 are the zero-padded eta edges.
 
 Event timebase
 --------------
@@ -30,15 +55,15 @@ already started.
 point                       phase        note
 ==========================  ===========  ==========================================
 nominal header              0
-nominal trailer             57           latency reference for L
-latest on-time trailer      69           ``SKEW_MAX`` = 12
-row ``r`` due               15 + r       ``1 + r + SKEW_MAX + 2``
+nominal trailer             65           latency reference for L
+latest on-time trailer      69           ``SKEW_MAX`` = 4
+row ``r`` due               7 + r        ``1 + r + SKEW_MAX + 2``
 lane verdicts final         72
-release of row ``r``        73 + r       rows 0 to 55 at 73 to 128
-decision                    175          L = 118 clocks after phase 57
+release of row ``r``        73 + r       rows 0 to 63 at 73 to 136
+decision                    183          L = 118 clocks after phase 65
 ==========================  ===========  ==========================================
 
-A lane may start its frame from 2 clocks before phase 0 (jitter) to 12 clocks
+A lane may start its frame from 2 clocks before phase 0 (jitter) to 4 clocks
 after it (skew) and still be on time in every row, provided it sends its words
 back to back.
 
@@ -46,18 +71,18 @@ Lanes and frames
 ----------------
 
 Lane ``l`` carries phi columns ``2l`` (bits 15:0 of each row word) and
-``2l+1`` (bits 31:16) for all 56 eta rows. A frame is 58 words:
+``2l+1`` (bits 31:16) for all 64 eta rows. A frame is 66 words:
 
 ==========  ===========================================================
 word        content
 ==========  ===========================================================
 0           header
-1 to 56     row words for eta rows 0 to 55 in order
-57          trailer: CRC-32 of words 0 to 56, ``tlast`` set
+1 to 64     row words for eta rows 0 to 63 in order
+65          trailer: CRC-32 of words 0 to 64, ``tlast`` set
 ==========  ===========================================================
 
-The CRC is the one of zlib (``zlib.crc32``) over the 228 bytes of words 0 to
-56, each word taken little-endian (bits 7:0 first).
+The CRC is the one of zlib (``zlib.crc32``) over the 260 bytes of words 0 to
+64, each word taken little-endian (bits 7:0 first).
 
 Header word:
 
@@ -90,7 +115,7 @@ Every receiver is always ready (``tready`` high) from the third rising clock
 edge after ``rst_ni`` rises, the two clocks of the reset synchronizer and one
 of its own. It takes the first word after reset, or after a frame has ended, as a header. A frame ends
 at the word that carries ``tlast``. The frame has a length error when
-``tlast`` comes on a word before word 57, or word 57 arrives without it.
+``tlast`` comes on a word before word 65, or word 65 arrives without it.
 After a missing ``tlast`` the receiver discards words up to and including the
 next word with ``tlast``, and the word after that is taken as a header. Note
 that this also loses the following frame when the sender dropped ``tlast``
@@ -101,7 +126,7 @@ Row words enter a 16-word skew FIFO two clocks after they reach the lane
 input. A push into a full FIFO is an overflow, and the frame is zeroed. A push
 in the same clock as a pop is not an overflow. Only rows of an event's frame
 enter the FIFO, and none after the lane is late, so under the frame assignment
-rule below a lane holds at most 15 rows whatever it sends. The overflow verdict
+rule below a lane holds at most 7 rows whatever it sends. The overflow verdict
 guards the logic, and no lane traffic, legal or broken, reaches it.
 
 A header with a wrong marker still has its frame length checked, so such a
@@ -181,7 +206,7 @@ the frames of disabled lanes too.
 Alignment and lane verdicts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At phase ``15 + r`` the aligner takes row ``r`` of the current frame from
+At phase ``7 + r`` the aligner takes row ``r`` of the current frame from
 every lane FIFO that holds it at its head and writes the assembled 1,152-bit
 row into the frame store. A lane whose row ``r`` is not at the head at that
 clock is late for the whole event, and the rest of its frame is discarded as
@@ -209,7 +234,7 @@ arise, so a frame whose rows were late and that shows a length error by phase
 
 A frame is complete when its trailer reaches the lane input by phase 69. Only
 what reaches the lane input by phase 69 counts: a length error shown by a word
-that arrives later (an early ``tlast`` or word 57 without it) leaves the frame
+that arrives later (an early ``tlast`` or word 65 without it) leaves the frame
 incomplete, so the lane is late, unless its header was already wrong. A
 header that arrives after phase 69 does not count either, so its frame makes
 the lane late whatever the header holds. The event's frame of a lane is the
@@ -220,7 +245,7 @@ not the event's frame of some event is excess. It is discarded whole, and its
 errors count in no verdict and no counter, so an event whose own frame is
 good stays good when a second frame follows it in its window.
 
-From phase 73 the aligner releases rows 0 to 55, one per clock, with the
+From phase 73 the aligner releases rows 0 to 63, one per clock, with the
 towers of every lane whose verdict is not good forced to zero. Each event
 carries a tag: the expected crossing ID, a 16-bit event number that counts
 released events from reset and wraps from 65,535 to 0, and the settings
@@ -290,7 +315,10 @@ Each tower of a released row is conditioned in this order:
    with ``ETA_SCALE`` a 10-bit factor per eta row (default 256).
 
 The zero-suppressed count of an event is the number of conditioned towers with
-ET above ``ZS_THRESHOLD``.
+ET above ``ZS_THRESHOLD`` (0 to 4,608).
+
+Forward rows take every rule of this section and of the hot-tower monitor
+exactly as central rows do.
 
 Every conditioned tower also carries an electromagnetic bit
 
@@ -342,7 +370,7 @@ released.
 Jet finding
 -----------
 
-Every centre ``(c, p)`` with ``c`` in 0 to 55 and ``p`` in 0 to 71 has:
+Every centre ``(c, p)`` with ``c`` in 0 to 63 and ``p`` in 0 to 71 has:
 
 * the 9x9 sum ``S`` of conditioned ET over rows ``c-4`` to ``c+4`` and phi
   ``p-4`` to ``p+4``;
@@ -351,7 +379,7 @@ Every centre ``(c, p)`` with ``c`` in 0 to 55 and ``p`` in 0 to 71 has:
   ``c+4`` and phi ``p+5`` to ``p+7``, left over phi ``p-7`` to ``p-5``;
 * the saturation flag, the OR of the saturation flags in the 9x9 window.
 
-Phi wraps modulo 72 everywhere. Rows outside 0 to 55 hold zero.
+Phi wraps modulo 72 everywhere. Rows outside 0 to 63 hold zero.
 
 Local maximum
 ~~~~~~~~~~~~~
@@ -365,7 +393,7 @@ A neighbour at offset ``(dr, dp)`` with ``dr, dp`` in -4 to 4 comes *earlier*
 when ``dr < 0``, or ``dr = 0`` and ``dp < 0``, and *later* otherwise. The
 centre is a local maximum when ``E`` is strictly greater than every earlier
 neighbour and greater than or equal to every later neighbour. Neighbours in
-rows outside 0 to 55 do not exist and are not compared. Phi neighbours wrap.
+rows outside 0 to 63 do not exist and are not compared. Phi neighbours wrap.
 
 A tower of ET 0 is never a local maximum, because the earlier neighbours in
 its own row always exist. Two local maxima are at least 5 rows or 5 phi
@@ -378,8 +406,16 @@ The pile-up estimate is the sum of the three lowest strips, the four strips
 minus the largest. A jet candidate exists at ``(c, p)`` when:
 
 * the centre is a local maximum,
-* ``E`` is at least ``SEED_THRESHOLD``, and
+* ``E`` is at least ``SEED_THRESHOLD``,
+* ``c`` is within ``SEED_ROW_MIN`` to ``SEED_ROW_MAX`` inclusive, and
 * ``S`` minus pile-up is above zero.
+
+The seed-row range resets to 0 and 63, so every row can hold a jet. With
+``SEED_ROW_MIN`` above ``SEED_ROW_MAX`` no jet is found. Rows outside the
+range stay neighbours in the local-maximum test and count in every sum and
+strip. The range bounds the jets before calibration and sorting, so that
+forward jets under pile-up cannot push central jets out of the list, and a
+range of 4 to 59 gives the central jets alone.
 
 Its raw ET is ``S`` minus pile-up (17 bits, at most 82,863), and its
 saturation flag is the window's.
@@ -435,7 +471,7 @@ Pair masses
 
 All 66 pairs ``(i, j)`` with ``i < j`` of the list are evaluated, numbered in
 the order (0,1), (0,2), ..., (0,11), (1,2), ..., (10,11). A pair is valid when
-both jets are. ``dEta = |row_i - row_j|`` (0 to 55) and
+both jets are. ``dEta = |u(row_i) - u(row_j)|`` (0 to 95, *Geometry*) and
 ``dPhi = min(|phi_i - phi_j|, 72 - |phi_i - phi_j|)`` (0 to 36). The mass is
 
     m² = 2 · ET_i · ET_j · ((cosh(0.087 · dEta) - 1) + (1 - cos(5° · dPhi)))
@@ -443,13 +479,14 @@ both jets are. ``dEta = |row_i - row_j|`` (0 to 55) and
 in units of ET LSB squared, evaluated bit for bit as follows. All roundings
 of table values are ``floor(x + 0.5)``.
 
-#. Cosh term. ``A = cosh(0.087 * dEta) - 1``. For dEta = 0 the entry is zero.
-   Otherwise ``e_A = floor(log2(A * 2^26)) - 17`` and
+#. Cosh term. ``A = cosh(0.087 * dEta) - 1``, one entry for each dEta of 0 to
+   95. For dEta = 0 the entry is zero.
+   Otherwise ``e_A = floor(log2(A * 2^26)) - 17`` (0 to 19) and
    ``m_A = floor(A * 2^(26 - e_A) + 0.5)``, clamped to 262,143; then
    ``A26 = m_A << e_A``.
 #. Cos term. ``B16 = floor((1 - cos(5° * dPhi)) * 65536 + 0.5)`` in 2.16
    format, and ``B26 = B16 << 10``.
-#. Factor. ``F = A26 + B26`` (unsigned, at most 33 bits). If ``F`` is zero
+#. Factor. ``F = A26 + B26`` (unsigned, at most 38 bits). If ``F`` is zero
    the code is 0. Otherwise with ``k`` the index of its highest set bit,
    ``m_F = F >> (k - 17)`` when ``k >= 17`` and ``F << (17 - k)`` otherwise,
    and ``e_F = k - 17``.
@@ -473,16 +510,19 @@ the maximum code over the valid pairs (0 when no pair is valid), and for each
 of 8 windows ``w`` the number of valid pairs with ``WIN_M2_LOW[w] <= code <=
 WIN_M2_HIGH[w]`` and ``WIN_DETA_LOW[w] <= dEta <= WIN_DETA_HIGH[w]``.
 
-For jets at least 5 rows or 5 phi apart the factor is at least 0.0937, and
-the code is within 2^-11 relative of a float64 evaluation of the formula on
-the same ET, dEta and dPhi.
+For two central jets dEta is their row difference. For jets at least 5 rows
+or 5 phi apart the factor is at least 0.0937, and the code is within 2^-11
+relative of a float64 evaluation of the formula on the same ET, dEta and
+dPhi, with the eta difference taken from the row centres. The largest value
+that does not saturate, two jets of ET 65,535 at dEta 95 and dPhi 36, is
+about 1.67e13 and has a code below all ones.
 
 Electron, photon and tau candidates
 -----------------------------------
 
 Candidates are found on the conditioned towers of the event, beside the jets.
 ``E(r, p)`` is the conditioned ET of row ``r`` and phi ``p``. Phi wraps modulo
-72, and rows outside 0 to 55 hold ET zero in every sum below.
+72, and rows outside 0 to 63 hold ET zero in every sum below.
 
 Seeds
 ~~~~~
@@ -492,12 +532,16 @@ of its earlier neighbours ``(c-1, p-1)``, ``(c-1, p)``, ``(c-1, p+1)`` and
 ``(c, p-1)``, and greater than or equal to each of its later neighbours
 ``(c, p+1)``, ``(c+1, p-1)``, ``(c+1, p)`` and ``(c+1, p+1)``. This is the tie
 rule of the jets restricted to the 8 neighbours. Neighbours in rows outside 0
-to 55 do not exist and are not compared. A tower of ET 0 is never a seed, and
+to 63 do not exist and are not compared. A tower of ET 0 is never a seed, and
 two seeds of one row are at least 2 phi apart.
 
 A seed is an e/γ candidate when ``E(c, p) >= EG_SEED_THRESHOLD`` and its
 ``em`` bit is set. It is a tau candidate when ``E(c, p) >= TAU_SEED_THRESHOLD``.
-One seed can be both.
+One seed can be both. A seed in a forward row (0 to 3 or 60 to 63) is never a
+candidate of either kind and is not counted in the found counts, because the
+forward calorimeter gives no useful electromagnetic fraction. Forward towers
+stay neighbours in the seed test of the central rows and count in every sum
+below.
 
 Sums
 ~~~~
@@ -621,7 +665,7 @@ when
 * the global level is at least the cost,
 * every enabled trigger rule allows it, and
 * ``daq_busy_i`` is low at the decision. The level used is the one sampled
-  at the rising edge that ends phase 172, three clocks before the decision
+  at the rising edge that ends phase 180, three clocks before the decision
   pulse, taken through the two-flop synchronizer.
 
 On accept the cost is taken from the global bucket and from every eligible
@@ -635,7 +679,7 @@ no W consecutive events hold more than N accepts. N is 1 to 16 and W is
 16, and W = 0 acts as 1.
 
 A bucket's depth ``BUCKET_DEPTH[b]`` must be at least ``COST_BASE +
-COST_PER_TOWER * 4032 - 1 + BUCKET_CREDIT[b]``. Every bucket below that sets
+COST_PER_TOWER * 4608 - 1 + BUCKET_CREDIT[b]``. Every bucket below that sets
 its bit in ``CFG_ERROR``. The bucket still runs.
 
 An event that had at least one fired item but was not accepted counts once in
@@ -650,7 +694,7 @@ first reached the cost.
 Outputs
 -------
 
-Every event gives one decision pulse at phase 175 (``L`` = 118) with the
+Every event gives one decision pulse at phase 183 (``L`` = 118) with the
 accept bit, the crossing ID and the fired items.
 
 Every event also gives one record of 59 words of 64 bits on the jet output
@@ -664,6 +708,7 @@ word      bits        field
 0         43:28       event number
 0         27          a record was dropped since the previous record
 0         26          accept
+0         23:20       record format, 2 for the 64-row numbering
 0         19:10       e/γ found count
 0         9:0         tau found count
 1         63:48       quality flags
@@ -682,7 +727,7 @@ word      bits        field
 13        31:0        eligible items
 13        32          accept
 13        36:33       veto causes (busy, rule, global, no eligible item)
-14 to 46  31:0        pair ``2(w-14)``: dEta in 29:24, code in 23:0
+14 to 46  31:0        pair ``2(w-14)``: dEta in 30:24, code in 23:0
 14 to 46  63:32       pair ``2(w-14)+1``, same layout
 47 to 52  31:0        e/γ candidate ``2(w-47)``
 47 to 52  63:32       e/γ candidate ``2(w-47)+1``
@@ -691,7 +736,8 @@ word      bits        field
 ========  ==========  ===========================================================
 
 A jet is 32 bits: valid (31), saturation (30), row (29:24), phi (22:16) and
-ET (15:0). A candidate is 32 bits: valid (31), saturation (30), row (29:24),
+ET (15:0). Rows are numbered as in *Geometry*, and the format number of word
+0 tells a reader that numbering. A candidate is 32 bits: valid (31), saturation (30), row (29:24),
 isolated (23), phi (22:16) and ET field (13:0). Unused bits are zero.
 
 The output buffer holds two records. When a new record finds no room for all
@@ -701,7 +747,7 @@ written carries the drop bit. The decision is never delayed.
 Spy buffer
 ----------
 
-The spy buffer captures one event as the aligner released it: the 56 rows of
+The spy buffer captures one event as the aligner released it: the 64 rows of
 72 tower words (with the towers of lanes that are not good forced to zero),
 every lane's verdict and the event tag. Writing ``ARM`` in ``SPY_CONTROL``
 clears ``CAPTURED`` and arms the buffer. With ``MODE`` clear the next event to
@@ -730,17 +776,17 @@ by one. The word addresses are:
 =================  ===========================================================
 address            content
 =================  ===========================================================
-64r + w            row ``r`` (0 to 55), word ``w`` (0 to 35): the tower words
+64r + w            row ``r`` (0 to 63), word ``w`` (0 to 35): the tower words
                    of lane ``w``, phi ``2w`` in bits 15:0 and ``2w+1`` in 31:16
-3584 + k           verdict codes, lane ``10k + i`` in bits ``3i+2:3i``
+4096 + k           verdict codes, lane ``10k + i`` in bits ``3i+2:3i``
                    (k 0 to 3, i 0 to 9)
-3588               crossing ID in bits 11:0, event number in bits 31:16
+4100               crossing ID in bits 11:0, event number in bits 31:16
 =================  ===========================================================
 
-Other addresses read zero. ``SPY_ADDR`` wraps from 4,095 to 0, and reads of
+Other addresses read zero. ``SPY_ADDR`` wraps from 8,191 to 0, and reads of
 the buffer do not wait for ``INIT_DONE``. A read waits while a row of the
 captured event is being stored, so it can wait up to one event. It also waits
-while the buffer is cleared after reset, in the first 56 clocks after the
+while the buffer is cleared after reset, in the first 64 clocks after the
 reset reaches it. At other times, during the rows of events that are not
 captured too, it is answered without that wait.
 
