@@ -535,7 +535,8 @@ none                                                 ``SEED_ROW_MIN`` = 4 and ``
                                                      jets to the central rows
 ===================================================  ==========================================================
 
-With these settings and no energy in the forward rows, every jet, candidate,
+A row limit above 55, which reached past the last row of version 1.1,
+converts to 63. With these settings and no energy in the forward rows, every jet, candidate,
 sum, mass, item and decision of an event is that of version 1.1 with its rows
 renumbered. The local maximum compares tower ET, so forward towers of zero ET
 neither block a central jet nor enter any sum.

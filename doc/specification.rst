@@ -511,7 +511,7 @@ of 8 windows ``w`` the number of valid pairs with ``WIN_M2_LOW[w] <= code <=
 WIN_M2_HIGH[w]`` and ``WIN_DETA_LOW[w] <= dEta <= WIN_DETA_HIGH[w]``.
 
 For two central jets dEta is their row difference. For jets at least 5 rows
-or 5 phi apart the factor is at least 0.0937, and the code is within 2^-11
+or 5 phi apart the factor is at least ``1 - cos 25°`` (about 0.0937), and the code is within 2^-11
 relative of a float64 evaluation of the formula on the same ET, dEta and
 dPhi, with the eta difference taken from the row centres. The largest value
 that does not saturate, two jets of ET 65,535 at dEta 95 and dPhi 36, is
