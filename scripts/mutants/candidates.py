@@ -11,7 +11,9 @@ belongs to a function that only assertions call.
 A line inside the reset branch of an always_ff loads a reset value, which is
 control state, so it is classed as control whatever it names.
 """
+import os
 import re
+import subprocess
 import sys
 
 from operators import is_control, mutate
@@ -221,10 +223,31 @@ def assertion_only(lines):
     return feeds, parsed
 
 
+HUNK = re.compile(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@")
+
+
+def changed_lines(path, since):
+    """Line numbers of path that differ from its text at git revision since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], check=True,
+                          capture_output=True, text=True).stdout
+    numbers = set()
+    for text in diff.splitlines():
+        match = HUNK.match(text)
+        if match:
+            start = int(match.group(1))
+            count = int(match.group(2)) if match.group(2) is not None else 1
+            numbers.update(range(start, start + count))
+    return numbers
+
+
 def main(files):
+    # With MUTANT_SINCE set to a revision, only lines added or changed since
+    # that revision are candidates, so a draw can aim at one change.
+    since = os.environ.get("MUTANT_SINCE")
     for path in files:
         with open(path) as handle:
             lines = handle.read().splitlines()
+        wanted = changed_lines(path, since) if since else None
         only, parsed = assertion_only(lines)
         checks = check_lines(lines)
         checks |= check_functions(lines, checks)
@@ -240,6 +263,8 @@ def main(files):
             elif checks_only and text.startswith("`endif"):
                 checks_only = False
             if checks_only or number - 1 in checks or SKIP.match(text) or CHECK.search(text):
+                continue
+            if wanted is not None and number not in wanted:
                 continue
             if not text.strip() or mutate(text) is None:
                 continue
