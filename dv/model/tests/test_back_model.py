@@ -16,7 +16,7 @@ from vymodel.clusters import Candidate
 
 # SETTINGS
 def test_settings_width_and_round_trip():
-    assert SETTINGS_W == 6351
+    assert SETTINGS_W == 6491
     rng = random.Random(3)
     s = Settings()
     assert Settings.unpack(s.pack()) == s
@@ -33,7 +33,7 @@ def test_settings_field_offsets_cover_every_bit():
         assert lsb == position
         position += width
     assert position == SETTINGS_W
-    lsb, width = field_offsets()["eta_scale[55]"]
+    lsb, width = field_offsets()["eta_scale[63]"]
     assert lsb + width == SETTINGS_W
     assert field_offsets()["rule[0].window"] == (0, 12)
 
@@ -62,11 +62,11 @@ def test_settings_mirror_package():
     s = Settings()
     assert (s.eg_had_frac_max, s.eg_fg_veto, s.eg_seed_threshold, s.tau_seed_threshold) == (7, 0, 0, 0)
     for cond in s.eg_cond + s.tau_cond:
-        assert (cond.et, cond.eta_min, cond.eta_max, cond.iso) == (0, 0, 55, 0)
+        assert (cond.et, cond.eta_min, cond.eta_max, cond.iso) == (0, 0, 63, 0)
     item = s.item[0]
     assert (item.use_eg, item.eg_sel, item.eg_min, item.use_tau, item.tau_sel, item.tau_min) == (0,) * 6
-    # EG_COND reset 0x37000000 holds ETA_MAX 55 in bits 29:24
-    assert (0x37000000 >> 24) & 0x3F == s.eg_cond[0].eta_max
+    # EG_COND reset 0x3F000000 holds ETA_MAX 63 in bits 29:24
+    assert (0x3F000000 >> 24) & 0x3F == s.eg_cond[0].eta_max
 
 
 def test_cfg_error_depth_rule():
@@ -135,7 +135,7 @@ def test_sums_extremes_fit():
 def test_mass_against_float64_every_separation():
     rng = random.Random(7)
     worst = 0.0
-    for deta in range(56):
+    for deta in range(96):
         for dphi in range(37):
             if deta < 5 and dphi < 5:
                 continue
@@ -154,7 +154,7 @@ def test_mass_dr8_case_and_extremes():
     assert abs(got - ref) / ref < 2.0**-11
     assert mass.m2_code(0, 30, 3, 5) == 0
     assert mass.m2_code(1, 1, 1, 0) >> 18 >= 1
-    top = mass.m2_code(0xFFFF, 0xFFFF, 55, 36)
+    top = mass.m2_code(0xFFFF, 0xFFFF, 95, 36)
     assert (top >> 18) <= 62 and top != mass.CODE_SATURATED
 
 
@@ -163,7 +163,7 @@ def test_codes_order_as_values():
     samples = []
     for _ in range(4000):
         a, b = rng.randint(1, 0xFFFF), rng.randint(1, 0xFFFF)
-        d, p = rng.randint(0, 55), rng.randint(0, 36)
+        d, p = rng.randint(0, 95), rng.randint(0, 36)
         if d == 0 and p == 0:
             continue
         c = mass.m2_code(a, b, d, p)
@@ -179,7 +179,8 @@ def test_pair_masses_windows_and_invalid():
     jets = [Jet(1, 0, 0, 0, 500), Jet(1, 0, 20, 36, 400), Jet(1, 1, 55, 71, 50)] + [EMPTY] * 9
     out = mass.pair_masses(jets, s)
     assert out.code[mass.PAIRS.index((0, 2))] == mass.CODE_SATURATED
-    assert out.deta[mass.PAIRS.index((0, 2))] == 55
+    # rows 0 and 55 sit at positions 4 and 75
+    assert out.deta[mass.PAIRS.index((0, 2))] == 71
     assert out.code[mass.PAIRS.index((0, 3))] == 0 and out.deta[mass.PAIRS.index((0, 3))] == 0
     assert out.max_code == mass.CODE_SATURATED
     assert out.win_count[0] == 3 and out.win_count[1] == 3
@@ -259,7 +260,7 @@ def test_record_layout():
     m.win_count = list(range(8))
     w = record.record_words(0xABC, 0x1234, True, True, 0x8001, (1 << 35) | 1, jets, z, m, 0xF, 0x3, 0b1010)
     assert len(w) == 59
-    assert w[0] == 0xA5ABC1234C000000
+    assert w[0] == 0xA5ABC1234C000000 | (2 << 20)
     assert w[47:] == [0] * 12
     assert w[2] & 0xFFFFFFFF == (1 << 31) | (3 << 24) | (71 << 16) | 1234
     assert (w[8] >> 32) == (1 << 21) - 1
@@ -269,7 +270,7 @@ def test_record_layout():
     eg = [Candidate(55, 71, 16383, 1, 1), Candidate(0, 1, 2, 0, 0)] + [None] * 10
     tau = [None] * 11 + [Candidate(7, 9, 9207, 0, 1)]
     w = record.record_words(0xABC, 0x1234, False, False, 0, 0, jets, z, m, 0, 0, 0, eg, tau, 1023, 5)
-    assert w[0] == 0xA5ABC12340000000 | (1023 << 10) | 5
+    assert w[0] == 0xA5ABC12340000000 | (2 << 20) | (1023 << 10) | 5
     assert w[47] == 0xF7C73FFF | (0x80010002 << 32)
     assert w[48:53] == [0] * 5
     assert w[53:58] == [0] * 5
@@ -286,7 +287,8 @@ def test_staging_round_trip_and_masks():
         assert regs.settings_from_staging(words) == s
         masks = regs.staging_masks()
         assert all(value & ~masks[addr] == 0 for addr, value in words.items())
-    assert len(regs.staging_masks()) == 360 + 2 + 2 + 32 + 16
+    # 8 more rows of ETA_SCALE and CALIB_BIN, and SEED_ROW_MIN and SEED_ROW_MAX
+    assert len(regs.staging_masks()) == 360 + 2 * 8 + 2 + 2 + 2 + 32 + 16
     assert regs.region(0x138C) is None and regs.region(0x140C) == "staging"
     assert regs.region(regs.lut_addr(15, 31, 1)) == "lut"
     assert regs.lut_table_addr(15, 31, 1) == (regs.lut_addr(15, 31, 1) - 0x4000) >> 2
@@ -316,6 +318,7 @@ def test_backend_event_and_record():
     words = out.record(drop=True)
     assert len(words) == 59 and (words[0] >> 27) & 1 and (words[13] >> 32) & 1
     assert words[0] & 0xFFFFF == 0 and words[47:] == [0] * 12
+    assert (words[0] >> 20) & 0xF == 2
     assert words[1] >> 48 == 0x80
     busy = back.event(front, s, busy=True)
     assert not busy.accept and busy.veto == 1
@@ -332,7 +335,7 @@ def test_lut_window_fields():
 def test_mass_tables_match_exact_arithmetic():
     import mpmath
     mpmath.mp.prec = 200
-    for d in range(1, 56):
+    for d in range(1, 96):
         a = mpmath.cosh(mpmath.mpf("0.087") * d) - 1
         e = int(mpmath.floor(mpmath.log(a * 2**26, 2))) - 17
         m = min(int(mpmath.floor(a * mpmath.mpf(2) ** (26 - e) + mpmath.mpf("0.5"))), (1 << 18) - 1)

@@ -16,10 +16,9 @@ from vymodel.sums import Sums  # noqa: E402
 from vymodel.mass import Masses  # noqa: E402
 from vymodel.sort import EMPTY  # noqa: E402
 from vymodel.types import EventFront  # noqa: E402
+from vymodel.geometry import N_PHI, N_ROWS, ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST  # noqa: E402
 
-N_ROWS = 56
-N_PHI = 72
-CALIB_BIN = Settings().calib_bin     # floor(16 * row / 56)
+CALIB_BIN = Settings().calib_bin     # floor(row / 4)
 
 
 def blank():
@@ -161,27 +160,28 @@ def test_phi_wrap():
     assert (event.eg_found, event.tau_found) == (2, 2)
 
 
-def test_rows_0_and_55():
-    et = towers_of({(0, 10): 100, (1, 10): 100,
-                    (0, 20): 9, (0, 21): 9,
-                    (0, 30): 5, (1, 29): 5,
-                    (55, 60): 80, (54, 60): 50,
-                    (55, 0): 7,
-                    (55, 5): 20, (54, 4): 20})
+def test_rows_4_and_59():
+    # the outermost central rows, with the forward rows beside them empty
+    et = towers_of({(4, 10): 100, (5, 10): 100,
+                    (4, 20): 9, (4, 21): 9,
+                    (4, 30): 5, (5, 29): 5,
+                    (59, 60): 80, (58, 60): 50,
+                    (59, 0): 7,
+                    (59, 5): 20, (58, 4): 20})
     event = find(et)
-    assert listed(event.eg_list) == [(0, 10, 200), (55, 60, 130), (54, 4, 20), (0, 20, 18), (55, 0, 7),
-                                     (0, 30, 5)]
-    assert listed(event.tau_list) == [(0, 10, 200), (55, 60, 130), (54, 4, 40), (0, 20, 18), (0, 30, 10),
-                                      (55, 0, 7)]
+    assert listed(event.eg_list) == [(4, 10, 200), (59, 60, 130), (58, 4, 20), (4, 20, 18), (59, 0, 7),
+                                     (4, 30, 5)]
+    assert listed(event.tau_list) == [(4, 10, 200), (59, 60, 130), (58, 4, 40), (4, 20, 18), (4, 30, 10),
+                                      (59, 0, 7)]
     assert (event.eg_found, event.tau_found) == (6, 6)
-    # sums do not reach outside rows 0 to 55
+    # empty forward rows add nothing to the sums
     assert event.eg_list[0].iso_sum == 0 and event.tau_list[0].iso_sum == 0
     assert event.eg_list[1].iso_sum == 0 and event.tau_list[1].iso_sum == 0
-    # (54, 4) has 20 on its later diagonal (55, 5), which is no edge neighbour, and
-    # (55, 0) of 7 in its 9x9
+    # (58, 4) has 20 on its later diagonal (59, 5), which is no edge neighbour, and
+    # (59, 0) of 7 in its 9x9
     assert event.eg_list[2].iso_sum == 20 and event.tau_list[2].iso_sum == 7
     assert event.eg_list[4].iso_sum == 0 and event.tau_list[5].iso_sum == 20
-    # (0, 30) has 5 on its later diagonal
+    # (4, 30) has 5 on its later diagonal
     assert event.eg_list[5].iso_sum == 5
 
 
@@ -201,14 +201,14 @@ def test_saturated_seed_iso_from_raw_et():
     et = towers_of({(27, 40): 1023, (27, 41): 500, (28, 40): 20, (26, 39): 7})
     # e/gamma ET 1,023 + 500, 5x5 sum 1,550; tau ET 1,550, 9x9 sum 1,550
     table = clusters.full_table()
-    table[7][15] = 27                   # row 27 in eta bin 7, every saturated field in bin 15
+    table[6][15] = 27                   # row 27 in eta bin 6, every saturated field in bin 15
     event = find(et, eg_table=table, tau_table=table)
     assert event.eg_list[0] == Candidate(27, 40, 16383, 1, 1, 27, 1523)
     assert event.tau_list[0] == Candidate(27, 40, 16383, 1, 1, 0, 1550)
-    table[7][15] = 26
+    table[6][15] = 26
     event = find(et, eg_table=table, tau_table=table)
     assert event.eg_list[0].iso == 0 and event.tau_list[0].iso == 1
-    table[7][15] = 0
+    table[6][15] = 0
     assert find(et, eg_table=table, tau_table=table).tau_list[0].iso == 1
     # saturated candidates lead the list whatever their ET before saturation
     et[50, 50] = 1022
@@ -258,7 +258,7 @@ def test_tau_isolation_past_16_bits(ring_values, iso_sum):
     et = _ring_event(ring_values)
     for threshold, iso in ((65533, 0), (65534, int(iso_sum <= 65534)), (65535, 1)):
         table = clusters.full_table()
-        table[8][15] = threshold        # row 30 in eta bin 8, tau ET 1,822 in bin 15
+        table[7][15] = threshold        # row 30 in eta bin 7, tau ET 1,822 in bin 15
         event = find(et, tau_table=table)
         centre = slot_of(event, "tau", 30, 36)
         assert centre == Candidate(30, 36, 1822, 0, iso, iso_sum, 1822), threshold
@@ -292,17 +292,20 @@ def test_36_seeds_in_a_row():
 
 
 def test_most_seeds_an_event_can_hold():
-    # Seeds are never 8-neighbours, so at most one sits in every 2x2 block:
-    # 28 x 36 = 1,008 seeds, below the saturation of the found count at 1,023.
+    # Seeds are never 8-neighbours, so at most one sits in every 2x2 block of
+    # the central rows: 28 x 36 = 1,008 candidates, below the saturation of the
+    # found count at 1,023. The seeds of the forward rows are not counted.
     et = blank()
     et[0::2, 0::2] = 5
     event = find(et)
+    assert clusters.seeds(et).sum() == 32 * 36
     assert (event.eg_found, event.tau_found) == (1008, 1008)
-    assert listed(event.eg_list) == [(0, 2 * k, 5) for k in range(12)]
+    assert listed(event.eg_list) == [(ROW_CENTRAL_FIRST, 2 * k, 5) for k in range(12)]
 
 
 def test_list_padding_and_words():
-    event = find(towers_of({(3, 4): 7}))
+    event = find(towers_of({(7, 4): 7}))
+    assert listed(event.eg_list) == [(7, 4, 7)]
     assert event.eg_list[1:] == [None] * 11
     assert clusters.candidate_word(None) == 0
     assert clusters.candidate_word(Candidate(55, 71, 16383, 1, 1)) == 0xF7C73FFF
@@ -417,7 +420,7 @@ def candidates_scalar(et, sat, em, eg_seed, tau_seed, eg_table, tau_table):
             for dr, dp in ((0, 1), (1, -1), (1, 0), (1, 1)):
                 if 0 <= c + dr < N_ROWS:
                     seed &= e >= value(c + dr, p + dp)
-            if not seed:
+            if not seed or not ROW_CENTRAL_FIRST <= c <= ROW_CENTRAL_LAST:
                 continue
             edges = [(c - 1, p), (c + 1, p), (c, p - 1), (c, p + 1)]
             top = max(value(r, q) for r, q in edges)

@@ -24,8 +24,9 @@ def crc32_bitwise(data):
 
 def test_crc(rng):
     for _ in range(4):
-        words = [int(w) for w in rng.integers(0, 1 << 32, size=57)]
+        words = [int(w) for w in rng.integers(0, 1 << 32, size=frames.TRAILER_WORD)]
         data = b"".join(w.to_bytes(4, "little") for w in words)
+        assert len(data) == frames.CRC_BYTES == 260
         assert frames.frame_crc(words) == crc32_bitwise(data) == zlib.crc32(data)
     assert crc32_bitwise(b"123456789") == 0xCBF43926
 
@@ -82,7 +83,7 @@ def jets_scalar(et, sat, seed):
 
 def test_jets(rng):
     # lone tower
-    for (c, p, e) in ((0, 0, 5), (27, 40, 1023), (55, 71, 300)):
+    for (c, p, e) in ((0, 0, 5), (27, 40, 1023), (55, 71, 300), (N_ROWS - 1, 71, 300)):
         et = np.zeros((N_ROWS, N_PHI), dtype=np.int64)
         et[c, p] = e
         result = jets.find_jets(et, np.zeros_like(et), 1)
@@ -92,7 +93,7 @@ def test_jets(rng):
     et[10, 10] = 4
     assert jets.find_jets(et, np.zeros_like(et), 5).candidates == []
     # rectangular plateaus, one straddling phi 0, each resolve to their first corner
-    for (c0, p0, h, w) in ((10, 20, 3, 3), (20, 68, 12, 9), (0, 0, 56, 30), (40, 50, 16, 2)):
+    for (c0, p0, h, w) in ((10, 20, 3, 3), (20, 68, 12, 9), (0, 0, N_ROWS, 30), (40, 50, 16, 2)):
         et = np.zeros((N_ROWS, N_PHI), dtype=np.int64)
         for r in range(c0, min(c0 + h, N_ROWS)):
             for dp in range(w):
@@ -202,9 +203,9 @@ def test_link():
     base = 1000
     for event in range(8):
         for lane in range(frames.N_LANES):
-            start = base + 81 * event + lane % 13
+            start = base + 81 * event + lane % (link.SKEW_MAX + 1)
             words = frames.make_frame(raw, lane, (500 + 9 * event) % 3564, 2)
-            beats[lane] += [(start + i, w, i == 57) for i, w in enumerate(words)]
+            beats[lane] += [(start + i, w, i == frames.TRAILER_WORD) for i, w in enumerate(words)]
     lane_frames = link.parse_lanes(beats)
     lock = link.predict_lock(lane_frames, base - 100, 2, (1 << 36) - 1)
     assert lock.locked and lock.count == 36
@@ -213,8 +214,8 @@ def test_link():
     assert lock.first_bcid == (500 + 9 * first) % 3564
     verdicts = link.event_verdicts(lane_frames, lock.first_event, lock.first_bcid, 2, (1 << 36) - 1)
     assert verdicts == [0] * 36
-    # lane 13 at skew 13 is late
-    shifted = [[(c + 13, d, l) for c, d, l in beats[0]]]
+    # lane 0 one clock past the skew limit is late
+    shifted = [[(c + link.SKEW_MAX + 1, d, l) for c, d, l in beats[0]]]
     assert link.lane_verdict(link.parse_lanes(shifted)[0], lock.first_event, lock.first_bcid, 2, True) == towers.LATE
 
 

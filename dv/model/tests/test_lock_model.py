@@ -19,7 +19,7 @@ SECOND = set(range(20, N_LANES))        # one event ahead
 SECOND_MASK = sum(1 << lane for lane in SECOND)
 
 
-def lane_beats(events, bcid_of, slot_of, skew_of=lambda lane: lane % 13):
+def lane_beats(events, bcid_of, slot_of, skew_of=lambda lane: lane % (link.SKEW_MAX + 1)):
     raw = np.zeros((frames.N_ROWS, frames.N_PHI), dtype=np.int64)
     beats = [[] for _ in range(N_LANES)]
     for k in range(events):

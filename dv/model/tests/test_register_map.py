@@ -22,7 +22,7 @@ CTRL = ROOT / "rtl" / "ctrl" / "vy_ctrl.sv"
 GCC_FLAGS = ["-std=c99", "-Wall", "-Wextra", "-Werror", "-fsyntax-only"]
 
 ID_BLOCK = 0x5659  # "VY"
-ID_VERSION = (1, 1)
+ID_VERSION = (1, 2)
 
 
 class ParseError(Exception):
@@ -265,9 +265,9 @@ class DocMap:
 
         calib = None
         for _, text in paragraphs.get("Staging settings", []):
-            m = re.search(r"``CALIB_BIN\[row\]`` is ``floor\((\d+) \* row / (\d+)\)``", text)
+            m = re.search(r"``CALIB_BIN\[row\]`` is ``floor\((?:(\d+) \* )?row / (\d+)\)``", text)
             if m:
-                calib = int(m.group(1)), int(m.group(2))
+                calib = int(m.group(1) or 1), int(m.group(2))
             m = re.search(r"\(bucket (\d+) is the global bucket\)", text)
             if m:
                 self.global_bucket = int(m.group(1))
@@ -590,7 +590,7 @@ class PackageMap:
         for n, line in enumerate(text, 1):
             if "localparam" not in line:
                 continue
-            m = re.fullmatch(r"\s*localparam\s+(?:logic\s*(?:\[[^]]+\])?|int unsigned|\w+)\s+(\w+)\s*="
+            m = re.fullmatch(r"\s*localparam\s+(?:logic\s*(?:\[[^]]+\])*|int unsigned|\w+)\s+(\w+)\s*="
                              r"[^;]*;?\s*(?://\s*(.*))?", line)
             if not m:
                 raise ParseError(f"{path.name} line {n}: {line.strip()!r}")
@@ -1267,7 +1267,7 @@ def test_address_map_covers_registers(doc):
 
 
 def test_id_version(doc, header, package):
-    """ID reads 'VY' and version 1.1 in all three sources."""
+    """ID reads 'VY' and version 1.2 in all three sources."""
     values = {"interface note": doc.regs["ID"].reset, "header": header.const("VY_ID_VALUE"),
               "package": package["ID_VALUE"]}
     comment = re.fullmatch(r'"(\w\w)", version (\d+)\.(\d+)', package.comments["ID_VALUE"])
@@ -1426,5 +1426,11 @@ def test_model_staging_round_trip():
     words = regs.staging_words(s)
     assert words[0x140C + 0x10 * 5] == 0x1 | 0x2 | (7 << 4) | (13 << 8) | (2 << 12) | (12 << 16)
     assert words[0x1720 + 4 * 3] == 16383 | (1 << 15) | (4 << 16) | (54 << 24)
-    assert words[0x1740 + 4 * 7] == 9207 | (55 << 16) | (55 << 24)
+    assert words[0x1740 + 4 * 7] == 9207 | (55 << 16) | (63 << 24)
     assert (words[0x1238], words[0x123C], words[0x1280], words[0x1284]) == (1023, 1, 0, 1)
+    s.seed_row_min, s.seed_row_max = 4, 59
+    s.window[2].deta_low, s.window[2].deta_high = 55, 95
+    words = regs.staging_words(s)
+    assert (words[0x1288], words[0x128C]) == (4, 59)
+    assert (words[0x1328], words[0x132C]) == (55, 95)
+    assert regs.settings_from_staging(words) == s

@@ -7,29 +7,32 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from vymodel import link, regs, spy  # noqa: E402
+from vymodel.geometry import N_PHI, N_ROWS  # noqa: E402
 from vymodel.towers import CRC, DISABLED, GOOD, HEADER, LATE  # noqa: E402
+
+LAST = N_ROWS - 1
 
 
 # SPY BUFFER IMAGE
 def test_spy_row_words():
-    raw = np.zeros((56, 72), dtype=np.uint16)
+    raw = np.zeros((N_ROWS, N_PHI), dtype=np.uint16)
     raw[0, 0] = 0x1234
     raw[0, 1] = 0xABCD
-    raw[55, 70] = 0x0007
-    raw[55, 71] = 0x8001
+    raw[LAST, 70] = 0x0007
+    raw[LAST, 71] = 0x8001
     raw[3, 22] = 0x0005
     raw[3, 23] = 0x0006
     raw[20, 9] = 0x4321
     verdicts = [GOOD] * 36
     verdicts[11] = CRC
     words = spy.capture_image(raw, verdicts, 0, 0)
-    assert len(words) == 4096
+    assert len(words) == 8192
     assert words[0] == 0xABCD1234
-    assert words[3555] == 0x80010007          # row 55, lane 35
+    assert words[4067] == 0x80010007          # row 63, lane 35
     assert words[1284] == 0x43210000          # row 20, lane 4, phi 9 in the upper half
     assert words[203] == 0                    # row 3, lane 11 is not good
-    nonzero = {addr for addr, word in enumerate(words[:3584]) if word}
-    assert nonzero == {0, 3555, 1284}
+    nonzero = {addr for addr, word in enumerate(words[:4096]) if word}
+    assert nonzero == {0, 4067, 1284}
 
 
 def test_spy_verdict_words():
@@ -38,30 +41,30 @@ def test_spy_verdict_words():
     verdicts[9] = LATE
     verdicts[10] = CRC
     verdicts[35] = HEADER
-    words = spy.capture_image(np.zeros((56, 72), dtype=np.uint16), verdicts, 0, 0)
-    assert words[3584:3588] == [0x30000001, 0x00000004, 0x00000000, 0x00018000]
+    words = spy.capture_image(np.zeros((N_ROWS, N_PHI), dtype=np.uint16), verdicts, 0, 0)
+    assert words[4096:4100] == [0x30000001, 0x00000004, 0x00000000, 0x00018000]
 
     verdicts = [LATE] * 36
-    words = spy.capture_image(np.zeros((56, 72), dtype=np.uint16), verdicts, 0, 0)
-    assert words[3584:3588] == [0x36DB6DB6, 0x36DB6DB6, 0x36DB6DB6, 0x00036DB6]
+    words = spy.capture_image(np.zeros((N_ROWS, N_PHI), dtype=np.uint16), verdicts, 0, 0)
+    assert words[4096:4100] == [0x36DB6DB6, 0x36DB6DB6, 0x36DB6DB6, 0x00036DB6]
 
 
 def test_spy_tag_and_unused_words():
-    raw = np.full((56, 72), 0xFFFF, dtype=np.uint16)
+    raw = np.full((N_ROWS, N_PHI), 0xFFFF, dtype=np.uint16)
     words = spy.capture_image(raw, [GOOD] * 36, 3563, 65535)
-    assert words[3588] == 0xFFFF0DEB
-    assert spy.capture_image(raw, [GOOD] * 36, 9, 0x12345)[3588] == 0x23450009
-    for row in (0, 31, 55):
+    assert words[4100] == 0xFFFF0DEB
+    assert spy.capture_image(raw, [GOOD] * 36, 9, 0x12345)[4100] == 0x23450009
+    for row in (0, 31, 55, 63):
         assert words[64 * row + 35] == 0xFFFFFFFF
         assert words[64 * row + 36:64 * row + 64] == [0] * 28
-    assert words[3589:] == [0] * 507
+    assert words[4101:] == [0] * 4091
 
 
 def test_spy_event_image_from_frames():
     phase0 = 5000
     lane_frames = []
     for lane in range(36):
-        body = [(row << 24) | (lane << 16) | (0x100 + row) for row in range(56)]
+        body = [(row << 24) | (lane << 16) | (0x100 + row) for row in range(N_ROWS)]
         frame = link.RxFrame(lane=lane, header_clock=phase0 + lane % 7, header=0, words=[0] + body)
         lane_frames.append([frame])
     verdicts = [GOOD] * 36
@@ -70,9 +73,10 @@ def test_spy_event_image_from_frames():
     assert words[0] == 0x00000100                 # row 0, lane 0
     assert words[64 * 2 + 5] == 0x02050102        # row 2, lane 5
     assert words[64 * 55 + 35] == 0x37230137      # row 55, lane 35
+    assert words[64 * 63 + 35] == 0x3F23013F      # row 63, lane 35
     assert words[64 * 10 + 6] == 0                # lane 6 zeroed
-    assert words[3584] == 4 << 18
-    assert words[3588] == 77 << 16 | 1234
+    assert words[4096] == 4 << 18
+    assert words[4100] == 77 << 16 | 1234
 
 
 # COUNTER FIGURES OF ONE EVENT
@@ -157,11 +161,11 @@ def test_counted_after_clear_boundaries():
     assert regs.counted_after_clear(1000, 1073, "lane") is None
     assert regs.counted_after_clear(1000, 1080, "lane") is None
     assert regs.counted_after_clear(1000, 1081, "lane") is False
-    assert regs.counted_after_clear(1000, 1129, "tower") is True
-    assert regs.counted_after_clear(1000, 1161, "tower") is False
-    assert regs.counted_after_clear(1000, 1178, "decision") is None
-    assert regs.counted_after_clear(1000, 1179, "decision") is False
-    assert regs.counted_after_clear(1000, 1180, "drop") is None
+    assert regs.counted_after_clear(1000, 1137, "tower") is True
+    assert regs.counted_after_clear(1000, 1169, "tower") is False
+    assert regs.counted_after_clear(1000, 1186, "decision") is None
+    assert regs.counted_after_clear(1000, 1187, "decision") is False
+    assert regs.counted_after_clear(1000, 1188, "drop") is None
 
 
 def test_clear_between_counting_ranges():
@@ -202,8 +206,8 @@ def test_clear_event_without_figures_is_not_open():
 
 
 def test_clear_two_open_events():
-    # clock 177: A at phase 177 (decision and drop open), B at phase 96 (lane cleared)
-    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (177,))
+    # clock 185: A at phase 185 (decision and drop open), B at phase 104 (lane cleared)
+    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (185,))
     assert open_events["decision"] == [0] and open_events["drop"] == [0]
     assert sorted(nonzero(values).get(0x0910, 0) for values in options["decision"]) == [1, 2]
     assert sorted(nonzero(values).get(0x0918, 0) for values in options["drop"]) == [0, 1]
@@ -215,12 +219,12 @@ def test_clear_two_open_events():
 
 
 def test_clear_read_before_counting():
-    # read at clock 241 (phase 160 of B): B's towers are not certain to be counted yet
-    options, _ = regs.allowed_after_clear([EVENT_A, EVENT_B], (100,), read_clock=241)
+    # read at clock 249 (phase 168 of B): B's towers are not certain to be counted yet
+    options, _ = regs.allowed_after_clear([EVENT_A, EVENT_B], (100,), read_clock=249)
     assert only(options, "lane") == {LANE_B: 1}
     assert only(options, "tower") == {0x0900: 7}
     assert only(options, "decision") == {0x0910: 1}
-    options, _ = regs.allowed_after_clear([EVENT_A, EVENT_B], (100,), read_clock=242)
+    options, _ = regs.allowed_after_clear([EVENT_A, EVENT_B], (100,), read_clock=250)
     assert only(options, "tower") == {0x0900: 9}
 
 

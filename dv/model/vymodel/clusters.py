@@ -2,8 +2,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-N_ROWS = 56
-N_PHI = 72
+from vymodel.geometry import N_PHI, N_ROWS, central_rows
+
 N_SLOTS = 36
 SLOT_SPAN = 2
 N_LIST = 12
@@ -73,23 +73,25 @@ class ClusterEvent:
 
 # TOWER ARRAYS
 def _shifted(values, dr, dp):
-    """Array whose (c, p) entry is values[c + dr, p + dp], phi wrapped, zero outside rows 0 to 55."""
+    """Array whose (c, p) entry is values[c + dr, p + dp], phi wrapped, zero outside the rows."""
+    n_rows = values.shape[0]
     rolled = np.roll(values, -dp, axis=1)
     out = np.zeros_like(values)
-    lo, hi = max(0, -dr), min(N_ROWS, N_ROWS - dr)
+    lo, hi = max(0, -dr), min(n_rows, n_rows - dr)
     out[lo:hi] = rolled[lo + dr:hi + dr]
     return out
 
 
-def _exists(dr):
-    """(56, 1) mask of the centre rows whose row c + dr exists."""
-    rows = np.arange(N_ROWS).reshape(N_ROWS, 1) + dr
-    return (rows >= 0) & (rows < N_ROWS)
+def _exists(dr, n_rows=N_ROWS):
+    """(rows, 1) mask of the centre rows whose row c + dr exists."""
+    rows = np.arange(n_rows).reshape(n_rows, 1) + dr
+    return (rows >= 0) & (rows < n_rows)
 
 
 def box_sum(et, half):
     """Sum over rows c-half to c+half and phi p-half to p+half of every centre."""
-    total = np.zeros((N_ROWS, N_PHI), dtype=np.int64)
+    et = np.asarray(et)
+    total = np.zeros(et.shape, dtype=np.int64)
     for dr in range(-half, half + 1):
         for dp in range(-half, half + 1):
             total += _shifted(et, dr, dp)
@@ -97,14 +99,23 @@ def box_sum(et, half):
 
 
 def seeds(et):
-    """The 8-neighbour test of every tower with the tie rule of the jets."""
-    result = np.ones((N_ROWS, N_PHI), dtype=bool)
+    """The 8-neighbour test of every tower with the tie rule of the jets, in every row."""
+    et = np.asarray(et)
+    n_rows = et.shape[0]
+    result = np.ones(et.shape, dtype=bool)
     for offsets, earlier in ((EARLIER, True), (LATER, False)):
         for dr, dp in offsets:
             neighbour = _shifted(et, dr, dp)
             passes = et > neighbour if earlier else et >= neighbour
-            result &= passes | ~_exists(dr)
+            result &= passes | ~_exists(dr, n_rows)
     return result
+
+
+def seed_row_mask(n_rows=N_ROWS):
+    """(rows, 1) mask of the rows whose seeds can be candidates: the central rows."""
+    mask = np.zeros((n_rows, 1), dtype=bool)
+    mask[central_rows(n_rows)] = True
+    return mask
 
 
 def full_table():
@@ -116,20 +127,23 @@ def find_candidates(et, sat, em, calib_bin, eg_seed_threshold, tau_seed_threshol
                     wsum=None):
     """e/gamma and tau candidates of an event from its conditioned towers.
 
-    et, sat and em are (56, 72), calib_bin gives the eta bin of every row,
+    et, sat and em are (64, 72), calib_bin gives the eta bin of every row,
     the tables are indexed [eta bin][isolation ET bin] and wsum holds the 9x9
-    window sum of every centre (computed from et when not given).
+    window sum of every centre (computed from et when not given). A seed in a
+    forward row is no candidate, though its towers count as neighbours and in
+    every sum. An array of the central rows alone has no forward row.
     """
     et = np.asarray(et, dtype=np.int64)
     sat = np.asarray(sat, dtype=bool)
     em = np.asarray(em, dtype=bool)
-    assert et.shape == sat.shape == em.shape == (N_ROWS, N_PHI)
+    n_rows = et.shape[0]
+    assert et.shape == sat.shape == em.shape == (n_rows, N_PHI) and len(calib_bin) == n_rows
     eg_table = np.asarray(eg_table, dtype=np.int64)
     tau_table = np.asarray(tau_table, dtype=np.int64)
     assert eg_table.shape == tau_table.shape == (N_ETA_BINS, N_ISO_BINS)
     wsum = box_sum(et, 4) if wsum is None else np.asarray(wsum, dtype=np.int64)
 
-    is_seed = seeds(et)
+    is_seed = seeds(et) & seed_row_mask(n_rows)
     is_eg = is_seed & (et >= eg_seed_threshold) & em
     is_tau = is_seed & (et >= tau_seed_threshold)
 
@@ -139,7 +153,7 @@ def find_candidates(et, sat, em, calib_bin, eg_seed_threshold, tau_seed_threshol
     eg_raw = et + edge_max
     eg_sat = sat.copy()
     for (dr, dp), neighbour in zip(EDGES, edge_et):
-        eg_sat |= (neighbour == edge_max) & _shifted(sat, dr, dp) & _exists(dr)
+        eg_sat |= (neighbour == edge_max) & _shifted(sat, dr, dp) & _exists(dr, n_rows)
     eg_iso = box_sum(et, 2) - eg_raw
 
     # tau: 3x3 sum, saturated by any of its towers
@@ -153,9 +167,9 @@ def find_candidates(et, sat, em, calib_bin, eg_seed_threshold, tau_seed_threshol
     )
     out = {}
     for name, (chosen, raw, saturated, iso_sum, table) in zip(KINDS, kinds):
-        slots = [[None] * N_SLOTS for _ in range(N_ROWS)]
+        slots = [[None] * N_SLOTS for _ in range(n_rows)]
         found = []
-        for row in range(N_ROWS):
+        for row in range(n_rows):
             for phi in np.flatnonzero(chosen[row]):
                 phi = int(phi)
                 flag = bool(saturated[row, phi])

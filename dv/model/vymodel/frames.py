@@ -2,11 +2,12 @@ import zlib
 
 import numpy as np
 
-# GEOMETRY
-N_LANES = 36
-N_ROWS = 56
-N_PHI = 72
-FRAME_WORDS = 58
+from vymodel.geometry import N_LANES, N_PHI, N_ROWS
+
+# FRAME
+FRAME_WORDS = N_ROWS + 2           # header, one word per row, CRC trailer
+TRAILER_WORD = FRAME_WORDS - 1     # 65
+CRC_BYTES = 4 * TRAILER_WORD       # 260
 HEADER_MARKER = 0xF7
 ORBIT_DEFAULT = 3564
 BCID_STEP = 9
@@ -78,12 +79,13 @@ def header_fields(word):
 
 
 def frame_crc(words):
+    """zlib CRC-32 of words 0 to 64, each little-endian."""
     data = b"".join((w & 0xFFFFFFFF).to_bytes(4, "little") for w in words)
     return zlib.crc32(data) & 0xFFFFFFFF
 
 
 def row_words(towers, lane):
-    """The 56 row words of a lane from a (56, 72) array of tower words."""
+    """The 64 row words of a lane from a (64, 72) array of tower words."""
     towers = np.asarray(towers)
     low = towers[:, 2 * lane].astype(np.uint32)
     high = towers[:, 2 * lane + 1].astype(np.uint32)
@@ -91,13 +93,13 @@ def row_words(towers, lane):
 
 
 def make_frame(towers, lane, bcid, slot):
-    """Words 0 to 57 of a lane's frame, CRC in the trailer."""
+    """Words 0 to 65 of a lane's frame, CRC in the trailer."""
     words = [make_header(bcid, slot, lane)] + row_words(towers, lane)
     return words + [frame_crc(words)]
 
 
 def towers_from_frames(frames):
-    """Inverse of make_frame over all lanes: (56, 72) tower words."""
+    """Inverse of make_frame over all lanes: (64, 72) tower words."""
     towers = np.zeros((N_ROWS, N_PHI), dtype=np.uint16)
     for lane, words in enumerate(frames):
         for row in range(N_ROWS):

@@ -7,7 +7,7 @@ from vymodel.towers import lane_good_mask
 
 
 class HotMonitor:
-    """Occupancy counts and auto-mask bits of the 4,032 towers."""
+    """Occupancy counts and auto-mask bits of the 4,608 towers."""
 
     def __init__(self, count=None, mask=None):
         self.count = np.zeros((N_ROWS, N_PHI), dtype=np.int64) if count is None else np.array(count)
@@ -37,7 +37,7 @@ class HotMonitor:
             return 0, 0
         raw = np.asarray(raw, dtype=np.int64)
         fires = ((raw & 0x3FF) >= hot["hot_threshold"]) | (((raw >> 14) & 1) == 1)
-        counted = lane_good_mask(verdicts) & ~parity_bad_array(raw)
+        counted = lane_good_mask(verdicts, raw.shape[0]) & ~parity_bad_array(raw)
         rise = np.minimum(self.count + hot["hot_rise"], 255)
         fall = np.maximum(self.count - hot["hot_fall"], 0)
         new_count = np.where(fires, rise, fall)

@@ -2,7 +2,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from vymodel.frames import N_PHI, N_ROWS
+from vymodel.geometry import N_PHI
 from vymodel.types import Candidate
 
 N_SLOTS = 18
@@ -11,18 +11,21 @@ PAD = 7  # rows of zero above and below for the 9x9 window and the strips
 
 
 def _padded(values):
-    out = np.zeros((N_ROWS + 2 * PAD, N_PHI), dtype=np.int64)
-    out[PAD:PAD + N_ROWS] = values
+    values = np.asarray(values)
+    n_rows = values.shape[0]
+    out = np.zeros((n_rows + 2 * PAD, N_PHI), dtype=np.int64)
+    out[PAD:PAD + n_rows] = values
     return out
 
 
 def _at(padded, dr, dp):
     """Value at (c + dr, p + dp) for every centre (c, p), phi wrapped, rows zero-padded."""
-    return np.roll(padded, -dp, axis=1)[PAD + dr:PAD + dr + N_ROWS]
+    n_rows = padded.shape[0] - 2 * PAD
+    return np.roll(padded, -dp, axis=1)[PAD + dr:PAD + dr + n_rows]
 
 
 def _box(padded, rows, phis):
-    total = np.zeros((N_ROWS, N_PHI), dtype=np.int64)
+    total = np.zeros((padded.shape[0] - 2 * PAD, N_PHI), dtype=np.int64)
     for dr in rows:
         for dp in phis:
             total += _at(padded, dr, dp)
@@ -32,11 +35,12 @@ def _box(padded, rows, phis):
 def local_maximum(et):
     """The 80-neighbour test of every centre with the tie rule."""
     et = np.asarray(et, dtype=np.int64)
+    n_rows = et.shape[0]
     padded = _padded(et)
-    rows = np.arange(N_ROWS).reshape(N_ROWS, 1)
-    result = np.ones((N_ROWS, N_PHI), dtype=bool)
+    rows = np.arange(n_rows).reshape(n_rows, 1)
+    result = np.ones((n_rows, N_PHI), dtype=bool)
     for dr in range(-4, 5):
-        exists = (rows + dr >= 0) & (rows + dr < N_ROWS)
+        exists = (rows + dr >= 0) & (rows + dr < n_rows)
         for dp in range(-4, 5):
             if dr == 0 and dp == 0:
                 continue
@@ -57,13 +61,24 @@ class JetRows:
     sat: np.ndarray
     local_max: np.ndarray
     raw_et: np.ndarray        # S minus pile-up
+    in_range: np.ndarray      # (rows, 1) centre rows within SEED_ROW_MIN to SEED_ROW_MAX
     is_cand: np.ndarray
     slots: list               # [row][slot] -> None or (phi, et, sat)
     candidates: list          # list[Candidate], row-major
 
 
-def find_jets(et, sat, seed_threshold):
+def seed_rows(n_rows, seed_row_min, seed_row_max):
+    """(rows, 1) mask of the centre rows in which a jet can be declared."""
+    rows = np.arange(n_rows).reshape(n_rows, 1)
+    return (rows >= seed_row_min) & (rows <= seed_row_max)
+
+
+def find_jets(et, sat, seed_threshold, seed_row_min=0, seed_row_max=None):
+    """Jet candidates of an event. The seed-row range defaults to every row, its reset value."""
     et = np.asarray(et, dtype=np.int64)
+    n_rows = et.shape[0]
+    if seed_row_max is None:
+        seed_row_max = n_rows - 1
     padded = _padded(et)
     window = range(-4, 5)
     total = _box(padded, window, window)
@@ -77,11 +92,12 @@ def find_jets(et, sat, seed_threshold):
     pileup = strips.sum(axis=0) - strips.max(axis=0)
     raw_et = total - pileup
     lmax = local_maximum(et)
-    is_cand = lmax & (et >= seed_threshold) & (raw_et > 0)
+    in_range = seed_rows(n_rows, seed_row_min, seed_row_max)
+    is_cand = lmax & (et >= seed_threshold) & in_range & (raw_et > 0)
 
     slots = []
     candidates = []
-    for row in range(N_ROWS):
+    for row in range(n_rows):
         row_slots = [None] * N_SLOTS
         for phi in np.flatnonzero(is_cand[row]):
             slot = phi // SLOT_SPAN
@@ -92,5 +108,10 @@ def find_jets(et, sat, seed_threshold):
                                         sat=bool(window_sat[row, phi])))
         slots.append(row_slots)
     return JetRows(sum=total, top=top, bottom=bottom, left=left, right=right, sat=window_sat,
-                   local_max=lmax, raw_et=raw_et, is_cand=is_cand, slots=slots,
+                   local_max=lmax, raw_et=raw_et, in_range=in_range, is_cand=is_cand, slots=slots,
                    candidates=candidates)
+
+
+def find_jets_settings(et, sat, settings):
+    """find_jets() with the seed threshold and seed-row range of one settings bank."""
+    return find_jets(et, sat, settings.seed_threshold, settings.seed_row_min, settings.seed_row_max)

@@ -1,22 +1,24 @@
 from dataclasses import dataclass, field
 from numbers import Integral
 
-from vymodel.frames import (BCID_STEP, FRAME_WORDS, HEADER_MARKER, N_LANES, N_ROWS,
-                            ORBIT_DEFAULT, frame_crc, header_fields)
+from vymodel.frames import (BCID_STEP, FRAME_WORDS, HEADER_MARKER, N_LANES, N_PHI, N_ROWS,
+                            ORBIT_DEFAULT, TRAILER_WORD, frame_crc, header_fields)
 from vymodel.regs import live_values
 from vymodel.towers import CRC, DISABLED, GOOD, HEADER, LATE, LENGTH, OVERFLOW
 
 # EVENT TIMEBASE
 EVENT_CLKS = 81
-SKEW_MAX = 12
+SKEW_MAX = 4
 JITTER_MAX = 2
 RX_DELAY = 2
 FIFO_DEPTH = 16
-PHASE_ROW0_DUE = 1 + SKEW_MAX + RX_DELAY
+PHASE_TRAILER = TRAILER_WORD                    # 65
+PHASE_ROW0_DUE = 1 + SKEW_MAX + RX_DELAY        # 7
 PHASE_VERDICT = 72
 PHASE_RELEASE = 73
-PHASE_DECISION = 175
-LATENCY_L = 118
+PHASE_LAST_RELEASE = PHASE_RELEASE + N_ROWS - 1  # 136
+PHASE_DECISION = 183
+LATENCY_L = PHASE_DECISION - PHASE_TRAILER      # 118
 WINDOW_A = 81
 WINDOW_B = 162
 RECORD_END = 324
@@ -24,7 +26,7 @@ START_MIN = 405
 
 # Only what reaches the lane input by phase 69 counts: the header, a length error
 # and the trailer alike.
-COMPLETE_BY = 69
+COMPLETE_BY = PHASE_TRAILER + SKEW_MAX          # 69
 
 
 class Ambiguous(Exception):
@@ -36,12 +38,12 @@ class RxFrame:
     lane: int
     header_clock: int
     header: int
-    words: list = field(default_factory=list)       # data of words 0 to 57 as taken
+    words: list = field(default_factory=list)       # data of words 0 to 65 as taken
     clocks: list = field(default_factory=list)      # their clocks
     end_clock: int = None         # clock of the word that ended the frame
     length_error: bool = False
     marker_error: bool = False
-    complete: bool = False        # ended on word 57 with tlast
+    complete: bool = False        # ended on word 65 with tlast
 
     @property
     def crc_ok(self):
@@ -56,7 +58,7 @@ def parse_lane(lane, beats):
     """Split the beats (clock, data, last) taken on one lane into receiver frames.
 
     A frame with a wrong marker is still counted for its length. After a word
-    57 without tlast the receiver discards up to the next tlast.
+    65 without tlast the receiver discards up to the next tlast.
     """
     frames = []
     state = "header"
@@ -123,7 +125,7 @@ def event_frame(frames, phase0):
 def fifo_overflow(frame, phase0):
     """True when a row push would find the 16-word skew FIFO full.
 
-    Row j leaves at phase 15 + j, and a push in the clock of a pop is not an
+    Row j leaves at phase 7 + j, and a push in the clock of a pop is not an
     overflow, so the rows held at the push of row r are those below r not yet
     popped by then.
     """
@@ -170,9 +172,9 @@ def event_verdicts(lane_frames, phase0, bcid, slot, enable_mask):
 
 
 def event_towers(lane_frames, phase0, verdicts):
-    """Raw tower words (56, 72) of the event as released, zero for lanes not good."""
+    """Raw tower words (64, 72) of the event as released, zero for lanes not good."""
     import numpy as np
-    towers = np.zeros((N_ROWS, 72), dtype=np.uint16)
+    towers = np.zeros((N_ROWS, N_PHI), dtype=np.uint16)
     for lane, frames in enumerate(lane_frames):
         if verdicts[lane] != GOOD:
             continue

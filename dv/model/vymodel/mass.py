@@ -3,17 +3,21 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from vymodel.geometry import DETA_MAX, ETA_POS_OFFSET, ETA_STEP, N_PHI, eta_position
+
 N_JETS = 12
 N_PAIRS = 66
 N_WINDOWS = 8
-N_PHI = 72
-ETA_STEP = 0.087
+N_DETA = DETA_MAX + 1
+N_DPHI = N_PHI // 2 + 1
 PHI_STEP_DEG = 5.0
 CODE_W = 24
 MANT_W = 18
 EXP_BIAS = 16
 CODE_SATURATED = (1 << CODE_W) - 1
 A_MANT_MAX = (1 << MANT_W) - 1
+A_EXP_MAX = 19
+F_W = 38
 
 PAIRS = [(i, j) for i in range(N_JETS) for j in range(i + 1, N_JETS)]
 
@@ -32,12 +36,22 @@ def _cosh_entry(deta):
     return m << e
 
 
-COSH_A26 = [_cosh_entry(d) for d in range(56)]
-COS_B16 = [_round((1.0 - math.cos(math.radians(PHI_STEP_DEG * p))) * 65536) for p in range(37)]
+def cosh_fields(deta):
+    """(m_A, e_A) of a cosh table entry, (0, 0) for dEta 0."""
+    entry = COSH_A26[deta]
+    if entry == 0:
+        return 0, 0
+    exp = max(0, entry.bit_length() - 1 - 17)
+    return entry >> exp, exp
+
+
+COSH_A26 = [_cosh_entry(d) for d in range(N_DETA)]
+COS_B16 = [_round((1.0 - math.cos(math.radians(PHI_STEP_DEG * p))) * 65536) for p in range(N_DPHI)]
 
 
 def delta_eta(row_i, row_j):
-    return abs(row_i - row_j)
+    """dEta of two jets from the positions of their rows, 0 to 95."""
+    return abs(eta_position(row_i) - eta_position(row_j))
 
 
 def delta_phi(phi_i, phi_j):
@@ -48,6 +62,7 @@ def delta_phi(phi_i, phi_j):
 # CODE
 def m2_code(et_i, et_j, deta, dphi):
     f = COSH_A26[deta] + (COS_B16[dphi] << 10)
+    assert f < (1 << F_W)
     if f == 0:
         return 0
     k = f.bit_length() - 1
@@ -85,10 +100,28 @@ def decode(code):
 
 def m2_float(et_i, et_j, deta, dphi):
     """float64 reference m2 on the same ET, dEta and dPhi."""
+    return _m2_float(et_i, et_j, np.float64(ETA_STEP) * deta, dphi)
+
+
+def row_centre_eta(row):
+    return np.float64(ETA_STEP) * (np.float64(eta_position(row)) - np.float64(ETA_POS_OFFSET))
+
+
+def m2_float_rows(et_i, et_j, row_i, row_j, dphi):
+    """float64 reference m2 with the eta difference taken from the row centres."""
+    return _m2_float(et_i, et_j, row_centre_eta(row_i) - row_centre_eta(row_j), dphi)
+
+
+def _m2_float(et_i, et_j, eta_diff, dphi):
     et_i = np.float64(et_i)
     et_j = np.float64(et_j)
-    return float(2.0 * et_i * et_j * (np.cosh(np.float64(ETA_STEP) * deta)
+    return float(2.0 * et_i * et_j * (np.cosh(np.float64(eta_diff))
                                       - np.cos(np.deg2rad(np.float64(PHI_STEP_DEG) * dphi))))
+
+
+def factor_float(deta, dphi):
+    """(cosh(0.087 dEta) - 1) + (1 - cos(5 deg dPhi)) in float64."""
+    return float(np.cosh(np.float64(ETA_STEP) * deta) - np.cos(np.deg2rad(np.float64(PHI_STEP_DEG) * dphi)))
 
 
 # PAIRS OF AN EVENT LIST
@@ -131,7 +164,7 @@ def relative_error(a, b):
         return None
     deta = delta_eta(a.row, b.row)
     dphi = delta_phi(a.phi, b.phi)
-    ref = m2_float(a.et, b.et, deta, dphi)
+    ref = m2_float_rows(a.et, b.et, a.row, b.row, dphi)
     got = decode(m2_code(a.et, b.et, deta, dphi))
     if ref == 0.0:
         return 0.0 if got == 0.0 else math.inf

@@ -1,7 +1,11 @@
 from .clusters import candidate_word, N_LIST
+from .geometry import DETA_MAX
 
 REC_WORDS = 59
 REC_MARKER = 0xA5
+REC_FORMAT = 2           # 64-row numbering
+FORMAT_LSB = 20
+DETA_LSB = 24
 JET_WORD0 = 2
 PAIR_WORD0 = 14
 EG_WORD0 = 47
@@ -21,9 +25,10 @@ def record_words(bcid, event_num, drop, accept, quality_flags, quality_lanes, je
     tau_list = list(tau_list) if tau_list is not None else [None] * N_LIST
     assert len(eg_list) == len(tau_list) == N_LIST
     assert 0 <= eg_found < (1 << FOUND_W) and 0 <= tau_found < (1 << FOUND_W)
+    assert all(0 <= d <= DETA_MAX for d in masses.deta)
     w = [0] * REC_WORDS
     w[0] = (REC_MARKER << 56) | (bcid << 44) | (event_num << 28) | (int(drop) << 27) | (int(accept) << 26)
-    w[0] |= (eg_found << FOUND_W) | tau_found
+    w[0] |= (REC_FORMAT << FORMAT_LSB) | (eg_found << FOUND_W) | tau_found
     w[1] = (quality_flags << 48) | quality_lanes
     for k in range(6):
         w[JET_WORD0 + k] = jets[2 * k].word() | (jets[2 * k + 1].word() << 32)
@@ -34,8 +39,8 @@ def record_words(bcid, event_num, drop, accept, quality_flags, quality_lanes, je
     w[12] = sum(c << (7 * n) for n, c in enumerate(masses.win_count))
     w[13] = eligible | (int(accept) << 32) | (veto << 33)
     for k in range(33):
-        lo = (masses.deta[2 * k] << 24) | masses.code[2 * k]
-        hi = (masses.deta[2 * k + 1] << 24) | masses.code[2 * k + 1]
+        lo = (masses.deta[2 * k] << DETA_LSB) | masses.code[2 * k]
+        hi = (masses.deta[2 * k + 1] << DETA_LSB) | masses.code[2 * k + 1]
         w[PAIR_WORD0 + k] = lo | (hi << 32)
     for word0, entries in ((EG_WORD0, eg_list), (TAU_WORD0, tau_list)):
         for k in range(N_LIST // 2):
@@ -46,7 +51,7 @@ def record_words(bcid, event_num, drop, accept, quality_flags, quality_lanes, je
 
 def describe_word(index):
     if index == 0:
-        return "header and found counts"
+        return "header, format and found counts"
     if index == 1:
         return "quality"
     if JET_WORD0 <= index < JET_WORD0 + 6:

@@ -1,5 +1,6 @@
 import itertools
 
+from .geometry import DETA_W, N_LANES, N_PHI
 from .settings import Settings, N_ROWS, N_HT_THR, N_MHT_THR, N_WINDOWS, N_JET_CONDS, N_ITEMS, \
     N_BUCKETS, N_RULES, N_CLUS_CONDS
 from .towers import CRC, HEADER, LATE, LENGTH, OVERFLOW
@@ -26,9 +27,10 @@ SPY_ADDR = 0x0044
 SPY_DATA = 0x0048
 SPY_CONTROL_ARM = 1 << 0
 SPY_CONTROL_MODE = 1 << 1
-SPY_WORDS = 4096
+SPY_ADDR_W = 13
+SPY_WORDS = 1 << SPY_ADDR_W
 
-ID_VALUE = 0x56590101  # "VY", version 1.1
+ID_VALUE = 0x56590102  # "VY", version 1.2
 STATUS_INIT_DONE = 1 << 0
 STATUS_LOCKED = 1 << 1
 STATUS_SEARCHING = 1 << 2
@@ -36,7 +38,6 @@ STATUS_COMMIT_PENDING = 1 << 3
 STATUS_ACTIVE_BANK = 1 << 4
 
 # COUNTERS
-N_LANES = 36
 N_ERR_KINDS = 5
 PARITY_ERRORS = 0x0900
 SATURATED_TOWERS = 0x0904
@@ -90,6 +91,8 @@ EG_SEED_THRESHOLD = 0x1238
 TAU_SEED_THRESHOLD = 0x123C
 EG_HAD_FRAC_MAX = 0x1280
 EG_FG_VETO = 0x1284
+SEED_ROW_MIN = 0x1288
+SEED_ROW_MAX = 0x128C
 
 
 def ht_threshold(n):
@@ -151,7 +154,7 @@ CLUSTER_FIELDS = (("use_eg", 0, 1), ("use_tau", 1, 1), ("eg_sel", 4, 3), ("eg_mi
                   ("tau_sel", 12, 3), ("tau_min", 16, 4))
 # EG_COND and TAU_COND fields: 13:0 ET, 15 ISO, 21:16 ETA_MIN, 29:24 ETA_MAX
 CLUS_COND_FIELDS = (("et", 0, 14), ("iso", 15, 1), ("eta_min", 16, 6), ("eta_max", 24, 6))
-CLUS_COND_RESET = 0x37000000
+CLUS_COND_RESET = 0x3F000000
 
 
 def _fields_mask(layout):
@@ -194,7 +197,8 @@ def staging_words(s):
                         (ITEM_MASK, s.item_mask), (COST_BASE, s.cost_base),
                         (COST_PER_TOWER, s.cost_per_tower), (EG_SEED_THRESHOLD, s.eg_seed_threshold),
                         (TAU_SEED_THRESHOLD, s.tau_seed_threshold), (EG_HAD_FRAC_MAX, s.eg_had_frac_max),
-                        (EG_FG_VETO, s.eg_fg_veto)]:
+                        (EG_FG_VETO, s.eg_fg_veto), (SEED_ROW_MIN, s.seed_row_min),
+                        (SEED_ROW_MAX, s.seed_row_max)]:
         w[addr] = value
     for n in range(N_HT_THR):
         w[ht_threshold(n)] = s.ht_threshold[n]
@@ -243,7 +247,7 @@ def staging_masks():
                         (SEED_THRESHOLD, 10), (HT_JET_THRESHOLD, 16), (HT_ETA_MIN, 6),
                         (HT_ETA_MAX, 6), (ITEM_MASK, 32), (COST_BASE, 16), (COST_PER_TOWER, 8),
                         (EG_SEED_THRESHOLD, 10), (TAU_SEED_THRESHOLD, 10), (EG_HAD_FRAC_MAX, 3),
-                        (EG_FG_VETO, 1)]:
+                        (EG_FG_VETO, 1), (SEED_ROW_MIN, 6), (SEED_ROW_MAX, 6)]:
         m[addr] = (1 << width) - 1
     for n in range(N_HT_THR):
         m[ht_threshold(n)] = 0xFFFFF
@@ -251,7 +255,7 @@ def staging_masks():
         m[mht2_threshold_lo(n)] = 0xFFFFFFFF
         m[mht2_threshold_hi(n)] = 0x1FF
     for n in range(N_WINDOWS):
-        for k, width in enumerate([24, 24, 6, 6]):
+        for k, width in enumerate([24, 24, DETA_W, DETA_W]):
             m[window(n, k)] = (1 << width) - 1
     for n in range(N_JET_CONDS):
         for k, width in enumerate([16, 6, 6]):
@@ -292,7 +296,7 @@ CONTROL_REGS = {
     SPY_BCID: ("RW", 0, 0xFFF),
     SPY_STATUS: ("RO", None, 0x0FFF0003),
     SPY_EVENT: ("RO", None, 0xFFFF),
-    SPY_ADDR: ("RW", 0, 0xFFF),
+    SPY_ADDR: ("RW", 0, SPY_WORDS - 1),
     SPY_DATA: ("RO", None, 0xFFFFFFFF),
 }
 
@@ -316,28 +320,35 @@ def region(addr):
         return "counter"
     if addr in staging_masks():
         return "staging"
-    if 0x2000 <= addr < 0x2380 and (addr & 0xF) < 12:
+    if MASK_WINDOW <= addr < MASK_WINDOW + MASK_ROW_STRIDE * N_ROWS and (addr & 0xF) < 4 * MASK_WORDS:
         return "mask"
     if 0x4000 <= addr < 0x5000:
         return "lut"
     if ISO_WINDOW <= addr < ISO_WINDOW_END:
         return "iso"
-    if 0x8000 <= addr < 0x8000 + 512 * N_ROWS and (addr & 0x1FF) < 4 * 72:
+    if HOT_WINDOW <= addr < HOT_WINDOW + HOT_ROW_STRIDE * N_ROWS and (addr & 0x1FF) < 4 * N_PHI:
         return "hot"
     return None
 
 
 # TABLE WINDOWS
+MASK_WINDOW = 0x2000
+MASK_ROW_STRIDE = 16
+MASK_WORDS = 3
+HOT_WINDOW = 0x8000
+HOT_ROW_STRIDE = 512
+
+
 def lut_addr(eta_bin, et_bin_index, k):
     return 0x4000 + 256 * eta_bin + 8 * et_bin_index + 4 * k
 
 
 def mask_addr(row, word):
-    return 0x2000 + 16 * row + 4 * word
+    return MASK_WINDOW + MASK_ROW_STRIDE * row + 4 * word
 
 
 def hot_addr(row, phi):
-    return 0x8000 + 512 * row + 4 * phi
+    return HOT_WINDOW + HOT_ROW_STRIDE * row + 4 * phi
 
 
 def lut_table_addr(eta_bin, et_bin_index, k):
@@ -395,6 +406,8 @@ def settings_from_staging(words):
     s.tau_seed_threshold = words[TAU_SEED_THRESHOLD]
     s.eg_had_frac_max = words[EG_HAD_FRAC_MAX]
     s.eg_fg_veto = words[EG_FG_VETO]
+    s.seed_row_min = words[SEED_ROW_MIN]
+    s.seed_row_max = words[SEED_ROW_MAX]
     for n in range(N_HT_THR):
         s.ht_threshold[n] = words[ht_threshold(n)]
     for n in range(N_MHT_THR):
@@ -431,9 +444,9 @@ def settings_from_staging(words):
 # the outcome of a COUNTER_CLEAR that completes at a given clock.
 COUNT_PHASES = {
     "lane": (72, 80),
-    "tower": (129, 160),
-    "decision": (175, 178),
-    "drop": (176, 180),
+    "tower": (137, 168),
+    "decision": (183, 186),
+    "drop": (184, 188),
 }
 
 

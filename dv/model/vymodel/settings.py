@@ -1,8 +1,10 @@
 from dataclasses import dataclass, field, fields
 import copy
 
-N_ROWS = 56
+from vymodel.geometry import DETA_MAX, DETA_W, N_PHI, N_ROWS
+
 N_ETA_BINS = 16
+ROWS_PER_ETA_BIN = N_ROWS // N_ETA_BINS
 N_HT_THR = 4
 N_MHT_THR = 4
 N_WINDOWS = 8
@@ -37,8 +39,8 @@ class JetCond:
 class Window:
     m2_low: int = _f(24)
     m2_high: int = _f(24, (1 << 24) - 1)
-    deta_low: int = _f(6)
-    deta_high: int = _f(6, N_ROWS - 1)
+    deta_low: int = _f(DETA_W)
+    deta_high: int = _f(DETA_W, DETA_MAX)
 
 
 @dataclass
@@ -98,7 +100,9 @@ class Settings:
     hot_release_level: int = _f(8, 64)
     # jet finding and calibration
     seed_threshold: int = _f(10)
-    calib_bin: list = _arr(N_ROWS, 4, lambda: [(r * N_ETA_BINS) // N_ROWS for r in range(N_ROWS)])
+    seed_row_min: int = _f(6)
+    seed_row_max: int = _f(6, N_ROWS - 1)
+    calib_bin: list = _arr(N_ROWS, 4, lambda: [r // ROWS_PER_ETA_BIN for r in range(N_ROWS)])
     # electron, photon and tau candidates
     eg_had_frac_max: int = _f(3, 7)
     eg_fg_veto: int = _f(1)
@@ -144,7 +148,7 @@ class Settings:
         return self.cost_base + self.cost_per_tower * zs_count
 
     def max_cost(self):
-        return self.cost(N_ROWS * 72)
+        return self.cost(N_ROWS * N_PHI)
 
     def cfg_error(self):
         """Bit b set for every bucket whose depth is below the depth rule."""

@@ -3,13 +3,15 @@ from vymodel.link import event_towers
 from vymodel.towers import GOOD
 
 # WORD ADDRESSES
-WORDS = 4096
+ADDR_W = 13
+WORDS = 1 << ADDR_W    # SPY_ADDR wraps from 8,191 to 0
 ROW_STRIDE = 64
-VERDICT_BASE = 3584
+ROW_WORDS = N_LANES
+VERDICT_BASE = ROW_STRIDE * N_ROWS    # 4,096
 VERDICT_WORDS = 4
 LANES_PER_WORD = 10
 VERDICT_BITS = 3
-TAG = 3588
+TAG = VERDICT_BASE + VERDICT_WORDS    # 4,100
 USED_WORDS = TAG + 1   # the addresses above read zero
 BCID_MASK = 0xFFF
 EVENT_NUM_MASK = 0xFFFF
@@ -18,6 +20,24 @@ TOWER_MASK = 0xFFFF
 
 def row_addr(row, lane):
     return ROW_STRIDE * row + lane
+
+
+def next_addr(addr):
+    """SPY_ADDR after a SPY_DATA read."""
+    return (addr + 1) % WORDS
+
+
+def describe_addr(addr):
+    """What a word address holds: ("row", r, w), ("verdicts", k), ("tag",) or ("zero",)."""
+    addr %= WORDS
+    if addr < VERDICT_BASE:
+        row, word = divmod(addr, ROW_STRIDE)
+        return ("row", row, word) if word < ROW_WORDS else ("zero",)
+    if addr < TAG:
+        return ("verdicts", addr - VERDICT_BASE)
+    if addr == TAG:
+        return ("tag",)
+    return ("zero",)
 
 
 def verdict_word(verdicts, index):
@@ -36,7 +56,7 @@ def tag_word(bcid, event_num):
 def capture_image(towers_raw, verdicts, bcid, event_num):
     """Every word of the buffer after it captured the event, as a list indexed by address.
 
-    towers_raw holds the raw tower words (56, 72) as released. The towers of a lane
+    towers_raw holds the raw tower words (64, 72) as released. The towers of a lane
     that is not good are forced to zero here as well.
     """
     words = [0] * WORDS

@@ -1,7 +1,8 @@
 import math
 from dataclasses import dataclass
 
-N_PHI = 72
+from vymodel.geometry import N_PHI
+
 HT_W = 20
 MHT_W = 21
 MHT2_W = 41

@@ -2,7 +2,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from vymodel.frames import N_LANES, N_PHI, N_ROWS, parity_bad_array
+from vymodel.frames import N_LANES, N_PHI, parity_bad_array
+from vymodel.geometry import N_CENTRAL_ROWS, N_ROWS
 
 # VERDICTS
 GOOD = 0
@@ -47,19 +48,19 @@ def link_quality(verdicts):
 
 @dataclass
 class CondEvent:
-    et: np.ndarray            # (56, 72) conditioned ET
-    sat: np.ndarray           # (56, 72) saturation flags
+    et: np.ndarray            # (64, 72) conditioned ET
+    sat: np.ndarray           # (64, 72) saturation flags
     zs_count: int
     parity_errors: int
     saturated: int
     quality_flags: int
     quality_lanes: int
-    em: np.ndarray = None     # (56, 72) electromagnetic bits
+    em: np.ndarray = None     # (64, 72) electromagnetic bits
 
 
-def lane_good_mask(verdicts):
+def lane_good_mask(verdicts, n_rows=N_ROWS):
     good = np.array([v == GOOD for v in verdicts], dtype=bool)
-    return np.broadcast_to(good[LANE_OF_PHI], (N_ROWS, N_PHI))
+    return np.broadcast_to(good[LANE_OF_PHI], (n_rows, N_PHI))
 
 
 def em_bits(raw, live, eg_had_frac_max=HAD_FRAC_MAX_DEFAULT, eg_fg_veto=0):
@@ -77,16 +78,18 @@ def condition(raw, verdicts, manual_mask, auto_mask, hot_enable, eta_scale, zs_t
     """Tower conditioning of one event in the order of the specification.
 
     raw holds the 16-bit tower words as released (before the zeroing of bad
-    lanes), manual_mask and auto_mask are (56, 72) booleans, the auto mask being
-    the one left by the previous event.
+    lanes), manual_mask and auto_mask are (64, 72) booleans, the auto mask being
+    the one left by the previous event. An array of the central rows alone (the
+    version 1.1 grid), with a scale factor per row, takes the same rules.
     """
     raw = np.asarray(raw, dtype=np.int64)
-    assert raw.shape == (N_ROWS, N_PHI) and len(verdicts) == N_LANES
+    n_rows = raw.shape[0]
+    assert raw.shape in ((N_ROWS, N_PHI), (N_CENTRAL_ROWS, N_PHI)) and len(verdicts) == N_LANES
     et_in = raw & 0x3FF
     sat_in = ((raw >> 14) & 1).astype(bool)
-    scale = np.asarray(eta_scale, dtype=np.int64).reshape(N_ROWS, 1)
+    scale = np.asarray(eta_scale, dtype=np.int64).reshape(n_rows, 1)
 
-    lane_good = lane_good_mask(verdicts)
+    lane_good = lane_good_mask(verdicts, n_rows)
     parity_bad = parity_bad_array(raw) & lane_good
     masked = np.asarray(manual_mask, dtype=bool)
     if hot_enable:
