@@ -7,7 +7,12 @@ returns each conditioned row exactly ``LAT_COND`` = 3 clocks later with its
 (``vy_tower_mask``) and the hot-tower monitor (``vy_hot_tower``). Both are
 read in the clock in which a row enters, so their bits are ready one clock
 later in the same stage. Nothing in the unit stalls, and the rows of an event
-must arrive back to back from row 0 to row 55, which the aligner guarantees.
+must arrive back to back from row 0 to row 63, which the aligner guarantees.
+
+An event has 64 rows of 72 towers (4,608 towers). The forward rows (0 to 3
+and 60 to 63) take the same path as the central rows, with the same parity,
+saturation, mask, auto-mask, hot-tower and zeroed-lane rules. The row index
+only selects the eta scale and the memory words of the row.
 
 Files:
 
@@ -30,7 +35,7 @@ The port names and types are those that ``vy_l1t_top`` uses.
 port              dir  type                       use
 ================  ===  =========================  ====================================================
 ``settings_i``    in   ``cond_settings_t [1:0]``  both banks, each stage reads ``tag.bank`` of its row
-``row_ctl_i``     in   ``row_ctl_t``              aligned row control, rows 0 to 55 back to back
+``row_ctl_i``     in   ``row_ctl_t``              aligned row control, rows 0 to 63 back to back
 ``row_towers_i``  in   ``tower_row_t``            raw towers of the row
 ``quality_i``     in   ``quality_t``              lane bits and link flags, stable over the rows
 ``row_ctl_o``     out  ``row_ctl_t``              ``row_ctl_i`` delayed by 3 clocks
@@ -62,7 +67,7 @@ t+2      product floor and clamp to 1,022, zero-suppression compare, hot
          mask hysteresis
 t+3      conditioned row on ``row_towers_o``, hot write-back, row counts
          (the common ``vy_popcount``) added to the event sums
-t+4      ``event_o.valid`` and ``stats_o.valid`` after row 55
+t+4      ``event_o.valid`` and ``stats_o.valid`` after row 63
 =======  =====================================================================
 
 The conditioning rules and their order are those of the specification. A
@@ -79,7 +84,7 @@ no clock to the unit and takes 216 flops (72 in each stage).
 Event result
 ------------
 
-``event_o`` pulses ``valid`` for one clock, one clock after row 55 leaves on
+``event_o`` pulses ``valid`` for one clock, one clock after row 63 leaves on
 ``row_towers_o``. Its tag, quality word and ``zs_count`` then stay unchanged
 until the next pulse, so later units can sample them at any time before the
 next event ends. The quality word contains the lane bits and link flags
@@ -110,10 +115,12 @@ behind in the next one.
 Manual mask array
 -----------------
 
-The 4,032 mask bits sit in three RAMs of 56 words behind ``vy_ram_1r1w``
-(32, 32 and 8 bits wide, all in flops), each with one read and one write
-port. Word ``w`` of a row is its own RAM, so a software write of one word
-needs no read-modify-write. All three are read with the row address in the
+The 4,608 mask bits sit in three RAMs of 64 words behind ``vy_ram_1r1w``
+(32, 32 and 8 bits wide), each with one read and one write port. Word ``w``
+of a row is its own RAM, so a software write of one word needs no
+read-modify-write. The split by word also keeps every RAM within the 4,096
+bits that the wrapper holds in flops (2,048, 2,048 and 512 bits), so the
+rows need no further split. All three are read with the row address in the
 clock in which the row enters. Rows own the read ports and software writes
 own the write ports.
 
@@ -135,12 +142,13 @@ register block 2 clocks after the request was taken. The register block still
 holds the request in the clock of that acknowledge, so the conditioner keeps
 it from the array in that clock. Rows of an event come back to back, so a
 read raised while an event enters waits for the end of its rows. The longest
-wait is for a read raised with row 0, which is acknowledged 58 clocks later.
+wait is for a read raised with row 0, which is acknowledged 66 clocks later.
 In the gap between events the acknowledgement comes 2 clocks after the
 request.
 
-Table address ``row * 4 + w`` selects word ``w`` of the row. An address with
-a row above 55, word 3 or any bit above bit 7 set reads 0 and writes nothing.
+Table address ``row * 4 + w`` selects word ``w`` of the row, with the row in
+bits 7:2, so every row from 0 to 63 is mapped. An address with word 3 or any
+bit above bit 7 set reads 0 and writes nothing.
 Word 2 holds phi 64 to 71 in bits 7:0, and its bits 31:8 read 0 and are not
 stored.
 
@@ -151,10 +159,10 @@ Memory
 ~~~~~~
 
 Every tower has a 9-bit entry, its count in bits 7:0 and its auto-mask bit in
-bit 8. A row of 72 entries (648 bits) is one RAM word. The 56 rows are split
-by row parity into two one-port banks of 28 words (row ``r`` is word
-``r/2`` of bank ``r mod 2``). At 18,144 bits each, the wrapper maps a bank
-onto three ``fakeram7_64x256`` macros.
+bit 8. A row of 72 entries (648 bits) is one RAM word. The 64 rows are split
+by row parity into two one-port banks of 32 words (row ``r`` is word
+``r/2`` of bank ``r mod 2``). At 20,736 bits each, the wrapper maps a bank
+onto three ``fakeram7_64x256`` macros, of which words 0 to 31 are used.
 
 A row is read in the clock it enters and written back 3 clocks later. The
 row entering at that clock has the other parity, so every bank sees exactly
@@ -162,6 +170,12 @@ one access per clock. Bank 0, for example, reads rows 0, 2 and 4 in clocks
 0, 2 and 4 of the event and writes them back in clocks 3, 5 and 7. A
 distance of 1 is not possible because the read data arrive one clock after
 the read, so 3 is the shortest odd distance.
+
+The argument holds across events too. The row count is even, so row 63 is
+odd and row 0 of the next event is even, and the parity would keep
+alternating even with no clock between events. In operation 17 clocks
+without a row lie between row 63 of one event and row 0 of the next, and the
+write-back of row 63 ends 3 clocks into that gap.
 
 Update
 ~~~~~~
@@ -198,42 +212,51 @@ following event. That event is conditioned with the old mask bits and writes
 zero to every count and mask bit of every row, whatever the lane verdicts,
 parity and ``HOT_ENABLE``. Bits that were set and are cleared this way count
 in ``masks_released``. Until the next event arrives the memory keeps the old
-content, and software reads see it.
+content, and software reads see it. The clear of an event is latched with its
+row 0 and held for its 64 rows, so wherever the pulse falls (during the rows
+or in the gap between events) an event clears either every row or none.
 
 Software reads
 ~~~~~~~~~~~~~~
 
 The table address is ``row * 128 + phi``, and ``rdata`` returns the entry
 with the mask bit in bit 8 and the count in bits 7:0. Both banks are busy on
-every clock from row 0 of an event to the write-back of row 55, so a read is
+every clock from row 0 of an event to the write-back of row 63, so a read is
 taken only when no row is in the monitor pipeline (the gap between events).
 The read then takes two clocks: the RAM read, then the entry select into the
 read data register of ``vy_table_port``, which holds the request until the
-acknowledge as in the mask array. A read raised in the gap is acknowledged 2 clocks later.
-A read raised with row 0 of an event waits for the 56 rows and the 3-clock
-write-back and is acknowledged 61 clocks after it was raised. This is the
-longest wait, because events are 81 clocks apart and the gap is longer than
-the read.
+acknowledge as in the mask array. A read raised in the gap is acknowledged 2
+clocks later. A read raised with row 0 of an event waits for the 64 rows and
+the 3-clock write-back and is acknowledged 69 clocks after it was raised. This
+is the longest wait, because events are 81 clocks apart and the gap is longer
+than the read.
 
-Addresses with a row above 55, phi above 71 or bit 13 set read 0. The memory
-is read-only from software, so a write request is acknowledged without effect.
+Of the 17 clocks between row 63 of one event and row 0 of the next, the
+first 3 drain the pipeline and the other 14 take reads. A read taken in the
+last of them is still answered correctly, because the RAM output holds its
+word through the clock in which row 0 of the next event is read.
+
+Every row from 0 to 63 is mapped. Addresses with phi above 71 or bit 13 set
+read 0. The memory is read-only from software, so a write request is
+acknowledged without effect.
 
 Reset and initialization
 ------------------------
 
-After reset both memories are cleared: the hot-tower banks in 28 clocks
-(both banks in parallel) and the manual mask array in 56 clocks.
+After reset both memories are cleared: the hot-tower banks in 32 clocks
+(both banks in parallel) and the manual mask array in 64 clocks.
 ``init_done_o`` is registered and rises in the clock after both are done,
-57 clocks after reset release. No
-row and no table request may arrive before it. The aligner does not start
-before ``INIT_DONE`` and the register block holds table requests until then,
-and assertions check both.
+65 clocks after reset release. No row and no table request may arrive before
+it. The aligner does not start before ``INIT_DONE`` and the register block
+holds table requests until then, and assertions check both.
 
 Each table, the spy buffer included, is cleared by its own ``vy_init_sweep``
 from the common files. It walks the addresses from 0 in the clocks after
 reset release and raises its done flag in the clock after the write of the
 last entry, so the table is free from the first clock in which the flag is
 high. The address and the flag are reset, and the walk stops at the flag.
+The sweep has no default depth, so every user gives the number of words of
+its own table.
 
 Control state is reset: the row control of every stage, the clear request,
 the auto-mask flags of stages 2 and 3, the event sums, the quality register,
@@ -247,12 +270,12 @@ are loaded only with a valid row and carry no reset.
 Spy buffer
 ----------
 
-``vy_spy`` stores one released event for software: the 56 rows of raw tower
+``vy_spy`` stores one released event for software: the 64 rows of raw tower
 words as the aligner releases them, the 36 lane verdicts and the event tag.
 It sits beside the conditioner on the aligner's row stream and has no effect
-on it. The rows go into one one-port RAM of 56 words of 1,152 bits behind
-``vy_ram_1p`` (five ``fakeram7_64x256`` macros in the macro build). The
-verdicts and the tag are held in flops.
+on it. The rows go into one one-port RAM of 64 words of 1,152 bits behind
+``vy_ram_1p`` (five ``fakeram7_64x256`` macros in the macro build, every word
+used). The verdicts and the tag are held in flops.
 
 ==================  ===  ================  ==============================================
 port                dir  type              use
@@ -279,7 +302,7 @@ the clock of row 0, or later during the rows, waits for the next event. At
 row 0 of an event, an armed buffer starts the capture when ``MODE`` is clear
 or the event's crossing ID equals ``SPY_BCID``. It then stores the verdicts
 and the tag at once and writes row ``r`` to RAM word ``r`` as it arrives. In
-the clock after row 55 is written, ``armed_o`` clears and ``captured_o``
+the clock after row 63 is written, ``armed_o`` clears and ``captured_o``
 sets. ``captured_tag_o`` and the tag word change at row 0 of a capture, so
 they are only meaningful once ``captured_o`` is set. A non-matching event
 leaves the buffer armed.
@@ -290,18 +313,27 @@ Reads
 A read takes the RAM in any clock in which no captured row is written, and
 the response follows two clocks later (RAM read, then word select into the
 read data register of ``vy_table_port``). Outside a capture the
-acknowledgement comes 2 clocks after the request. A request raised with row 0 of a captured event waits for
-the 56 rows and is acknowledged 58 clocks after it was raised. Words outside
-the map of the specification read zero, and so do address bits 13:12.
+acknowledgement comes 2 clocks after the request. A request raised with row
+0 of a captured event waits for the 64 rows and is acknowledged 66 clocks
+after it was raised. In the 17 clocks between events every clock takes a
+read.
 
-After reset the RAM is cleared in 56 clocks, so the buffer reads zero before
+The read-out address is the 13-bit ``SPY_ADDR``. With bit 12 clear it
+selects the RAM, with the row in bits 11:6 and the word in bits 5:0, so row
+``r`` word ``w`` is at ``64 * r + w``. Words 36 to 63 of a row read zero and
+leave the RAM alone. With bit 12 set, addresses 4,096 to 4,099 return the
+verdict words and 4,100 the tag word, both from flops, and every other
+address reads zero. Bit 13 of the table address, which the register block
+never sets, also reads zero.
+
+After reset the RAM is cleared in 64 clocks, so the buffer reads zero before
 the first capture. A read raised during the clear waits for its end, which is
 within the one-event bound on read waits. ``armed_o``, ``captured_o``, the
 verdicts and the tag are zero after reset. No row can arrive during the
 clear because the aligner waits for ``INIT_DONE``. Assertions check that the
 RAM sees one access per clock, that ``link_stats_i.valid`` comes with row 0,
-that captured rows are consecutive, and that ``captured_o`` rises and
-``armed_o`` falls only at the end of a capture.
+that captured rows are consecutive and end with row 63, and that
+``captured_o`` rises and ``armed_o`` falls only at the end of a capture.
 
 Assertions
 ----------
@@ -312,7 +344,8 @@ assertion                       checks
 ``a_valid_latency``             ``row_ctl_o.valid`` is ``row_ctl_i.valid`` of 3 clocks before
 ``a_ctl_latency``               the whole ``row_ctl_o`` is ``row_ctl_i`` of 3 clocks before
 ``a_em_clear_when_zeroed``      no zeroed tower keeps its em bit
-``a_rows_in_order``             input rows are consecutive, first is row 0, last is row 55
+``a_rows_in_order``             input rows are consecutive, first is row 0, last is row 63
+``a_counts_hold_event``         the 13-bit event counts hold all 4,608 towers
 ``a_quality_stable``            ``quality_i`` does not change within an event
 ``a_event_held``                ``event_o`` content changes only with its valid pulse
 ``a_one_access_per_bank``       at most one of init, row read, write-back, software read per bank
@@ -335,7 +368,20 @@ assertion                       checks
 ``a_addr_steps``                the sweep address moves only by one
 ``a_done_after_last``           the done flag rises only after the last entry
 ``a_done_held``                 the done flag stays high until reset
+``a_capture_ends_at_last_row``  a spy capture ends with row 63
 ==============================  ================================================================
+
+Cover points
+------------
+
+Besides the em, hot-tower and capture points, four cover points show that a
+forward-row tower (rows 0 to 3 or 60 to 63) has met each rule that zeroes or
+flags a tower: ``c_forward_auto_masked`` (auto-mask bit applied in stage 1),
+``c_forward_parity_error`` (odd parity on a good lane),
+``c_forward_saturated`` (saturation flag on the conditioned row) and
+``c_forward_zeroed_lane`` (a forward row of an event with a zeroed lane). The
+spy buffer adds ``c_capture_last_row_read``, a software read of a word of row
+63 from a completed capture.
 
 Checks
 ------

@@ -13,7 +13,13 @@ module vy_tower_cond_cover
     input quality_t             quality_i,
     input cond_event_t          event_o,
     input cond_stats_t          stats_o,
-    input logic                 hot_clear_i
+    input logic                 hot_clear_i,
+    input row_ctl_t             row_ctl_o,
+    input ctower_row_t          row_towers_o,
+
+    // Stage 1 of the conditioner
+    input row_ctl_t s1_ctl_q,
+    input logic [N_PHI-1:0] auto_mask1
 );
 
   // Events since the last clear request. The clear acts on the event that
@@ -66,6 +72,36 @@ module vy_tower_cond_cover
   `VY_COVER(c_em_fine_grain_veto_on, row_ctl_i.valid && fg_veto && (fine_grain_alone != '0))
   `VY_COVER(c_em_fine_grain_veto_off, row_ctl_i.valid && !fg_veto && (fine_grain_alone != '0))
 
+  // FORWARD ROWS
+  // Towers of rows 0 to 3 and 60 to 63 under the rules that zero or flag a
+  // tower.
+  function automatic logic forward_row(input row_t row);
+    return (row < row_t'(ROW_CENTRAL_FIRST)) || (row > row_t'(ROW_CENTRAL_LAST));
+  endfunction
+
+  logic forward_in;
+  logic forward_stage1;
+  logic forward_out;
+  logic [N_PHI-1:0] parity_error;
+  logic [N_PHI-1:0] sat_out;
+
+  assign forward_in = row_ctl_i.valid && forward_row(row_ctl_i.row);
+  assign forward_stage1 = s1_ctl_q.valid && forward_row(s1_ctl_q.row);
+  assign forward_out = row_ctl_o.valid && forward_row(row_ctl_o.row);
+
+  always_comb begin
+    for (int p = 0; p < N_PHI; p++) begin
+      parity_error[p] = !quality_i.lanes[p>>LANE_OF_PHI_SHIFT] && (^row_towers_i[p]);
+      sat_out[p] = row_towers_o[p].sat;
+    end
+  end
+
+  `VY_COVER(c_forward_auto_masked, forward_stage1 && (auto_mask1 != '0))
+  `VY_COVER(c_forward_parity_error, forward_in && (parity_error != '0))
+  `VY_COVER(c_forward_saturated, forward_out && (sat_out != '0))
+  `VY_COVER(c_forward_zeroed_lane, forward_in && (quality_i.lanes != '0))
+
+  // HOT TOWERS
   `VY_COVER(c_hot_mask_set, stats_o.valid && stats_o.masks_set != '0)
   `VY_COVER(c_hot_released_quiet,
             stats_o.valid && stats_o.masks_released != '0 && clear_age_q == 2'(CLEAR_REACH))

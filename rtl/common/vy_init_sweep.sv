@@ -2,8 +2,8 @@
 `include "vy_assert.svh"
 
 module vy_init_sweep #(
-    parameter int unsigned DEPTH  = 56,
-    parameter int unsigned ADDR_W = $clog2(DEPTH)
+    parameter int unsigned DEPTH,  // entries to clear, set by every user
+    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     // The assertion macros sample the reset in disable iff.
@@ -38,10 +38,14 @@ module vy_init_sweep #(
 
   // ASSERTIONS
   `VY_ASSERT_INIT(a_depth_fits, DEPTH >= 1 && DEPTH <= (1 << ADDR_W))
-  `VY_ASSERT(a_addr_in_range, !done_o |-> addr_o <= LAST)
   `VY_ASSERT(a_addr_steps, $changed(addr_o) |-> addr_o == $past(addr_o) + 1'b1)
   `VY_ASSERT(a_done_after_last, $rose(done_o) |-> $past(addr_o) == LAST)
   `VY_ASSERT(a_done_held, done_o |=> done_o)
   `VY_ASSERT_KNOWN(a_done_known, done_o)
+
+  // A depth that fills the address leaves nothing out of range to check.
+  if (DEPTH < (1 << ADDR_W)) begin : g_range_check
+    `VY_ASSERT(a_addr_in_range, !done_o |-> addr_o <= LAST)
+  end
 
 endmodule

@@ -30,11 +30,11 @@ module vy_spy
   localparam int unsigned WORD_W = 32;
   localparam int unsigned ROW_STRIDE_W = 6;  // 64 words per row
   localparam int unsigned ROW_WORDS = N_LANES;
-  localparam int unsigned SPY_ADDR_W = ROW_W + ROW_STRIDE_W;
-  localparam int unsigned VERDICT_BASE = N_ROWS << ROW_STRIDE_W;  // 3584
+  localparam int unsigned VERDICT_BASE = N_ROWS << ROW_STRIDE_W;  // 4096
   localparam int unsigned VERDICTS_PER_WORD = 10;
   localparam int unsigned VERDICT_WORDS = (N_LANES + VERDICTS_PER_WORD - 1) / VERDICTS_PER_WORD;
-  localparam int unsigned TAG_ADDR = VERDICT_BASE + VERDICT_WORDS;  // 3588
+  localparam int unsigned TAG_ADDR = VERDICT_BASE + VERDICT_WORDS;  // 4100
+  localparam int unsigned SPY_ADDR_W = $clog2(TAG_ADDR + 1);  // 13, as SPY_ADDR
   localparam int unsigned VERDICT_W = 3;
   localparam int unsigned ROW_BITS = $bits(tower_row_t);
 
@@ -110,6 +110,7 @@ module vy_spy
 
   // READ DECODE
   logic [SPY_ADDR_W-1:0] req_addr;
+  logic req_in_map;
   row_t req_row;
   logic [ROW_STRIDE_W-1:0] req_word;
   logic req_row_hit;
@@ -119,10 +120,10 @@ module vy_spy
   logic [SPY_ADDR_W-1:0] rd_addr_q;
 
   assign req_addr = spy_req_i.addr[SPY_ADDR_W-1:0];
+  assign req_in_map = spy_req_i.addr[TBL_ADDR_W-1:SPY_ADDR_W] == '0;
   assign req_row = req_addr[ROW_STRIDE_W+:ROW_W];
   assign req_word = req_addr[ROW_STRIDE_W-1:0];
-  assign req_row_hit = (spy_req_i.addr[TBL_ADDR_W-1:SPY_ADDR_W] == '0)
-      && (32'(req_row) < N_ROWS) && (32'(req_word) < ROW_WORDS);
+  assign req_row_hit = req_in_map && (32'(req_addr) < VERDICT_BASE) && (32'(req_word) < ROW_WORDS);
 
   // READ RESPONSE
   logic [ROW_BITS-1:0] ram_rdata;
@@ -172,7 +173,7 @@ module vy_spy
       rd_read_q <= 1'b0;
       rd_addr_q <= '0;
     end else if (req_issue) begin
-      rd_read_q <= !spy_req_i.write && (spy_req_i.addr[TBL_ADDR_W-1:SPY_ADDR_W] == '0);
+      rd_read_q <= !spy_req_i.write && req_in_map;
       rd_addr_q <= req_addr;
     end
   end
@@ -230,12 +231,14 @@ module vy_spy
 
   assign ram_users = {!clear_done, capture_write, sw_read};
 
-  `VY_ASSERT_INIT(a_tag_after_verdicts, TAG_ADDR < (1 << SPY_ADDR_W))
+  `VY_ASSERT_INIT(a_map_below_table_bits, SPY_ADDR_W < TBL_ADDR_W)
+  `VY_ASSERT_INIT(a_rows_fill_stride, ROW_WORDS <= (1 << ROW_STRIDE_W))
   `VY_ASSERT(a_one_ram_access, $onehot0(ram_users))
   `VY_ASSERT(a_no_row_during_clear, row_ctl_i.valid |-> clear_done)
   `VY_ASSERT(a_stats_with_row_0, link_stats_i.valid == row_start)
   `VY_ASSERT(a_capture_in_order,
              capturing_q && row_ctl_i.valid |-> !row_ctl_i.first && row_ctl_i.row == next_row_q)
+  `VY_ASSERT(a_capture_ends_at_last_row, capture_end |-> row_ctl_i.row == row_t'(N_ROWS - 1))
   `VY_ASSERT(a_captured_after_last_row, $rose(captured_o) |-> $past(capture_end)
                                         && !armed_o && !capturing_q)
   `VY_ASSERT(a_armed_until_captured, $fell(armed_o) |-> $past(capture_end))

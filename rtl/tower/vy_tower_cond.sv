@@ -419,6 +419,7 @@ module vy_tower_cond
 
   assign settled = settle_q == SETTLE_W'(LAT_COND);
 
+  `VY_ASSERT_INIT(a_counts_hold_event, N_TOWERS < (1 << ZS_COUNT_W))
   `VY_ASSERT(a_valid_latency, settled |-> row_ctl_o.valid == $past(row_ctl_i.valid, LAT_COND))
   `VY_ASSERT(a_ctl_latency, row_ctl_o.valid |-> row_ctl_o == $past(row_ctl_i, LAT_COND))
   `VY_ASSERT_KNOWN(a_valid_known, row_ctl_o.valid)
