@@ -32,7 +32,7 @@ The states are:
 * ``APB_DECODE`` registers the region, word index, mapped and read-only flags
   and the table address from the captured address.
 * ``APB_EXEC`` answers an error at once, raises a table request once
-  ``init_done_i`` is high (a ``SPY_DATA`` read at once, because
+  ``INIT_DONE`` is set (a ``SPY_DATA`` read at once, because
   ``INIT_DONE`` does not cover the spy buffer), performs a register write
   unless a commit is pending, or strobes the read of the addressed region.
 * ``APB_READ`` selects among the registered words of the three register
@@ -51,11 +51,13 @@ accepted, the rest). In ``APB_READ`` the still stable index picks the group
 and the region, and ``prdata`` is registered. A write completes with 2 wait
 states and a read with 3.
 
-The write flag, address and data of a table request are one register shared
-by every table port, and each port has its own ``req`` flop, set from the
-decoded region when the request is raised. Every bit of a request therefore
-leaves a register. The ``req`` flop is dropped in the clock after the
-acknowledge, so a unit never sees one access twice.
+The write flag, address and data of a table request are registers shared by
+every table port (``req_write_q``, ``req_addr_q``, ``req_wdata_q``), and each
+port has its own request flop in ``table_req_q``, set from the decoded region
+when the request is raised. The ``tbl_req_t`` of each port is put together
+from these, so every bit of a request leaves a register and no flop holds a
+constant. The request flop is dropped in the clock after the acknowledge, so
+a unit never sees one access twice.
 
 The answers come from registers as well. The conditioner registers the
 answer of the mask array, the hot-tower monitor and the spy buffer answer
@@ -64,6 +66,30 @@ the isolation tables from their own response registers. A path between the
 register block and a table unit therefore starts and ends at a flop. Of the
 chip outputs of the register block only ``pready_o`` and ``pslverr_o`` are
 decoded from the state register, and ``prdata_o`` leaves its own register.
+
+Address decode
+~~~~~~~~~~~~~~
+
+``APB_DECODE`` compares the captured address with the region bounds of
+``vy_reg_pkg`` and takes the table address from fixed bit fields:
+
+==============  ====================  ==========================  ===============================
+region          addresses             table address               unmapped inside the region
+==============  ====================  ==========================  ===============================
+mask window     0x2000 to 0x23FF      row (9:4), word (3:2)       word 3 of every row
+LUT window      0x4000 to 0x4FFF      address bits 11:2           none
+isolation       0x5000 to 0x57FF      kind, eta bin, ET bin       none
+hot-tower       0x8000 to 0xFFFF      row (14:9), phi (8:2)       phi 72 to 127 of every row
+==============  ====================  ==========================  ===============================
+
+The 64 rows fill the 6-bit row fields, so the mask window ends at 0x23FF and
+the hot-tower window takes the whole upper half of the address space. Its
+end, ``HOT_WINDOW_END``, is 0x10000 and needs 17 bits, so the address is
+extended by one bit for that compare. The row fields are also compared with
+``N_ROWS`` one bit wider (``row_mapped``), because ``N_ROWS`` cut to 6 bits
+would be 0 and would unmap every row. With 64 rows both compares are
+constant and synthesis removes them, and the region bounds alone limit the
+rows.
 
 The e/γ and tau isolation windows (0x5000 and 0x5400) form one region with
 one table port, ``iso_req_o`` and ``iso_rsp_i``. The decode puts the ET bin in
@@ -87,14 +113,18 @@ the implemented bits of every word are constants built from
 ``settings_default()`` and from an all-ones ``settings_t``, so the register
 layout is written once. Only words with implemented bits get flops, and their
 outputs are masked with the implemented bits, so unused bits have no load
-and are removed in synthesis. The staging copy is 6,351 flops, the same as one
+and are removed in synthesis. The staging copy is 6,491 flops, the same as one
 bank.
 
-Each bank is a ``settings_t`` register of 6,351 flops that loads the unpacked
+Each bank is a ``settings_t`` register of 6,491 flops that loads the unpacked
 staging copy when it is the copy target. Together the register block holds
-about 19,000 settings flops. Version 1.1 added 968 bits to each copy: the
+about 19,500 settings flops. Version 1.1 added 968 bits to each copy: the
 seed thresholds, the ``em`` settings, ``ITEM_CLUSTER`` of every item and the
-16 candidate conditions.
+16 candidate conditions. Version 1.2 adds 140: the 8 new rows of
+``ETA_SCALE`` and ``CALIB_BIN`` (112), ``SEED_ROW_MIN`` and ``SEED_ROW_MAX``
+(12, reset 0 and 63) and the seventh bit of the 16 ``WIN_DETA`` fields.
+The two seed-row words need nothing of their own in this block, because the
+package places them in the staging layout and in ``finder_settings_t``.
 
 Settings ports
 ~~~~~~~~~~~~~~
@@ -111,18 +141,19 @@ taken from the package by the testbench's package parser
 =======================  =============================  ==================  ======
 port                     struct                         unit                bits
 =======================  =============================  ==================  ======
-``cond_settings_o``      ``cond_settings_t [1:0]``      ``vy_tower_cond``   1,234
-``finder_settings_o``    ``finder_settings_t [1:0]``    ``vy_jet_finder``   20
-``calib_settings_o``     ``calib_settings_t [1:0]``     ``vy_jet_calib``    448
-``cluster_settings_o``   ``cluster_settings_t [1:0]``   ``vy_cluster``      488
+``cond_settings_o``      ``cond_settings_t [1:0]``      ``vy_tower_cond``   1,394
+``finder_settings_o``    ``finder_settings_t [1:0]``    ``vy_jet_finder``   44
+``calib_settings_o``     ``calib_settings_t [1:0]``     ``vy_jet_calib``    512
+``cluster_settings_o``   ``cluster_settings_t [1:0]``   ``vy_cluster``      552
 ``sums_settings_o``      ``sums_settings_t [1:0]``      ``vy_energy_sums``  544
-``mass_settings_o``      ``mass_settings_t [1:0]``      ``vy_pair_mass``    960
+``mass_settings_o``      ``mass_settings_t [1:0]``      ``vy_pair_mass``    992
 ``menu_settings_o``      ``menu_settings_t [1:0]``      ``vy_menu``         6,624
 ``throttle_settings_o``  ``throttle_settings_t [1:0]``  ``vy_throttle``     2,832
-total                                                                       13,150
+total                                                                       13,494
 =======================  =============================  ==================  ======
 
-The total is above the 12,702 bits of both banks because the calibration and
+The finder port carries the seed threshold and the seed-row range of each
+bank. The total is above the 12,982 bits of both banks because the calibration and
 the candidate unit each take ``calib_bin``. The conditioner passes the
 ``hot`` field of both banks (``hot_settings_t [1:0]``, 86 bits) on to the
 hot-tower monitor.
@@ -149,6 +180,15 @@ and no event can start on the target in the copy clock. Assertions check that ev
 its row 0 clock or the clock before, and that the copy never meets an event
 on its target.
 
+The copy falls in the clock in which an event starts its release when the
+``COMMIT`` write completes (``pready_o``) in the clock before row 0 leaves the
+aligner, with the inactive bank free. That event keeps the old bank. The
+cover point ``c_copy_at_release_start`` marks the case, and the covers of
+``spy_addr.sby`` and ``inflight.sby`` reach it. While events follow each
+other every 81 clocks, a copy that waited for a decision cannot land there,
+because it comes 2 clocks after that decision and so 31 clocks after a
+release start.
+
 While ``pending`` is set, ``vy_ctrl_apb`` holds a staging write or a
 ``COMMIT`` write in ``APB_EXEC``, so the staging copy never changes under a
 pending commit and a staging write never meets the copy.
@@ -159,10 +199,15 @@ Bucket depth check
 ``CFG_ERROR`` is computed for both banks side by side over three register
 stages, and the active bank selects one result at the output, so the bank
 select is not in front of the adders. The first stage forms
-``COST_PER_TOWER * 4032`` as a shift and subtract, the second adds
-``COST_BASE``, and the third compares ``DEPTH + 1`` with
-``max_cost + CREDIT`` for all 33 buckets in parallel at 25 bits, which avoids
-the ``- 1`` going negative. The result follows a commit within 4 clocks.
+``COST_PER_TOWER * N_TOWERS`` as the sum of two shifted copies, because
+4,608 is 2^12 + 2^9. The shifts are derived from ``N_TOWERS``, and an
+initial check fails the elaboration for a tower count with more than two
+bits set. The second stage adds ``COST_BASE``, and the third compares
+``DEPTH + 1`` with ``max_cost + CREDIT`` for all 33 buckets in parallel at
+25 bits, which avoids the ``- 1`` going negative. The largest cost,
+65,535 + 255 * 4,608 = 1,240,575, fits the 21 bits of ``COST_W``. Each stage
+holds one add of at most 25 bits. ``CFG_ERROR`` shows the new bank's check
+from the fourth clock after the copy clock, as in version 1.1.
 
 Counters
 ~~~~~~~~
@@ -197,9 +242,21 @@ Under assertions every counter is compared, one clock later, with a plain
 saturating count of its statistic (``a_lane_count``, ``a_tower_count``,
 ``a_veto_count``, ``a_fired_count``, ``a_item_accepted_count``,
 ``a_decided_count``, ``a_accepted_count``, ``a_dropped_count``), which also
-states that the clear wins over a count in its clock. ``SPY_ADDR`` advances
-by one after each ``SPY_DATA`` read and wraps from 4,095 to 0
+states that the clear wins over a count in its clock. ``SPY_ADDR`` (13 bits)
+advances by one after each ``SPY_DATA`` read and wraps from 8,191 to 0
 (``a_spy_addr_advance``, ``a_spy_addr_held``).
+
+Initialization
+~~~~~~~~~~~~~~
+
+The conditioner and the calibration unit each give a registered flag when
+their tables are initialized (``cond_init_done_i``, ``calib_init_done_i``).
+The register block registers the AND of the two (``init_done_q``), and that
+flop drives ``STATUS.INIT_DONE``, the wait of table accesses and
+``init_done_o``, which the top takes to the aligner. The path between units
+therefore starts and ends at a register. ``INIT_DONE`` rises in the clock
+after the later of the two flags. Neither flag falls outside reset, so
+``INIT_DONE`` stays set until the next reset.
 
 Counter proofs
 ~~~~~~~~~~~~~~
@@ -218,22 +275,37 @@ proof                design and size                         property           
                                                              later, clear first            (steps 3 to 65)
 ``spy_addr.sby``     ``vy_ctrl`` at full size, counters      ``SPY_ADDR`` steps by one     k-induction, k = 2, pass;
                      of 2 bits                               after a read, wraps from      cover reaches the wrap
-                                                             4,095 to 0, else holds; no    (step 10)
-                                                             register read in the first
-                                                             clock after reset
+                                                             8,191 to 0, else holds; no    (step 10) and a copy in a
+                                                             register read in the first    release start clock
+                                                             clock after reset             (step 5)
 ``inflight.sby``     ``vy_ctrl_stage`` at full size,         the count per bank equals     k-induction, k = 3, pass;
                      releases at least 81 clocks apart,      the events in flight, never   cover reaches two events
-                     each decided 102 clocks later           above 2 in all, never 3       in flight (step 83)
-``sat_add.sby``      ``vy_sat_add`` at the product widths    the result equals the plain   k-induction, k = 1, pass
-                     (16-bit and 32-bit increments, 32 bits  saturating sum for every
-                     plus 13 bits) and at the widths of      count and amount
-                     ``counters.sby``
+                     each decided 110 clocks later           above 2 in all, never 3       in flight (step 83) and a
+                                                                                           copy in a release start
+                                                                                           clock (step 3)
+``sat_add.sby``      ``vy_sat_add`` at the product widths    the result equals the plain   k-induction, k = 1, pass;
+                     (16-bit and 32-bit increments, 32 bits  saturating sum for every      cover reaches saturation
+                     plus 13 bits) and at the widths of      count and amount              and a carry out of the
+                     ``counters.sby``                                                      low part in every case
 ===================  ======================================  ============================  ==========================
 
-A proof by k-induction holds for every depth. The four files took about 9
-minutes together in ``make formal`` on a loaded machine, most of it in the
-counter proof and the in-flight cover. The adder proof is combinational and
-takes about a second.
+A proof by k-induction holds for every depth. Every configuration has a
+cover task, and every task has its own time limit (the ``timeout`` option of
+each ``.sby`` file). A task that runs out of time ends with a non-zero exit,
+so ``make formal`` fails it like an undecided proof.
+
+==================  ============  ============  ==============================
+configuration       prove limit   cover limit   run time (prove, cover)
+==================  ============  ============  ==============================
+``counters.sby``    900 s         600 s         191 s, 74 s
+``spy_addr.sby``    300 s         300 s         19 s, 26 s
+``inflight.sby``    300 s         1,200 s       8 s, 187 s
+``sat_add.sby``     60 s          60 s          1 s, 1 s
+==================  ============  ============  ==============================
+
+The run times are from one ``make formal-config-NAME`` run of each on a
+machine with two cores, shared with one other job. The two tasks of a
+configuration run side by side. The adder proof is combinational.
 
 The counter proof runs at small widths, and ``sat_add.sby`` proves the adder
 that every counter uses at the product widths, so together they cover the
@@ -244,7 +316,7 @@ product widths the concurrent assertions also compare every counter with its
 reference in every simulation, below the limit.
 The in-flight proof takes the event timing of the specification as an
 assumption: a release at least 81 clocks after the one before, with the
-active bank of its row 0 clock or the clock before, and its decision 102
+active bank of its row 0 clock or the clock before, and its decision 110
 clocks after it with the same bank. Under it the copy of a commit also never
 meets a bank with an event in flight.
 
@@ -342,13 +414,13 @@ assertion                      checks
 ``a_tbl_one_hot``              at most one table port is requested
 ``a_tbl_req_in_table``         a request flop is set only in ``APB_TABLE``
 ``a_tbl_after_init``           no mask, hot-tower, LUT or isolation request before
-                               ``init_done_i``
+                               ``INIT_DONE``
 ``a_no_write_while_pending``   no staging write under a pending commit
 ``a_no_read_after_reset``      no register read in the first clock after reset
 ``a_no_underflow``             an event decision matches an event in flight
 ``a_no_overflow``              no more events in flight than the counter holds
 ``a_lane_count`` and others    every counter follows its plain saturating count
-``a_spy_addr_advance``         ``SPY_ADDR`` steps by one and wraps from 4,095 to 0
+``a_spy_addr_advance``         ``SPY_ADDR`` steps by one and wraps from 8,191 to 0
 ``a_spy_addr_held``            ``SPY_ADDR`` holds without a read or a write
 ``a_copy_only_free_bank``      the copy target has no event in flight
 ``a_start_uses_active``        an event starts with the active bank

@@ -17,7 +17,12 @@ module vy_ctrl_cover
     input tbl_req_t         iso_req_o,
     input tbl_rsp_t         iso_rsp_i,
     input row_ctl_t         release_ctl_i,
-    input decision_t        decision_i
+    input decision_t        decision_i,
+
+    // internal to the register block
+    input logic [SPY_ADDR_W-1:0] spy_addr_q,
+    input logic                  spy_advance,
+    input logic                  spy_addr_write
 );
 
   // Events between the release of row 0 and the decision.
@@ -45,6 +50,20 @@ module vy_ctrl_cover
   assign tau_cond_addr = paddr_i >= REG_TAU_COND_BASE &&
       paddr_i < REG_TAU_COND_BASE + 16'(4 * N_CLUS_CONDS);
 
+  // Completed accesses to the last row of the table windows
+  localparam logic [15:0] MASK_LAST_ROW = MASK_WINDOW_BASE + 16'((N_ROWS - 1) << MASK_ROW_LSB);
+  localparam logic [15:0] HOT_LAST_ROW = HOT_WINDOW_BASE + 16'((N_ROWS - 1) << HOT_ROW_LSB);
+
+  logic access_done;
+  logic mask_last_row_addr;
+  logic hot_last_row_addr;
+  logic seed_row_addr;
+
+  assign access_done = psel_i && penable_i && pready_o && !pslverr_o;
+  assign mask_last_row_addr = paddr_i >= MASK_LAST_ROW && paddr_i < MASK_WINDOW_END;
+  assign hot_last_row_addr = paddr_i >= HOT_LAST_ROW;
+  assign seed_row_addr = paddr_i == REG_SEED_ROW_MIN || paddr_i == REG_SEED_ROW_MAX;
+
   `VY_COVER(c_commit_waits, psel_i && penable_i && pwrite_i && paddr_i == REG_COMMIT && !pready_o)
   `VY_COVER(c_commit_under_traffic, $past(active_bank_o) != active_bank_o && in_flight_q != '0)
   `VY_COVER(c_iso_table_write, iso_req_o.req && iso_req_o.write && iso_rsp_i.ack)
@@ -52,6 +71,10 @@ module vy_ctrl_cover
   `VY_COVER(c_item_cluster_write, write_done && item_cluster_addr)
   `VY_COVER(c_eg_cond_write, write_done && eg_cond_addr)
   `VY_COVER(c_tau_cond_write, write_done && tau_cond_addr)
+  `VY_COVER(c_mask_window_last_row, access_done && mask_last_row_addr)
+  `VY_COVER(c_hot_window_last_row, access_done && hot_last_row_addr)
+  `VY_COVER(c_seed_row_write, write_done && seed_row_addr)
+  `VY_COVER(c_spy_addr_wrap, spy_advance && !spy_addr_write && spy_addr_q == '1)
 
 endmodule
 

@@ -5,8 +5,10 @@ cover
 [options]
 prove: mode prove
 prove: depth 2
+prove: timeout 900
 cover: mode cover
 cover: depth 70
+cover: timeout 600
 
 [engines]
 smtbmc yices

@@ -5,8 +5,10 @@ cover
 [options]
 prove: mode prove
 prove: depth 3
+prove: timeout 300
 cover: mode cover
 cover: depth 90
+cover: timeout 1200
 
 [engines]
 smtbmc yices

@@ -5,8 +5,10 @@ cover
 [options]
 prove: mode prove
 prove: depth 2
+prove: timeout 300
 cover: mode cover
 cover: depth 16
+cover: timeout 300
 
 [engines]
 smtbmc yices

@@ -13,7 +13,8 @@ module vy_ctrl_formal
     input logic       [ 3:0] pstrb_i,
     input logic              locked_i,
     input logic              searching_i,
-    input logic              init_done_i,
+    input logic              cond_init_done_i,
+    input logic              calib_init_done_i,
     input row_ctl_t          release_ctl_i,
     input decision_t         decision_i,
     input link_stats_t       link_stats_i,
@@ -51,6 +52,7 @@ module vy_ctrl_formal
   logic hot_clear;
   tbl_req_t lut_req;
   tbl_req_t iso_req;
+  logic init_done;
   logic spy_arm;
   logic spy_match_bcid;
   bcid_t spy_bcid;
@@ -89,7 +91,9 @@ module vy_ctrl_formal
       .orbit_o            (orbit),
       .locked_i           (locked_i),
       .searching_i        (searching_i),
-      .init_done_i        (init_done_i),
+      .cond_init_done_i   (cond_init_done_i),
+      .calib_init_done_i  (calib_init_done_i),
+      .init_done_o        (init_done),
       .release_ctl_i      (release_ctl_i),
       .decision_i         (decision_i),
       .link_stats_i       (link_stats_i),
@@ -128,6 +132,8 @@ module vy_ctrl_formal
   end
 
   // ADDRESS ONE CLOCK BEFORE
+  localparam logic [SPY_ADDR_W-1:0] SPY_ADDR_LAST = SPY_ADDR_W'(8191);
+
   logic [SPY_ADDR_W-1:0] addr;
   logic advance;
   logic write;
@@ -166,13 +172,19 @@ module vy_ctrl_formal
   end
 
   // PROPERTIES
+  logic release_start;
+
+  assign release_start = release_ctl_i.valid && release_ctl_i.first;
+
   always_comb begin
     if (rst_ni && !first_q) begin
       a_no_read_after_reset : assert (!(fresh_q && u_ctrl.ctrl_read));
       a_spy_addr_advance : assert (!advance_q || write_q
-                                   || addr == ((addr_q == SPY_ADDR_W'(4095)) ? '0 : addr_q + 1'b1));
+                                   || addr == ((addr_q == SPY_ADDR_LAST) ? '0 : addr_q + 1'b1));
       a_spy_addr_held : assert (advance_q || write_q || addr == addr_q);
-      c_spy_addr_wrap : cover (advance_q && !write_q && addr_q == SPY_ADDR_W'(4095));
+      c_spy_addr_wrap : cover (advance_q && !write_q && addr_q == SPY_ADDR_LAST);
+      c_copy_at_release_start : cover (u_ctrl.u_stage.copy_q && release_start
+                                       && release_ctl_i.tag.bank == u_ctrl.u_stage.active_q);
     end
   end
 

@@ -43,6 +43,9 @@ module vy_sat_add_formal (
 
     always_comb begin
       a_sum : assert (result == expected);
+      c_saturate : cover (sum > LIMIT);
+      c_carry_out_of_low :
+      cover (sum <= LIMIT && result[WIDTH-1:CASE_LOW_W[c]] != count[WIDTH-1:CASE_LOW_W[c]]);
     end
   end
 

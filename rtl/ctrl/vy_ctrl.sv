@@ -45,7 +45,11 @@ module vy_ctrl
     output bcid_t               orbit_o,
     input  logic                locked_i,
     input  logic                searching_i,
-    input  logic                init_done_i,
+
+    // Table initialization
+    input  logic cond_init_done_i,
+    input  logic calib_init_done_i,
+    output logic init_done_o,
 
     // Events and statistics
     input row_ctl_t    release_ctl_i,
@@ -88,6 +92,21 @@ module vy_ctrl
   assign unused_spy_bank = spy_tag_i.bank;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // INITIALIZATION
+  // Both flags come from registers of other units, so they are combined
+  // here into a register, and the result reaches the aligner from a flop.
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= cond_init_done_i && calib_init_done_i;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
   // APB SLAVE
   logic ctrl_write;
   logic stage_write;
@@ -116,7 +135,7 @@ module vy_ctrl
       .pready_o        (pready_o),
       .prdata_o        (prdata_o),
       .pslverr_o       (pslverr_o),
-      .init_done_i     (init_done_i),
+      .init_done_i     (init_done_q),
       .commit_pending_i(commit_pending),
       .ctrl_write_o    (ctrl_write),
       .stage_write_o   (stage_write),
@@ -257,7 +276,7 @@ module vy_ctrl
 
   always_comb begin
     status = '0;
-    status[STATUS_INIT_DONE] = init_done_i;
+    status[STATUS_INIT_DONE] = init_done_q;
     status[STATUS_LOCKED] = locked_i;
     status[STATUS_SEARCHING] = searching_i;
     status[STATUS_COMMIT_PENDING] = commit_pending;
@@ -353,17 +372,17 @@ module vy_ctrl
   `VY_ASSERT(a_spy_arm_one_clock, spy_arm_o |=> !spy_arm_o)
   `VY_ASSERT(a_commit_not_pending, commit |-> !commit_pending)
 `ifdef VY_ASSERTIONS_ON
-  // SPY_ADDR wraps from 4,095 to 0
+  // SPY_ADDR wraps from its largest value to 0
   logic [SPY_ADDR_W-1:0] spy_addr_wrap;
   logic spy_addr_step;
 
-  assign spy_addr_wrap = (spy_addr_q == SPY_ADDR_W'(4095)) ? '0 : spy_addr_q + 1'b1;
+  assign spy_addr_wrap = (spy_addr_q == '1) ? '0 : spy_addr_q + 1'b1;
   assign spy_addr_step = spy_advance && !spy_addr_write;
 
   `VY_ASSERT(a_spy_addr_advance, spy_addr_step |=> spy_addr_q == $past(spy_addr_wrap))
   `VY_ASSERT(a_spy_addr_held, !spy_advance && !spy_addr_write |=> $stable(spy_addr_q))
 `endif
-  `VY_ASSERT_KNOWN(a_outputs_known, {run_o, resync_o, lane_enable_o, slot_o, orbit_o, active_bank_o
-                   })
+  `VY_ASSERT_KNOWN(a_outputs_known, {run_o, resync_o, lane_enable_o, slot_o, orbit_o,
+                                     active_bank_o, init_done_o})
 
 endmodule

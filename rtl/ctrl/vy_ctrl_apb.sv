@@ -82,6 +82,14 @@ module vy_ctrl_apb
   end
 
   // DECODE
+  // The row fields are compared one bit wider, so that a row count that
+  // fills the field (64 rows in 6 bits) keeps every row mapped.
+  localparam logic [ROW_W:0] ROW_LIMIT = (ROW_W + 1)'(N_ROWS);
+
+  function automatic logic row_mapped(input row_t row);
+    return {1'b0, row} < ROW_LIMIT;
+  endfunction
+
   region_e region_d;
   logic mapped_d;
   logic read_only_d;
@@ -126,7 +134,7 @@ module vy_ctrl_apb
       // row in 9:4, word in 3:2
       region_d = REGION_MASK;
       tbl_addr_d = TBL_ADDR_W'(addr_q[WORD_LSB+:MASK_ENTRY_W]);
-      mapped_d   = (addr_q[MASK_ROW_LSB+:ROW_W] < ROW_W'(N_ROWS)) &&
+      mapped_d = row_mapped(addr_q[MASK_ROW_LSB+:ROW_W]) &&
           (addr_q[WORD_LSB+:MASK_WORD_W] < MASK_WORD_W'(MASK_WORDS_PER_ROW));
     end else if (addr_q >= LUT_WINDOW_BASE && addr_q < LUT_WINDOW_END) begin
       region_d   = REGION_LUT;
@@ -137,11 +145,11 @@ module vy_ctrl_apb
       region_d   = REGION_ISO;
       tbl_addr_d = TBL_ADDR_W'({addr_q >= TAU_ISO_WINDOW_BASE, addr_q[WORD_LSB+:ISO_ENTRY_W-1]});
       mapped_d   = 1'b1;
-    end else if (addr_q >= HOT_WINDOW_BASE && addr_q < HOT_WINDOW_END) begin
+    end else if (addr_q >= HOT_WINDOW_BASE && {1'b0, addr_q} < HOT_WINDOW_END) begin
       // row in 14:9, phi in 8:2
       region_d = REGION_HOT;
       tbl_addr_d = TBL_ADDR_W'(addr_q[WORD_LSB+:HOT_ENTRY_W]);
-      mapped_d = (addr_q[HOT_ROW_LSB+:ROW_W] < ROW_W'(N_ROWS)) &&
+      mapped_d = row_mapped(addr_q[HOT_ROW_LSB+:ROW_W]) &&
           (addr_q[WORD_LSB+:PHI_W] < PHI_W'(N_PHI));
       read_only_d = 1'b1;
     end
@@ -272,8 +280,8 @@ module vy_ctrl_apb
   end
 
   // TABLE REQUEST
-  // Each table has its own request flop, so every request bit leaves the
-  // block from a register.
+  // The write flag, address and data are shared by every table, and each
+  // table has its own request flop, so every request bit leaves a register.
   localparam int unsigned TABLE_MASK = 0;
   localparam int unsigned TABLE_HOT = 1;
   localparam int unsigned TABLE_LUT = 2;
@@ -281,7 +289,9 @@ module vy_ctrl_apb
   localparam int unsigned TABLE_SPY = 4;
   localparam int unsigned N_TABLES = 5;
 
-  tbl_req_t tbl_req_q;
+  logic req_write_q;
+  logic [TBL_ADDR_W-1:0] req_addr_q;
+  logic [APB_DATA_W-1:0] req_wdata_q;
   logic [N_TABLES-1:0] table_hit;
   logic [N_TABLES-1:0] table_req_q;
 
@@ -296,30 +306,36 @@ module vy_ctrl_apb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tbl_req_q   <= '0;
+      req_write_q <= 1'b0;
+      req_addr_q  <= '0;
+      req_wdata_q <= '0;
       table_req_q <= '0;
     end else if (state_q == APB_EXEC && state_d == APB_TABLE) begin
-      tbl_req_q.write <= write_q;
-      tbl_req_q.addr  <= tbl_addr_q;
-      tbl_req_q.wdata <= wdata_q;
-      table_req_q     <= table_hit;
+      req_write_q <= write_q;
+      req_addr_q  <= tbl_addr_q;
+      req_wdata_q <= wdata_q;
+      table_req_q <= table_hit;
     end else if (state_q == APB_TABLE && tbl_ack) begin
       table_req_q <= '0;
     end
   end
 
+  tbl_req_t [N_TABLES-1:0] request;
+
   always_comb begin
-    mask_req_o     = tbl_req_q;
-    hot_req_o      = tbl_req_q;
-    lut_req_o      = tbl_req_q;
-    iso_req_o      = tbl_req_q;
-    spy_req_o      = tbl_req_q;
-    mask_req_o.req = table_req_q[TABLE_MASK];
-    hot_req_o.req  = table_req_q[TABLE_HOT];
-    lut_req_o.req  = table_req_q[TABLE_LUT];
-    iso_req_o.req  = table_req_q[TABLE_ISO];
-    spy_req_o.req  = table_req_q[TABLE_SPY];
+    for (int t = 0; t < N_TABLES; t++) begin
+      request[t].req   = table_req_q[t];
+      request[t].write = req_write_q;
+      request[t].addr  = req_addr_q;
+      request[t].wdata = req_wdata_q;
+    end
   end
+
+  assign mask_req_o = request[TABLE_MASK];
+  assign hot_req_o  = request[TABLE_HOT];
+  assign lut_req_o  = request[TABLE_LUT];
+  assign iso_req_o  = request[TABLE_ISO];
+  assign spy_req_o  = request[TABLE_SPY];
 
   // The address advance is registered, so it lands in the clock of pready_o
   // and keeps the acknowledge off the increment.
@@ -376,7 +392,7 @@ module vy_ctrl_apb
   `VY_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
   `VY_ASSERT(a_addr_stable, psel_i && (state_q != APB_IDLE) |-> paddr_i == addr_q)
   `VY_ASSERT(a_tbl_req_held, table_req_q != '0 && !tbl_ack |=> $stable(table_req_q)
-                            && $stable(tbl_req_q))
+                            && $stable({req_write_q, req_addr_q, req_wdata_q}))
   `VY_ASSERT(a_tbl_req_in_table, table_req_q != '0 |-> state_q == APB_TABLE)
   `VY_ASSERT(a_tbl_one_hot, $onehot0({mask_req_o.req, hot_req_o.req, lut_req_o.req, iso_req_o.req,
                                       spy_req_o.req}))

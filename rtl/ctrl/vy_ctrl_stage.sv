@@ -174,13 +174,23 @@ module vy_ctrl_stage
 
   // BUCKET DEPTH CHECK
   // Both banks are checked side by side, so the bank select stays out of the
-  // adders. The largest cost is COST_BASE + COST_PER_TOWER * N_TOWERS, with
-  // N_TOWERS (4,032) taken as 4,096 - 64, and is built over two stages to
-  // keep the adds short.
-  localparam int unsigned TOWERS_SHIFT_HIGH = 12;
-  localparam int unsigned TOWERS_SHIFT_LOW = 6;
+  // adders. The largest cost is COST_BASE + COST_PER_TOWER * N_TOWERS, built
+  // over two stages to keep the adds short. N_TOWERS (4,608) has two bits
+  // set, so the product is the sum of two shifted copies of COST_PER_TOWER.
+  // The shifts are taken from N_TOWERS, and the initial check stops a tower
+  // count that would need a third term.
+  localparam int unsigned TOWERS_SHIFT_HIGH = $clog2(N_TOWERS + 1) - 1;
+  localparam int unsigned TOWERS_REST = N_TOWERS - (1 << TOWERS_SHIFT_HIGH);
+  localparam int unsigned TOWERS_SHIFT_LOW = $clog2(TOWERS_REST + 1) - 1;
 
-  `VY_ASSERT_INIT(a_towers_shifts, (1 << TOWERS_SHIFT_HIGH) - (1 << TOWERS_SHIFT_LOW) == N_TOWERS)
+  localparam int unsigned MAX_COST =
+      (2 ** COST_BASE_W - 1) + (2 ** COST_PER_TOWER_W - 1) * N_TOWERS;  // 1,240,575
+
+  `VY_ASSERT_INIT(
+      a_towers_shifts,
+      TOWERS_REST != 0 && (1 << TOWERS_SHIFT_HIGH) + (1 << TOWERS_SHIFT_LOW) == N_TOWERS)
+  `VY_ASSERT_INIT(a_cost_fits, MAX_COST < 2 ** COST_W)
+
   logic [1:0][N_BUCKETS-1:0] bank_error_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_depth_check
@@ -194,7 +204,7 @@ module vy_ctrl_stage
         base_cost_q  <= '0;
         max_cost_q   <= '0;
       end else begin
-        tower_cost_q <= (COST_W'(bank_q[b].cost_per_tower) << TOWERS_SHIFT_HIGH) -
+        tower_cost_q <= (COST_W'(bank_q[b].cost_per_tower) << TOWERS_SHIFT_HIGH) +
             (COST_W'(bank_q[b].cost_per_tower) << TOWERS_SHIFT_LOW);
         base_cost_q <= bank_q[b].cost_base;
         max_cost_q <= COST_W'(base_cost_q) + tower_cost_q;

@@ -89,8 +89,6 @@ module vy_l1t_top
   tbl_req_t spy_req;
   tbl_rsp_t spy_rsp;
 
-  assign init_done = cond_init_done && calib_init_done;
-
   // LINK RECEIVERS AND ALIGNER
   vy_link_pkg::rx_to_align_t [N_LANES-1:0] rx_to_align;
   vy_link_pkg::align_to_rx_t [N_LANES-1:0] align_to_rx;
@@ -411,7 +409,9 @@ module vy_l1t_top
       .orbit_o            (orbit),
       .locked_i           (locked),
       .searching_i        (searching),
-      .init_done_i        (init_done),
+      .cond_init_done_i   (cond_init_done),
+      .calib_init_done_i  (calib_init_done),
+      .init_done_o        (init_done),
       .release_ctl_i      (aligned_ctl),
       .decision_i         (decision),
       .link_stats_i       (link_stats),
