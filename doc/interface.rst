@@ -229,11 +229,11 @@ stops the events, while the events already started are still being released
 and decided. After a ``RESYNC`` with ``RUN`` set, ``SEARCHING`` rises again
 once the release of the last event has ended.
 
-``INIT_DONE`` is set from the 59th rising edge of ``clk_i`` after ``rst_ni``
-rises, when the clear of the manual mask array has ended, and stays set until
-the next reset. With the sampling clock given in *Transfers*, a ``STATUS``
-read whose setup phase starts at the 57th edge or later, so whose
-``pready_o`` is high from the 61st edge on, reads it as 1. An earlier read
+``INIT_DONE`` is set from the 68th rising edge of ``clk_i`` after ``rst_ni``
+rises, one clock after the clear of the manual mask array has ended, and
+stays set until the next reset. With the sampling clock given in
+*Transfers*, a ``STATUS`` read whose setup phase starts at the 66th edge or
+later, so whose ``pready_o`` is high from the 70th edge on, reads it as 1. An earlier read
 reads 0.
 
 ``RUN``, ``LANE_ENABLE``, ``SLOT`` and ``ORBIT`` are live. Their outputs
