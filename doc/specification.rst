@@ -486,7 +486,7 @@ of table values are ``floor(x + 0.5)``.
    ``A26 = m_A << e_A``.
 #. Cos term. ``B16 = floor((1 - cos(5° * dPhi)) * 65536 + 0.5)`` in 2.16
    format, and ``B26 = B16 << 10``.
-#. Factor. ``F = A26 + B26`` (unsigned, at most 38 bits). If ``F`` is zero
+#. Factor. ``F = A26 + B26`` (unsigned, at most 37 bits). If ``F`` is zero
    the code is 0. Otherwise with ``k`` the index of its highest set bit,
    ``m_F = F >> (k - 17)`` when ``k >= 17`` and ``F << (17 - k)`` otherwise,
    and ``e_F = k - 17``.
