@@ -5,8 +5,10 @@ cover
 [options]
 prove: mode prove
 prove: depth 2
+prove: timeout 600
 cover: mode cover
 cover: depth 12
+cover: timeout 600
 
 [engines]
 # yices had not finished the induction step after six minutes

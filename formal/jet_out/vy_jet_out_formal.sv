@@ -75,4 +75,18 @@ module vy_jet_out_formal
     end
   end
 
+  // COVERS
+  // A record is taken with the format number in its header word, and its
+  // fill wraps from the last word to word 1.
+  localparam int unsigned LAST_WORD = REC_WORDS - 1;
+  localparam int unsigned HDR_FORMAT_LSB = 20;
+
+  always_comb begin
+    if (!first_q) begin
+      cover (u_out.accept_record &&
+             u_out.record_view[0][HDR_FORMAT_LSB+:REC_FORMAT_W] == REC_FORMAT);
+      cover (u_out.filling_q && 32'(u_out.fill_word_q) == LAST_WORD);
+    end
+  end
+
 endmodule

@@ -1,12 +1,18 @@
 [tasks]
 prove
+cover
 
 [options]
 prove: mode prove
 prove: depth 9
+prove: timeout 600
+cover: mode cover
+cover: depth 10
+cover: timeout 600
 
 [engines]
 prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -DVY_NO_ASSERT vy_pkg.sv vy_mass_tables_pkg.sv vy_csa_tree.sv vy_pair_mass_pair.sv vy_pair_code_formal.sv --top vy_pair_code_formal
@@ -15,6 +21,7 @@ proc
 flatten
 prep -top vy_pair_code_formal
 prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 
 [files]
 ../../rtl/common/vy_assert.svh

@@ -62,6 +62,7 @@ module vy_jet_out
   localparam int unsigned HDR_EVENT_LSB = 28;
   localparam int unsigned HDR_DROP_BIT = 27;
   localparam int unsigned HDR_ACCEPT_BIT = 26;
+  localparam int unsigned HDR_FORMAT_LSB = 20;
   localparam int unsigned HDR_EG_FOUND_LSB = 10;
   localparam int unsigned HDR_TAU_FOUND_LSB = 0;
   localparam int unsigned QUALITY_FLAGS_LSB = 48;
@@ -84,7 +85,7 @@ module vy_jet_out
 
   function automatic logic [31:0] pair_field(input logic [DETA_W-1:0] deta,
                                              input logic [M2_W-1:0] code);
-    return {2'b00, deta, code};
+    return 32'({deta, code});
   endfunction
 
   // CAPTURE
@@ -214,6 +215,7 @@ module vy_jet_out
     record[REC_HEADER_WORD][HDR_EVENT_LSB+:EVNUM_W] = tag_q.event_num;
     record[REC_HEADER_WORD][HDR_DROP_BIT] = drop_pending_q;
     record[REC_HEADER_WORD][HDR_ACCEPT_BIT] = accept_q;
+    record[REC_HEADER_WORD][HDR_FORMAT_LSB+:REC_FORMAT_W] = REC_FORMAT;
     record[REC_HEADER_WORD][HDR_EG_FOUND_LSB+:CLUS_FOUND_W] = eg_found_q;
     record[REC_HEADER_WORD][HDR_TAU_FOUND_LSB+:CLUS_FOUND_W] = tau_found_q;
 

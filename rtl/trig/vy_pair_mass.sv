@@ -31,16 +31,23 @@ module vy_pair_mass
   endfunction
 
   // LIST CAPTURE
-  jet_list_t  list_q;
-  event_tag_t tag_q;
+  // Each jet takes its eta position from the row here, once for all the
+  // pairs it is in.
+  jet_list_t               list_q;
+  event_tag_t              tag_q;
+  eta_pos_t   [N_JETS-1:0] position_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      list_q <= '0;
-      tag_q  <= '0;
+      list_q     <= '0;
+      tag_q      <= '0;
+      position_q <= '0;
     end else if (list_valid_i) begin
       list_q <= list_i;
       tag_q  <= list_tag_i;
+      for (int j = 0; j < N_JETS; j++) begin
+        position_q[j] <= ETA_POS[list_i[j].row];
+      end
     end
   end
 
@@ -54,13 +61,15 @@ module vy_pair_mass
       localparam int unsigned P = pair_index(i, j);
 
       vy_pair_mass_pair u_pair (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .jet_a_i(list_q[i]),
-          .jet_b_i(list_q[j]),
-          .valid_o(pair_valid[P]),
-          .deta_o (pair_deta[P]),
-          .code_o (pair_code[P])
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .jet_a_i     (list_q[i]),
+          .jet_b_i     (list_q[j]),
+          .position_a_i(position_q[i]),
+          .position_b_i(position_q[j]),
+          .valid_o     (pair_valid[P]),
+          .deta_o      (pair_deta[P]),
+          .code_o      (pair_code[P])
       );
 
       `VY_ASSERT(a_invalid_pair_empty,
@@ -141,6 +150,11 @@ module vy_pair_mass
 
   for (genvar w = 0; w < N_WINDOWS; w++) begin : g_window_check
     `VY_ASSERT(a_count_bounded, masses_valid_o |-> masses_o.win_count[w] <= WIN_COUNT_W'(N_PAIRS))
+  end
+
+  for (genvar j = 0; j < N_JETS; j++) begin : g_position_check
+    `VY_ASSERT(a_position_of_row,
+               (stage_valid_q != '0) |-> position_q[j] == eta_position(32'(list_q[j].row)))
   end
 
   for (genvar p = 0; p < N_PAIRS; p++) begin : g_pair_check

@@ -8,26 +8,33 @@ module vy_pair_mass_pair
     input logic clk_i,
     input logic rst_ni,
 
-    input jet_t jet_a_i,
-    input jet_t jet_b_i,
+    // The rows arrive as eta positions, looked up once per jet.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input jet_t     jet_a_i,
+    input jet_t     jet_b_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input eta_pos_t position_a_i,
+    input eta_pos_t position_b_i,
 
     output logic                  valid_o,
     output logic     [DETA_W-1:0] deta_o,
     output m2_code_t              code_o
 );
 
-  localparam int unsigned DPHI_W = 6;  // 0 to 36
+  localparam int unsigned DPHI_W = COS_INDEX_W;  // 0 to 36
   localparam int unsigned PHI_HALF = N_PHI / 2;
   localparam int unsigned PRODUCT_W = 2 * JET_ET_W;
   localparam int unsigned PRODUCT_MANT_W = 24;
   localparam int unsigned PRODUCT_ZEROS_W = $clog2(PRODUCT_W + 1);
-  localparam int unsigned FACTOR_W = 33;
   localparam int unsigned FACTOR_MANT_W = M2_MANT_W;
   localparam int unsigned FACTOR_ZEROS_W = $clog2(FACTOR_W + 1);
   localparam int unsigned COS_SHIFT = ALIGN_FRACTION_BITS - COS_FRACTION_BITS;
   localparam int unsigned FULL_W = PRODUCT_MANT_W + FACTOR_MANT_W;
-  localparam int unsigned CODE_EXP_W = 8;  // signed, -9 to 55
+  localparam int unsigned CODE_EXP_W = 8;  // signed, -9 to 59
   localparam int unsigned CODE_EXP_MAX = (1 << M2_EXP_W) - 2;
+  // 2 * ET1 * ET2 * factor is below 2^(1 + 32 + 11), so E + 16 is at most 59.
+  localparam int unsigned CODE_EXP_LARGEST = PRODUCT_W + FACTOR_W - ALIGN_FRACTION_BITS + M2_BIAS;
+  localparam logic [M2_EXP_W-1:0] CODE_EXP_TOP = M2_EXP_W'(CODE_EXP_LARGEST);
   localparam int unsigned FINE_STEPS = 3;  // shifts by 4, 2 and 1
 
   // Code exponent E + 16 is EXP_OFFSET + top bit of the product - both zero counts.
@@ -41,30 +48,30 @@ module vy_pair_mass_pair
   // carry row here and added in the next stage, beside the factor.
   typedef logic [PRODUCT_W-1:0] et_row_t;
 
-  logic                      pair_valid;
-  logic    [      ROW_W-1:0] row_diff;
-  logic    [      PHI_W-1:0] phi_diff;
-  logic    [     DPHI_W-1:0] phi_wrapped;
-  logic    [     DETA_W-1:0] deta_index;
-  logic    [     DPHI_W-1:0] dphi_index;
-  logic                      s1_valid_q;
-  logic                      s1_sat_q;
-  logic                      s1_product_zero_q;
-  logic    [     DETA_W-1:0] s1_deta_q;
-  logic    [COSH_MANT_W-1:0] s1_cosh_mant_q;
-  logic    [ COSH_EXP_W-1:0] s1_cosh_exp_q;
-  logic    [      COS_W-1:0] s1_cos_q;
-  et_row_t                   s1_product_sum_q;
-  et_row_t                   s1_product_carry_q;
+  logic                       pair_valid;
+  eta_pos_t                   position_diff;
+  logic     [      PHI_W-1:0] phi_diff;
+  logic     [     DPHI_W-1:0] phi_wrapped;
+  logic     [     DETA_W-1:0] deta_index;
+  logic     [     DPHI_W-1:0] dphi_index;
+  logic                       s1_valid_q;
+  logic                       s1_sat_q;
+  logic                       s1_product_zero_q;
+  logic     [     DETA_W-1:0] s1_deta_q;
+  logic     [COSH_MANT_W-1:0] s1_cosh_mant_q;
+  logic     [ COSH_EXP_W-1:0] s1_cosh_exp_q;
+  logic     [      COS_W-1:0] s1_cos_q;
+  et_row_t                    s1_product_sum_q;
+  et_row_t                    s1_product_carry_q;
 
   assign pair_valid = jet_a_i.valid && jet_b_i.valid;
-  assign row_diff = (jet_a_i.row > jet_b_i.row) ? jet_a_i.row - jet_b_i.row
-                                                : jet_b_i.row - jet_a_i.row;
+  assign position_diff = (position_a_i > position_b_i) ? position_a_i - position_b_i
+                                                       : position_b_i - position_a_i;
   assign phi_diff = (jet_a_i.phi > jet_b_i.phi) ? jet_a_i.phi - jet_b_i.phi
                                                 : jet_b_i.phi - jet_a_i.phi;
   assign phi_wrapped = (phi_diff > PHI_W'(PHI_HALF)) ? DPHI_W'(PHI_W'(N_PHI) - phi_diff)
                                                      : DPHI_W'(phi_diff);
-  assign deta_index = pair_valid ? DETA_W'(row_diff) : '0;
+  assign deta_index = pair_valid ? DETA_W'(position_diff) : '0;
   assign dphi_index = pair_valid ? phi_wrapped : '0;
 
   et_row_t [JET_ET_W-1:0] et_partial;
@@ -353,5 +360,10 @@ module vy_pair_mass_pair
              !s6_force_zero_q && !s6_force_ones_q |-> s6_full_q[FULL_W-1-:2] != 2'b00)
   `VY_ASSERT(a_code_below_saturation,
              s7_valid_q |-> s7_code_q[M2_W-1-:M2_EXP_W] != M2_EXP_W'(CODE_EXP_MAX))
+  `VY_ASSERT(
+      a_code_exponent_bound,
+      s7_valid_q && (s7_code_q != M2_SATURATED) |-> s7_code_q[M2_W-1-:M2_EXP_W] <= CODE_EXP_TOP)
+  `VY_ASSERT_INIT(a_largest_code_fits, CODE_EXP_LARGEST < CODE_EXP_MAX)
+  `VY_ASSERT_INIT(a_deta_index_fits, DETA_W == COSH_INDEX_W && DETA_MAX < COSH_ENTRIES)
 
 endmodule
