@@ -6,7 +6,7 @@ the CRC-32, checks what it can check alone (marker, lane number, length, CRC,
 FIFO overflow) and pushes row words into a 16-word skew FIFO. One
 ``vy_aligner`` owns the event timebase. It finds phase 0 with the lock search,
 checks what depends on registers and timing (slot, crossing ID, enable, frame
-assignment, lateness), has every receiver pop row ``r`` at phase ``15 + r``,
+assignment, lateness), has every receiver pop row ``r`` at phase ``7 + r``,
 writes the assembled row into the frame store and releases the event from
 phase 73 with the towers of every lane that is not good forced to zero.
 
@@ -24,7 +24,7 @@ file                    content
 ``vy_aligner.sv``       timebase and run control, release, quality and statistics
 ``vy_link_lock.sv``     lock records, reduction, candidate loop and decision
 ``vy_link_lane.sv``     per-lane frame assignment, FIFO control and verdict
-``vy_link_store.sv``    frame store, two one-port banks of 56 x 1,152 bits
+``vy_link_store.sv``    frame store, two one-port banks of 64 x 1,152 bits
 ======================  =============================================================
 
 Ports
@@ -61,7 +61,7 @@ port               dir  type                      use
 ``active_bank_i``  in   ``logic``                 taken in the clock before row 0
 ``locked_o``       out  ``logic``                 events are starting
 ``searching_o``    out  ``logic``                 lock search in progress
-``row_ctl_o``      out  ``row_ctl_t``             rows 0 to 55 at phases 73 to 128
+``row_ctl_o``      out  ``row_ctl_t``             rows 0 to 63 at phases 73 to 136
 ``row_towers_o``   out  ``tower_row_t``           released towers
 ``quality_o``      out  ``quality_t``             lane bits and flags 0 to 5
 ``link_stats_o``   out  ``link_stats_t``          verdicts, pulse with row 0
@@ -81,11 +81,15 @@ The parse has three states:
 
 * header: the word is a header. With ``tlast`` it is a one-word frame and a
   length error. Otherwise the body follows with word index 1.
-* body: words 1 to 56 are rows and word 57 is the trailer. ``tlast`` on a row
-  ends the frame with a length error. Word 57 with ``tlast`` ends it, and its
-  value is compared with the CRC. Word 57 without ``tlast`` ends it with a
+* body: words 1 to 64 are rows and word 65 is the trailer. ``tlast`` on a row
+  ends the frame with a length error. Word 65 with ``tlast`` ends it, and its
+  value is compared with the CRC. Word 65 without ``tlast`` ends it with a
   length error, and the parse hunts.
 * hunt: words are dropped up to and including the next ``tlast``.
+
+The word index is 7 bits wide (``INDEX_W``, from ``FRAME_WORDS``), so the
+trailer index 65 is held exactly and the row number of a row word is the
+index minus one.
 
 Every header gives exactly one frame-end event, and the aligner pairs an end
 with the latest header.
@@ -95,7 +99,7 @@ per clock, bit 0 first, which is zlib's reflected CRC-32 over the words taken
 little-endian. The trailer must equal the inverted register.
 
 The rows of a frame with a wrong marker never enter the FIFO, but its words
-are still counted, so it ends at ``tlast`` or at word 57 like any other frame
+are still counted, so it ends at ``tlast`` or at word 65 like any other frame
 and its length is checked. The words up to the next ``tlast`` are dropped
 either way, as the specification asks. A wrong lane number, slot or crossing
 ID does not stop the rows from entering the FIFO, and the verdict zeroes
@@ -150,7 +154,7 @@ In ``RUN`` we decide at every phase 0 whether an event starts. It does not
 when ``run_i`` has been low or ``resync_i`` high in any clock since the last
 phase 0, including the phase 0 itself, so a short RUN clear stops the events
 like a RESYNC. The state then goes to ``DRAIN``, which lasts until
-row 55 of the last event has left, and then to ``IDLE``. From ``IDLE`` a new
+row 63 of the last event has left, and then to ``IDLE``. From ``IDLE`` a new
 search starts in the next clock if ``run_i`` is still set. In ``SEARCH`` and
 ``ARMED`` a low ``run_i`` returns to ``IDLE`` at once and ``resync_i`` restarts
 the search with ``q`` = 0.
@@ -207,6 +211,16 @@ On a lock the phase counter is set so that phase 0 falls where ``q mod 81``
 equals the winner's ``h``, and the first event starts at the first phase 0
 with ``q`` of at least 405.
 
+No constant of the search comes from the frame length or from the gap
+between frames. The match distance is ``SKEW_MAX`` (4) from the package. The
+record deadline still leaves room for the latest frame: a header at the end
+of window B (``q`` = 242) has its trailer at the lane input at ``q`` = 307
+and its frame-end event at 309, below 324. A lane sends a frame every 81
+clocks with a gap of 15, and lanes spread over the 2 clocks of jitter and
+the 4 of skew share a gap of 9 clocks. Phase 0 falls on the winner's header,
+so a lane within the limits of the winner reports its header from phase 0
+to 6 and its frame is taken whole from the first event on.
+
 Lane tracking and verdicts
 --------------------------
 
@@ -219,7 +233,7 @@ period (phases 0 to 80 of the aligner). The state is cleared at phase 0.
 * ``take`` is high while the event has no frame and the lane is not late, so
   excess frames never reach the FIFO. It is registered from the next state
   of the tracker (see *Registers at the unit boundary*).
-* At phase ``15 + r`` the receiver pops the head if it holds row ``r``.
+* At phase ``7 + r`` the receiver pops the head if it holds row ``r``.
   Otherwise it flushes the FIFO, and the tracker, seeing the same head,
   marks the lane late.
 * A frame-end event of the event's frame marks it complete with its length
@@ -244,13 +258,22 @@ Rows enter a FIFO only for the frame that the lane takes, and ``take`` needs
 a header event from phase 0 of a period that carries an event, no earlier
 frame in that period and a lane that is not late. At most one row is pushed
 per clock, so at most ``p + 1`` rows have entered by the end of phase ``p``,
-which is 15 at phase 14, the clock before the first pop. From phase 15 on
+which is 7 at phase 6, the clock before the first pop. From phase 7 on
 every due clock either pops the head or flushes the FIFO and stops the frame.
-A lane therefore never holds more than 15 rows, whatever it sends, and the
-overflow verdict cannot be reached. A frame taken at a phase 0 that starts
-no event has at most row 0 in the FIFO when ``cancel`` flushes it in the
-next clock. The check stays in as a guard, and ``a_no_overflow`` and
-``a_fifo_never_full`` in ``vy_link_rx`` state the bound in simulation.
+A lane therefore never holds more than 7 rows (``PHASE_ROW0_DUE``), whatever
+it sends, and the overflow verdict cannot be reached. A lane that starts its
+frame ``s`` clocks late holds ``5 - s`` rows while its rows are due, so 7 for
+a lane 2 clocks early and 1 for a lane at the skew limit.
+
+The FIFO keeps its 16 entries, which leaves 9 entries of margin over the
+bound. We did not shrink it, because the depth costs little in flops and the
+margin keeps the overflow guard out of reach if the timebase moves again.
+
+A frame taken at a phase 0 that starts no event has at most row 0 in the
+FIFO when ``cancel`` flushes it in the next clock. The check stays in as a
+guard, and ``a_no_overflow`` and ``a_fifo_never_full`` in ``vy_link_rx``
+state the bound in simulation. ``a_fifo_margin`` checks at elaboration that
+the bound stays below the depth.
 
 Frame store and release
 -----------------------
@@ -263,20 +286,36 @@ is at their head and are zeroed at release by their verdict.
 ==========  ======================================================
 phase       action
 ==========  ======================================================
-15 to 70    rows 0 to 55 written (bank of the event)
+7 to 70     rows 0 to 63 written (bank of the event)
 71          verdicts and release tag loaded, read of row 0
-72 to 127   rows 1 to 55 read, read data masked into the output register
-73 to 128   rows 0 to 55 on ``row_ctl_o`` and ``row_towers_o``
+72 to 134   rows 1 to 63 read
+72 to 135   read data of rows 0 to 63 masked into the output register
+73 to 136   rows 0 to 63 on ``row_ctl_o`` and ``row_towers_o``
 ==========  ======================================================
 
-The reads of an event end at phase 126 and the writes of the event after next
-start at its own phase 15 (phase 177 of the first), so a bank never sees a
-read and a write in one clock.
+Row ``r`` is read at phase ``71 + r`` and leaves at ``73 + r``. The next
+event writes its own row ``r`` at its phase ``7 + r``, which is phase
+``88 + r`` of this event, 17 clocks after the read and 15 after the release.
+One buffer with a read and a write port would therefore be enough. We keep
+two one-port banks by event parity instead. The reads of an event end at
+phase 134, and its bank is written next by the event after next from that
+event's phase 7 (phase 169 of the first), so a bank never sees a read and a
+write in one clock (``a_one_access_per_bank``). ``a_bank_reuse`` checks this
+distance at elaboration.
+
+Each bank holds 64 rows of 1,152 bits (73,728 bits). That is above the
+4,096 bits of the flop limit, so with ``VY_ASAP7_MACROS`` the RAM wrapper
+builds each bank from five ``fakeram7_64x256`` macros side by side, and the
+64 rows fill the 64 words exactly. The last macro uses 128 of its 256 bits.
+
+The read counter stops at row 63 and the due row register is loaded only in
+a due clock, so neither ever shows row 0 again after the last row of an
+event. ``read_busy_q`` marks the clocks in which the counter is live.
 
 The tag carries the expected crossing ID, the event number (released events
 since reset, from 0) and ``active_bank_i`` of phase 72, the clock before row
 0, which the interface allows. All three are loaded into the output register
-in that clock and held for rows 1 to 55. ``quality_o`` is loaded in the same
+in that clock and held for rows 1 to 63. ``quality_o`` is loaded in the same
 clock, so it comes with row 0 and holds until the next row 0. Its flags 6 to
 15 are zero here and are set by the conditioner. ``link_stats_o.valid``
 pulses with row 0.
@@ -370,10 +409,11 @@ assertion                          checks
 ``a_full_push_flags_overflow``     a push into a full FIFO is reported
 ``a_no_overflow``                  no push ever finds the FIFO full without a pop
 ``a_fifo_never_full``              the skew FIFO never holds 16 rows
+``a_fifo_margin``                  at elaboration, the 7-row bound below the depth
 ``a_no_pop_empty``                 the FIFO is never popped empty
 ``a_release_phase``                row ``r`` leaves exactly at phase ``73 + r``
 ``a_release_after_start``          every started event releases row 0 73 clocks later
-``a_rows_consecutive``             rows 0 to 55 back to back
+``a_rows_consecutive``             rows 0 to 63 back to back
 ``a_one_stats_per_event``          one ``link_stats_o`` pulse per released event
 ``a_quality_stable``               ``quality_o`` stable over the rows of an event
 ``a_locked_until_stop``            ``locked_o`` stays high until RUN clear or RESYNC
@@ -386,7 +426,20 @@ assertion                          checks
 ``a_open_expected``                every period with an event was assumed open
 ``a_cancel_after_no_start``        ``cancel`` only after a phase 0 without event
 ``a_status_copy``, ``a_due_copy``  output flops equal the state they stand for
+``a_trailer_at_verdict``           at elaboration, a trailer at phase 69 reaches the
+                                   verdict at phase 71
+``a_rows_before_verdict``          at elaboration, the last due row before the verdict
+``a_bank_reuse``                   at elaboration, the reads of an event end before
+                                   the event after next writes its bank
+``a_write_row_in_range``           frame store rows 0 to 63 only
 =================================  =================================================
+
+The aligner's other elaboration checks (``a_header_in_period``,
+``a_row0_after_skew``, ``a_verdict_phase``, ``a_release_phase_read``,
+``a_release_after_rows``, ``a_rows_within_event``, ``a_rows_fill_row_w``)
+tie the phases of the package to the pipeline of the unit, so a change of
+``SKEW_MAX``, ``FRAME_WORDS`` or the row count that the logic cannot follow
+fails every simulation at time 0.
 
 Formal proof
 ------------
@@ -404,7 +457,7 @@ The harness counts the clocks since the last two event starts. From these
 ages it states:
 
 * row ``r`` of an event leaves exactly at age ``73 + r``, with ``first`` and
-  ``last`` on rows 0 and 55, and no row leaves at any other time, so every
+  ``last`` on rows 0 and 63, and no row leaves at any other time, so every
   started event is released once and whole, across RUN clear and RESYNC,
 * a released row leaves at phase ``(73 + r) mod 81``,
 * ``link_stats_o.valid`` pulses exactly with row 0,
@@ -413,8 +466,8 @@ ages it states:
 * ``locked_o`` and ``searching_o`` follow the state,
 * the tag of row 0 carries ``active_bank_i`` of the clock before it, and
   every later row of the event repeats it,
-* ``due`` is set exactly at phases 15 to 70 of an event, with ``due_row`` =
-  phase - 15, and is the same for every lane,
+* ``due`` is set exactly at phases 7 to 70 of an event, with ``due_row`` =
+  phase - 7, and is the same for every lane,
 * ``take`` of lane 0 is set at every phase 0 that starts an event and equals
   the take of the current clock at every other phase,
 * ``cancel`` is set exactly in the clock after a phase 0 whose take started
@@ -423,11 +476,14 @@ ages it states:
 Further assertions tie the phase counter, the arrival flag, the state and
 the read pipeline to the ages, which makes the properties inductive. The
 ``prove`` task passes by k-induction with k = 4, which is a proof for every
-depth (4 s to 11 s in ``make formal``). The ``cover`` task reaches a cancel
+depth (4 s on a shared 8-core machine). The ``cover`` task reaches a cancel
 (step 5), the release of row 0 (step 77) and a release during the drain
-after a stop (step 86) within a depth of 90 (2 to 5 minutes), which shows that
-the assumptions leave the properties work to do. ``make formal`` runs it,
-and so does ``sby -f aligner.sby`` in its folder. It reads internal names of
+after a stop (step 86) within a depth of 90 (148 s), which shows that the
+assumptions leave the properties work to do. Each task has its own time
+limit (``timeout`` in the ``.sby`` file): 120 s for ``prove`` and 900 s for
+``cover``. A task that reaches its limit ends as TIMEOUT and ``sby`` exits
+with 8, which fails ``make formal``. ``make formal`` runs it, and so does
+``sby -f aligner.sby`` in its folder. It reads internal names of
 ``vy_aligner`` (``event_start``, ``state_q``, ``phase_q``, ``phase_zero_q``,
 ``stop_request``, ``arrival_q`` and the read registers) and the state of the
 tracker of lane 0, which must be kept in step with them.
@@ -440,28 +496,32 @@ lock search are free as in the timing proof. The harness asserts that
 ``overflow`` is never raised and that the FIFO is never full, together with
 invariants that tie the FIFO count, the head row and the order of the rows
 in it to the phase, and the receiver's word index to the rows already
-pushed. Outside the due rows of an event the FIFO is empty, except in the
-clock of a ``cancel``, when it holds at most one row. The ``prove`` task
-passes by k-induction with k = 4, a proof for every depth. The ``cover``
-task reaches a cancel with a row in the FIFO at step 5 and a FIFO holding 15
-rows at step 19. Its depth is 20, the least that reaches step 19, so a
-change that makes either trace longer fails the task at once instead of
-searching further. Both tasks give the solver the FIFO storage as plain
-registers (the engine option ``--nomem``), which is how the FIFO is built.
-On one shared 8-core machine, with the storage as an SMT array the cover
-task took 765 s (322 s of CPU time, nearly all of it in the search at step
-19) at a load of 5 to 15. With registers the prove task took 24 s and the
-cover task 41 s (13 s of CPU time) at a load of 24 (``sby -f
-link_fifo.sby``). Besides the internal names of the timing proof it reads
-``keep_q``, ``parse_q``, ``index_q`` and ``header_q`` of the receiver, the
-FIFO occupancy bits and storage, and the lane state of lane 0.
+pushed. The count bound it proves is the 7 rows of *Skew FIFO bound*
+(``ROWS_HELD_MAX``), which implies that the FIFO is never full. Outside the
+due rows of an event the FIFO is empty, except in the clock of a
+``cancel``, when it holds at most one row. The invariants compare row sums
+in 32 bits, because in a 6-bit row number row 63 plus one is row 0 and the
+wrapped sum admits unreachable states that break the induction.
+
+The ``prove`` task passes by k-induction with k = 4, a proof for every
+depth. The ``cover`` task reaches a cancel with a row in the FIFO at step 5
+and a FIFO holding 7 rows at step 11. Its depth is 12, the least that
+reaches step 11, so a change that makes either trace longer fails the task
+at once instead of searching further. Both tasks give the solver the FIFO
+storage as plain registers (the engine option ``--nomem``), which is how the
+FIFO is built. On the same machine the prove task took 6 s and the cover
+task 12 s, and their time limits are 120 s and 180 s. Besides the internal
+names of the timing proof it reads ``keep_q``, ``parse_q``, ``index_q`` and
+``header_q`` of the receiver, the FIFO occupancy bits and storage, and the
+lane state of lane 0.
 
 Checks
 ------
 
 Lint with Verilator ``-Wall`` and slang is clean for ``vy_aligner`` and
-``vy_link_rx``, and the structural check of synthesis (``make elab``) finds no
-latch, loop or undriven net in the whole design.
+``vy_link_rx``, with the storage in flops and with ``VY_ASAP7_MACROS``, and
+the structural check of synthesis (``make elab``) finds no latch, loop or
+undriven net in the whole design.
 
 The receivers and the aligner have their own testbench in
 ``dv/tests/unit/aligner`` (*Veery-L1T unit verification*, section

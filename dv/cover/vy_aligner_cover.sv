@@ -11,8 +11,17 @@ module vy_aligner_cover
     input logic         [N_LANES-1:0] lane_enable_i,
     input logic         [ SLOT_W-1:0] slot_i,
     input logic                       locked_o,
-    input link_stats_t                link_stats_o
+    input link_stats_t                link_stats_o,
+    input phase_t                     phase_q,
+    input logic                       phase_zero_q,
+    input logic                       open
 );
+
+  // Header and frame-end events are seen RX_DELAY clocks after the lane input.
+  localparam phase_t HEADER_EARLY = phase_t'(RX_DELAY - JITTER_MAX);  // 2 early
+  localparam phase_t HEADER_AT_LIMIT = phase_t'(SKEW_MAX + RX_DELAY);  // 4 late
+  localparam phase_t HEADER_PAST_LIMIT = phase_t'(SKEW_MAX + 1 + RX_DELAY);  // 5 late
+  localparam phase_t TRAILER_AT_LIMIT = phase_t'(PHASE_TRAILER + SKEW_MAX + RX_DELAY);  // input at 69
 
   // VERDICT KINDS
   logic [VERDICT_OVERFLOW:0] kind_seen;
@@ -66,6 +75,62 @@ module vy_aligner_cover
 
   // LOCK WITHOUT LANES
   `VY_COVER(c_lock_no_lane, !$past(locked_o) && locked_o && lane_enable_i == '0)
+
+  // SKEW AND JITTER LIMITS
+  // The phases of the header and of the end of each lane's frame for the
+  // event, taken like the lane tracker takes the frame. The verdicts come
+  // with row 0 at phase 73, before the next phase 0 clears them.
+  logic   [N_LANES-1:0] framed_q;
+  logic   [N_LANES-1:0] in_frame_q;
+  logic   [N_LANES-1:0] ended_good_q;
+  phase_t [N_LANES-1:0] header_phase_q;
+  phase_t [N_LANES-1:0] end_phase_q;
+  logic   [N_LANES-1:0] early_good;
+  logic   [N_LANES-1:0] at_limit_good;
+  logic   [N_LANES-1:0] past_limit_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      framed_q       <= '0;
+      in_frame_q     <= '0;
+      ended_good_q   <= '0;
+      header_phase_q <= '0;
+      end_phase_q    <= '0;
+    end else begin
+      for (int l = 0; l < N_LANES; l++) begin
+        if (rx_i[l].header && open && (phase_zero_q || !framed_q[l])) begin
+          framed_q[l]       <= 1'b1;
+          in_frame_q[l]     <= !rx_i[l].frame_end;
+          ended_good_q[l]   <= 1'b0;
+          header_phase_q[l] <= phase_q;
+        end else if (phase_zero_q) begin
+          framed_q[l]     <= 1'b0;
+          in_frame_q[l]   <= 1'b0;
+          ended_good_q[l] <= 1'b0;
+        end else if (in_frame_q[l] && rx_i[l].frame_end) begin
+          in_frame_q[l]   <= 1'b0;
+          ended_good_q[l] <= !rx_i[l].length_error && !rx_i[l].crc_error;
+          end_phase_q[l]  <= phase_q;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < N_LANES; l++) begin
+      early_good[l] = link_stats_o.verdict[l] == VERDICT_GOOD && framed_q[l]
+          && header_phase_q[l] == HEADER_EARLY;
+      at_limit_good[l] = link_stats_o.verdict[l] == VERDICT_GOOD && framed_q[l]
+          && header_phase_q[l] == HEADER_AT_LIMIT && ended_good_q[l]
+          && end_phase_q[l] == TRAILER_AT_LIMIT;
+      past_limit_late[l] = link_stats_o.verdict[l] == VERDICT_LATE && framed_q[l]
+          && header_phase_q[l] == HEADER_PAST_LIMIT;
+    end
+  end
+
+  `VY_COVER(c_lane_jitter_early_good, link_stats_o.valid && early_good != '0)
+  `VY_COVER(c_lane_skew_limit_good, link_stats_o.valid && at_limit_good != '0)
+  `VY_COVER(c_lane_past_skew_limit_late, link_stats_o.valid && past_limit_late != '0)
 
 endmodule
 

@@ -7,6 +7,8 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 90
+prove: timeout 120
+cover: timeout 900
 
 [engines]
 smtbmc yices

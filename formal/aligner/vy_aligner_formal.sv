@@ -17,8 +17,8 @@ module vy_aligner_formal
 
   localparam logic [7:0] AGE_NONE = 8'hFF;
   localparam int unsigned ROW_LAST = N_ROWS - 1;
-  localparam int unsigned RELEASE_LAST = PHASE_RELEASE + ROW_LAST;  // 128
-  localparam int unsigned DRAIN_LAST = RELEASE_LAST + 1;  // 129
+  localparam int unsigned RELEASE_LAST = PHASE_RELEASE + ROW_LAST;  // 136
+  localparam int unsigned DRAIN_LAST = RELEASE_LAST + 1;  // 137
   localparam int unsigned ROW_LAST_DUE = PHASE_ROW0_DUE + ROW_LAST;  // 70
 
   rx_to_align_t [N_LANES-1:0] rx;

@@ -6,7 +6,9 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 20
+cover: depth 12
+prove: timeout 120
+cover: timeout 180
 
 [engines]
 smtbmc --nomem yices

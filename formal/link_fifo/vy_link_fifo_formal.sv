@@ -21,6 +21,7 @@ module vy_link_fifo_formal
   localparam int unsigned DEPTH = SKEW_FIFO_DEPTH;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned ROW_LAST_DUE = PHASE_ROW0_DUE + N_ROWS - 1;  // 70
+  localparam int unsigned ROWS_HELD_MAX = PHASE_ROW0_DUE;  // rows 0 to 6 wait for phase 7
 
   // LANE 0 RECEIVER AND THE ALIGNER
   // Lane 0 has its real receiver. The other lanes and the lock search are
@@ -97,6 +98,8 @@ module vy_link_fifo_formal
   // In the clock after a header the receiver decides afresh, so keep_q is stale.
   // cancel: the clock after a phase 0 whose take started no event, in which
   // the receiver may hold row 0 of that frame and flushes it.
+  // Row sums are compared in 32 bits, because row 63 plus one wraps to row 0
+  // in a row_t and would admit states that no input reaches.
   logic in_event;
   logic in_due;
   logic kept_rows;
@@ -115,7 +118,7 @@ module vy_link_fifo_formal
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      rows_in_order[i] = !used[i] || (mem_row[i] == head_row + row_t'(i));
+      rows_in_order[i] = !used[i] || (32'(mem_row[i]) == 32'(head_row) + i);
     end
   end
 
@@ -126,7 +129,7 @@ module vy_link_fifo_formal
       a_never_full : assert (!u_rx.fifo_full);
 
       // FIFO content against the event timebase
-      a_count_bound : assert (count <= COUNT_W'(DEPTH - 1));
+      a_count_bound : assert (count <= COUNT_W'(ROWS_HELD_MAX));
       a_empty_outside_rows : assert (in_due || count == '0 || (cancel && count == COUNT_W'(1)));
       a_count_before_due :
       assert (!in_due || phase > phase_t'(PHASE_ROW0_DUE) || 32'(count) <= 32'(phase));
@@ -138,7 +141,7 @@ module vy_link_fifo_formal
 
       // Receiver frame against the FIFO
       a_kept_in_event : assert (!kept_rows || in_due || cancel);
-      a_kept_next_row : assert (!kept_rows || next_row == due_first + row_t'(count));
+      a_kept_next_row : assert (!kept_rows || 32'(next_row) == 32'(due_first) + 32'(count));
       a_late_empty : assert (!in_event || !lane.late || (count == '0 && !keep));
       a_held_has_frame :
       assert (!in_event || !(kept_rows || count != '0) || (lane.has_frame && !lane.late));
@@ -155,7 +158,7 @@ module vy_link_fifo_formal
       a_phase_zero : assert (u_aligner.phase_zero_q == (phase == '0));
 
       // Reachability
-      c_fifo_fifteen : cover (count == COUNT_W'(DEPTH - 1));
+      c_fifo_most_rows : cover (count == COUNT_W'(ROWS_HELD_MAX));
       c_cancel_row : cover (cancel && count != '0);
     end
   end

@@ -212,11 +212,14 @@ module vy_aligner
   logic open_next;
   logic open_expected_q;
   logic cancel_q;
+  logic due_d;
   logic due_q;
   row_t due_row_q;
 
   assign start_next = (state_d == ALIGN_RUN && !stop_pending_d) || state_d == ALIGN_ARMED;
-  assign open_next  = phase_zero_d ? start_next : arrival_d;
+  assign open_next = phase_zero_d ? start_next : arrival_d;
+  assign due_d = arrival_d && phase_d >= phase_t'(PHASE_ROW0_DUE)
+      && phase_d <= phase_t'(PHASE_ROW_LAST_DUE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,9 +230,12 @@ module vy_aligner
     end else begin
       open_expected_q <= open_next;
       cancel_q <= open_expected_q && !open;
-      due_q <= arrival_d && phase_d >= phase_t'(PHASE_ROW0_DUE)
-          && phase_d <= phase_t'(PHASE_ROW_LAST_DUE);
-      due_row_q <= row_t'(phase_d - phase_t'(PHASE_ROW0_DUE));
+      due_q <= due_d;
+      // Loaded only for a due row, so the phases after the last one never
+      // carry a row number that wrapped to 0.
+      if (due_d) begin
+        due_row_q <= row_t'(phase_d - phase_t'(PHASE_ROW0_DUE));
+      end
     end
   end
 
@@ -294,6 +300,7 @@ module vy_aligner
   // FRAME STORE
   logic read_start;
   logic read_en;
+  logic read_more;
   row_t read_row;
   logic read_bank;
   logic read_busy_q;
@@ -307,6 +314,7 @@ module vy_aligner
   assign read_en = read_start || read_busy_q;
   assign read_row = read_start ? '0 : read_row_q;
   assign read_bank = read_start ? write_bank_q : read_bank_q;
+  assign read_more = read_en && read_row != LAST_ROW;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,10 +324,13 @@ module vy_aligner
       read_valid_q <= 1'b0;
       read_valid_row_q <= '0;
     end else begin
-      read_busy_q  <= read_en && read_row != LAST_ROW;
+      read_busy_q  <= read_more;
       read_valid_q <= read_en;
-      if (read_en) begin
+      // The count stops at the last row instead of wrapping to row 0.
+      if (read_more) begin
         read_row_q <= read_row + 1'b1;
+      end
+      if (read_en) begin
         read_bank_q <= read_bank;
         read_valid_row_q <= read_row;
       end
@@ -463,6 +474,18 @@ module vy_aligner
   assign release_sum = (PHASE_W + 1)'(PHASE_RELEASE) + (PHASE_W + 1)'(out_row_q);
   assign release_phase = phase_t'((release_sum >= (PHASE_W + 1)'(EVENT_CLKS))
       ? release_sum - (PHASE_W + 1)'(EVENT_CLKS) : release_sum);
+
+  // Timebase of the package against the logic of this unit
+  `VY_ASSERT_INIT(a_header_in_period, JITTER_MAX <= RX_DELAY)
+  `VY_ASSERT_INIT(a_row0_after_skew, PHASE_ROW0_DUE == 1 + SKEW_MAX + RX_DELAY)
+  `VY_ASSERT_INIT(a_trailer_at_verdict, PHASE_TRAILER + SKEW_MAX + RX_DELAY == PHASE_VERDICT_LOAD)
+  `VY_ASSERT_INIT(a_rows_before_verdict, PHASE_ROW_LAST_DUE < PHASE_VERDICT_LOAD)
+  `VY_ASSERT_INIT(a_verdict_phase, PHASE_VERDICT_LOAD + 1 == PHASE_VERDICT)
+  `VY_ASSERT_INIT(a_release_phase_read, PHASE_READ0 + 2 == PHASE_RELEASE)
+  `VY_ASSERT_INIT(a_release_after_rows, PHASE_READ0 > PHASE_ROW_LAST_DUE)
+  `VY_ASSERT_INIT(a_bank_reuse, PHASE_READ0 + N_ROWS - 1 < 2 * EVENT_CLKS + PHASE_ROW0_DUE)
+  `VY_ASSERT_INIT(a_rows_within_event, N_ROWS <= EVENT_CLKS)
+  `VY_ASSERT_INIT(a_rows_fill_row_w, N_ROWS <= (1 << ROW_W))
 
   `VY_ASSERT(a_phase_zero_copy, phase_zero_q == (phase_q == '0))
   `VY_ASSERT(a_status_copy, locked_o == (state_q == ALIGN_RUN) && searching_o == searching)

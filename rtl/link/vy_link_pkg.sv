@@ -8,7 +8,7 @@ package vy_link_pkg;
 
   // FRAMES
   localparam int unsigned WORD_W = 32;
-  localparam int unsigned INDEX_W = 6;  // word index in a frame, 0 to 57
+  localparam int unsigned INDEX_W = $clog2(FRAME_WORDS);  // word index in a frame, 0 to 65
   localparam logic [INDEX_W-1:0] INDEX_TRAILER = INDEX_W'(FRAME_WORDS - 1);
   localparam int unsigned CRC_W = 32;
   localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB88320;  // zlib polynomial, reflected

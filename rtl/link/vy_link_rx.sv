@@ -85,9 +85,9 @@ module vy_link_rx
   assign marker_ok = header.marker == HEADER_MARKER;
   assign lane_ok = header.lane == lane_t'(LANE);
 
-  // A frame ends at tlast, or at word 57 without it, after which the parse
-  // hunts for the next tlast. A frame with a wrong marker is parsed for its
-  // length like any other, and its rows stay out of the FIFO.
+  // A frame ends at tlast, or at the trailer word without it, after which the
+  // parse hunts for the next tlast. A frame with a wrong marker is parsed for
+  // its length like any other, and its rows stay out of the FIFO.
   assign frame_end = (is_header || is_body) && (word_last_q || is_trailer);
   assign length_error = !(is_trailer && word_last_q);
   assign crc_error = is_trailer && (word_q != ~crc_q);
@@ -252,12 +252,14 @@ module vy_link_rx
 
   // ASSERTIONS
   `VY_ASSERT_INIT(a_lane_in_range, LANE < N_LANES)
+  `VY_ASSERT_INIT(a_index_holds_trailer, FRAME_WORDS <= (1 << INDEX_W))
+  `VY_ASSERT_INIT(a_fifo_margin, PHASE_ROW0_DUE < SKEW_FIFO_DEPTH)
   `VY_ASSERT(a_not_ready_in_reset, !rst_ni |-> !s_tready_o, clk_i, 1'b1)
   `VY_ASSERT_HANDSHAKE(a_lane_hold, s_tvalid_i, s_tready_o, {s_tdata_i, s_tlast_i})
   `VY_ASSERT(a_full_push_flags_overflow, push_request && fifo_full && !pop |=> rx_o.overflow)
-  // The aligner takes only a frame whose header comes from phase 0, and every
-  // due row is popped or flushes the FIFO, so it never holds more than 15
-  // rows whatever the lane sends.
+  // The aligner takes a frame only from phase 0 of an event, one row enters
+  // per clock and every due row from phase 7 on pops or flushes, so the FIFO
+  // never holds more than 7 rows whatever the lane sends.
   `VY_ASSERT(a_no_overflow, !overflow)
   `VY_ASSERT(a_fifo_never_full, !fifo_full)
   `VY_ASSERT(a_cancel_outside_rows, align_i.cancel |-> !align_i.due)

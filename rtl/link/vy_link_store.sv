@@ -1,4 +1,4 @@
-// Frame store of 56 aligned rows, two one-port banks by event parity.
+// Frame store of the aligned rows, two one-port banks by event parity.
 `include "vy_assert.svh"
 
 module vy_link_store
@@ -57,7 +57,7 @@ module vy_link_store
   assign rd_data_o = tower_row_t'(bank_rdata[rd_bank_q]);
 
   `VY_ASSERT(a_one_access_per_bank, !(wr_en_i && rd_en_i && wr_bank_i == rd_bank_i))
-  `VY_ASSERT(a_write_row_in_range, wr_en_i |-> wr_row_i < row_t'(N_ROWS))
-  `VY_ASSERT(a_read_row_in_range, rd_en_i |-> rd_row_i < row_t'(N_ROWS))
+  `VY_ASSERT(a_write_row_in_range, wr_en_i |-> 32'(wr_row_i) < N_ROWS)
+  `VY_ASSERT(a_read_row_in_range, rd_en_i |-> 32'(rd_row_i) < N_ROWS)
 
 endmodule
