@@ -165,7 +165,7 @@ Of the 226 cover points, 225 were hit and one is excluded:
 point                                    reason for the exclusion
 =======================================  ============================================================
 ``vy_aligner_cover.c_verdict_overflow``  No lane input, legal or broken, fills the 16-word skew FIFO.
-                                         A lane holds at most 15 rows of the frame it takes, which
+                                         A lane holds at most 7 rows of the frame it takes, which
                                          the skew FIFO proof of ``make formal`` shows for every input
                                          sequence. The verdict logic stays as a guard.
 =======================================  ============================================================
