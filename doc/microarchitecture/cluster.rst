@@ -8,8 +8,9 @@ from the jet finder for the tau isolation. Row ``c`` of an event enters on
 ``row_ctl_i`` and ``row_towers_i``, and its 36 e/γ slots and 36 tau slots
 leave on ``eg_slots_o`` and ``tau_slots_o`` exactly ``LAT_CLUSTER`` clocks
 later, with ``row_ctl_i`` delayed by the same count on ``row_ctl_o``. Nothing
-stalls. The rows of an event arrive back to back from row 0 to row 55, and
-events are at least 81 clocks apart.
+stalls. The rows of an event arrive back to back from row 0 to row 63, and
+events are at least 81 clocks apart. Only the central rows 4 to 59
+(``ROW_CENTRAL_FIRST`` to ``ROW_CENTRAL_LAST``) give candidates.
 
 ``LAT_CLUSTER`` is ``LAT_WSUM + 1``. The slots are ready to meet the 9x9 sums
 five clocks after their row enters, and the jet finder gives the sums
@@ -65,7 +66,8 @@ clock      work
 ``u+1``    seed test of row ``c`` against rows ``c-1`` (history) and ``c+1``
            (entering), seed thresholds and ``em``, three-row column sums,
            largest edge neighbour with its saturation, 3x3 saturation; seed
-           flags, edge neighbour and tau saturation compacted into 36 slots
+           flags of central rows, edge neighbour and tau saturation
+           compacted into 36 slots
 ``u+2``    five-row column sums with rows ``c+2`` (entering) and ``c-2``,
            e/γ ET and tau ET of each slot, eta bin of row ``c``
 ``u+3``    5x5 sum of each slot from five column sums, ET fields and their
@@ -87,9 +89,9 @@ Seeds and slots
 
 The history holds the ET of the four rows before the entering one, the
 saturation flags of two and the ``em`` bits of one. Clocks without a row
-shift in zero. Rows below 0 and above 55 are masked by flags formed one clock
-ahead from the centre row index, so rows 54 and 55 are completed without
-flush rows, and the next event may start right behind row 55. A row outside
+shift in zero. Rows below 0 and above 63 are masked by flags formed one clock
+ahead from the centre row index, so rows 62 and 63 are completed without
+flush rows, and the next event may start right behind row 63. A row outside
 the event reads as zero, which gives the seed test of the specification:
 an earlier neighbour of zero fails only a seed of ET 0, which fails anyway
 against its left neighbour, and a later neighbour of zero always passes.
@@ -100,13 +102,36 @@ takes the reset. The search, the eta bin lookup, the table read and
 Rows are taken from the first row 0 after reset, so an event cut by a reset
 gives empty slots. Its rows still pass on ``row_ctl_o``. The eta bin that
 selects the isolation thresholds of a row takes the reset with the row
-controls. Its lookup is guarded against a row above 55, and
-``formal/cluster`` proves with free inputs that every valid row in the row
-control delay line is one of the 56 eta rows, given valid rows below 56 at
-the input (k-induction at depth 2 in a few seconds, ``make formal``). The
-guard therefore decides only for rows that are not valid, whose bin the
-isolation tables never read, which also shows that mutant row 74 cannot
-change any output.
+controls. Every value of the 6-bit row field is a row, so the lookup into
+the 64-entry map has no range guard.
+
+Forward rows
+~~~~~~~~~~~~
+
+Rows 0 to 3 and 60 to 63 never seed a candidate of either kind. The search
+registers a central flag with the centre row index in clock ``u+1``, and the
+first compaction clears the e/γ and tau flags of a slot when the flag is
+low. The seed test, the thresholds and ``em`` are evaluated as in any other
+row, so a forward seed is dropped only at that point. No slot of a forward
+row is valid, so the sorters neither list nor count such a seed in the found
+counts.
+
+Forward towers stay in the tower window. They are neighbours in the 3x3 seed
+test of rows 4 and 59 and count in every three-row and five-row column sum,
+in every e/γ ET, tau ET and 5x5 sum, and, through the jet finder, in the 9x9
+sums of the tau isolation.
+
+``formal/cluster`` (configuration ``central_rows``, ``make formal``) proves
+with free inputs, rows in any order included, that every valid e/γ or tau
+slot on the outputs leaves with a valid row control of a central row. It
+follows a seed through the stages of the search, each against the row
+control tap of its clock, and the proof by k-induction closes at depth 2.
+Its cover task reaches an e/γ candidate in row 4, a tau candidate in row 59,
+an e/γ seed dropped in a row below 4 and a tau seed dropped in a row above
+59. Each task has a time limit of 600 s, and a task that reaches it ends as
+a timeout and fails the target. In two runs on a two-core machine the proof
+took 38 s and 69 s and the cover task 78 s and 124 s, most of it in building
+the model.
 
 Two seeds of one row are at least two phi apart, so slot ``s`` holds at most
 one seed, on phi ``2s+1`` when that phi has one and on ``2s`` otherwise. Both
@@ -176,7 +201,9 @@ Storage
 Synthesis of the unit alone at the slow corner, with the project's synthesis
 script and ``vy_cluster`` as top, gave 103,412 cells and 23,295 registers
 (area 16,415 µm²) and met the 2,772 ps clock by 559 ps in synthesis, by
-its layout estimate. The latest path runs from the row flags through the
+its layout estimate. That run was made on the version 1.1 RTL and has not
+been repeated for the central flag and the unguarded eta bin lookup of
+version 1.2. The latest path runs from the row flags through the
 edge maximum to the slot registers. The registers are:
 
 =====================  ============  ===============================================
@@ -219,8 +246,33 @@ assertion                            check
 ``a_eg_empty_zero``, ``a_tau_...``   empty slots all zero
 ``a_eg_sat_full``, ``a_tau_...``     saturated slots have the field 16,383
 ``a_same_seed``                      both kinds of a slot on the same phi
+``a_slots_in_rows``                  candidates only on valid rows
+``a_slots_in_central_rows``          candidates only on rows 4 to 59
 ``a_rows_in_order``                  rows after row 0 come in order
 ===================================  ==============================================
+
+Cover points
+------------
+
+``dv/cover/vy_cluster_cover.sv`` binds to the unit. It reads the ports and,
+through the bind, the e/γ and tau seeds of the search before the forward rows
+are dropped (``eg_seed``, ``tau_seed``) and the central flag of their row.
+The two edge-row points now name the first and last central rows, because
+rows 0 and 63 can no longer hold a candidate.
+
+==================================  ==========================================================
+cover point                         event
+==================================  ==========================================================
+``c_clus_row_first``                a candidate in row 4
+``c_clus_row_last``                 a candidate in row 59
+``c_clus_eg_refused_forward``       a forward tower that passes the seed test, the e/γ
+                                    threshold and ``em``, dropped as forward
+``c_clus_tau_refused_forward``      a forward tower that passes the seed test and the tau
+                                    threshold, dropped as forward
+==================================  ==========================================================
+
+The other points of the file (phi wrap, ties, both kinds from one seed,
+saturation and isolation outcomes, table port) are unchanged.
 
 Status
 ------

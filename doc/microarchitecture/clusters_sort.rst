@@ -60,7 +60,7 @@ Pipeline
 --------
 
 The list takes ``LAT_CLUS_SORT_ROW`` + ``LAT_SORT_MERGE`` = 4 + 3 clocks from
-the last row. With row 55 entering at clock ``t``:
+the last row. With row 63 entering at clock ``t``:
 
 =======  ========================================  ==================================
 clock    list                                      found count
@@ -78,14 +78,23 @@ t+7      ``list_valid_o``, ``list_o``,             ``found_o``
 =======  ========================================  ==================================
 
 At the top the pulse falls at ``PHASE_CLUS_LIST`` of the package, which must
-not come after the jet list at ``PHASE_LIST``.
+not come after the jet list at ``PHASE_LIST``. With 64 rows row 63 leaves the
+candidate unit at phase 148, and the lists close at phase
+76 + 9 + 4 + 63 + 3 = 155, 11 clocks before the jet list at 166. The
+elaboration check ``a_list_before_jets`` holds the order.
+
+Nothing in the sorter counts rows. The merge and the found count follow the
+first and last flags of the row control, and the row field of an entry is the
+6-bit row index. Forward rows bring no valid slot, because the candidate
+unit never seeds there.
 
 Found count
 -----------
 
 The first row of an event restarts the sum, and every row adds the count of
 its valid slots. The sum is formed in 11 bits and held at 1,023 from there on,
-so an event of more than 1,023 candidates reads 1,023. The sum of the last row
+so an event of more than 1,023 candidates reads 1,023. The 56 central rows
+can bring up to 2,016 candidates of a kind. The sum of the last row
 waits in a four-stage delay line beside the merge and loads ``found_o`` in
 the clock of the list pulse.
 
@@ -115,6 +124,7 @@ assertion                 check
 ``a_found_fills_list``    the list holds ``min(found_o, 12)`` valid entries
 ``a_slot_layout``,        ``clus_slot_t`` and ``clus_t`` in the bit order of the shared
 ``a_entry_layout``        modules (elaboration)
+``a_list_before_jets``    ``PHASE_CLUS_LIST`` not after ``PHASE_LIST`` (elaboration)
 ========================  ==============================================================
 
 Cover points
@@ -137,15 +147,19 @@ Status
 ------
 
 The unit passes Verilator ``-Wall`` and slang with ``rtl/vy_common.f`` and its
-file list. The unit testbench ``dv/tests/unit/cand_sort`` tests it, and every
-cover point above was hit by that testbench on seed 1 under Verilator.
+file list. The unit testbench ``dv/tests/unit/cand_sort`` tests it. Every
+cover point above was hit by that testbench on seed 1 under Verilator in
+version 1.1.
+
+The figures below come from the version 1.1 RTL. The sorter logic is the
+same in version 1.2, and the runs have not been repeated.
 
 Synthesized alone by hand with the constraints of the project, the unit has
 54,677 cells, 6,449 of them registers. It meets the 2,772 ps clock by
 535 ps in synthesis, by its layout estimate, and the latest path is the final
 compare of the merge, as in the jet sorter.
 
-The unit was laid out alone by ``make pnr`` on the current RTL and meets
+The unit was laid out alone by ``make pnr`` and meets
 every target of *Layout results*, which the table repeats. Its routed netlist
 was proved equal to the RTL by ``make equiv`` in 54 s of its 900 s budget
 (*Sign-off runs*).

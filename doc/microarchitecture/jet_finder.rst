@@ -11,9 +11,9 @@ units, fed with the same tower rows:
 * ``vy_window`` forms, for every centre, the 9x9 sum, the four 3x9 strips and
   the saturation OR of the window. It takes 12 clocks.
 * ``vy_local_max`` runs the 80-neighbour tower test with the seed cut from the
-  tower rows, then subtracts pile-up from the window sums and compacts the
-  row into 18 slots. Its last four stages follow the window unit, so it adds
-  4 clocks.
+  tower rows, then subtracts pile-up from the window sums, drops the jets of
+  rows outside the seed row range and compacts the row into 18 slots. Its
+  last four stages follow the window unit, so it adds 4 clocks.
 
 The window unit also gives the 9x9 sums of every centre row to the candidate
 unit on ``wsum_ctl_o`` and ``wsum_o``, ``LAT_WSUM`` = 8 clocks after the row
@@ -23,9 +23,10 @@ towers is not used here.
 
 The window unit registers its input before the line buffer, so the split
 is 12 plus 4 rather than the 11 plus 5 of the latency budget. Nothing
-stalls. The rows of an event must arrive back to back from row 0 to row 55,
-and the next event may start once the 7 flush rows of the window unit are in
-(in the chip it starts 25 clocks later).
+stalls. The rows of an event must arrive back to back from row 0 to row 63,
+and the next event may start once the 7 flush rows of the window unit are in.
+In the chip row 0 of the next event comes 18 clocks after row 63, so 17
+clocks without a row lie between, and the flush takes the first 7 of them.
 
 Files:
 
@@ -36,7 +37,7 @@ file                        content
 ``vy_window.sv``            flush rows, column sums, phi sums, strips, saturation,
                             early 9x9 sums
 ``vy_window_rowdelay.sv``   row delay line on two one-port RAM banks by parity
-``vy_local_max.sv``         pile-up, jet ET cut, compaction
+``vy_local_max.sv``         pile-up, jet ET cut, seed row range, compaction
 ``vy_local_max_peak.sv``    80-neighbour tower test and seed cut
 ==========================  ====================================================
 
@@ -48,8 +49,9 @@ The names and types are those that ``vy_l1t_top`` uses.
 ================  ===  ===========================  ==================================================
 port              dir  type                         use
 ================  ===  ===========================  ==================================================
-``settings_i``    in   ``finder_settings_t [1:0]``  ``seed_threshold`` of bank ``row_ctl_i.tag.bank``
-``row_ctl_i``     in   ``row_ctl_t``                conditioned row control, rows 0 to 55 back to back
+``settings_i``    in   ``finder_settings_t [1:0]``  ``seed_threshold``, ``seed_row_min`` and
+                                                    ``seed_row_max`` of the bank in the row tag
+``row_ctl_i``     in   ``row_ctl_t``                conditioned row control, rows 0 to 63 back to back
 ``row_towers_i``  in   ``ctower_row_t``             conditioned ET and saturation flag of 72 towers
 ``row_ctl_o``     out  ``row_ctl_t``                ``row_ctl_i`` delayed by 16 clocks
 ``cands_o``       out  ``cand_row_t``               slot ``s`` holds the candidate of phi ``4s`` to
@@ -80,22 +82,29 @@ t+10     column sums leave their 3-clock delay, 3-row sums
 t+11     three-phi sums
 t+12     9x9 sum, four strips, window saturation
 t+13                                                          sum of the four strips, largest strip
-t+14                                                          pile-up
-t+15                                                          jet ET and candidate cut
+t+14                                                          pile-up, seed row range of centre ``c``
+t+15                                                          jet ET, candidate cut and seed row range
 t+16                                                          compacted row on ``cands_o``
 =======  ===================================================  ==============================================
 
 Window sums
 -----------
 
-The window unit works on rows ``k`` = 0 to 62. After row 55 it feeds itself
-7 zero rows (56 to 62), because the top strip of centre 55 ends at row 62.
-Rows below 0 and above 55 are zero.
+The window unit works on rows ``k`` = 0 to 70. After row 63 it feeds itself
+7 zero rows (64 to 70), because the top strip of centre 63 ends at row 70.
+Rows below 0 and above 63 are zero. The row index inside the unit has 7
+bits, one more than a row field, so the flush rows count on to 70 and never
+alias rows 0 to 6 of the next event. The index runs through the column
+stage, the three-phi and nine-phi stages and both delay lines.
 
 * **Line buffer.** Each row's 72 ET values (720 bits) are written to one of
-  two one-port banks chosen by the row parity, at slot ``(k / 2) mod 5``. In
-  the same clock the row ``k-9`` is read from the other bank, since 9 is odd.
-  The saturation flags are not stored (see below).
+  two one-port banks chosen by the row parity, at slot ``(k / 2) mod 5`` of
+  the 7-bit index. In the same clock the row ``k-9`` is read from the other
+  bank, since 9 is odd. Rows 0 to 70 are consecutive, so the parity
+  alternates across the last row into the flush rows, and the next event
+  starts reading only at its row 9. The bank depth depends on the distance
+  and not on the rows of an event, so it stays 5. The saturation flags are
+  not stored (see below).
 * **Column sums.** The 9-row sum of every phi column adds row ``k`` and
   subtracts row ``k-9``. The 3-row sums add rows ``k``, ``k-1`` and ``k-2``
   from a two-row history.
@@ -118,7 +127,7 @@ Rows below 0 and above 55 are zero.
   stage of the jet path. Row ``c+4`` enters at ``t+4``, is registered at
   ``t+5``, meets row ``c-5`` from the line buffer at ``t+6`` and completes the
   column sums at ``t+7``, which gives the 8 clocks of ``LAT_WSUM``. The
-  centres 52 to 55 are completed by the flush rows 56 to 59. Rows that the
+  centres 60 to 63 are completed by the flush rows 64 to 67. Rows that the
   window did not take (the rest of an event cut by a reset) leave with their
   control and zero sums.
 * **Bottom strip.** The bottom strip of centre ``c`` is the top strip formed
@@ -157,7 +166,7 @@ centre needs a handful of comparators instead of 80.
   maximum, at least the right maximum, and above the block maximum of rows
   ``c-4`` to ``c-1``. Rows below row 0 are masked to zero there. Five clocks
   later ``E`` must be at least the block maximum of rows ``c+1`` to ``c+4``.
-  Rows past 55 arrive as zero, which gives the same result as leaving them
+  Rows past 63 arrive as zero, which gives the same result as leaving them
   out, because the strict test against the left maximum already needs ``E``
   above zero.
 * The seed cut ``E >= seed_threshold`` uses the bank in the tag of row
@@ -169,10 +178,31 @@ After the window row arrives:
 * The pile-up is the sum of the four strips less the largest, formed over
   two stages.
 * The jet ET is the 9x9 sum less the pile-up. A candidate is kept when the
-  centre is a peak and the jet ET is above zero. Its ET (17 bits) and
-  saturation flag are those of its window.
+  centre is a peak, the jet ET is above zero and the centre row lies in the
+  seed row range (below). Its ET (17 bits) and saturation flag are those of
+  its window.
 * Each slot takes the one kept candidate of its four phi and records its
   phi.
+
+Seed row range
+--------------
+
+A jet at centre ``(c, p)`` is declared only when
+``seed_row_min <= c <= seed_row_max``, in addition to the local-maximum test,
+the seed threshold and the jet ET above zero. Both fields come from the bank
+named in the tag of the window row of centre ``c``, like every other setting.
+With ``seed_row_min`` above ``seed_row_max`` no row is in the range and the
+unit declares no jet. The reset range is 0 to 63, and 4 to 59 gives the jets
+of the central rows only.
+
+The range is applied last, after the whole test, and only to the jets of row
+``c``. A row outside the range still takes part as a neighbour in the
+80-neighbour test of the rows around it and in every window sum and strip, so
+a tower outside the range can still stop a jet inside it.
+
+The flag is formed from the row control of stage 1 and registered, so the two
+6-bit compares and the bank select sit in a clock of their own and only an
+AND joins the candidate cut at ``t+15``.
 
 Resets and stale data
 ---------------------
@@ -190,8 +220,9 @@ slots stay empty.
 
 Control state takes the reset: the row controls of both units, which pass
 through the common delay line ``vy_delay`` with one tap per clock, the valid
-bits and row indices of every stage, the peak and keep bits, and the rows
-since the last saturated tower of each column. Sums, strips and ET values are
+bits and row indices of every stage, the flush row count, the peak and keep
+bits, the seed row range flag, and the rows since the last saturated tower of
+each column. Sums, strips and ET values are
 loaded every clock or with a valid row and carry no reset.
 
 Choices left open by the specification
@@ -200,6 +231,8 @@ Choices left open by the specification
 * ``cands_o`` is all zero whenever ``row_ctl_o.valid`` is low, and an empty
   slot has every field zero.
 * Rows of an event cut by a reset give no candidates, as above.
+* A jet that passes every test but the seed row range leaves no trace at the
+  ports.
 * ``wsum_o`` is all zero whenever ``wsum_ctl_o.valid`` is low, and for the
   rows of an event cut by a reset.
 * Two candidates in one slot cannot occur under the tie rule. Should they
@@ -213,9 +246,10 @@ assertion                             checks
 ====================================  ========================================================
 ``a_row_latency``                     ``row_ctl_o`` equals ``row_ctl_i`` 16 clocks earlier
 ``a_first_is_row_0``                  ``first`` is set exactly on row 0
-``a_last_is_row_55``                  ``last`` is set exactly on row 55
+``a_last_is_last_row``                ``last`` is set exactly on row 63
 ``a_rows_in_order``                   rows of an event come one per clock from row 0
 ``a_no_row_while_flushing``           no new row while the flush rows are fed
+``a_flush_past_last_row``             the window row index stops at row 70
 ``a_output_aligned``                  window results belong to the row on the window control
 ``a_wsum_latency``                    ``wsum_ctl_o`` equals ``row_ctl_i`` 8 clocks earlier
 ``a_wsum_aligned``                    early sums belong to the row on ``wsum_ctl_o``
@@ -229,7 +263,9 @@ assertion                             checks
 ``a_maxima_apart``                    two maxima of one row are at least 5 phi apart
 ``a_one_max_per_slot``                no group of 4 phi holds two maxima
 ``a_one_candidate_per_slot``          compaction never meets two candidates
-``a_candidates_in_rows``              candidates appear only on valid rows 0 to 55
+``a_candidates_in_rows``              candidates appear only on valid rows
+``a_candidates_in_seed_rows``         candidates appear only on rows inside the seed
+                                      row range of their bank
 ====================================  ========================================================
 
 Storage
@@ -246,19 +282,49 @@ tower test            about 8,400      flops
 pile-up and output    about 8,300      flops
 ====================  ===============  =============================================
 
+Cover points
+------------
+
+``dv/cover/vy_jet_finder_cover.sv`` binds to the unit. It reads the ports and,
+through the bind, the jets of the local maximum before the seed row range
+(``found``) and the range flag of the same stage (``seed_row2_q``).
+
+====================================  ========================================================
+cover point                           event
+====================================  ========================================================
+``c_jet_straddles_phi0``              a jet whose window wraps across phi 0
+``c_jet_eta_first_row``               a jet in row 0
+``c_jet_eta_last_row``                a jet in row 63
+``c_tie_phi_earlier_wins``            a jet over an equal tower later in phi
+``c_tie_eta_earlier_wins``            a jet over an equal tower in the next row
+``c_wsum_first_row``                  a 9x9 sum above zero in row 0 on ``wsum_o``
+``c_wsum_last_row``                   a 9x9 sum above zero in row 63 on ``wsum_o``
+``c_jet_forward_negative``            a jet in rows 0 to 3
+``c_jet_forward_positive``            a jet in rows 60 to 63
+``c_jet_row_last_forward_negative``   a jet in row 3
+``c_jet_row_first_central``           a jet in row 4
+``c_jet_row_last_central``            a jet in row 59
+``c_jet_row_first_forward_positive``  a jet in row 60
+``c_jet_refused_by_seed_rows``        a jet that passes every test but the seed row range
+``c_jet_single_seed_row``             a jet in the one row of a range with
+                                      ``seed_row_min`` equal to ``seed_row_max``
+====================================  ========================================================
+
 Checks
 ------
 
 * Lint with Verilator (``-Wall``) and slang reports no warning, for the flop
   build and for the build on PDK macros.
 * The unit testbench in ``dv/tests/unit/jet_finder`` compares every candidate
-  row with the reference model, and the top-level tests in ``dv/tests/top``
-  run the unit inside the chip. In ``make coverage`` no file of the unit is
-  below 90% of its lines or branches (*Line and branch coverage*).
-* The synthesis figures of the unit are in *Synthesis results*
-  (``make synth``, instance ``u_jet_finder``), and its layout is in *Layout
-  results* (``make pnr``). Both were run on the current RTL, with the early
-  9x9 sums.
+  row with the reference model, the seed row range and the forward rows
+  included, and the top-level tests in ``dv/tests/top`` run the unit inside
+  the chip. The line and branch figures of *Line and branch coverage* were
+  measured on the 56-row RTL of version 1.1.
+* The synthesis figures of the unit in *Synthesis results* (``make synth``,
+  instance ``u_jet_finder``) and its layout in *Layout results*
+  (``make pnr``) were also run on the version 1.1 RTL. The 64-row unit has
+  one more bit in the window row index and the seed row range, and has not
+  been synthesized or laid out yet.
 
 The three-way pick of the row maximum was made for timing. The worst
 register-to-register slack under ideal clocks, before and after it, is given

@@ -67,6 +67,11 @@ t+3      upper 19 bits added, floor, clamp, saturation bypass
 t+4      row on ``row_ctl_o`` and ``jets_o``
 =======  =====================================================================
 
+The eta bin map ``calib_bin`` has one 4-bit entry for each of the 64 rows,
+forward rows included, and resets to ``floor(r / 4)``, so rows 0 to 3 share
+bin 0 and rows 60 to 63 bin 15. Every value of the 6-bit row field is a row,
+so the lookup has no range guard.
+
 The offset is added at weight 1,024 ahead of the shift. Because it is a
 multiple of 1,024 this gives exactly ``floor(raw * M / 1024) + O`` from one
 sum. A negative result gives a valid jet of ET 0. A result above 65,535, and
@@ -156,9 +161,9 @@ output, so the access goes back and reads again. A write therefore needs two
 clocks in a row without a candidate row, and a read needs one. Two empty rows
 in a row let a write land between rows of the event that is passing. When
 every row of an event has a candidate, the access waits for the end of its
-rows. With 56 rows per event and events at least 81 clocks apart, the ack
-comes at most 59 clocks after a read request is raised and at most 60 clocks
-after a write request.
+rows. With 64 rows per event and 17 clocks without a row before the next
+event, the ack comes at most 67 clocks after a read request is raised and at
+most 68 clocks after a write request.
 
 Each row with a candidate reads its word in the clock it enters. A write
 lands at the end of the clock of its RAM write, and the ack follows one clock
@@ -268,27 +273,33 @@ form a thermometer. Place ``p`` is therefore decided by two compare bits per
 candidate and the select is a plain AND-OR. Only pairs with ``i + j < 12``
 can decide a place in the top 12, so 78 of the 144 pairs are compared.
 
-The last row is not written back. With row 55 entering at clock ``t``:
+The last row is not written back. With row 63 entering at clock ``t``:
 
 =======  =====================================================================
 clock    work
 =======  =====================================================================
-t+4      row 55 list ready, compared with its accumulator X
-t+5      accumulator Y holds row 54, compared with X and with row 55; the
+t+4      row 63 list ready, compared with its accumulator X
+t+5      accumulator Y holds row 62, compared with X and with row 63; the
          compare bits of the three list pairs are held
 t+6      each entry of the three lists gets its place as its index plus two
          counts, and each place of the event list takes its entry
 t+7      ``list_valid_o`` with ``list_o`` and ``list_tag_o``
 =======  =====================================================================
 
-Row 55 and the compare bits are held for the last clock, so the next event
+Row 63 and the compare bits are held for the last clock, so the next event
 may start right behind it. The counts and place sums were first formed at
 ``t+5``, behind the accumulator select and the 30-bit compares, and left 176 ps
 in synthesis of the whole design (``make synth``). At ``t+6`` they start from
 registers. The hold takes 234 compare bits where it took 216 place bits.
 The first row of an event clears both accumulators. A last row that comes
 without its first row since reset gives no list, so an event cut by a reset
-is dropped. An event with fewer than 56 rows is sorted from the rows it has.
+is dropped. An event with fewer than 64 rows is sorted from the rows it has.
+
+No part of the merge counts rows. It follows the first and last flags of the
+row control, and the row field of an entry is the 6-bit index of its row, so
+the 8 forward rows need no change in the sorter. At the top level row 63
+reaches the sorter at phase ``PHASE_SORT_ROW0 + 63`` = 163 and the list
+closes at ``PHASE_LIST`` = 166, 8 clocks later than with 56 rows.
 
 The accumulators, the new row list, the compare bits and the held last row
 are loaded under their valid bits and carry no reset. Everything that steers
@@ -434,4 +445,7 @@ The three units are synthesized as part of the whole design
 (*Synthesis results*, ``make synth``, instances ``u_jet_calib``,
 ``u_jet_sort`` and ``u_energy_sums``), laid out one by one (*Layout
 results*, ``make pnr``) and checked against their RTL after layout
-(*Sign-off runs*, ``make equiv``). No formal proof covers them.
+(*Sign-off runs*, ``make equiv``). No formal proof covers them. Those runs
+were made on the version 1.1 RTL. In version 1.2 the calibration lost the
+range guard of its eta bin lookup and the sorters did not change, and none
+of the three runs has been repeated.

@@ -4,15 +4,20 @@
 module vy_cluster_cover
   import vy_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input row_ctl_t    row_ctl_i,
-    input ctower_row_t row_towers_i,
-    input tbl_req_t    iso_req_i,
-    input tbl_rsp_t    iso_rsp_o,
-    input row_ctl_t    row_ctl_o,
-    input clus_row_t   eg_slots_o,
-    input clus_row_t   tau_slots_o
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input row_ctl_t                row_ctl_i,
+    input ctower_row_t             row_towers_i,
+    input tbl_req_t                iso_req_i,
+    input tbl_rsp_t                iso_rsp_o,
+    input row_ctl_t                row_ctl_o,
+    input clus_row_t               eg_slots_o,
+    input clus_row_t               tau_slots_o,
+    // Seeds of the search before the forward rows are dropped, and the flag
+    // of a central centre row
+    input logic        [N_PHI-1:0] eg_seed_i,
+    input logic        [N_PHI-1:0] tau_seed_i,
+    input logic                    central_i
 );
 
   // EQUAL NEIGHBOURS
@@ -48,6 +53,8 @@ module vy_cluster_cover
   end
 
   // CANDIDATES
+  // Candidates lie in the central rows only, so the edge rows of the
+  // candidates are the first and last central rows.
   logic edge_row_first;
   logic edge_row_last;
   logic wraps_phi;
@@ -88,8 +95,8 @@ module vy_cluster_cover
       tau = tau_slots_o[s];
       any = eg.valid ? eg : tau;
       if (any.valid && 32'(any.phi) < N_PHI && 32'(row_ctl_o.row) < N_ROWS) begin
-        if (row_ctl_o.row == '0) edge_row_first = 1'b1;
-        if (row_ctl_o.row == row_t'(N_ROWS - 1)) edge_row_last = 1'b1;
+        if (row_ctl_o.row == row_t'(ROW_CENTRAL_FIRST)) edge_row_first = 1'b1;
+        if (row_ctl_o.row == row_t'(ROW_CENTRAL_LAST)) edge_row_last = 1'b1;
         if (any.phi == '0 || any.phi == phi_t'(N_PHI - 1)) wraps_phi = 1'b1;
         if (tie_phi_q[row_ctl_o.row][any.phi]) tie_phi_won = 1'b1;
         if (tie_eta_q[row_ctl_o.row][any.phi]) tie_eta_won = 1'b1;
@@ -125,10 +132,21 @@ module vy_cluster_cover
   `VY_COVER(c_clus_tau_sat_iso, row_ctl_o.valid && tau_sat_iso)
   `VY_COVER(c_clus_tau_sat_not_iso, row_ctl_o.valid && tau_sat_not_iso)
 
+  // FORWARD SEEDS
+  // A forward tower that passes the seed test and the threshold of its kind
+  // (and em for e/gamma), dropped as forward.
+  `VY_COVER(c_clus_eg_refused_forward, (eg_seed_i != '0) && !central_i)
+  `VY_COVER(c_clus_tau_refused_forward, (tau_seed_i != '0) && !central_i)
+
   // TABLE PORT
   `VY_COVER(c_iso_write_during_rows, iso_rsp_o.ack && iso_req_i.write && row_ctl_i.valid)
   `VY_COVER(c_iso_read, iso_rsp_o.ack && !iso_req_i.write)
 
 endmodule
 
-bind vy_cluster vy_cluster_cover u_cover (.*);
+bind vy_cluster vy_cluster_cover u_cover (
+    .*,
+    .eg_seed_i (u_find.eg_seed),
+    .tau_seed_i(u_find.tau_seed),
+    .central_i (u_find.central1_q)
+);

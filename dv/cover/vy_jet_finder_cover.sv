@@ -4,14 +4,18 @@
 module vy_jet_finder_cover
   import vy_pkg::*;
 (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input row_ctl_t                               row_ctl_i,
-    input ctower_row_t                            row_towers_i,
-    input row_ctl_t                               row_ctl_o,
-    input cand_row_t                              cands_o,
-    input row_ctl_t                               wsum_ctl_o,
-    input logic        [N_PHI-1:0][WIN_SUM_W-1:0] wsum_o
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input finder_settings_t [      1:0]                settings_i,
+    input row_ctl_t                                    row_ctl_i,
+    input ctower_row_t                                 row_towers_i,
+    input row_ctl_t                                    row_ctl_o,
+    input cand_row_t                                   cands_o,
+    input row_ctl_t                                    wsum_ctl_o,
+    input logic             [N_PHI-1:0][WIN_SUM_W-1:0] wsum_o,
+    // Jets of the local maximum before the seed row range, and the range flag
+    input logic             [N_PHI-1:0]                found_i,
+    input logic                                        seed_row_i
 );
 
   // EQUAL NEIGHBOURS
@@ -73,11 +77,46 @@ module vy_jet_finder_cover
   `VY_COVER(c_tie_phi_earlier_wins, row_ctl_o.valid && tie_phi_won)
   `VY_COVER(c_tie_eta_earlier_wins, row_ctl_o.valid && tie_eta_won)
 
+  // FORWARD AND BOUNDARY ROWS
+  logic jet_row;
+  logic forward_negative;
+  logic forward_positive;
+
+  assign jet_row = row_ctl_o.valid && any_cand;
+  assign forward_negative = row_ctl_o.row < row_t'(ROW_CENTRAL_FIRST);
+  assign forward_positive = row_ctl_o.row > row_t'(ROW_CENTRAL_LAST);
+
+  `VY_COVER(c_jet_forward_negative, jet_row && forward_negative)
+  `VY_COVER(c_jet_forward_positive, jet_row && forward_positive)
+  `VY_COVER(c_jet_row_last_forward_negative,
+            jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_FIRST - 1))
+  `VY_COVER(c_jet_row_first_central, jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_FIRST))
+  `VY_COVER(c_jet_row_last_central, jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_LAST))
+  `VY_COVER(c_jet_row_first_forward_positive,
+            jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_LAST + 1))
+
+  // SEED ROW RANGE
+  // A jet that passed every other test is dropped for its row, and a range of
+  // one row that holds a jet.
+  finder_settings_t out_settings;
+  logic single_seed_row;
+
+  assign out_settings = settings_i[row_ctl_o.tag.bank];
+  assign single_seed_row = (out_settings.seed_row_min == out_settings.seed_row_max) &&
+      (row_ctl_o.row == out_settings.seed_row_min);
+
+  `VY_COVER(c_jet_refused_by_seed_rows, (found_i != '0) && !seed_row_i)
+  `VY_COVER(c_jet_single_seed_row, jet_row && single_seed_row)
+
   // WINDOW SUMS
-  // Centres 52 to 55 are completed by the flush rows of the window unit.
+  // Centres 60 to 63 are completed by the flush rows of the window unit.
   `VY_COVER(c_wsum_first_row, wsum_ctl_o.valid && wsum_ctl_o.first && wsum_o != '0)
   `VY_COVER(c_wsum_last_row, wsum_ctl_o.valid && wsum_ctl_o.last && wsum_o != '0)
 
 endmodule
 
-bind vy_jet_finder vy_jet_finder_cover u_cover (.*);
+bind vy_jet_finder vy_jet_finder_cover u_cover (
+    .*,
+    .found_i   (u_local_max.found),
+    .seed_row_i(u_local_max.seed_row2_q)
+);

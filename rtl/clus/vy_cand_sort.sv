@@ -180,6 +180,7 @@ module vy_cand_sort
   `VY_ASSERT_INIT(a_slot_layout, $bits(clus_slot_t) == 1 + CLUS_FLAG_W + PHI_W + CLUS_ET_W)
   `VY_ASSERT_INIT(a_entry_layout, $bits(clus_t) == $bits(clus_slot_t) + ROW_W)
   `VY_ASSERT_INIT(a_found_delay, FOUND_DELAY >= 2)
+  `VY_ASSERT_INIT(a_list_before_jets, PHASE_CLUS_LIST <= PHASE_LIST)
   `VY_ASSERT(a_list_latency, list_valid_o |-> $past(row_ctl_i.valid && row_ctl_i.last, LAT_LIST))
   `VY_ASSERT(a_tag_kept, list_valid_o |-> list_tag_o == $past(row_ctl_i.tag, LAT_LIST))
   `VY_ASSERT(a_found_with_list, $past(done_q[FOUND_DELAY-1]) == list_valid_o)

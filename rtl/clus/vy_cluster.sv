@@ -111,10 +111,8 @@ module vy_cluster
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eta_bin_q <= '0;
-    end else if (ctl_q[BIN_STAGE].row < row_t'(N_ROWS)) begin
-      eta_bin_q <= settings_i[ctl_q[BIN_STAGE].tag.bank].calib_bin[ctl_q[BIN_STAGE].row];
     end else begin
-      eta_bin_q <= '0;
+      eta_bin_q <= settings_i[ctl_q[BIN_STAGE].tag.bank].calib_bin[ctl_q[BIN_STAGE].row];
     end
   end
 
@@ -250,6 +248,10 @@ module vy_cluster
         a_same_seed,
         (eg_slots_o[s].valid && tau_slots_o[s].valid) |-> (eg_slots_o[s].phi == tau_slots_o[s].phi))
     `VY_ASSERT(a_slots_in_rows, (eg_slots_o[s].valid || tau_slots_o[s].valid) |-> row_ctl_o.valid)
+    `VY_ASSERT(a_slots_in_central_rows,
+               (eg_slots_o[s].valid || tau_slots_o[s].valid) |->
+               (row_ctl_o.row >= row_t'(ROW_CENTRAL_FIRST)) &&
+               (row_ctl_o.row <= row_t'(ROW_CENTRAL_LAST)))
   end
 
 endmodule

@@ -90,15 +90,19 @@ module vy_cluster_find
   // The rows around the centre that lie outside the event are flagged one
   // clock ahead, so the flags leave a register.
   logic live_d;
+  logic central;
   logic valid1_q;
   logic bank1_q;
   row_t row1_q;
+  logic central1_q;  // row c may seed, forward rows never do
   logic above_exists_q;  // row c-1, with row c in et_q[1]
   logic below_exists_q;  // row c+1
   logic top_exists_q;  // row c+2, with row c in et_q[2]
   logic bottom_exists_q;  // row c-2
 
   assign live_d = live_q || admit;
+  assign central = (row_ctl_i.row >= row_t'(ROW_CENTRAL_FIRST)) &&
+      (row_ctl_i.row <= row_t'(ROW_CENTRAL_LAST));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,6 +110,7 @@ module vy_cluster_find
       valid1_q        <= 1'b0;
       bank1_q         <= 1'b0;
       row1_q          <= '0;
+      central1_q      <= 1'b0;
       above_exists_q  <= 1'b0;
       below_exists_q  <= 1'b0;
       top_exists_q    <= 1'b0;
@@ -115,6 +120,7 @@ module vy_cluster_find
       valid1_q        <= admit;
       bank1_q         <= row_ctl_i.tag.bank;
       row1_q          <= row_ctl_i.row;
+      central1_q      <= central;
       above_exists_q  <= (row_ctl_i.row != '0);
       below_exists_q  <= (row_ctl_i.row != LAST_ROW);
       top_exists_q    <= (row1_q < LAST_ROW - row_t'(1));
@@ -176,7 +182,8 @@ module vy_cluster_find
 
   // FIRST COMPACTION
   // Two seeds of one row are at least two phi apart, so the seed of a slot
-  // is on phi 2s+1 when that phi holds one and on phi 2s otherwise.
+  // is on phi 2s+1 when that phi holds one and on phi 2s otherwise. A seed
+  // of a forward row passes the tests above and is dropped here.
   logic [N_CLUS_SLOTS-1:0] eg2_q;
   logic [N_CLUS_SLOTS-1:0] tau2_q;
   logic [N_CLUS_SLOTS-1:0] odd2_q;
@@ -204,8 +211,8 @@ module vy_cluster_find
         tau2_q[s] <= 1'b0;
         odd2_q[s] <= 1'b0;
       end else begin
-        eg2_q[s]  <= eg_seed[EVEN] || eg_seed[ODD];
-        tau2_q[s] <= tau_seed[EVEN] || tau_seed[ODD];
+        eg2_q[s]  <= central1_q && (eg_seed[EVEN] || eg_seed[ODD]);
+        tau2_q[s] <= central1_q && (tau_seed[EVEN] || tau_seed[ODD]);
         odd2_q[s] <= odd;
       end
     end
@@ -336,7 +343,6 @@ module vy_cluster_find
 
   // ASSERTIONS
   `VY_ASSERT_KNOWN(a_row_valid_known, row_ctl_i.valid)
-  `VY_ASSERT(a_row_in_grid, row_ctl_i.valid |-> (row_ctl_i.row <= LAST_ROW))
 
 `ifdef VY_ASSERTIONS_ON
   logic admit_later;

@@ -98,17 +98,16 @@ module vy_jet_calib
     end
   end
 
-  assign row_rd = row_ctl_i.valid && row_has_jet;
-  assign row_bin = (row_ctl_i.row < ROW_W'(N_ROWS))
-      ? settings_i[row_ctl_i.tag.bank].calib_bin[row_ctl_i.row] : '0;
+  assign row_rd  = row_ctl_i.valid && row_has_jet;
+  assign row_bin = settings_i[row_ctl_i.tag.bank].calib_bin[row_ctl_i.row];
 
   // A row with a candidate always wins the port. A row without one needs no
   // word, so initialization and software accesses take its clock as they take
   // the gap between events, and a write can land between two rows. The entries
   // such a row picks up are never used, because all its slots are empty.
   assign init_wr = !init_done_q && !row_rd;
-  assign ram_rd = row_rd || acc_rd;
-  assign ram_wr = init_wr || acc_wr;
+  assign ram_rd  = row_rd || acc_rd;
+  assign ram_wr  = init_wr || acc_wr;
 
   always_comb begin
     if (row_rd) begin

@@ -28,10 +28,14 @@ module vy_jet_finder
 
   // SETTINGS AND TOWER ET
   tower_et_t [1:0] seed_threshold;
+  row_t [1:0] seed_row_min;
+  row_t [1:0] seed_row_max;
   tower_et_t [N_PHI-1:0] row_et;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     assign seed_threshold[bank] = settings_i[bank].seed_threshold;
+    assign seed_row_min[bank]   = settings_i[bank].seed_row_min;
+    assign seed_row_max[bank]   = settings_i[bank].seed_row_max;
   end
 
   for (genvar p = 0; p < N_PHI; p++) begin : g_et
@@ -60,6 +64,8 @@ module vy_jet_finder
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .seed_threshold_i(seed_threshold),
+      .seed_row_min_i  (seed_row_min),
+      .seed_row_max_i  (seed_row_max),
       .row_ctl_i       (row_ctl_i),
       .row_et_i        (row_et),
       .win_ctl_i       (win_ctl),
@@ -70,7 +76,7 @@ module vy_jet_finder
 
   // ASSERTIONS
   `VY_ASSERT(a_first_is_row_0, row_ctl_i.valid |-> (row_ctl_i.first == (row_ctl_i.row == '0)))
-  `VY_ASSERT(a_last_is_row_55,
+  `VY_ASSERT(a_last_is_last_row,
              row_ctl_i.valid |-> (row_ctl_i.last == (row_ctl_i.row == row_t'(N_ROWS - 1))))
 
 `ifdef VY_ASSERTIONS_ON

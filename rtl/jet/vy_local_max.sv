@@ -14,6 +14,8 @@ module vy_local_max
     /* verilator lint_on SYNCASYNCNET */
 
     input tower_et_t [1:0] seed_threshold_i,
+    input row_t      [1:0] seed_row_min_i,
+    input row_t      [1:0] seed_row_max_i,
 
     // Tower rows, as they enter the window unit
     input row_ctl_t row_ctl_i,
@@ -77,6 +79,25 @@ module vy_local_max
       .taps_o(ctl_q)
   );
 
+  // SEED ROW RANGE
+  // Taken from the row control one stage ahead, so the range flag leaves a
+  // register beside the pile-up.
+  row_t range_row;
+  logic range_bank;
+  logic seed_row2_q;  // centre row of stage 2 may hold a jet
+
+  assign range_row  = ctl_q[1].row;
+  assign range_bank = ctl_q[1].tag.bank;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_row2_q <= 1'b0;
+    end else begin
+      seed_row2_q <= (range_row >= seed_row_min_i[range_bank]) &&
+          (range_row <= seed_row_max_i[range_bank]);
+    end
+  end
+
   // STRIP SUM AND LARGEST STRIP
   sum_row_t sum1_q;
   pileup_row_t strips1_q;
@@ -136,8 +157,10 @@ module vy_local_max
   end
 
   // JET ET AND CANDIDATE CUT
+  // A jet found outside the seed rows is dropped here, after every other test.
   raw_row_t et3_q;
   logic [N_PHI-1:0] sat3_q;
+  logic [N_PHI-1:0] found;
   logic [N_PHI-1:0] keep3_q;
 
   for (genvar p = 0; p < N_PHI; p++) begin : g_net
@@ -146,6 +169,7 @@ module vy_local_max
 
     assign net = signed'(NET_W'(sum2_q[p])) - signed'(NET_W'(pileup2_q[p]));
     assign above_zero = (net > 0);
+    assign found[p] = ctl_q[2].valid && peak2_q[p] && above_zero;
 
     always_ff @(posedge clk_i) begin
       et3_q[p] <= RAW_ET_W'(net);
@@ -155,7 +179,7 @@ module vy_local_max
       if (!rst_ni) begin
         keep3_q[p] <= 1'b0;
       end else begin
-        keep3_q[p] <= ctl_q[2].valid && peak2_q[p] && above_zero;
+        keep3_q[p] <= found[p] && seed_row2_q;
       end
     end
   end
@@ -234,8 +258,15 @@ module vy_local_max
   `VY_ASSERT(a_window_row, settled_row |-> (win_ctl_i.row == $past(row_ctl_i.row, WINDOW_LAT)))
   /* verilator lint_on TICKCOUNT */
 `endif
-  `VY_ASSERT(a_candidates_in_rows,
-             (slot_valid != '0) |-> row_ctl_o.valid && (row_ctl_o.row < row_t'(N_ROWS)))
+  `VY_ASSERT(a_candidates_in_rows, (slot_valid != '0) |-> row_ctl_o.valid)
+`ifdef VY_ASSERTIONS_ON
+  logic out_in_seed_rows;
+
+  assign out_in_seed_rows = (row_ctl_o.row >= seed_row_min_i[row_ctl_o.tag.bank]) &&
+      (row_ctl_o.row <= seed_row_max_i[row_ctl_o.tag.bank]);
+
+  `VY_ASSERT(a_candidates_in_seed_rows, (slot_valid != '0) |-> out_in_seed_rows)
+`endif
   `VY_ASSERT_KNOWN(a_cands_known, cands_q)
 
 endmodule

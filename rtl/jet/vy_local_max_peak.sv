@@ -59,7 +59,7 @@ module vy_local_max_peak
     end
   end
 
-  // Clocks without a row enter as zero, which closes the rows below row 55.
+  // Clocks without a row enter as zero, which closes the rows below the last row.
   always_ff @(posedge clk_i) begin
     e_q <= admit ? row_et_i : '0;
   end

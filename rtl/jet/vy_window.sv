@@ -30,12 +30,13 @@ module vy_window
   localparam int unsigned PHI_GROUP = 3;  // phi in a partial sum, and the step between them
   localparam int unsigned BOTTOM_DISTANCE = 12;  // bottom strip is the top strip of row c-12
   localparam int unsigned SUM_DELAY = 3;  // window columns wait for the top strip
-  localparam int unsigned FLUSH_ROWS = 7;  // rows 56 to 62 close the top strip of row 55
+  localparam int unsigned FLUSH_ROWS = TOP_OFFSET;  // rows 64 to 70 close the top strip of row 63
   localparam int unsigned LATENCY = 12;
   localparam int unsigned WIN_HALF = WIN_ROWS / 2;
   localparam int unsigned WSUM_STAGES = 4;  // input, line buffer read, column sums, phi sums
   localparam int unsigned WSUM_LATENCY = WIN_HALF + WSUM_STAGES;
   localparam row_t LAST_ROW = row_t'(N_ROWS - 1);
+  localparam int unsigned INDEX_W = ROW_W + 1;
 
   // WIDTHS
   localparam int unsigned ET_MAX = int'(TOWER_ET_FULL);
@@ -54,6 +55,10 @@ module vy_window
   typedef logic [N_PHI-1:0][WIN_SUM_W-1:0] sum_row_t;
   typedef logic [N_PHI-1:0][AGE_W-1:0] age_row_t;
 
+  // The flush rows count on past the last row in an extra bit, so they never
+  // alias row 0 of the next event.
+  typedef logic [INDEX_W-1:0] index_t;
+
   // INPUT AND FLUSH ROWS
   // Rows are taken from the first row 0 after reset, so the rest of an event
   // cut by reset never reaches the running sums.
@@ -61,8 +66,8 @@ module vy_window
   logic admit;
   logic in_valid_d;
   logic in_valid_q;
-  row_t in_row_d;
-  row_t in_row_q;
+  index_t in_row_d;
+  index_t in_row_q;
   logic [FLUSH_W-1:0] flush_left_d;
   logic [FLUSH_W-1:0] flush_left_q;
   et_row_t in_et_d;
@@ -78,7 +83,7 @@ module vy_window
     flush_left_d = flush_left_q;
     if (admit) begin
       in_valid_d   = 1'b1;
-      in_row_d     = row_ctl_i.row;
+      in_row_d     = index_t'(row_ctl_i.row);
       flush_left_d = (row_ctl_i.row == LAST_ROW) ? FLUSH_W'(FLUSH_ROWS) : '0;
     end else if (flush_left_q != '0) begin
       in_valid_d   = 1'b1;
@@ -119,7 +124,8 @@ module vy_window
   vy_window_rowdelay #(
       .WIDTH      ($bits(et_row_t)),
       .DISTANCE   (WIN_ROWS),
-      .FORCE_MACRO(1'b1)
+      .FORCE_MACRO(1'b1),
+      .INDEX_W    (INDEX_W)
   ) u_line_buffer (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -131,7 +137,7 @@ module vy_window
 
   // ROW HISTORY
   logic c1_valid_q;
-  row_t c1_row_q;
+  index_t c1_row_q;
   et_row_t c1_et_q;
   et_row_t prev1_et_q;
   et_row_t prev2_et_q;
@@ -158,7 +164,7 @@ module vy_window
   // The 9-row sums restart at row 0 and the line buffer gives zero for rows
   // before it, so nothing of an earlier event or of reset reaches them.
   logic col_valid_q;
-  row_t col_row_q;
+  index_t col_row_q;
   col9_row_t col9_d;
   col9_row_t col9_q;
   col3_row_t col3_d;
@@ -176,8 +182,8 @@ module vy_window
     assign col9_base = (c1_row_q == '0) ? '0 : col9_q[p];
     assign col9_d[p] = col9_base + COL9_W'(c1_et_q[p]) - COL9_W'(old_et[p]);
 
-    assign prev1 = (c1_row_q >= row_t'(1)) ? prev1_et_q[p] : '0;
-    assign prev2 = (c1_row_q >= row_t'(2)) ? prev2_et_q[p] : '0;
+    assign prev1 = (c1_row_q >= index_t'(1)) ? prev1_et_q[p] : '0;
+    assign prev2 = (c1_row_q >= index_t'(2)) ? prev2_et_q[p] : '0;
     assign col3_d[p] = COL3_W'(c1_et_q[p]) + COL3_W'(prev1) + COL3_W'(prev2);
 
     // Rows since the last saturated tower of the column
@@ -227,8 +233,8 @@ module vy_window
   sum_row_t wsum_d;
   sum_row_t wsum_q;
 
-  assign wsum_live_d = col_valid_q && (col_row_q >= row_t'(WIN_HALF)) &&
-      (col_row_q <= row_t'(N_ROWS - 1 + WIN_HALF));
+  assign wsum_live_d = col_valid_q && (col_row_q >= index_t'(WIN_HALF)) &&
+      (col_row_q <= index_t'(N_ROWS - 1 + WIN_HALF));
 
   for (genvar p = 0; p < N_PHI; p++) begin : g_wsum
     logic [WIN_ROWS-1:0][WIN_SUM_W-1:0] cols;
@@ -270,7 +276,7 @@ module vy_window
 
   // THREE-PHI SUMS
   logic h_valid_q;
-  row_t h_row_q;
+  index_t h_row_q;
   strip_row_t win3_d;
   strip_row_t win3_q;
   top3_row_t top3_d;
@@ -307,7 +313,7 @@ module vy_window
 
   // NINE-PHI SUMS AND SIDE STRIPS
   logic o_valid_q;
-  row_t o_row_q;
+  index_t o_row_q;
   sum_row_t sum_d;
   sum_row_t sum_q;
   strip_row_t top_d;
@@ -356,7 +362,8 @@ module vy_window
   // the row 12 before the current one.
   vy_window_rowdelay #(
       .WIDTH   ($bits(strip_row_t)),
-      .DISTANCE(BOTTOM_DISTANCE - 1)
+      .DISTANCE(BOTTOM_DISTANCE - 1),
+      .INDEX_W (INDEX_W)
   ) u_strip_delay (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -393,8 +400,16 @@ module vy_window
   // ASSERTIONS
   `VY_ASSERT_INIT(a_wsum_latency_budget, WSUM_LATENCY == LAT_WSUM)
   `VY_ASSERT_KNOWN(a_ctl_valid_known, row_ctl_i.valid)
-  `VY_ASSERT(a_row_in_grid, row_ctl_i.valid |-> (row_ctl_i.row <= LAST_ROW))
   `VY_ASSERT(a_no_row_while_flushing, admit |-> (flush_left_q == '0))
+
+`ifdef VY_ASSERTIONS_ON
+  logic in_flush_row;
+
+  assign in_flush_row = in_valid_q && (in_row_q > index_t'(LAST_ROW));
+
+  `VY_ASSERT(a_flush_past_last_row,
+             in_flush_row |-> (in_row_q <= index_t'(N_ROWS - 1 + FLUSH_ROWS)))
+`endif
 
 `ifdef VY_ASSERTIONS_ON
   logic admit_later;
@@ -404,9 +419,9 @@ module vy_window
 
   assign admit_later = admit && (row_ctl_i.row != '0);
   assign row_prev = row_ctl_i.row - 1'b1;
-  assign o_centre_valid = o_valid_q && (o_row_q >= row_t'(TOP_OFFSET)) &&
-      (o_row_q <= row_t'(N_ROWS - 1 + TOP_OFFSET));
-  assign o_centre = o_row_q - row_t'(TOP_OFFSET);
+  assign o_centre_valid = o_valid_q && (o_row_q >= index_t'(TOP_OFFSET)) &&
+      (o_row_q <= index_t'(N_ROWS - 1 + TOP_OFFSET));
+  assign o_centre = row_t'(o_row_q - index_t'(TOP_OFFSET));
 
   `VY_ASSERT(a_rows_in_order, admit_later |-> $past(admit) && ($past(row_ctl_i.row) == row_prev))
   `VY_ASSERT(a_output_aligned, o_centre_valid |-> row_ctl_o.valid && (row_ctl_o.row == o_centre))
@@ -421,7 +436,7 @@ module vy_window
       wsum_centre_q <= '0;
     end else begin
       wsum_live_q   <= wsum_live_d;
-      wsum_centre_q <= col_row_q - row_t'(WIN_HALF);
+      wsum_centre_q <= row_t'(col_row_q - index_t'(WIN_HALF));
     end
   end
 

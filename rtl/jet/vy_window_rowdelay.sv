@@ -6,7 +6,8 @@ module vy_window_rowdelay
 #(
     parameter int unsigned WIDTH       = 720,
     parameter int unsigned DISTANCE    = 9,
-    parameter bit          FORCE_MACRO = 1'b0
+    parameter bit          FORCE_MACRO = 1'b0,
+    parameter int unsigned INDEX_W     = ROW_W + 1  // row index, room for rows past the last
 ) (
     input logic clk_i,
     // The reset also disables the assertions, which Verilator counts as a
@@ -15,18 +16,19 @@ module vy_window_rowdelay
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic             wr_en_i,
-    input row_t             wr_row_i,
-    input logic [WIDTH-1:0] wdata_i,
+    input logic               wr_en_i,
+    input logic [INDEX_W-1:0] wr_row_i,
+    input logic [  WIDTH-1:0] wdata_i,
 
     output logic [WIDTH-1:0] rdata_o
 );
 
   localparam int unsigned BANK_DEPTH = (DISTANCE + 1) / 2;
   localparam int unsigned ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
-  localparam int unsigned N_ROW_CODES = 2 ** ROW_W;
+  localparam int unsigned N_ROW_CODES = 2 ** INDEX_W;
 
   typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [INDEX_W-1:0] index_t;
 
   // Rows of one parity fill their bank in turn, slot (row / 2) mod depth.
   addr_t [N_ROW_CODES-1:0] slot_of_row;
@@ -38,11 +40,11 @@ module vy_window_rowdelay
   // REQUESTS
   // The row DISTANCE back has the other parity, so it is read from the bank
   // not being written. Rows before row 0 are never read.
-  logic rd_en;
-  row_t rd_row;
+  logic   rd_en;
+  index_t rd_row;
 
   assign rd_en  = wr_en_i && (32'(wr_row_i) >= DISTANCE);
-  assign rd_row = wr_row_i - row_t'(DISTANCE);
+  assign rd_row = wr_row_i - index_t'(DISTANCE);
 
   // BANKS
   logic [1:0][WIDTH-1:0] bank_rdata;
@@ -97,14 +99,14 @@ module vy_window_rowdelay
   `VY_ASSERT_INIT(a_distance_odd, (DISTANCE % 2) == 1)
   `VY_ASSERT_INIT(a_rows_fit, DISTANCE < N_ROW_CODES)
 `ifdef VY_ASSERTIONS_ON
-  logic wr_later_row;
-  row_t wr_row_prev;
+  logic   wr_later_row;
+  index_t wr_row_prev;
 
   assign wr_later_row = wr_en_i && (wr_row_i != '0);
   assign wr_row_prev  = wr_row_i - 1'b1;
 
   `VY_ASSERT(a_rows_in_order, wr_later_row |-> $past(wr_en_i) && ($past(wr_row_i) == wr_row_prev))
 `endif
-  `VY_ASSERT_KNOWN(a_wr_known, {wr_en_i, wr_en_i ? wr_row_i : row_t'(0)})
+  `VY_ASSERT_KNOWN(a_wr_known, {wr_en_i, wr_en_i ? wr_row_i : index_t'(0)})
 
 endmodule

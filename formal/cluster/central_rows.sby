@@ -1,12 +1,17 @@
 [tasks]
 prove
+cover
 
 [options]
 prove: mode prove
 prove: depth 2
+cover: mode cover
+cover: depth 16
+timeout 600
 
 [engines]
 prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DVY_NO_ASSERT vy_pkg.sv vy_cluster_pkg.sv vy_delay.sv vy_cluster_find.sv vy_cluster_iso_table.sv vy_cluster.sv vy_cluster_formal.sv --top vy_cluster_formal
@@ -16,6 +21,7 @@ flatten
 opt_clean
 prep -top vy_cluster_formal
 prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 
 [files]
 ../../rtl/common/vy_assert.svh
