@@ -5,6 +5,7 @@
 # Lines are drawn with shuf from a fixed seed, half from control lines and
 # half from data lines, and each gets the first operator of the fixed list
 # that applies to it. COUNT rows are added, none on a line already drawn.
+# With MUTANT_SINCE set to a revision, only lines changed since it are drawn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
