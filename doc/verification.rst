@@ -39,8 +39,8 @@ The lane driver records the clock of every word it delivers. After the run
 the model parses these words, predicts the lock, and then checks, for every
 decision seen:
 
-* the decision comes at phase 175 of its event (L = 118 after the nominal
-  trailer) and the events of one run are exactly 81 clocks apart,
+* the decision comes at phase 183 of its event (L = 118 after the nominal
+  trailer at phase 65) and the events of one run are exactly 81 clocks apart,
 * a run stopped by a ``RUN`` clear ends with the last event started before
   the clear reached the aligner, and a run cut by ``RESYNC`` or an error is
   followed only by a new lock,
@@ -68,6 +68,14 @@ accepted count of every item.
 Events after the lanes stop are decided with every lane late, and are
 checked too. The event number of the first event after reset is 0.
 
+The testbench library ``dv/tests/top/vytb`` holds the geometry and timebase
+of the specification in one place: 64 rows of 72 phi, frames of 66 words,
+a skew limit of 4 and jitter of 2 clocks, release of row 0 at phase 73 and
+of row 63 at 136, busy sampled at phase 180 and the decision at phase 183.
+Unless a test says otherwise the lanes send at skews 0 to 4. Before it
+compares anything, the run check makes sure that the model has the same
+rows, frame length, skew limit and phases, and fails the test if not.
+
 Where the testbench cannot know a clock exactly, the model takes a range and
 the test passes only if the design lands inside it:
 
@@ -75,7 +83,7 @@ the test passes only if the design lands inside it:
   ``RUN`` write as the testbench sees it. A search that finds no majority
   restarts anywhere from ``q`` = 324 to 405, which the specification leaves
   open. After ``RESYNC`` the next search starts 1 clock before to 3 clocks
-  after the end of the last release (phase 128 of the last started event).
+  after the end of the last release (phase 136 of the last started event).
 * A ``RESYNC`` or ``RUN`` clear that reaches the aligner within a clock of a
   phase 0 may or may not let that event start.
 * An enable write that completes at ``q`` = 322 or 323 of a search may count
@@ -104,7 +112,7 @@ noted.
 =================================================  ==============  ================================================================
 test                                               ci seeds        checks
 =================================================  ==============  ================================================================
-link ``test_skew_limits``                          ci 1            lanes at skew 0 and exactly 12 good, a lane at 13 late in every
+link ``test_skew_limits``                          ci 1            lanes at skew 0 and exactly 4 good, a lane at 5 late in every
                                                                    event (DR4), STATUS searching and locked before RUN, during
                                                                    the search and once locked
 link ``test_trailer_deadline``                     ci 1            trailers at phase 69 complete the frame, trailers at phase 70
@@ -119,7 +127,7 @@ link ``test_frame_errors``                         ci 1            CRC, marker, 
                                                                    trailer (the next frame is lost), a wrong marker on a short
                                                                    frame (length), parity errors and saturated towers, and all
                                                                    counters
-link ``test_run_at_every_phase``                   ci 1            RUN set at phases 0, 6, 12, 13, 40, 70, 76 and 80 of a skewed
+link ``test_run_at_every_phase``                   ci 1            RUN set at phases 0, 2, 4, 5, 40, 70, 76 and 80 of a skewed
                                                                    event, every lane good after lock (DR1). Long runs take 27
                                                                    phases and about 20 events after each lock.
 link ``test_bad_crc_while_searching``              ci 1            every lane has a bad CRC in both search windows, the first
@@ -130,12 +138,12 @@ link ``test_lock_one_lane_far_late``               ci 1            lock case (a)
 link ``test_lock_earliest_lane_bad_crc``           ci 1            lock case (b): the earliest lane has a CRC error in every frame
 link ``test_lock_first_lane_wrong_crossing_id``    ci 1            lock case (c): lane 0 first with a wrong crossing ID and a good
                                                                    CRC
-link ``test_lock_first_lane_misses_search_frame``  ci 1            lock case (d): lane 0 at skew 0, the others at 5 to 12, lane 0
+link ``test_lock_first_lane_misses_search_frame``  ci 1            lock case (d): lane 0 at skew 0, the others at 2 to 4, lane 0
                                                                    misses a frame in window A
 link ``test_disabled_lanes_and_orbit``             ci 1            disabled lanes (some sending off-phase or bad frames) read as
                                                                    disabled, the crossing ID wraps at ORBIT = 1,000
 link ``test_no_lane_enabled``                      ci 1            lock at q = 405 with crossing ID 0, events run zeroed
-run_control ``test_resync_at_release_rows``        ci 1            RESYNC at release rows 0, 3, 14, 27 and 55 (every third row
+run_control ``test_resync_at_release_rows``        ci 1            RESYNC at release rows 0, 3, 14, 27 and 63 (every third row
                                                                    long), then once more during the following search: every
                                                                    started event decided once, nothing more, and a new lock (DR2)
 run_control ``test_run_clear_at_release_rows``     ci 1            RUN clear at release rows 1, 20 and 50 (every fourth row
@@ -153,8 +161,8 @@ e2e ``test_record_drops``                          ci 1            75 % backpres
 e2e ``test_random_traffic``                        ci 1            random skews, jitter from -2, gaps on time and late, every frame
                                                                    error kind, parity, saturation, DAQ busy, backpressure, all
                                                                    counters, then COUNTER_CLEAR (14 events, 300 long)
-e2e ``test_busy_sampling``                         ci 1            one-clock busy pulses at phases 169 to 174, only those in
-                                                                   phase 172 veto the event
+e2e ``test_busy_sampling``                         ci 1            one-clock busy pulses at phases 177 to 182, only those in
+                                                                   phase 180 veto the event
 e2e ``test_thresholds_under_traffic``              ci 1            four commits of new settings under traffic, every event
                                                                    matches one whole settings set (DR10)
 e2e ``test_commit_storm``                          ci 1            twelve commits as fast as the block takes them: each waits
@@ -167,14 +175,14 @@ e2e ``test_hot_tower_and_manual_mask``             ci 1            a hot tower a
                                                                    unmasks until the window passes again, manual masks over APB,
                                                                    hot memory and mask read back over APB, all counters
 spy ``test_spy_next_and_chosen_event``             ci 1            ARM under traffic captures the next event to start its release,
-                                                                   read whole (3,589 words: rows with bad lanes zeroed, unused
+                                                                   read whole (4,101 words: rows with bad lanes zeroed, unused
                                                                    words zero, verdict codes, tag), then ARM with MODE captures a
                                                                    chosen crossing ID
 spy ``test_spy_rearm_while_reading``               ci 1            ARM again in the middle of reading a capture, CAPTURED clears,
                                                                    the next capture holds the new event
 spy ``test_spy_read_after_reset``                  ci 1            an SPY_DATA read in the first clock after reset completes,
                                                                    SPY_STATUS and SPY_EVENT read 0, SPY_ADDR advances
-control ``test_counter_clear_in_flight``           ci 1            COUNTER_CLEAR at phases 30, 102 and 165 of an event (eight
+control ``test_counter_clear_in_flight``           ci 1            COUNTER_CLEAR at phases 30, 110 and 173 of an event (eight
                                                                    phases long), each in a run with lane errors, parity,
                                                                    saturation, masks set and released in every event and
                                                                    dropped records: every counter matches the model's totals
@@ -182,9 +190,9 @@ control ``test_counter_clear_in_flight``           ci 1            COUNTER_CLEAR
 control ``test_lane_enable_while_locked``          ci 1            lane enables written while locked before and after phase 72
                                                                    of events, a lane of the upper word, every lane off for one
                                                                    event: verdicts follow the values at phase 72, lock kept
-control ``test_slot_while_locked``                 ci 1            SLOT written at phase 38 of the event whose frames first
+control ``test_slot_while_locked``                 ci 1            SLOT written at phase 40 of the event whose frames first
                                                                    carry it, after phase 72, to a wrong value for two events and
-                                                                   back at phase 7 among the headers: verdicts follow SLOT at
+                                                                   back at phase 2 among the headers: verdicts follow SLOT at
                                                                    phase 72 on every lane, lock kept
 control ``test_resync_during_search``              ci 1            RESYNC at q 40, 120, 200, 300 and 370 of successive searches
                                                                    (every 37 long), STATUS shows SEARCHING and not LOCKED in
@@ -193,19 +201,20 @@ control ``test_spy_read_while_armed``              ci 1            ARM with MODE
                                                                    reads before its release return the previous capture, reads
                                                                    started in it old or new words, and after CAPTURED the new
 hardening ``test_stuck_valid_random_words``        ci 1            tvalid held high with random words on three lanes (ending on
-                                                                   tlast, ending without it after a good frame, and at skew 12
+                                                                   tlast, ending without it after a good frame, and at skew 4
                                                                    from phase 70): the other 35 lanes good, touched events not
                                                                    good, the lane good again at the first clean frame after a
                                                                    tlast (four repeats long)
 hardening ``test_back_to_back_frames``             ci 1            well-formed frames with no gap, crossing IDs running per frame
-                                                                   or per window: good, header and late as the rules give, a frame
-                                                                   at skew 12 behind an excess frame good, a longer run judged by
-                                                                   the touch rule
+                                                                   or per window: good, header and late as the rules give, a
+                                                                   longer run judged by the touch rule
 hardening ``test_over_long_frame``                 ci 1            frames of 400 and 100 words (the queued frame goes out late),
-                                                                   and of 70 words with word 57 at phase 69 (length) and phase 70
+                                                                   and of 70 words with word 65 at phase 69 (length) and phase 70
                                                                    (late), and a frame late from row 9 that ends by phase 69
                                                                    (length wins over late)
-hardening ``test_two_frames_in_one_event``         ci 1            a repeated frame, the next event's frame at phase 60, a short
+hardening ``test_two_frames_in_one_event``         ci 1            a repeated frame (the next four frames late behind it, the
+                                                                   gap between frames being 15 clocks), the next event's frame
+                                                                   right behind the frame of its event, a short
                                                                    frame then a good one, a frame at phase -3, a lone word with
                                                                    tlast at phase -2 (length) and at -3 (excess): excess frames
                                                                    count in no verdict or counter
@@ -283,26 +292,26 @@ run_changes ``test_enable_and_slot_writes_at_phase_72``     while locked, one la
                                                             applies to that event, one from phase 73 on to the next, and one at
                                                             phase 71 or 72 to either, which the model tells from the record,
                                                             lock kept
-clears ``test_counter_clear_at_counting_phases``            COUNTER_CLEAR at phases 13, 14, 17, 19, 48, 72, 80 and 81 of the
+clears ``test_counter_clear_at_counting_phases``            COUNTER_CLEAR at phases 21, 22, 25, 27, 56, 72, 80, 81 and 88 of the
                                                             fifth event of a run, on the first phase, inside and one clock
                                                             past the counting range of every group, with every lane verdict,
                                                             parity, saturation, masks set and released, all four veto causes
                                                             and a dropped record in flight: every counter as the model from
                                                             the clear on
 clears ``test_counter_clear_at_every_counting_phase``       COUNTER_CLEAR at every phase of the counting range of every group
-                                                            (lane phases 72 to 80, tower 129 to 160, decision 175 to 178, drop
-                                                            176 to 180 of their events), eight of them on the ci seed and the
+                                                            (lane phases 72 to 80, tower 137 to 168, decision 183 to 186, drop
+                                                            184 to 188 of their events), eight of them on the ci seed and the
                                                             rest shared among the four long seeds, each in a run as above: every
                                                             counter as the model from the clear on, the boundary event counted
                                                             whole or not at all in each group, and the phases at which each
                                                             group kept or cleared it reported
-clears ``test_spy_reads_across_capture``                    SPY_DATA reads started at phases 55 to 140 of the captured event,
+clears ``test_spy_reads_across_capture``                    SPY_DATA reads started at phases 55 to 148 of the captured event,
                                                             ARM and ARM with MODE in turn: reads done before the release
                                                             return the previous capture, reads after CAPTURED the new one,
                                                             reads in between old or new and never old again, each answered
                                                             within one event, SPY_ADDR advancing once per read
 tables ``test_lut_writes_race_events``                      one LUT entry written 19 times (multiplier, offset, both, and the
-                                                            multiplier twice back to back) at phases 20 to 174: each row sees
+                                                            multiplier twice back to back) at phases 30 to 174: each row sees
                                                             the old or new word in stream order, events released after a
                                                             write see it, every write shows in some event, records as the
                                                             model for the content seen
@@ -371,12 +380,15 @@ clusters ``test_em_bit_fraction_and_fine_grain``       ci 1      seeds with ever
                                                                  settings (DR14)
 clusters ``test_ties_phi_wrap_and_edge_rows``          ci 1      equal towers in phi, in eta, on both diagonals and in a square,
                                                                  equal candidate ETs in one row and across rows, clusters across
-                                                                 phi 0, seeds in rows 0 and 55, tau windows that leave the eta
-                                                                 range, thresholds at or one below the model's sums: the seeds
-                                                                 the tie rule gives, equal ETs listed in row and phi order, an
-                                                                 edge candidate failing its threshold
+                                                                 phi 0, seeds in the first and last central rows (4 and 59)
+                                                                 with forward towers beside them and in their tau windows,
+                                                                 forward towers on rows 0 and 63 and one above a central tower,
+                                                                 thresholds at or one below the model's sums: the seeds the tie
+                                                                 rule gives and none in a forward row, equal ETs listed in row
+                                                                 and phi order, an edge candidate failing its threshold
 clusters ``test_many_seeds_and_list_ties``             ci 1      36 seeds in one row and 18 at the same top ET in another, and
-                                                                 1,008 seeds in one event (one on every even row and phi): lists
+                                                                 1,008 seeds in one event (one on every even central row and
+                                                                 phi, the even forward rows holding would-be seeds): lists
                                                                  in ET, row and phi order with equal ETs across rows, found
                                                                  counts of 54 for both kinds and of 1,008 taus (DR13)
 clusters ``test_saturated_candidates``                 ci 1      a lone saturated seed and saturated towers on the diagonal and
@@ -392,7 +404,7 @@ clusters ``test_zeroed_masked_and_hot_seeds``          ci 1      CRC errors on t
                                                                  tower under seeds: zeroed towers carry no ET and no em bit,
                                                                  their neighbours become the seeds, all counters
 clusters ``test_isolation_writes_race_events``         ci 1      one entry of each table written, 19 writes in all and some back
-                                                                 to back, at phases 30 to 174 while rows of its eta bin pass (a
+                                                                 to back, at phases 30 to 182 while rows of its eta bin pass (a
                                                                  cluster in each): the race check below, at least five events
                                                                  with a write in flight for each kind, every write but the first
                                                                  of a back-to-back pair bound to be seen by some event, the last
@@ -424,7 +436,7 @@ one, and the first row of an event never on an older state than the last row
 of the event before. A record that no such split fits fails the test. The
 decision and the record are then compared with the model for the states
 found. Only rows with a listed candidate show their state, so the test places
-one cluster in every row of the eta bin it writes.
+one cluster in each of twelve central rows of the eta bin it writes.
 
 Cover points
 ------------
@@ -911,3 +923,122 @@ Not covered
 * Line and branch coverage. These runs do not measure it, because the
   simulator does not count it. ``make coverage`` runs the same tests under
   Verilator for that (see *Line and branch coverage*).
+
+Forward towers
+--------------
+
+The tests in ``dv/tests/top/forward`` take version 1.2's forward rows
+(0 to 3 and 60 to 63) through the whole top: jets, ties and the seed-row
+range, pair masses at the new dEta values, tower conditioning, clusters, the
+spy buffer, the readout cost at 4,608 towers, the timebase and the
+conversion of version 1.1 settings. Every test runs the usual check of every
+decision and record against the model. Each then checks that its stimulus
+did what it was written for, from the model's view of the events decided
+(a forward jet in the list, a dEta 95 pair valid, a late lane zeroed, and so
+on), so a test cannot pass on events that never reach its case. Only events
+that carry sent frames count for these checks, not the empty events that run
+on until ``RUN`` is cleared.
+
+Most tests cycle a few fixed patterns through the events, with eight events
+of lead-in for the lock, and require every pattern to be decided at least
+once. Tests that need several settings sets run from reset for each set.
+The bench helpers of these tests are in ``forward_bench.py``. Where the
+shared bench finds jets without ``SEED_ROW_MIN`` and ``SEED_ROW_MAX``, they
+replace its model hook with one that applies the range.
+
+The modules run in the ci suite on seed 1, split over five directories
+(``forward`` and its ``mass``, ``towers``, ``readout`` and ``v11``
+subdirectories) so that they can run side by side, and all together in the
+long suite on seeds 11 and 12 (``dv/tests/top/forward/long``, ``+vy_long``),
+with more events or settings where noted.
+
+===============================================================  ===============================================================
+test                                                             checks
+===============================================================  ===============================================================
+``test_top_forward_jets.test_forward_rows_and_phi_wrap``         jets centred in each of rows 0 to 3 and 60 to 63, at phi 70,
+                                                                 71, 0 and 1, and jets in rows 3, 4, 59 and 60 whose windows
+                                                                 reach across the boundary: the list holds exactly the centres
+                                                                 placed, jet conditions over the forward and central rows
+``test_top_forward_jets.test_forward_equal_neighbours``          equal towers across rows 3/4 and 59/60, on a diagonal across
+                                                                 the boundary and the phi wrap, in one forward row across phi
+                                                                 71/0, and rows 56 and 60 four apart: the earlier tower wins in
+                                                                 every pair
+``test_top_forward_jets.test_dr17_forward_jets_fill_list``       DR17: twelve jets in row 2, 5 phi apart (60 each, 70 and 100 at
+                                                                 the ends of the row) and towers of 50 at rows 30 and 40. With
+                                                                 seed rows 0 to 63 the list holds the 12 forward jets, HT over
+                                                                 rows 4 to 59 is 0 and the dEta 5 to 15 window counts 0. With 4
+                                                                 to 59 the list holds the dijet, HT is 100 and the window counts 1
+``test_top_forward_jets.test_seed_row_range_edges``              DR17: jets in rows 2, 3, 4, 5, 58, 59, 60 and 61 under seed
+                                                                 ranges 3-3, 4-4, 59-59, 60-60, 3-4, 59-60 and 40-20 (min above
+                                                                 max, no jet), and 0-2, 61-63, 0-0, 63-63 and 5-58 in the long
+                                                                 suite: the list holds exactly the jets inside the range
+``test_top_forward_mass.test_dEta95_saturated_and_largest``      saturated jets at rows 0 and 63 (code all ones, dEta 95), two
+                                                                 jets of calibrated ET 65,535 (LUT programmed, not saturated) at
+                                                                 rows 0 and 63 and dPhi 36, which give the largest unsaturated
+                                                                 code 0xEFCBD6, and two more dEta 95 jets: windows at that code,
+                                                                 at all ones and at dEta 95 count 1, 9 and 9, every unsaturated
+                                                                 pair within 2^-11 of float64 at the row centres
+``test_top_forward_mass.test_window_deta_cuts``                  windows at dEta 0-0, 2-2, 18-18, 20-20, 95-95, 94-95, 1-6 and
+                                                                 19-21 over jets in rows 0, 3, 4, 59, 60 and 63 (dEta 2, 18, 20
+                                                                 and 95) and over a pattern with dEta 6, 61, 67, 73 and 79 only:
+                                                                 counts equal to those worked out from the row positions
+``test_top_forward_mass.test_random_forward_masses``             random events with most jets in or beside the forward rows,
+                                                                 random skews and backpressure: m2 of every valid unsaturated
+                                                                 pair of every record at or above the lowest window threshold
+                                                                 that an item uses, against float64 at the row centres; the
+                                                                 worst relative error is logged (14 events, 260 long)
+``test_top_forward_towers.test_forward_tower_conditioning``      hot towers in rows 2 and 61, a stuck saturation bit in row 63,
+                                                                 manual masks in rows 0, 1, 62 and 63, parity errors in forward
+                                                                 rows, a lane with CRC errors and a lane 5 clocks late, a
+                                                                 ``HOT_CLEAR`` under traffic: all counters, the hot-tower memory
+                                                                 and mask words of forward rows read back (30 events, 90 long)
+``test_top_forward_towers.test_forward_cluster_seeds``           forward seeds of 200, a central tower beside a larger forward
+                                                                 one, an e/γ seed in row 4 and a tau seed in row 59 with forward
+                                                                 towers in their sums, isolation thresholds of 20 in their eta
+                                                                 bins: no forward candidate and none beside the larger forward
+                                                                 tower, found counts equal to the lists, e/γ ET 140 with
+                                                                 isolation sum 30 and tau ET 170 with sum 25, both not isolated
+``test_top_forward_readout.test_spy_full_capture``               a capture of an event with forward occupancy and bad lanes, read
+                                                                 whole: rows 0 to 63, the verdict words at 4,096 to 4,099, the
+                                                                 header at 4,100, zero at 4,101 and 4,102 and at 8,191, and the
+                                                                 address wrap from 8,191 to 0
+``test_top_forward_readout.test_readout_cost_and_depth_rule``    every tower above ``ZS_THRESHOLD``, so zs_count is 4,608, with
+                                                                 bucket credits of the cost minus 0 to 7 bytes, so the eligible
+                                                                 items show the cost to the byte. ``CFG_ERROR`` for four base
+                                                                 and per-tower pairs (up to 65,535 and 255), each with a
+                                                                 different third of the buckets (the global one in two of them)
+                                                                 one byte below the rule and the rest exactly at it
+``test_top_forward_readout.test_latency_and_throughput``         clean, full-forward, saturated, CRC-error and late-lane events:
+                                                                 every decision at L = 118, one every 81 clocks, one record
+                                                                 each and none dropped (20 events, 150 long)
+``test_top_forward_v11.test_v11_menu_converted``                 DR16: see below
+===============================================================  ===============================================================
+
+Version 1.1 settings
+~~~~~~~~~~~~~~~~~~~~
+
+``test_v11_menu_converted`` checks the conversion of *Veery-L1T
+interface*, section *Converting version 1.1 settings*, against an
+independent implementation, the released version 1.1 reference model.
+``dv/tests/cases/gen_v11_decisions.py`` extracts that model from the
+repository history (commit 5923c90) into a temporary folder, draws eight
+central events of 56 rows from a fixed seed, runs them under a version 1.1
+menu with jet, HT, mass-window (dEta cuts 3-30, 0-8 and 20-55) and candidate
+terms, row limits inside the central rows and a few calibration LUT entries,
+and writes the results to ``dv/tests/cases/v11_decisions.json``. The file
+holds the seed, the settings, the LUT entries, a CRC of each event's tower
+words, and the version 1.1 decisions, jet lists, pair dEta and codes, HT,
+window counts, candidate lists and found counts. Its buckets never run dry,
+its prescalers are 1 and its rules are off, so every decision depends on its
+own event alone.
+
+The test draws the same towers (and fails if a CRC differs), renumbers them
+with zero forward rows, converts the settings (forward rows with scale
+factors and eta bins of their own, ``SEED_ROW_MIN`` and ``SEED_ROW_MAX`` 4
+and 59), writes the LUT entries, runs each case event at least twice, and
+requires the decision, every jet (row plus 4), every pair code and dEta, HT,
+the window counts, the candidates (row plus 4) and the found counts to equal
+the version 1.1 values, and the record format number to be 2. Everything
+else is checked against the current model as in every other test. The case
+file must be regenerated with the script, never edited, when the menu or the
+events change.

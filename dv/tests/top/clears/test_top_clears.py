@@ -8,10 +8,10 @@ import vytb  # noqa: F401
 from vymodel import regs, spy
 from vytb.clock import cycle
 from vytb.scenario import Scenario, hot_pair_towers, hot_settings, menu_settings, physics_towers, seed, spread_skews
-from vytb.top import EVENT_CLKS, PHASE_DECISION, LaneFrame, assert_clean, check_run, counter_addresses
+from vytb.top import (EVENT_CLKS, N_ROWS, PHASE_DECISION, RELEASE_LAST, RELEASE_ROW0, LaneFrame, assert_clean,
+                      check_run, counter_addresses)
 
-RELEASE_ROW0 = 73
-RELEASE_LAST = 128
+LAST_ROW = N_ROWS - 1
 SPY_ARMED = 1
 SPY_CAPTURED = 2
 SPY_WAIT_MAX = 4 + EVENT_CLKS   # setup, three wait clocks, then up to one event
@@ -84,11 +84,11 @@ async def wait_new_decision(tb, count, budget=2000):
 
 # COUNTER CLEAR AT THE COUNTING PHASES
 # Every clear lands at a phase of event E4, the fifth event of a run. E4 counts
-# its lane errors at phases 72 to 80, E3 its towers at 129 to 160 (48 to 79 of
-# E4), and E2 its decision at 175 to 178 and its room check at 176 to 180
-# (13 to 18 of E4). Each group is hit on its first phase, inside its range and
+# its lane errors at phases 72 to 80, E3 its towers at 137 to 168 (56 to 87 of
+# E4), and E2 its decision at 183 to 186 and its room check at 184 to 188
+# (21 to 26 of E4). Each group is hit on its first phase, inside its range and
 # one clock after its last phase.
-CLEAR_PHASES = [13, 14, 17, 19, 48, 72, 80, 81]
+CLEAR_PHASES = [21, 22, 25, 27, 56, 72, 80, 81, 88]
 RANGE_EVENT = {"lane": 4, "tower": 3, "decision": 2, "drop": 2}
 RUN_EVENTS = 6                  # E0 to E5 decided, RUN cleared at phase 30 of E5
 
@@ -264,7 +264,7 @@ async def clear_at_phases(dut, phases):
 # sample and the long seeds share the rest, so that together they hit every phase.
 EVERY_PHASE = sorted({first + offset - EVENT_CLKS * (4 - RANGE_EVENT[group])
                       for group, (first, last) in regs.COUNT_PHASES.items() for offset in range(last - first + 1)})
-CI_SAMPLE = [15, 16, 18, 50, 63, 75, 77, 79]
+CI_SAMPLE = [23, 24, 26, 58, 71, 75, 77, 87]
 LONG_CFG = Path(__file__).resolve().parent / "long" / "test.cfg"
 
 
@@ -316,17 +316,18 @@ async def test_counter_clear_at_every_counting_phase(dut):
 
 # SPY READS ACROSS A CAPTURE
 # Read start phases relative to phase 0 of the captured event. Rows are released
-# at phases 73 to 128.
-SPY_READ_PHASES = [55, 72, 73, 74, 100, 127, 128, 129, 140]
+# at phases 73 to 136.
+SPY_READ_PHASES = [55, 72, 73, 74, 100, RELEASE_LAST - 1, RELEASE_LAST, RELEASE_LAST + 1, RELEASE_LAST + 12]
 ERROR_LANES = [2, 5, 8, 12, 14, 18, 22, 27, 31, 34]
-PROBES = [64 * 0 + 0, 64 * 0 + 35, 64 * 30 + 12, 64 * 55 + 35, 3584, 3586, 3588]
+PROBES = [spy.row_addr(0, 0), spy.row_addr(0, 35), spy.row_addr(30, 12), spy.row_addr(LAST_ROW, 35),
+          spy.VERDICT_BASE, spy.VERDICT_BASE + 2, spy.TAG]
 
 
 def spy_blocks(phase):
     """Blocks of consecutive words read from the given start phase: the row being released
     then, the verdicts and tag, the last row and row 0."""
-    row = min(max(phase - RELEASE_ROW0, 0), 55)
-    return [(64 * row + 11, 3), (3584, 5), (64 * 55 + 33, 3), (0, 2)]
+    row = min(max(phase - RELEASE_ROW0, 0), LAST_ROW)
+    return [(spy.row_addr(row, 11), 3), (spy.VERDICT_BASE, 5), (spy.row_addr(LAST_ROW, 33), 3), (0, 2)]
 
 
 async def read_blocks(tb, log, blocks, start=None):
@@ -366,7 +367,7 @@ async def wait_captured(tb, log, budget=400):
 
 @cocotb.test()
 async def test_spy_reads_across_capture(dut):
-    """SPY_DATA reads started at phases 55 to 140 of the captured event, before, during and after
+    """SPY_DATA reads started at phases 55 to 148 of the captured event, before, during and after
     the release of its rows: a read done before the release returns the previous capture, one
     started after CAPTURED is seen the new capture, one in between the old or the new word and
     never back to old once new, every read is answered within one event, SPY_ADDR advances by

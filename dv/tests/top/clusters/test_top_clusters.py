@@ -12,12 +12,13 @@ from vymodel.mass import m2_code
 from vymodel.settings import ClusCond, Settings
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, seed, spread_skews
-from vytb.top import (EVENT_CLKS, LATENCY_L, N_LANES, PHASE_DECISION, PHASE_TRAILER, LaneFrame, assert_clean,
-                      check_counters, check_run, commit_bank_options, wait_decisions)
+from vytb.top import (EVENT_CLKS, LATENCY_L, N_LANES, N_PHI, N_ROWS, PHASE_DECISION, PHASE_TRAILER, RELEASE_ROW0,
+                      LaneFrame, assert_clean, check_counters, check_run, commit_bank_options, wait_decisions)
 
-N_ROWS = 56
-N_PHI = 72
-RELEASE_ROW0 = 73
+# Candidates are seeded in the central rows alone. The cluster maps below place
+# their seeds there and use the forward rows as neighbours and in the sums.
+CENTRAL_FIRST = 4
+CENTRAL_LAST = N_ROWS - 5
 ET_FIELD_FULL = clusters.ET_FULL
 KIND_NAMES = {EG: "e/gamma", TAU: "tau"}
 
@@ -89,12 +90,12 @@ def candidate_menu(s=None):
         bucket.credit = 20000
         bucket.depth = 60000
     s.eg_cond = [ClusCond(et=1), ClusCond(et=1, iso=1), ClusCond(et=ET_FIELD_FULL),
-                 ClusCond(et=300, eta_min=0, eta_max=27), ClusCond(et=300, eta_min=28, eta_max=55, iso=1),
-                 ClusCond(et=1000), ClusCond(et=100, eta_min=10, eta_max=20, iso=1),
+                 ClusCond(et=300, eta_min=4, eta_max=31), ClusCond(et=300, eta_min=32, eta_max=59, iso=1),
+                 ClusCond(et=1000), ClusCond(et=100, eta_min=14, eta_max=24, iso=1),
                  ClusCond(et=2000, iso=1)]
     s.tau_cond = [ClusCond(et=1), ClusCond(et=1, iso=1), ClusCond(et=ET_FIELD_FULL),
-                  ClusCond(et=500, eta_min=0, eta_max=27, iso=1), ClusCond(et=500, eta_min=28, eta_max=55),
-                  ClusCond(et=2000), ClusCond(et=200, eta_min=30, eta_max=40, iso=1),
+                  ClusCond(et=500, eta_min=4, eta_max=31, iso=1), ClusCond(et=500, eta_min=32, eta_max=59),
+                  ClusCond(et=2000), ClusCond(et=200, eta_min=34, eta_max=44, iso=1),
                   ClusCond(et=9000, iso=1)]
     s.jet_cond[0].et = 50
     s.ht_threshold[0] = 500
@@ -446,7 +447,7 @@ async def test_em_bit_fraction_and_fine_grain(dut):
 
 # TIES, PHI WRAP AND EDGE ROWS
 TIE_SEEDS = [(10, 20), (20, 30), (30, 40), (40, 50), (47, 60), (25, 5), (25, 65), (35, 5), (45, 5)]
-EDGE_SEEDS = [(5, 71), (15, 1), (27, 70), (0, 35), (55, 8), (2, 50), (53, 25)]
+EDGE_SEEDS = [(5, 71), (15, 1), (27, 70), (4, 35), (59, 8), (6, 50), (57, 25)]
 
 
 def ties_map():
@@ -463,15 +464,19 @@ def ties_map():
 
 
 def edges_map():
-    """Seeds across phi 0, on rows 0 and 55, and taus whose 9x9 leaves the eta range."""
+    """Seeds across phi 0, on the first and last central rows, and taus whose 9x9 reaches the
+    forward rows. Forward towers sit beside the edge seeds, one of them above a central tower
+    that it keeps from being a seed, and larger ones on rows 0 and 63 that are no candidates."""
+    last = N_ROWS - 1
     return TowerMap().add({
         (5, 71): 300, (5, 0): 300,                         # equal across phi 0
         (15, 1): 450, (15, 0): 200, (16, 71): 60, (14, 71): 40, (17, 2): 30, (15, 70): 80, (13, 68): 70,
         (27, 70): 500, (27, 71): 210, (28, 1): 50, (26, 3): 90,
-        (0, 35): 500, (1, 35): 200, (0, 37): 60, (2, 33): 45,
-        (55, 8): 500, (54, 8): 200, (55, 6): 55, (53, 10): 35,
-        (2, 50): 600, (3, 50): 300, (0, 46): 100, (6, 54): 120, (0, 54): 90, (1, 47): 80,
-        (53, 25): 600, (52, 25): 250, (55, 21): 110, (49, 29): 130, (55, 29): 70,
+        (4, 35): 500, (5, 35): 200, (4, 37): 60, (6, 33): 45, (3, 35): 150, (0, 36): 400,
+        (59, 8): 500, (58, 8): 200, (59, 6): 55, (57, 10): 35, (60, 8): 300, (last, 9): 450,
+        (6, 50): 600, (7, 50): 300, (4, 46): 100, (10, 54): 120, (4, 54): 90, (5, 47): 80, (2, 52): 70,
+        (57, 25): 600, (56, 25): 250, (59, 21): 110, (53, 29): 130, (59, 29): 70, (61, 26): 90,
+        (4, 20): 300, (3, 20): 400,                        # a forward neighbour above a central tower
     }).words()
 
 
@@ -480,8 +485,8 @@ def ties_plan():
     s.eg_seed_threshold = 150
     s.tau_seed_threshold = 150
     maps = [ties_map(), edges_map()]
-    iso = thresholds_at(maps[1], s, [(EG, 15, 1, 0), (TAU, 2, 50, -1), (TAU, 53, 25, 0), (EG, 0, 35, -1),
-                                     (TAU, 27, 70, 0), (EG, 55, 8, 0), (TAU, 5, 71, 0)])
+    iso = thresholds_at(maps[1], s, [(EG, 15, 1, 0), (TAU, 6, 50, -1), (TAU, 57, 25, 0), (EG, 4, 35, -1),
+                                     (TAU, 27, 70, 0), (EG, 59, 8, 0), (TAU, 15, 1, 0)])
     return Plan([s], lambda k: maps[k % 2], 16, iso)
 
 
@@ -503,8 +508,9 @@ def ties_verify(plan, result, bench):
 @cocotb.test()
 async def test_ties_phi_wrap_and_edge_rows(dut):
     """Equal-ET neighbours in eta, in phi and on the diagonals, equal candidate ETs across rows,
-    clusters across phi 0, seeds on rows 0 and 55 and tau windows that leave the eta range, with
-    some isolation thresholds at the model's sums."""
+    clusters across phi 0, seeds on the first and last central rows with forward towers beside
+    them and in their tau windows, forward towers that are never seeds, with some isolation
+    thresholds at the model's sums."""
     plan = ties_plan()
     run, result = await run_plan(dut, plan)
     dut._log.info(ties_verify(plan, result, run.tb))
@@ -524,13 +530,14 @@ def one_row_map():
 
 
 def densest_map(rng):
-    """A seed on every even row and even phi (1,008, the most an event can hold), a few at a
-    higher ET in random rows, the rest tied."""
+    """A seed on every even central row and even phi (1,008, the most an event can hold, since
+    the even forward rows hold no candidate), a few at a higher ET in random rows, the rest tied."""
     towers_map = TowerMap()
     towers_map.et[:, :] = 50
     towers_map.et[0::2, 0::2] = 200
     for _ in range(5):
-        towers_map.et[2 * int(rng.integers(0, 28)), 2 * int(rng.integers(0, 36))] = 300
+        towers_map.et[2 * int(rng.integers(CENTRAL_FIRST // 2, CENTRAL_LAST // 2 + 1)),
+                      2 * int(rng.integers(0, 36))] = 300
     towers_map.had[:, :] = rng.integers(0, 8, size=(N_ROWS, N_PHI))
     return towers_map.words()
 
@@ -538,7 +545,7 @@ def densest_map(rng):
 def scattered_map(rng):
     """Twenty isolated seeds of one ET in random rows and phis, and four higher ones."""
     towers_map = TowerMap()
-    rows = rng.choice(np.arange(0, N_ROWS, 3), size=16, replace=False)
+    rows = rng.choice(np.arange(CENTRAL_FIRST, CENTRAL_LAST + 1, 3), size=16, replace=False)
     spots = [(int(r), int(p)) for r in rows for p in rng.choice(np.arange(0, N_PHI, 6), size=2, replace=False)]
     for index, (row, phi) in enumerate(spots[:24]):
         towers_map.put(row, phi, 400 if index < 20 else 650)
@@ -774,7 +781,7 @@ async def test_zeroed_masked_and_hot_seeds(dut):
 
 # ISOLATION TABLE WRITES RACING EVENTS
 RACE_BIN = 2
-RACE_ROWS = [2 + 4 * n for n in range(12)]       # every row of eta bin 2 when the bin is row mod 4
+RACE_ROWS = [6 + 4 * n for n in range(12)]       # central rows of eta bin 2 when the bin is row mod 4
 
 
 def race_map(rng):
@@ -793,10 +800,10 @@ def race_map(rng):
 RACE_PLAN = [
     # (event index, issue phase, writes as (kind, threshold step)). A threshold is written again
     # only after an event that is bound to see it, but for the pairs written back to back.
-    (0, 30, [(EG, 0)]), (2, 76, [(TAU, 0)]), (4, 90, [(EG, 1), (TAU, 1)]), (6, 100, [(EG, 2)]),
-    (8, 110, [(TAU, 2), (TAU, 3)]), (10, 120, [(EG, 3), (EG, 4)]), (12, 135, [(EG, 5), (TAU, 4)]),
-    (14, 100, [(TAU, 5)]), (16, 98, [(EG, 6)]), (18, 150, [(TAU, 6), (EG, 7)]), (22, 60, [(EG, 8)]),
-    (22, 174, [(TAU, 7)]), (24, 104, [(EG, 9)]), (26, 104, [(TAU, 8)]),
+    (0, 30, [(EG, 0)]), (2, 84, [(TAU, 0)]), (4, 98, [(EG, 1), (TAU, 1)]), (6, 108, [(EG, 2)]),
+    (8, 118, [(TAU, 2), (TAU, 3)]), (10, 128, [(EG, 3), (EG, 4)]), (12, 135, [(EG, 5), (TAU, 4)]),
+    (14, 108, [(TAU, 5)]), (16, 106, [(EG, 6)]), (18, 158, [(TAU, 6), (EG, 7)]), (22, 60, [(EG, 8)]),
+    (22, 182, [(TAU, 7)]), (24, 112, [(EG, 9)]), (26, 112, [(TAU, 8)]),
 ]
 RACE_LEVELS = [0, 400, 60, 400, 0, 120, 400, 40, 400, 0, 90]
 

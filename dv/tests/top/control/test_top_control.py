@@ -4,10 +4,9 @@ import vytb  # noqa: F401
 from vymodel import regs, spy, towers
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, hot_pair_towers, hot_settings, menu_settings, physics_towers, spread_skews
-from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, LaneFrame, assert_clean, check_run,
-                      counter_addresses, wait_decisions, write_at)
+from vytb.top import (EVENT_CLKS, N_LANES, N_ROWS, PHASE_DECISION, RELEASE_ROW0, LaneFrame, assert_clean,
+                      check_run, counter_addresses, wait_decisions, write_at)
 
-RELEASE_ROW0 = 73
 GOOD = towers.GOOD
 
 
@@ -34,7 +33,7 @@ async def check_counters_after_clear(tb, result, clear_done):
     return errors, got, splits
 
 
-CLEAR_PHASES = [5, 30, 50, 102, 120, 165, 174, 179] if LONG else [30, 102, 165]
+CLEAR_PHASES = [5, 30, 50, 110, 128, 173, 182, 187] if LONG else [30, 110, 173]
 
 
 @cocotb.test()
@@ -63,7 +62,8 @@ async def test_counter_clear_in_flight(dut):
         errors, got, splits = await check_counters_after_clear(tb, result, done)
         for text in errors:
             dut._log.error(text)
-        in_flight = [(e.phase0, done - e.phase0) for e in result.expected if 0 <= done - e.phase0 <= 190]
+        in_flight = [(e.phase0, done - e.phase0) for e in result.expected
+                     if 0 <= done - e.phase0 <= PHASE_DECISION + 15]
         dut._log.info(f"clear at phase {done - target_p0} of the event with phase 0 at {target_p0}: events in "
                       f"flight at phases {[p for _, p in in_flight]}, {len(result.expected)} decided, "
                       f"EVENTS_DECIDED {got[regs.EVENTS_DECIDED]}, MASKS_SET {got[regs.MASKS_SET]}, "
@@ -203,13 +203,13 @@ async def test_lane_enable_while_locked(dut):
 @cocotb.test()
 async def test_slot_while_locked(dut):
     """SLOT written while locked: on an event whose headers have arrived (phase 40), after phase 72,
-    early in an event (phase 7, among the headers of skewed lanes), and to a wrong value for two
+    early in an event (phase 2, among the headers of skewed lanes), and to a wrong value for two
     events. Each event takes SLOT at its phase 72 for every lane, and the lock is kept."""
     plan = [
         (8, 40, "slot", SLOT_B),      # event 8 carries slot B on every lane
         (10, 76, "slot", SLOT_C),     # slot C from event 11
         (13, 35, "slot", SLOT_A),     # wrong slot for events 13 and 14
-        (14, 88, "slot", SLOT_C),     # right again from event 15, written at its phase 7
+        (14, 83, "slot", SLOT_C),     # right again from event 15, written at its phase 2
     ]
 
     def slot_of(k):
@@ -260,7 +260,7 @@ async def test_resync_during_search(dut):
 # SPY READS WHILE ARMED
 SPY_ARMED = 1
 SPY_CAPTURED = 2
-SPY_PROBES = [0, 64 * 10 + 5, 64 * 27 + 17, 64 * 55 + 35, 3584, 3587, 3588]
+SPY_PROBES = [0, 64 * 10 + 5, 64 * 27 + 17, 64 * (N_ROWS - 1) + 35, spy.VERDICT_BASE, spy.VERDICT_BASE + 3, spy.TAG]
 
 
 async def spy_read(tb, addr):

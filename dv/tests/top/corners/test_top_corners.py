@@ -3,16 +3,14 @@ import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import vytb  # noqa: F401
-from vymodel import frames, regs, towers
+from vymodel import frames, geometry, regs, towers
 from vymodel.mass import m2_code
 from vymodel.settings import Settings
 from vytb.clock import cycle
 from vytb.scenario import Scenario, spread_skews
-from vytb.top import EVENT_CLKS, PHASE_DECISION, LaneFrame
+from vytb.top import EVENT_CLKS, N_PHI, N_ROWS, PHASE_DECISION, RELEASE_ROW0, LaneFrame
 
-RELEASE_ROW0 = 73
-N_ROWS = 56
-N_PHI = 72
+LAST_ROW = N_ROWS - 1
 
 
 def tower_map(points, sat=()):
@@ -35,7 +33,12 @@ def always_true_items(settings):
 
 
 # Single-tower jets: with nothing around them the raw and calibrated ET is the tower ET.
-MASS_JETS = {(10, 5): 300, (30, 20): 500, (40, 50): 200}
+# One jet sits in a forward row, so that one pair takes its dEta from the row positions.
+MASS_JETS = {(14, 5): 300, (34, 20): 500, (61, 50): 200}
+
+
+def pair_deta(row_a, row_b):
+    return abs(geometry.eta_position(row_a) - geometry.eta_position(row_b))
 
 
 def mass_pairs():
@@ -48,7 +51,8 @@ def mass_pairs():
             (rj, pj), ej = jets[j]
             dphi = abs(pi - pj)
             dphi = min(dphi, N_PHI - dphi)
-            pairs.append((m2_code(ei, ej, abs(ri - rj), dphi), abs(ri - rj)))
+            deta = pair_deta(ri, rj)
+            pairs.append((m2_code(ei, ej, deta, dphi), deta))
     return sorted(pairs)
 
 
@@ -136,7 +140,7 @@ async def test_rules_at_limit(dut):
 
 @cocotb.test()
 async def test_window_limits_and_jet_edges(dut):
-    """Pair masses at every window's limits, a saturated pair at maximum dEta, jets at the edges and ties."""
+    """Pair masses at every window's limits, a saturated pair at the largest dEta, jets at the edges and ties."""
     sc = Scenario(dut, backpressure=0.1, budget=3000 + 81 * 30)
     pairs = mass_pairs()
     s = Settings.default()
@@ -160,20 +164,22 @@ async def test_window_limits_and_jet_edges(dut):
 
     masses = tower_map(MASS_JETS)
     edges = tower_map({
-        (0, 10): 1023, (55, 40): 1023,       # saturated jets 55 rows apart
+        (0, 10): 1023, (LAST_ROW, 40): 1023,  # saturated jets on the outer rows, the largest dEta
         (20, 30): 400, (20, 31): 400,        # equal in phi, the lower phi wins
         (35, 60): 400, (36, 60): 400,        # equal in eta, the lower row wins
         (27, 71): 300, (27, 0): 300,         # equal across phi = 0
         (45, 2): 250,                        # window across phi = 0
-    }, sat=[(0, 10), (55, 40)])
+    }, sat=[(0, 10), (LAST_ROW, 40)])
     skews = spread_skews(sc.rng)
     sc.send(16, lambda k, lane: LaneFrame(skew=skews[lane]), towers_of=lambda k: masses if k % 2 else edges)
     await sc.run_at(0, 30)
     result = await sc.finish()
     backs = [exp.result for exp in result.expected]
-    saturated = [r for r in backs if any(c == 0xFFFFFF and d == 55 for c, d in zip(r.masses.code, r.masses.deta))]
+    widest = pair_deta(0, LAST_ROW)
+    saturated = [r for r in backs if any(c == 0xFFFFFF and d == widest
+                                         for c, d in zip(r.masses.code, r.masses.deta))]
     at_limits = [r for r in backs if r.masses.win_count[0] == len(pairs) and r.masses.win_count[1] == 2]
-    dut._log.info(f"{len(backs)} events: {len(saturated)} with a saturated pair at dEta 55, "
+    dut._log.info(f"{len(backs)} events: {len(saturated)} with a saturated pair at dEta {widest}, "
                   f"{len(at_limits)} with every limit pair inside its windows")
     assert saturated and at_limits, "the model saw neither stimulus"
 

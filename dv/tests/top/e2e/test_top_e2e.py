@@ -6,21 +6,22 @@ import vytb  # noqa: F401
 from vymodel import frames, regs, towers
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
-from vytb.top import (EVENT_CLKS, PHASE_DECISION, PHASE_TRAILER, LaneFrame, assert_clean, check_counter_clear,
-                      check_counters, check_run, commit_bank_options)
+from vytb.top import (EVENT_CLKS, FRAME_WORDS, JITTER_MAX, LATENCY_L, N_LANES, N_PHI, N_ROWS, PHASE_BUSY,
+                      PHASE_DECISION, PHASE_TRAILER, RELEASE_ROW0, SKEW_MAX, LaneFrame, assert_clean,
+                      check_counter_clear, check_counters, check_run, commit_bank_options)
 
-RELEASE_ROW0 = 73
+LAST_ROW = N_ROWS - 1
 KINDS = ["crc", "marker", "lane", "slot", "short", "long", "notlast", "missing", "bcid"]
 
 
 def window_towers(value, sat=False, row=27, phi=0):
     """A full 9x9 window at value, its earlier half one lower so that the centre is the maximum."""
-    et = np.zeros((56, 72), dtype=np.int64)
+    et = np.zeros((N_ROWS, N_PHI), dtype=np.int64)
     for dr in range(-4, 5):
         for dp in range(-4, 5):
             earlier = dr < 0 or (dr == 0 and dp < 0)
-            if 0 <= row + dr < 56:
-                et[row + dr, (phi + dp) % 72] = value - (earlier and not sat)
+            if 0 <= row + dr < N_ROWS:
+                et[row + dr, (phi + dp) % N_PHI] = value - (earlier and not sat)
     words = frames.fix_parity(et | (np.int64(frames.SAT_BIT) if sat else 0) * (et > 0))
     return words.astype(np.uint16)
 
@@ -43,15 +44,15 @@ class RandomLanes:
         skew = self.skews[lane]
         if k < self.quiet_until:
             return LaneFrame(skew=skew)
-        skew = int(np.clip(skew + rng.integers(-2, 3), -2, 12))
+        skew = int(np.clip(skew + rng.integers(-JITTER_MAX, JITTER_MAX + 1), -JITTER_MAX, SKEW_MAX))
         error = None
         if rng.random() < self.error_rate:
             error = str(rng.choice(KINDS))
         gaps = None
         if rng.random() < self.gap_rate and error is None:
-            word = int(rng.integers(1, 58))
-            if skew < 12 and rng.random() < 0.6:
-                gaps = {word: int(rng.integers(1, 13 - skew))}
+            word = int(rng.integers(1, FRAME_WORDS))
+            if skew < SKEW_MAX and rng.random() < 0.6:
+                gaps = {word: int(rng.integers(1, SKEW_MAX + 1 - skew))}
             else:
                 gaps = {word: int(rng.integers(25, 40))}
                 self.rest.add((k + 1, lane))
@@ -78,7 +79,7 @@ async def test_latency_every_event(dut):
     result = await sc.finish()
     latencies = {dec.cycle - (exp.phase0 + PHASE_TRAILER) for dec, exp in zip(sc.tb.decisions.seen, result.expected)}
     dut._log.info(f"L over {len(result.expected)} events: {sorted(latencies)}")
-    assert latencies == {118}, f"latency {latencies}"
+    assert latencies == {LATENCY_L}, f"latency {latencies}"
     assert not any(result.dropped), "record dropped without backpressure"
     flags = [exp.front.quality_flags for exp in result.expected]
     assert any(f & towers.QF_SATURATED for f in flags) and any(f & towers.QF_CRC for f in flags)
@@ -166,7 +167,7 @@ async def test_thresholds_under_traffic(dut):
     p0 = tb.decisions.seen[0].cycle - PHASE_DECISION
     for step in range(4):
         new = menu_settings(np.random.default_rng(rng.integers(1 << 30)))
-        new.eta_scale = [int(x) for x in rng.integers(128, 512, size=56)]
+        new.eta_scale = [int(x) for x in rng.integers(128, 512, size=N_ROWS)]
         for addr, value in regs.settings_writes(new, tb.settings):
             await tb.write(addr, value)
         # let the COMMIT write end away from any release start
@@ -194,7 +195,7 @@ async def test_lanes_through_axi_sources(dut):
     """Clean frames sent by one cocotbext-axi AxiStreamSource per lane through the harness."""
     sc = Scenario(dut, backpressure=0.1, split_lanes=True)
     await sc.start(menu_settings())
-    skews = [lane % 11 for lane in range(36)]
+    skews = [lane % (SKEW_MAX + 1) for lane in range(N_LANES)]
     sc.send(12, lambda k, lane: LaneFrame(skew=skews[lane]))
     await sc.run_at(0, 35)
     result = await sc.finish()
@@ -215,7 +216,7 @@ async def test_hot_tower_and_manual_mask(dut):
     settings.hot_release_level = 60
     await sc.start(settings)
     tb = sc.tb
-    manual = [(3, 0), (3, 71), (30, 40), (55, 33)]
+    manual = [(3, 0), (3, 71), (30, 40), (LAST_ROW, 33)]
     words = {}
     for row, phi in manual:
         words[(row, phi // 32)] = words.get((row, phi // 32), 0) | 1 << (phi % 32)
@@ -265,7 +266,7 @@ async def test_hot_tower_and_manual_mask(dut):
 
 @cocotb.test()
 async def test_busy_sampling(dut):
-    """DAQ busy counts only where it is high in phase 172 of the event, three clocks before the decision."""
+    """DAQ busy counts only where it is high in phase 180 of the event, three clocks before the decision."""
     sc = Scenario(dut, backpressure=0.0)
     settings = menu_settings()
     for bucket in settings.bucket:
@@ -281,8 +282,8 @@ async def test_busy_sampling(dut):
         await RisingEdge(dut.clk_i)
     first = tb.decisions.seen[0].cycle - PHASE_DECISION
     pulses = {}
-    for e, phase in zip(range(1, 10), [172, 171, 173, 172, 170, 174, 172, 169, 172]):
-        pulses[first + EVENT_CLKS * e + phase] = e
+    for e, offset in zip(range(1, 10), [0, -1, 1, 0, -2, 2, 0, -3, 0]):
+        pulses[first + EVENT_CLKS * e + PHASE_BUSY + offset] = e
     for at in sorted(pulses):
         await tb.wait_cycle(at)
         dut.daq_busy_i.value = 1

@@ -1,39 +1,20 @@
-import inspect
 import math
 
 import numpy as np
 
 import vytb  # noqa: F401
 import vytb.top as top
-from vymodel import frames, jets, mass, towers
+from vymodel import frames, mass
 from vymodel.geometry import N_PHI, N_ROWS, ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST, is_forward
 from vymodel.record import JET_WORD0, PAIR_WORD0
 from vymodel.settings import Settings
 from vymodel.sort import Jet
-from vymodel.types import EventFront
 from vytb.clock import cycle
 from vytb.scenario import BCID0, Scenario
 
 FORWARD_ROWS = list(range(ROW_CENTRAL_FIRST)) + list(range(ROW_CENTRAL_LAST + 1, N_ROWS))
 ACCURACY = 2.0 ** -11
 ORBIT = 3564
-
-
-# MODEL HOOK
-def event_front(raw, verdicts, manual, auto_mask, settings, bcid, event_num):
-    """Front half of one event with the seed-row range of the settings bank."""
-    cond = towers.condition_settings(raw, verdicts, manual, auto_mask, settings)
-    found = jets.find_jets_settings(cond.et, cond.sat, settings)
-    front = EventFront(bcid=bcid, event_num=event_num & 0xFFFF, quality_flags=cond.quality_flags,
-                       quality_lanes=cond.quality_lanes, zs_count=cond.zs_count,
-                       candidates=found.candidates, cond=cond)
-    return front, cond
-
-
-# The shared bench finds jets without the seed-row range until it is brought to
-# the new geometry, so its model hook is replaced here where it lacks the range.
-if "seed_row" not in inspect.getsource(top.event_front):
-    top.event_front = event_front
 
 
 # TOWERS

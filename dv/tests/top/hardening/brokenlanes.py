@@ -5,12 +5,12 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import vytb  # noqa: F401
-from vymodel import frames, regs, towers
+from vymodel import frames, regs, spy, towers
 from vytb.scenario import physics_towers
 from vytb.top import EVENT_CLKS, N_LANES, frame_words
 
 WINDOW_FIRST = -2         # a header from phase -2 on belongs to the event
-SPY_VERDICTS = 3584
+SPY_VERDICTS = spy.VERDICT_BASE
 CAPTURED = 2
 NAMES = towers.VERDICT_NAMES
 

@@ -6,7 +6,7 @@ import vytb  # noqa: F401
 from hardening.brokenlanes import BrokenPlan, SpySampler, random_words, summarize
 from vymodel import towers
 from vytb.scenario import LONG, Scenario, menu_settings, seed, spread_skews
-from vytb.top import EVENT_CLKS, N_LANES, assert_clean, check_counters, check_run
+from vytb.top import EVENT_CLKS, FRAME_WORDS, N_LANES, SKEW_MAX, assert_clean, check_counters, check_run
 
 GOOD = towers.GOOD
 LENGTH = towers.LENGTH
@@ -78,7 +78,7 @@ async def test_stuck_valid_random_words(dut):
             ended, open_end, late_lane = pick_lanes(rng, 3, used)
             plan.skews[ended] = 0
             plan.skews[open_end] = 0
-            plan.skews[late_lane] = 12
+            plan.skews[late_lane] = SKEW_MAX
             p0 = plan.phase0
 
             # random words from phase 0 of k to phase 70 of k+2, ending on tlast
@@ -87,12 +87,12 @@ async def test_stuck_valid_random_words(dut):
             plan.not_good.update((k + i, ended) for i in range(3))
             plan.expect_verdicts(ended, k + 3, [GOOD])
 
-            # after a good frame, random words without tlast from phase 60 of k to phase 20 of k+2
+            # after a good frame, random words without tlast from phase 68 of k to phase 20 of k+2
             plan.omit(open_end, range(k + 1, k + 3))
-            plan.add(open_end, p0(k) + 60, random_words(rng, EVENT_CLKS + 42, open_end, plan.tb.slot, 0, False))
+            plan.add(open_end, p0(k) + 68, random_words(rng, EVENT_CLKS + 34, open_end, plan.tb.slot, 0, False))
             plan.expect_verdicts(open_end, k, [GOOD, LATE, LATE, LATE, GOOD])
 
-            # a lane at skew 12 with random words from phase 70 of k to phase 60 of k+1
+            # a lane at the skew limit with random words from phase 70 of k to phase 60 of k+1
             plan.omit(late_lane, [k + 1])
             plan.add(late_lane, p0(k) + 70, random_words(rng, 72, late_lane, plan.tb.slot, 1 / 8, True))
             plan.expect_verdicts(late_lane, k, [GOOD])
@@ -111,63 +111,65 @@ async def test_back_to_back_frames(dut):
             running, windowed, far = pick_lanes(rng, 3, used)
             plan.skews[running] = 0
             plan.skews[windowed] = 0
+            # four frames from phase 0 of k, the last one ending at phase 20 of k+3
             start = plan.phase0(k)
             for lane in (running, windowed):
                 plan.omit(lane, range(k, k + 4))
-            for i in range(5):
-                at = start + 58 * i
-                window = k + (58 * i + 2) // EVENT_CLKS
+            for i in range(4):
+                at = start + FRAME_WORDS * i
+                window = k + (FRAME_WORDS * i + 2) // EVENT_CLKS
                 plan.add(running, at, plan.frame(k + i, running))
                 plan.add(windowed, at, plan.frame(window, windowed))
             plan.expect_verdicts(running, k, [GOOD, HEADER, HEADER, LATE, GOOD])
-            plan.expect_verdicts(windowed, k, [GOOD, LATE, GOOD, LATE, GOOD])
+            plan.expect_verdicts(windowed, k, [GOOD, LATE, LATE, LATE, GOOD])
 
             # a longer run at the lane's own skew, judged by the touch rule only
             count = int(rng.integers(6, 11 if LONG else 9))
             first = start + plan.skews[far]
-            last_event = k + (plan.skews[far] + 58 * count + 2) // EVENT_CLKS
+            last_event = k + (plan.skews[far] + FRAME_WORDS * count + 2) // EVENT_CLKS
             plan.omit(far, range(k, last_event + 1))
             for i in range(count):
-                at = first + 58 * i
+                at = first + FRAME_WORDS * i
                 plan.add(far, at, plan.frame((at - plan.phase0(0) + 2) // EVENT_CLKS, far))
     await run_plan(dut, "back to back", event_count(9), build)
 
 
 @cocotb.test()
 async def test_over_long_frame(dut):
-    """Frames far longer than 58 words, one spanning four events, long frames whose word 57
+    """Frames far longer than 66 words, one spanning four events, long frames whose word 65
     arrives exactly at phase 69 and at phase 70, and a stalled frame that ends early."""
     def build(plan, rng):
         used = set()
         slot = plan.tb.slot
         for k in starts():
             huge, long_lane, edge, past, stalled = pick_lanes(rng, 5, used)
-            for lane, skew in ((huge, 0), (long_lane, 0), (edge, 12), (past, 12), (stalled, 0)):
+            for lane, skew in ((huge, 0), (long_lane, 0), (edge, SKEW_MAX), (past, SKEW_MAX), (stalled, 0)):
                 plan.skews[lane] = skew
             p0 = plan.phase0
 
             # 400 words, tlast on the last one at phase 75 of k+4
             plan.omit(huge, range(k, k + 5))
-            words = without_last(plan.frame(k, huge)) + random_words(rng, 342, huge, slot, 0, True)
+            words = without_last(plan.frame(k, huge)) + random_words(rng, 400 - FRAME_WORDS, huge, slot, 0, True)
             plan.add(huge, p0(k), words)
             plan.expect_verdicts(huge, k, [LENGTH, LATE, LATE, LATE, LATE, GOOD])
 
             # 100 words, so the next frame goes out late
             plan.omit(long_lane, [k])
-            words = without_last(plan.frame(k, long_lane)) + random_words(rng, 42, long_lane, slot, 0, True)
+            words = without_last(plan.frame(k, long_lane)) + random_words(rng, 100 - FRAME_WORDS, long_lane, slot, 0,
+                                                                          True)
             plan.add(long_lane, p0(k), words)
             plan.expect_verdicts(long_lane, k, [LENGTH, LATE, GOOD])
 
-            # 70 words at skew 12: word 57 at phase 69 shows the length error in time
+            # 70 words at the skew limit: word 65 at phase 69 shows the length error in time
             plan.omit(edge, [k])
-            words = without_last(plan.frame(k, edge)) + random_words(rng, 12, edge, slot, 0, True)
-            plan.add(edge, p0(k) + 12, words)
+            words = without_last(plan.frame(k, edge)) + random_words(rng, 70 - FRAME_WORDS, edge, slot, 0, True)
+            plan.add(edge, p0(k) + SKEW_MAX, words)
             plan.expect_verdicts(edge, k, [LENGTH, GOOD])
 
-            # the same one clock later: word 57 at phase 70 is past the deadline, so late
+            # the same one clock later: word 65 at phase 70 is past the deadline, so late
             plan.omit(past, [k])
-            words = without_last(plan.frame(k, past)) + random_words(rng, 12, past, slot, 0, True)
-            plan.add(past, p0(k) + 13, words)
+            words = without_last(plan.frame(k, past)) + random_words(rng, 70 - FRAME_WORDS, past, slot, 0, True)
+            plan.add(past, p0(k) + SKEW_MAX + 1, words)
             plan.expect_verdicts(past, k, [LATE, GOOD])
 
             # row 9 late after a stall, then tlast on word 40 at phase 60: length wins over late
@@ -193,21 +195,22 @@ async def test_two_frames_in_one_event(dut):
                 plan.skews[lane] = 0
             p0 = plan.phase0
 
-            # the frame of k again right behind it, which pushes frames k+1 and k+2 back
-            plan.add(repeat, p0(k) + 58, plan.frame(k, repeat))
-            plan.expect_verdicts(repeat, k, [GOOD, LATE, GOOD, GOOD])
+            # the frame of k again right behind it, which pushes the next four frames back, each
+            # by 15 clocks less than the one before, since the gap between frames is 15 clocks
+            plan.add(repeat, p0(k) + FRAME_WORDS, plan.frame(k, repeat))
+            plan.expect_verdicts(repeat, k, [GOOD, LATE, LATE, LATE, LATE, GOOD])
 
-            # the frame of k+1 at phase 60 of k, none in the window of k+1
+            # the frame of k+1 right behind the frame of k, none in the window of k+1
             plan.omit(early, [k + 1])
-            plan.add(early, p0(k) + 60, plan.frame(k + 1, early))
+            plan.add(early, p0(k) + FRAME_WORDS, plan.frame(k + 1, early))
             plan.expect_verdicts(early, k, [GOOD, LATE, GOOD])
 
-            # a short frame, then the whole frame of k from phase 21
+            # a short frame, then the whole frame of k from phase 11
             plan.omit(short, [k])
-            words = plan.frame(k, short)[:21]
+            words = plan.frame(k, short)[:11]
             words[-1] = (words[-1][0], True)
             plan.add(short, p0(k), words)
-            plan.add(short, p0(k) + 21, plan.frame(k, short))
+            plan.add(short, p0(k) + 11, plan.frame(k, short))
             plan.expect_verdicts(short, k, [LENGTH, GOOD])
 
             # the frame of k one clock before phase -2, so it falls in the window of k-1
@@ -221,7 +224,7 @@ async def test_two_frames_in_one_event(dut):
             plan.expect_verdicts(stray_in, k - 1, [GOOD, LENGTH, GOOD])
             plan.add(stray_out, p0(k) - 3, [(0x0BAD0BAD, True)])
             plan.expect_verdicts(stray_out, k - 1, [GOOD, GOOD, GOOD])
-    await run_plan(dut, "two frames", event_count(5), build)
+    await run_plan(dut, "two frames", event_count(6), build)
 
 
 @cocotb.test()
@@ -243,7 +246,8 @@ async def test_missing_tlast_many_words(dut):
             plan.expect_verdicts(dropped, k, [LENGTH, LATE, LATE, LATE, GOOD])
 
             plan.omit(stopped, range(k, k + 4))
-            words = without_last(plan.frame(k, stopped)) + random_words(rng, 192, stopped, slot, 0, False)
+            words = without_last(plan.frame(k, stopped)) + random_words(rng, 250 - FRAME_WORDS, stopped, slot, 0,
+                                                                        False)
             plan.add(stopped, p0(k), words)
             plan.expect_verdicts(stopped, k, [LENGTH, LATE, LATE, LATE, LATE, GOOD])
     await run_plan(dut, "missing tlast", event_count(7), build)
@@ -264,11 +268,11 @@ async def test_broken_lanes_during_search(dut):
         plan.expect_verdicts(stuck, span, [GOOD])
 
         plan.skews[fast] = 0
-        count = (EVENT_CLKS * span - 3) // 58
+        count = (EVENT_CLKS * span - 3) // FRAME_WORDS
         plan.omit(fast, range(span))
         for i in range(count):
-            at = plan.phase0(0) + 58 * i
-            plan.add(fast, at, plan.frame((58 * i + 2) // EVENT_CLKS, fast))
+            at = plan.phase0(0) + FRAME_WORDS * i
+            plan.add(fast, at, plan.frame((FRAME_WORDS * i + 2) // EVENT_CLKS, fast))
         plan.expect_verdicts(fast, span, [GOOD])
     await run_plan(dut, "broken lanes during the search", span + 3, build, first_checked=7)
 
@@ -284,7 +288,7 @@ async def test_random_broken_lanes(dut):
     tally = {}
 
     def build(plan, rng):
-        skews = [int(s) for s in rng.integers(0, 13, size=N_LANES)]
+        skews = [int(s) for s in rng.integers(0, SKEW_MAX + 1, size=N_LANES)]
         plan.skews[:] = skews
         slot = plan.tb.slot
         k = FIRST_BROKEN
@@ -296,7 +300,7 @@ async def test_random_broken_lanes(dut):
                 at = plan.phase0(k) + int(rng.integers(-2, 81))
                 if case == "random":
                     words = random_words(rng, int(rng.integers(20, 300)), lane, slot,
-                                         float(rng.choice([0, 1 / 58, 1 / 8])), bool(rng.integers(0, 2)),
+                                         float(rng.choice([0, 1 / FRAME_WORDS, 1 / 8])), bool(rng.integers(0, 2)),
                                          bcid=plan.bcid(k + 1) if rng.random() < 0.5 else None)
                 elif case == "back_to_back":
                     words = []
@@ -306,7 +310,7 @@ async def test_random_broken_lanes(dut):
                     words = without_last(plan.frame(k, lane))
                     words += random_words(rng, int(rng.integers(1, 350)), lane, slot, 0, True)
                 elif case == "two_frames":
-                    at = plan.phase0(k) + skews[lane] + 58 + int(rng.integers(0, 20))
+                    at = plan.phase0(k) + skews[lane] + FRAME_WORDS + int(rng.integers(0, 20))
                     words = plan.frame(k, lane, bcid=plan.bcid(k + int(rng.integers(0, 2))))
                 else:
                     words = []

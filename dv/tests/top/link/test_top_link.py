@@ -4,7 +4,7 @@ from cocotb.triggers import RisingEdge
 import vytb  # noqa: F401
 from vymodel import regs, towers
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
-from vytb.top import LaneFrame
+from vytb.top import EVENT_CLKS, FRAME_WORDS, JITTER_MAX, N_LANES, SKEW_MAX, LaneFrame
 
 GOOD = towers.GOOD
 LATE = towers.LATE
@@ -20,17 +20,21 @@ def expect_verdicts(result, wanted, events=None):
                                      f"{towers.VERDICT_NAMES[got]}, test built for {towers.VERDICT_NAMES[want]}")
 
 
+TRAILER = FRAME_WORDS - 1    # word index of the trailer
+LAST_ROW_WORD = FRAME_WORDS - 2
+
+
 def sender_index(sc, exp):
-    return (exp.phase0 - sc.base + 40) // 81
+    return (exp.phase0 - sc.base + 40) // EVENT_CLKS
 
 
 @cocotb.test()
 async def test_skew_limits(dut):
-    """Lanes at skew 0 and exactly 12 are good, a lane at 13 is late in every event (DR4)."""
+    """Lanes at skew 0 and exactly at the limit of 4 are good, a lane at 5 is late in every event (DR4)."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
-    skews = [0 if lane % 2 else 12 for lane in range(36)]
-    skews[7] = 13
+    skews = [0 if lane % 2 else SKEW_MAX for lane in range(N_LANES)]
+    skews[7] = SKEW_MAX + 1
     sc.send(11, lambda k, lane: LaneFrame(skew=skews[lane]))
     tb = sc.tb
     status = await tb.read(regs.STATUS)
@@ -53,9 +57,11 @@ async def test_trailer_deadline(dut):
     sc = Scenario(dut)
     await sc.start(menu_settings())
     skews = spread_skews(sc.rng)
-    plan = {3: (12, 57, 1, LATE), 4: (11, 57, 1, GOOD), 5: (0, 57, 12, GOOD), 6: (0, 57, 13, LATE),
-            7: (12, 57, 0, GOOD), 8: (10, 21, 3, LATE), 9: (10, 21, 2, GOOD), 10: (0, 1, 12, GOOD),
-            12: (0, 56, 13, LATE)}
+    # lane: (skew, word index of a gap, gap length, verdict)
+    plan = {3: (SKEW_MAX, TRAILER, 1, LATE), 4: (SKEW_MAX - 1, TRAILER, 1, GOOD),
+            5: (0, TRAILER, SKEW_MAX, GOOD), 6: (0, TRAILER, SKEW_MAX + 1, LATE),
+            7: (SKEW_MAX, TRAILER, 0, GOOD), 8: (2, 21, SKEW_MAX - 1, LATE), 9: (2, 21, SKEW_MAX - 2, GOOD),
+            10: (0, 1, SKEW_MAX, GOOD), 12: (0, LAST_ROW_WORD, SKEW_MAX + 1, LATE)}
     skews = [plan[lane][0] if lane in plan else s for lane, s in enumerate(skews)]
     skews[0] = 0
     sc.send(11, lambda k, lane: LaneFrame(skew=skews[lane], gaps={plan[lane][1]: plan[lane][2]} if lane in plan else None))
@@ -141,7 +147,7 @@ async def test_frame_errors(dut):
     assert {7, 8, 9} <= decided, f"error events not all decided: {sorted(decided)}"
 
 
-RUN_PHASES = list(range(0, 81, 3)) if LONG else [0, 6, 12, 13, 40, 70, 76, 80]
+RUN_PHASES = list(range(0, 81, 3)) if LONG else [0, 2, SKEW_MAX, SKEW_MAX + 1, 40, 70, 76, 80]
 
 
 @cocotb.test()
@@ -180,8 +186,8 @@ async def test_lock_with_jitter(dut):
     """Headers jitter by up to 2 clocks during the search: the lock takes the winner's header."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
-    skews = [2 + lane % 9 for lane in range(36)]
-    jitter = sc.rng.integers(-2, 3, size=(20, 36))
+    skews = [lane % (SKEW_MAX - 1) for lane in range(N_LANES)]
+    jitter = sc.rng.integers(-JITTER_MAX, JITTER_MAX + 1, size=(20, N_LANES))
     sc.send(16, lambda k, lane: LaneFrame(skew=skews[lane] + int(jitter[k, lane])))
     await sc.run_at(0, 60)
     result = await sc.finish()
@@ -192,7 +198,7 @@ async def test_lock_with_jitter(dut):
 
 @cocotb.test()
 async def test_lock_one_lane_far_late(dut):
-    """35 lanes at skews 0 to 12 and one enabled lane 40 clocks late: lock, only that lane late (a)."""
+    """35 lanes at skews 0 to 4 and one enabled lane 40 clocks late: lock, only that lane late (a)."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
     skews = spread_skews(sc.rng)
@@ -209,7 +215,7 @@ async def test_lock_earliest_lane_bad_crc(dut):
     """The earliest lane has a CRC error in every frame: lock on the others (b)."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
-    skews = [1 + lane % 12 for lane in range(36)]
+    skews = [1 + lane % SKEW_MAX for lane in range(N_LANES)]
     skews[6] = 0
     sc.send(12, lambda k, lane: LaneFrame(skew=skews[lane], error="crc" if lane == 6 else None))
     await sc.run_at(0, 30)
@@ -223,7 +229,7 @@ async def test_lock_first_lane_wrong_crossing_id(dut):
     """Lane 0 arrives first with a wrong crossing ID and a good CRC: the other 35 lanes are good (c)."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
-    skews = [2 + lane % 11 for lane in range(36)]
+    skews = [2 + lane % (SKEW_MAX - 1) for lane in range(N_LANES)]
     skews[0] = 0
     sc.send(12, lambda k, lane: LaneFrame(skew=skews[lane], bcid_offset=27 if lane == 0 else 0))
     await sc.run_at(0, 75)
@@ -234,10 +240,10 @@ async def test_lock_first_lane_wrong_crossing_id(dut):
 
 @cocotb.test()
 async def test_lock_first_lane_misses_search_frame(dut):
-    """Lane 0 at skew 0, the others at 5 to 12, lane 0 misses a frame in the search: lane 0 good later (d)."""
+    """Lane 0 at skew 0, the others at 2 to 4, lane 0 misses a frame in the search: lane 0 good later (d)."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
-    skews = [5 + lane % 8 for lane in range(36)]
+    skews = [2 + lane % (SKEW_MAX - 1) for lane in range(N_LANES)]
     skews[0] = 0
     run_event = 1
     # window A covers q = 81 to 161 of the search, so the second sender event after RUN falls in it

@@ -5,8 +5,9 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from vymodel import link
 from vytb.clock import cycle
+from vytb.top import FRAME_WORDS
 
-FRAME_SPAN = 57     # header to trailer of a clean frame
+FRAME_SPAN = FRAME_WORDS - 1     # header to trailer of a clean frame
 
 
 class ModelBench:

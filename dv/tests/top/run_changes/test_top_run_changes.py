@@ -6,15 +6,15 @@ from run_changes.livesearch import (ExactWriter, check_rule_decides, common_offs
                                     outcome, start_offsets)
 from vymodel import link, regs, towers
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, seed
-from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, assert_clean, check_counters, check_run,
-                      frame_words, last_started, split_segments, wait_decisions, write_at)
+from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, RELEASE_LAST, SKEW_MAX, assert_clean, check_counters,
+                      check_run, frame_words, last_started, split_segments, wait_decisions, write_at)
 
 ALL = (1 << N_LANES) - 1
 GOOD = towers.GOOD
 SLOT_A = 5
 SLOT_B = 11
-SKEWS = [lane % 13 for lane in range(N_LANES)]
-LAST_RELEASE = 128
+SKEWS = [lane % (SKEW_MAX + 1) for lane in range(N_LANES)]
+LAST_RELEASE = RELEASE_LAST
 
 
 def sender_index(sc, phase0):
@@ -155,7 +155,7 @@ ENABLE_AT_RUN = (1 << 24) - 1
 FAR_LATE = set(range(30, 36))
 ENABLE_PLAN = [                                           # (q, enable)
     (150, ALL),                                           # between the window-A and window-B headers
-    (207, ALL & ~(1 << 5 | 1 << 17 | 1 << 33)),           # among the window-B headers
+    (205, ALL & ~(1 << 5 | 1 << 17 | 1 << 33)),           # among the window-B headers
     (300, ALL & ~(1 << 5 | 1 << 17 | 1 << 29)),           # after window B, before the records close
 ]
 SEARCH_SENT = 11

@@ -5,12 +5,11 @@ import vytb  # noqa: F401
 from vymodel import regs
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, menu_settings, spread_skews
-from vytb.top import (EVENT_CLKS, PHASE_DECISION, LaneFrame, assert_clean, check_counters, check_run,
-                      last_started, split_segments, write_at)
+from vytb.top import (EVENT_CLKS, N_ROWS, PHASE_DECISION, RELEASE_LAST, RELEASE_ROW0, LaneFrame, assert_clean,
+                      check_counters, check_run, last_started, split_segments, write_at)
 
-RELEASE_ROW0 = 73
-RESYNC_ROWS = list(range(0, 56, 3)) if LONG else [0, 3, 14, 27, 55]
-RUN_CLEAR_ROWS = list(range(1, 56, 4)) if LONG else [1, 20, 50]
+RESYNC_ROWS = list(range(0, N_ROWS, 3)) if LONG else [0, 3, 14, 27, N_ROWS - 1]
+RUN_CLEAR_ROWS = list(range(1, N_ROWS, 4)) if LONG else [1, 20, 50]
 
 
 async def wait_decision(tb, after_cycle, budget=3000):
@@ -62,7 +61,7 @@ async def test_resync_at_release_rows(dut):
     dut._log.info(f"RESYNC at {done}, then again at {restart} during the search")
     await tb.drain()
     segments = split_segments(tb.decisions.seen)
-    starts = [tb.run_log[0][0]] + [seg[-1].cycle - PHASE_DECISION + 128 for seg in segments[:-1]]
+    starts = [tb.run_log[0][0]] + [seg[-1].cycle - PHASE_DECISION + RELEASE_LAST for seg in segments[:-1]]
     starts[-1] = restart
     result = check_run(tb, search_starts=starts)
     assert_clean(dut, result)

@@ -4,9 +4,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 import vytb  # noqa: F401
 from vymodel import spy
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
-from vytb.top import LaneFrame, assert_clean, check_run
+from vytb.top import EVENT_CLKS, N_ROWS, RELEASE_ROW0, LaneFrame, assert_clean, check_run
 
-RELEASE_ROW0 = 73
 SPY_CONTROL = 0x0034
 SPY_BCID = 0x0038
 SPY_STATUS = 0x003C
@@ -23,14 +22,15 @@ async def read_block(tb, first, count):
 
 
 async def read_capture(tb, full):
-    """Every word of the buffer, or rows 0, 1, 27, 54 and 55 with the verdicts and the tag."""
+    """Every word up to the tag, or rows 0, 1, 31, 62 and 63 with the verdicts and the tag."""
     if full:
-        words = await read_block(tb, 0, spy.USED_WORDS)
+        words = await read_block(tb, 0, spy.TAG + 1)
         return dict(enumerate(words))
     out = {}
-    for row in (0, 1, 27, 54, 55):
-        out.update(zip(range(64 * row, 64 * row + 64), await read_block(tb, 64 * row, 64)))
-    out.update(zip(range(spy.VERDICT_BASE, spy.USED_WORDS), await read_block(tb, spy.VERDICT_BASE, 5)))
+    for row in (0, 1, 31, N_ROWS - 2, N_ROWS - 1):
+        first = spy.row_addr(row, 0)
+        out.update(zip(range(first, first + spy.ROW_STRIDE), await read_block(tb, first, spy.ROW_STRIDE)))
+    out.update(zip(range(spy.VERDICT_BASE, spy.TAG + 1), await read_block(tb, spy.VERDICT_BASE, spy.TAG + 1 - spy.VERDICT_BASE)))
     return out
 
 
@@ -70,7 +70,7 @@ def next_after(result, armed):
 async def test_spy_next_and_chosen_event(dut):
     """ARM under traffic captures the next event, ARM with MODE a chosen crossing ID. The first
     capture is read whole, with bad lanes zeroed and the verdicts and tag of the model."""
-    sc = Scenario(dut, backpressure=0.0, budget=60000)
+    sc = Scenario(dut, backpressure=0.0, budget=66000)
     await sc.start(menu_settings())
     tb = sc.tb
     skews = spread_skews(sc.rng)
@@ -94,7 +94,7 @@ async def test_spy_next_and_chosen_event(dut):
     status = await wait_captured(tb)
     second = (status, await tb.read(SPY_EVENT), await read_capture(tb, full=LONG))
     now = sc.tb.decisions.seen[-1].cycle
-    tb.lanes.cut(sc.phase0((now - sc.base) // 81 + 2) + 75)
+    tb.lanes.cut(sc.phase0((now - sc.base) // EVENT_CLKS + 2) + 75)
     await tb.drain()
     result = check_run(tb, search_starts=[c for c, v in tb.run_log if v])
     assert_clean(dut, result)
@@ -115,11 +115,11 @@ async def test_spy_rearm_while_reading(dut):
         await RisingEdge(dut.clk_i)
     await tb.write(SPY_CONTROL, 1)
     await wait_captured(tb)
-    await read_block(tb, 64 * 10, 40)
+    await read_block(tb, spy.row_addr(10, 0), 40)
     armed = await tb.write(SPY_CONTROL, 1)
     status = await tb.read(SPY_STATUS)
     assert not status & CAPTURED, "CAPTURED still set after ARM"
-    await read_block(tb, 64 * 11, 20)
+    await read_block(tb, spy.row_addr(11, 0), 20)
     status = await wait_captured(tb)
     capture = (status, await tb.read(SPY_EVENT), await read_capture(tb, full=False))
     await tb.drain()

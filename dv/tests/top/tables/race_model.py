@@ -11,14 +11,9 @@ from vymodel.hotmon import HotMonitor
 from vymodel.record import JET_WORD0, REC_WORDS
 from vymodel.sort import Jet, jet_list
 from vymodel.types import EventFront
-from vytb.top import Expected
+from vytb.top import N_PHI, N_ROWS, PHASE_DECISION, RELEASE_ROW0, Expected
 
-N_ROWS = 56
-N_PHI = 72
-RELEASE_ROW0 = 73
-RELEASE_LAST = RELEASE_ROW0 + N_ROWS - 1
-PHASE_DECISION = 175
-TOWER_COUNT_LAST = 160          # last phase at which the tower counters take an event
+TOWER_COUNT_LAST = 168          # last phase at which the tower counters take an event
 DROP_BIT = 1 << 27
 
 # The testbench stamps an APB transfer with the clock in which it was issued and
@@ -47,7 +42,7 @@ MARGIN = 1
 # HOT_CLEAR is a pulse with its pready. The first event that starts its
 # conditioning after the pulse writes zero to every count and mask bit, and is
 # still conditioned with the old bits. Conditioning starts with the release of
-# row 0 at the earliest, and no later than the phase that lets row 55 be
+# row 0 at the earliest, and no later than the phase that lets row 63 be
 # conditioned by the last tower counting phase. The offset of that start within
 # the event is one constant of the design, so the model carries every offset still
 # consistent with the events seen and splits its state where clears go either way.
@@ -341,7 +336,7 @@ class RaceModel:
         key = (bcid, event_num, manual.tobytes(), auto.tobytes())
         if key not in self._fronts:
             cond = towers.condition_settings(raw, verdicts, manual, auto, settings)
-            found = jets.find_jets(cond.et, cond.sat, settings.seed_threshold)
+            found = jets.find_jets_settings(cond.et, cond.sat, settings)
             front = EventFront(bcid=bcid, event_num=event_num & 0xFFFF, quality_flags=cond.quality_flags,
                                quality_lanes=cond.quality_lanes, zs_count=cond.zs_count,
                                candidates=found.candidates, cond=cond)

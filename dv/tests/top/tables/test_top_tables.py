@@ -9,10 +9,7 @@ from vymodel import frames, regs
 from vymodel.calib import et_bin
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, hot_settings, menu_settings, seed, spread_skews
-from vytb.top import EVENT_CLKS, LaneFrame, assert_clean, check_run, wait_decisions
-
-N_ROWS = 56
-N_PHI = 72
+from vytb.top import EVENT_CLKS, N_PHI, N_ROWS, LaneFrame, assert_clean, check_run, wait_decisions
 
 
 # STIMULUS
@@ -171,7 +168,7 @@ def lut_towers(rng):
 # event that is bound to see its last value, so that a lost write shows.
 LUT_PLAN = [
     (0, 30, "M"), (3, 70, "O"), (6, 78, "M"), (9, 88, "MO"), (12, 96, "M"), (15, 104, "O"),
-    (18, 112, "MM"), (21, 120, "M"), (24, 130, "MO"), (27, 142, "O"), (30, 158, "M"), (34, 20, "MM"),
+    (18, 112, "MM"), (21, 120, "M"), (24, 130, "MO"), (27, 142, "O"), (30, 158, "M"), (34, 30, "MM"),
     (37, 100, "MO"), (40, 174, "M"),
 ]
 
@@ -469,7 +466,7 @@ async def test_lut_write_at_every_phase(dut):
 
 
 # mask bursts: three sets of four rows by turns, one jet tower under a toggled bit in each row
-BURST_SETS = [[5, 19, 34, 50], [0, 14, 29, 45], [10, 24, 40, 55]]
+BURST_SETS = [[5, 19, 34, 50], [0, 14, 29, 45], [10, 24, 40, N_ROWS - 1]]
 BURST_PHI = {row: (23 * row) % N_PHI for rows in BURST_SETS for row in rows}
 
 

@@ -2,7 +2,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from vytb import svpack
 
-N_ROWS = 56
+N_ROWS = 64
 EVENT_CLKS = 81
 
 
@@ -123,11 +123,15 @@ class TableMaster:
         self.rsp = rsp
         self.req_t = pkg["tbl_req_t"]
         self.rsp_t = pkg["tbl_rsp_t"]
+        self.has_req = "req" in {name for name, _ in self.req_t.fields}
         self.timeout = timeout
         req.value = 0
 
     async def access(self, addr, write=False, wdata=0):
-        self.req.value = self.req_t.pack({"req": 1, "write": int(write), "addr": addr, "wdata": wdata})
+        fields = {"write": int(write), "addr": addr, "wdata": wdata}
+        if self.has_req:
+            fields["req"] = 1
+        self.req.value = self.req_t.pack(fields)
         for _ in range(self.timeout):
             await RisingEdge(self.clk)
             await ReadOnly()

@@ -8,7 +8,7 @@ from vymodel import frames, towers
 from vymodel.mass import m2_code
 from vymodel.settings import Settings
 from vytb.clock import cycle, watchdog
-from vytb.top import EVENT_CLKS, N_LANES, TopBench, assert_clean, check_counters, check_run
+from vytb.top import EVENT_CLKS, N_LANES, N_PHI, N_ROWS, SKEW_MAX, TopBench, assert_clean, check_counters, check_run
 
 LONG = vytb.long_run()
 SLOT = 5
@@ -32,8 +32,8 @@ def menu_settings(rng=None):
         bucket.depth = 20000
     s.jet_cond[0].et = int(rng.integers(20, 200))
     s.jet_cond[1].et = int(rng.integers(100, 2000))
-    s.jet_cond[1].eta_min = 10
-    s.jet_cond[1].eta_max = 45
+    s.jet_cond[1].eta_min = 14
+    s.jet_cond[1].eta_max = 49
     s.ht_threshold[0] = int(rng.integers(100, 20000))
     s.ht_threshold[1] = int(rng.integers(1000, 200000))
     s.mht2_threshold[0] = int(rng.integers(1, 1 << 30))
@@ -75,15 +75,15 @@ def hot_settings():
 
 
 def physics_towers(rng, n_jets=None, noise=8, sat_rate=0.0, parity_rate=0.0):
-    et = rng.integers(0, noise + 1, size=(56, 72))
+    et = rng.integers(0, noise + 1, size=(N_ROWS, N_PHI))
     for _ in range(int(rng.integers(1, 10)) if n_jets is None else n_jets):
-        r, p = int(rng.integers(0, 56)), int(rng.integers(0, 72))
+        r, p = int(rng.integers(0, N_ROWS)), int(rng.integers(0, N_PHI))
         peak = int(rng.integers(30, 1024))
         width = rng.uniform(0.7, 2.5)
         for dr in range(-5, 6):
             for dp in range(-5, 6):
-                if 0 <= r + dr < 56:
-                    et[r + dr, (p + dp) % 72] += int(peak * np.exp(-(dr * dr + dp * dp) / (2 * width ** 2)))
+                if 0 <= r + dr < N_ROWS:
+                    et[r + dr, (p + dp) % N_PHI] += int(peak * np.exp(-(dr * dr + dp * dp) / (2 * width ** 2)))
     et = np.minimum(et, 1023)
     words = frames.fix_parity(et | (rng.integers(0, 8, size=et.shape) << 10) | (rng.integers(0, 2, size=et.shape) << 13))
     words = words.astype(np.int64)
@@ -108,8 +108,8 @@ def hot_pair_towers(rng, k):
 
 
 def spread_skews(rng=None):
-    """Skews 0 to 12 over the lanes, each value used at least twice."""
-    skews = [lane % 13 for lane in range(N_LANES)]
+    """Skews 0 to SKEW_MAX over the lanes, each value used several times."""
+    skews = [lane % (SKEW_MAX + 1) for lane in range(N_LANES)]
     if rng is not None:
         rng.shuffle(skews)
     return skews

@@ -19,11 +19,17 @@ from vymodel.types import EventFront
 from vytb.clock import PERIOD_PS, cycle, start_clock
 
 N_LANES = 36
-N_ROWS = 56
+N_ROWS = 64
 N_PHI = 72
+FRAME_WORDS = N_ROWS + 2  # header, rows, CRC trailer
 EVENT_CLKS = 81
-PHASE_DECISION = 175
-PHASE_TRAILER = 57
+SKEW_MAX = 4              # latest on-time header, in clocks after phase 0
+JITTER_MAX = 2            # earliest on-time header, in clocks before phase 0
+PHASE_TRAILER = 65        # nominal trailer, the latency reference
+PHASE_RELEASE = 73        # release of row 0
+RELEASE_LAST = PHASE_RELEASE + N_ROWS - 1
+PHASE_DECISION = 183
+PHASE_BUSY = PHASE_DECISION - 3   # DAQ busy sampled at the edge that ends this phase
 LATENCY_L = 118
 RECORD_DELAY_MIN = 62     # decision to word 0 of its record, at the earliest
 ALL_LANES = (1 << N_LANES) - 1
@@ -391,7 +397,7 @@ class IsoWrite:
 # The testbench stamps a transfer with the clock it was issued in and the clock
 # of pready. Both are widened by one clock before the table rules are applied.
 TABLE_MARGIN = 1
-RELEASE_ROW0 = 73
+RELEASE_ROW0 = PHASE_RELEASE
 
 
 def table_write_bounds(writes, phase0):
@@ -506,7 +512,7 @@ class TopModel:
 def event_front(raw, verdicts, manual, auto_mask, settings, bcid, event_num):
     """Front half of one event: conditioned towers (em bits included) and jet candidates."""
     cond = towers.condition_settings(raw, verdicts, manual, auto_mask, settings)
-    found = jets.find_jets(cond.et, cond.sat, settings.seed_threshold)
+    found = jets.find_jets_settings(cond.et, cond.sat, settings)
     front = EventFront(bcid=bcid, event_num=event_num & 0xFFFF, quality_flags=cond.quality_flags,
                        quality_lanes=cond.quality_lanes, zs_count=cond.zs_count,
                        candidates=found.candidates, cond=cond)
@@ -663,7 +669,7 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
     With record_timing, every record must leave its 59 words back to back, no
     sooner than RECORD_DELAY_MIN clocks after its decision (tready held high).
     """
-    errors = list(bench.decisions.errors)
+    errors = model_geometry_errors() + list(bench.decisions.errors)
     model = TopModel(bench)
     model.slot, model.enable, model.orbit = slot, enable, orbit
     if prepare_model:
@@ -675,7 +681,7 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
     if search_starts is None:
         search_starts = [c for c, v in bench.run_log if v][:1]
         for seg in segments[:-1]:
-            search_starts.append(seg[-1].cycle - PHASE_DECISION + 128)
+            search_starts.append(seg[-1].cycle - PHASE_DECISION + RELEASE_LAST)
     if len(search_starts) < len(segments):
         errors.append(f"{len(segments)} runs of decisions, {len(search_starts)} searches expected "
                       f"(runs start at cycles {[seg[0].cycle for seg in segments]})")
@@ -771,6 +777,15 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
     result.locks = locks
     result.segments = segments
     return result
+
+
+def model_geometry_errors():
+    """The testbench and the reference model must agree on the geometry and timebase, or every
+    comparison below would mean nothing."""
+    pairs = [("rows", frames.N_ROWS, N_ROWS), ("frame words", frames.FRAME_WORDS, FRAME_WORDS),
+             ("skew limit", link.SKEW_MAX, SKEW_MAX), ("decision phase", link.PHASE_DECISION, PHASE_DECISION),
+             ("release phase", link.PHASE_RELEASE, PHASE_RELEASE)]
+    return [f"reference model has {name} {got}, the testbench {want}" for name, got, want in pairs if got != want]
 
 
 def _event_any(model, p0, bcid, event_num, choices, busy, dec, records=None):
