@@ -513,17 +513,17 @@ point                              hit when                                     
 ``c_capture_chosen_bcid``          a capture with ``MODE`` set                         spy ``test_spy_next_and_chosen_event``
 ``c_jet_straddles_phi0``           a candidate at phi 0 to 3 or 68 to 71               unit/jet_finder, corners
 ``c_jet_eta_first_row``            a candidate in row 0                                unit/jet_finder, corners
-``c_jet_eta_last_row``             a candidate in row 55                               unit/jet_finder, corners
+``c_jet_eta_last_row``             a candidate in row 63                               unit/jet_finder, corners
 ``c_tie_phi_earlier_wins``         a candidate whose tower at the next phi has the     unit/jet_finder, corners
                                    same ET
 ``c_tie_eta_earlier_wins``         a candidate whose tower in the next row has the     unit/jet_finder, corners
                                    same ET
 ``c_wsum_first_row``               the 9x9 sums of centre row 0 leave, not all zero    unit/jet_finder, every top-level test directory
-``c_wsum_last_row``                the same for centre row 55, which the flush rows    unit/jet_finder, every top-level test directory
+``c_wsum_last_row``                the same for centre row 63, which the flush rows    unit/jet_finder, every top-level test directory
                                    of the window unit complete
-``c_clus_row_first``               an e/γ or tau candidate in row 0                    unit/cluster ``test_geometry``, clusters
+``c_clus_row_first``               an e/γ or tau candidate in row 4                    unit/cluster ``test_geometry``, clusters
                                                                                        ``test_ties_phi_wrap_and_edge_rows``
-``c_clus_row_last``                the same in row 55                                  unit/cluster ``test_geometry``, clusters
+``c_clus_row_last``                the same in row 59                                  unit/cluster ``test_geometry``, clusters
                                                                                        ``test_ties_phi_wrap_and_edge_rows``
 ``c_clus_wraps_phi``               the same at phi 0 or 71                             unit/cluster ``test_geometry``, clusters
                                                                                        ``test_ties_phi_wrap_and_edge_rows``
@@ -559,7 +559,7 @@ point                              hit when                                     
                                                                                        ``test_ties_phi_wrap_and_edge_rows``
 ``c_tie_in_row``                   neighbouring list entries of equal ET from one row  unit/cand_sort ``test_directed``, clusters
                                                                                        ``test_many_seeds_and_list_ties``
-``c_found_saturated``              row 55 of an event enters with more than 1,023      unit/cand_sort ``test_directed`` only
+``c_found_saturated``              row 63 of an event enters with more than 1,023      unit/cand_sort ``test_directed`` only
                                    candidates in the event
 ``c_found_max_out``                a list leaves with the found count 1,023            unit/cand_sort ``test_directed`` only
 ``c_calib_clamp_high``             an unsaturated candidate calibrates to 65,535 with  unit/jet_calib, e2e ``test_latency_every_event``
@@ -567,7 +567,7 @@ point                              hit when                                     
 ``c_calib_clamp_zero``             a candidate above 0 calibrates to 0                 unit/jet_calib
 ``c_calib_saturated_bypass``       a saturated candidate leaves with 65,535 and the    unit/jet_calib, every top-level test directory
                                    flag
-``c_m2_saturated_at_max_deta``     a pair code of all ones at dEta 55                  unit/pair_mass, corners
+``c_m2_saturated_at_max_deta``     a pair code of all ones at dEta 95                  unit/pair_mass, corners
 ``c_windowW_m2_at_low``            a pair code equals ``M2_LOW`` inside the dEta cut   unit/pair_mass, corners
                                                                                        ``test_window_limits_and_jet_edges``
 ``c_windowW_m2_at_high``           a pair code equals a programmed ``M2_HIGH`` (not    unit/pair_mass, corners
@@ -575,7 +575,7 @@ point                              hit when                                     
 ``c_windowW_deta_at_low``          a pair inside the mass limits has dEta              unit/pair_mass, corners
                                    ``DETA_LOW``, programmed above 0                    ``test_window_limits_and_jet_edges``
 ``c_windowW_deta_at_high``         a pair inside the mass limits has dEta              unit/pair_mass, corners
-                                   ``DETA_HIGH``, programmed below 55                  ``test_window_limits_and_jet_edges``
+                                   ``DETA_HIGH``, programmed below 95                  ``test_window_limits_and_jet_edges``
 ``c_jet_term_passes``              an item's jet term holds and every other enabled    unit/menu
                                    term of the item holds
 ``c_jet_term_fails``               an item's jet term fails and every other enabled    unit/menu
@@ -635,6 +635,52 @@ point                              hit when                                     
                                    PSLVERR
 ``c_eg_cond_write``                the same for an ``EG_COND`` write                   unit/ctrl, every clusters test
 ``c_tau_cond_write``               the same for a ``TAU_COND`` write                   unit/ctrl, every clusters test
+``c_lane_jitter_early_good``       a lane 2 clocks early is good                       unit/aligner, link ``test_skew_limits``
+``c_lane_skew_limit_good``         a lane 4 clocks late, its trailer at phase 69, is   unit/aligner, link ``test_skew_limits``
+                                   good
+``c_lane_past_skew_limit_late``    a lane 5 clocks late is zeroed as late              unit/aligner, link ``test_skew_limits``
+``c_forward_auto_masked``          a tower of a forward row is auto-masked             unit/tower_cond, forward
+                                                                                       ``test_forward_tower_conditioning``
+``c_forward_parity_error``         a tower of a forward row has a parity error         unit/tower_cond, forward
+                                                                                       ``test_forward_tower_conditioning``
+``c_forward_saturated``            a tower of a forward row is saturated               unit/tower_cond, forward
+                                                                                       ``test_forward_tower_conditioning``
+``c_forward_zeroed_lane``          a forward row arrives with a zeroed lane            unit/tower_cond, forward
+                                                                                       ``test_forward_tower_conditioning``
+``c_capture_last_row_read``        software reads a row-63 word of a finished capture  spy, forward ``test_spy_full_capture``
+``c_mask_window_last_row``         a mask-window access to row 63                      unit/ctrl ``row_windows_every_row``
+``c_hot_window_last_row``          a hot-tower window read of row 63                   unit/ctrl ``row_windows_every_row``
+``c_seed_row_write``               a ``SEED_ROW_MIN`` or ``SEED_ROW_MAX`` write        unit/ctrl ``seed_row_registers``, forward
+                                                                                       ``test_seed_row_range_edges``
+``c_spy_addr_wrap``                ``SPY_ADDR`` wraps from 8,191 to 0                  unit/ctrl
+``c_jet_forward_negative``         a jet in rows 0 to 3                                unit/jet_finder, forward
+                                                                                       ``test_forward_rows_and_phi_wrap``
+``c_jet_forward_positive``         a jet in rows 60 to 63                              unit/jet_finder, forward
+                                                                                       ``test_forward_rows_and_phi_wrap``
+``c_jet_row_3``                    a jet in row 3                                      unit/jet_finder, forward
+                                                                                       ``test_forward_rows_and_phi_wrap``
+``c_jet_row_4``                    a jet in row 4                                      unit/jet_finder, forward
+                                                                                       ``test_forward_rows_and_phi_wrap``
+``c_jet_row_59``                   a jet in row 59                                     unit/jet_finder, forward
+                                                                                       ``test_forward_rows_and_phi_wrap``
+``c_jet_row_60``                   a jet in row 60                                     unit/jet_finder, forward
+                                                                                       ``test_forward_rows_and_phi_wrap``
+``c_jet_refused_by_seed_rows``     a centre passes every jet test but the seed-row     unit/jet_finder, forward
+                                   range                                               ``test_dr17_forward_jets_fill_list``
+``c_jet_single_seed_row``          a jet with ``SEED_ROW_MIN`` equal to                unit/jet_finder, forward
+                                   ``SEED_ROW_MAX``                                    ``test_seed_row_range_edges``
+``c_clus_eg_refused_forward``      a forward tower passes the seed test and the e/γ    unit/cluster, forward
+                                   threshold and is refused as forward                 ``test_forward_cluster_seeds``
+``c_clus_tau_refused_forward``     the same for a tau seed                             unit/cluster, forward
+                                                                                       ``test_forward_cluster_seeds``
+``c_valid_pair_at_max_deta``       a valid pair at dEta 95                             unit/pair_mass, forward
+                                                                                       ``test_dEta95_saturated_and_largest``
+``c_forward_central_pair``         a valid pair of a forward and a central jet         unit/pair_mass, forward
+                                                                                       ``test_random_forward_masses``
+``c_deta_not_row_difference``      a valid pair whose dEta differs from its row        unit/pair_mass, forward
+                                   difference                                          ``test_random_forward_masses``
+``c_window_counts_wide_deta``      a window with a dEta cut below 95 counts a pair     unit/pair_mass, forward
+                                   with dEta above 55                                  ``test_window_deta_cuts``
 =================================  ==================================================  ================================================
 
 The directed tests in ``dv/tests/top/corners`` reach the points that the

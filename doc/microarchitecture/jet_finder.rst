@@ -301,10 +301,10 @@ cover point                           event
 ``c_wsum_last_row``                   a 9x9 sum above zero in row 63 on ``wsum_o``
 ``c_jet_forward_negative``            a jet in rows 0 to 3
 ``c_jet_forward_positive``            a jet in rows 60 to 63
-``c_jet_row_last_forward_negative``   a jet in row 3
-``c_jet_row_first_central``           a jet in row 4
-``c_jet_row_last_central``            a jet in row 59
-``c_jet_row_first_forward_positive``  a jet in row 60
+``c_jet_row_3``                       a jet in row 3
+``c_jet_row_4``                       a jet in row 4
+``c_jet_row_59``                      a jet in row 59
+``c_jet_row_60``                      a jet in row 60
 ``c_jet_refused_by_seed_rows``        a jet that passes every test but the seed row range
 ``c_jet_single_seed_row``             a jet in the one row of a range with
                                       ``seed_row_min`` equal to ``seed_row_max``

@@ -88,11 +88,11 @@ module vy_jet_finder_cover
 
   `VY_COVER(c_jet_forward_negative, jet_row && forward_negative)
   `VY_COVER(c_jet_forward_positive, jet_row && forward_positive)
-  `VY_COVER(c_jet_row_last_forward_negative,
+  `VY_COVER(c_jet_row_3,
             jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_FIRST - 1))
-  `VY_COVER(c_jet_row_first_central, jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_FIRST))
-  `VY_COVER(c_jet_row_last_central, jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_LAST))
-  `VY_COVER(c_jet_row_first_forward_positive,
+  `VY_COVER(c_jet_row_4, jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_FIRST))
+  `VY_COVER(c_jet_row_59, jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_LAST))
+  `VY_COVER(c_jet_row_60,
             jet_row && row_ctl_o.row == row_t'(ROW_CENTRAL_LAST + 1))
 
   // SEED ROW RANGE

@@ -159,7 +159,7 @@ module vy_pair_mass_cover
   `VY_COVER(c_window7_m2_at_high, m2_at_high[7])
   `VY_COVER(c_window7_deta_at_low, deta_at_low[7])
   `VY_COVER(c_window7_deta_at_high, deta_at_high[7])
-  `VY_COVER(c_window_cut_counts_wide_deta, cut_counts_wide_deta)
+  `VY_COVER(c_window_counts_wide_deta, cut_counts_wide_deta)
 
 endmodule
 
