@@ -17,8 +17,11 @@ Front-half model
 
 The model follows the specification section by section:
 
+* ``geometry.py`` holds the tower grid and the row positions ``u(r)`` of the
+  specification's section *Geometry*. Every other file takes the row count
+  from it.
 * ``frames.py`` builds tower words with even parity, headers, and frames with
-  the zlib CRC over words 0 to 56 taken little-endian.
+  the zlib CRC over words 0 to 64 taken little-endian.
 * ``link.py`` splits the words that each lane actually took into receiver
   frames (length and marker rules included), predicts the lock from the
   search windows, and gives each lane its verdict for an event from the
@@ -28,26 +31,30 @@ The model follows the specification section by section:
 * ``hotmon.py`` keeps the occupancy counts and auto-mask bits.
 * ``jets.py`` forms the 9x9 sums, the four strips, the local maximum with all
   80 comparisons per centre as the specification states them, pile-up, seed
-  and the 18 slots of a row. Its 9x9 sums are also the expected window sums
-  that the jet finder passes to the candidate unit.
+  with the seed-row range, and the 18 slots of a row. Its 9x9 sums are also
+  the expected window sums that the jet finder passes to the candidate unit.
 
 We check the model itself in ``dv/model/tests/test_front_model.py`` (pytest,
 a few seconds): the CRC against a bitwise CRC-32 and the check value of
 ``123456789``, parity, header fields, conditioning of hand-built towers, the
 hot-tower window with a zeroed lane inside it, the release of a quiet tower,
-a stuck saturation bit, lone towers, rectangular plateaus (one across phi 0)
-that resolve to their first corner, a full ring without a maximum, equal
-pairs at all 80 offsets, and random events against a plain loop version of
-the jet finder. Local maxima of random events keep at least 5 rows or 5 phi
-apart.
+a stuck saturation bit, lone towers (row 63 included), rectangular plateaus
+(one across phi 0) that resolve to their first corner, a full ring without a
+maximum, equal pairs at all 80 offsets, and random events against a plain
+loop version of the jet finder. Local maxima of random events keep at least
+5 rows or 5 phi apart.
 
 Front-half testbenches
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Both drive the row stream cycle by cycle (``dv/tests/top/vytb/rowstream.py``)
 and compare every output row in the clock the latency constants of
-``vy_pkg`` give. The conditioner bench compares the em bit of every tower
-with ET and saturation, and its random test draws the em rule of each bank.
+``vy_pkg`` give. The row count, the forward rows and the row control with
+its last-row flag come from ``dv/tests/unit/backtb``, which reads them from
+``vy_pkg`` and stops every unit test before it starts when the model's
+``geometry.py`` differs from the package (row count, forward rows, ``u(r)``,
+dEta width and largest dEta). The conditioner bench compares the em bit of
+every tower with ET and saturation, and its random test draws the em rule of each bank.
 The jet finder bench drives random em bits, which the jets must ignore, and
 in every test compares the 9x9 sums of every centre row and their row
 control on ``wsum_ctl_o`` and ``wsum_o`` exactly ``LAT_WSUM`` (8) clocks
@@ -68,10 +75,25 @@ jet_finder ``test_directed``                      ci 1, 2              lone towe
 jet_finder ``test_random``                        ci 1, 2              random events at full occupancy, physics-like jets and
                                                                        few-valued events with many ties, both banks, idle rows
                                                                        carrying junk, some gaps between events (16 events, 200 long)
-jet_finder ``test_bank_isolation``                ci 1, 2              the seed of the bank not named by the event in flight is
-                                                                       rewritten while its rows pass
+jet_finder ``test_bank_isolation``                ci 1, 2              the seed threshold and seed-row range of the bank not named by
+                                                                       the event in flight are rewritten while its rows pass
 jet_finder ``test_reset_mid_traffic``             ci 1, 2              reset in the middle of an event, then events that must match
                                                                        the model with no stale line buffer content (DR3)
+jet_finder ``test_forward_rows``                  ci 1, 2              a jet in every forward row (phi 0 and 71 among them), clusters
+                                                                       that straddle the boundaries 3/4 and 59/60 and phi 0 at the
+                                                                       same time, and equal towers across each boundary (straight,
+                                                                       diagonal and across phi 0) under the tie rule
+jet_finder ``test_seed_rows``                     ci 1, 2              ``SEED_ROW_MIN`` and ``SEED_ROW_MAX`` at 0 and 63, at 4 and 59,
+                                                                       at single rows (0, 3, 4, 59, 60, 63), at both sides of each
+                                                                       boundary, over the forward rows of each side, and with the
+                                                                       minimum above the maximum, on events with a local maximum in
+                                                                       every row and on physics-like events, each event in its own
+                                                                       bank while the other is rewritten (60 random ranges and every
+                                                                       single row more long)
+jet_finder ``test_flush_back_to_back``            ci 1, 2              events exactly 81 clocks apart whose last 8 rows and first 8
+                                                                       rows are full, with seed-row ranges at the edges (0 to 7, 56
+                                                                       to 63, row 0 alone): the flush rows of one event never reach
+                                                                       row 0 of the next (8 events, 24 long)
 tower_cond ``test_random``                        ci 1, 2              parity errors, saturation bits, ET 1,023, lane verdicts, eta
                                                                        scales, zero-suppression threshold, em rule, manual masks over
                                                                        the table port, hot counts, event result and statistics, hot
@@ -93,7 +115,20 @@ tower_cond ``test_mask_write_between_rows``       ci 1, 2              mask word
                                                                        27 long) of an event enter: row 10 keeps the old bits, row 40
                                                                        takes the new, and every write is acknowledged before row 39
                                                                        (6 events, 24 long)
+tower_cond ``test_forward_rows``                  ci 1, 2              the manual mask written and read back over all 64 rows (rows 0
+                                                                       and 63, rows 31 and 32 at the split of the array), hot towers
+                                                                       in seven forward positions auto-masked and then quiet, parity
+                                                                       errors, saturation and a CRC-zeroed lane in forward rows, the
+                                                                       hot memory of every forward row read back (12 events, 30
+                                                                       long)
+tower_cond ``test_zs_count_every_tower``          ci 1, 2              every tower above the threshold (0, and 999 in the other bank)
+                                                                       gives a zero-suppressed count of 4,608, and a late lane takes
+                                                                       its 128 towers off it
 ================================================  ===================  ===============================================================
+
+On the units as changed for version 1.2, every test of both benches passed
+on the ci seeds 1 and 2, and in the long suite on seeds 11 to 14 (jet
+finder) and 11 to 13 (conditioner).
 
 Electron, photon and tau candidates
 -----------------------------------
@@ -113,15 +148,16 @@ Candidate model
 ``dv/model/tests/test_cluster_model.py`` (pytest) checks the model against
 cases worked by hand from the specification: the isolation ET bin edges and
 the table entry that fields of 767 and 768 select, an isolated electron, the
-tie rule over equal neighbours, phi wrap, rows 0 and 55, saturated seeds
-whose isolation comes from the ET before saturation, saturation flags taken
-as given, tau isolation sums past 16 bits, 36 seeds in a row, the 1,008
-seeds of the densest event, list padding and candidate words, the packing of
+tie rule over equal neighbours, phi wrap, rows 4 and 59 beside empty forward
+rows, saturated seeds whose isolation comes from the ET before saturation,
+saturation flags taken as given, tau isolation sums past 16 bits, 36 seeds in
+a row, the 1,008 candidates of the densest event with the forward seeds left
+out, list padding and candidate words, the packing of
 slots and list entries against ``vy_pkg``, the em rule and the e/γ seeds it
 selects, the isolation tables after reset and after writes, the menu
 conditions and terms, and the candidates that ``Backend`` finds on
 conditioned towers. Random events are also compared with a plain loop
-version of the candidate search.
+version of the candidate search, which skips the seeds of the forward rows.
 
 Candidate testbenches
 ~~~~~~~~~~~~~~~~~~~~~
@@ -137,11 +173,16 @@ must see the write in every row, which is the shortest path in the chip. For
 an event with a write acknowledged while its rows pass, the bench models
 every table state in between, and each row must match a state no older than
 the row before it, so that the rows see the writes in stream order. Reads
-must return the last write, and an acknowledge must last one clock.
+must return the last write, and an acknowledge must last one clock. In
+every test the bench also requires every slot of the forward rows (0 to 3
+and 60 to 63) to be empty, whatever the model gives, because a seed there is
+never a candidate. The found count of an event is the number of valid slots
+that the sorter receives, so an empty forward slot is also a candidate left
+out of the found count.
 
 The bench of the candidate sorter (``dv/tests/unit/cand_sort``) drives rows
 of 36 slots and checks the list, its tag and the found count at the pulse,
-exactly 7 clocks (``LAT_CLUS_SORT_ROW`` plus ``LAT_SORT_MERGE``) after row 55
+exactly 7 clocks (``LAT_CLUS_SORT_ROW`` plus ``LAT_SORT_MERGE``) after row 63
 entered, and at no other clock. Between pulses the outputs must hold, and
 from a reset until the next pulse every output must read zero. The expected
 list comes from the model, and the found count is the number of valid slots
@@ -157,8 +198,9 @@ take more events or cases.
 test                                              ci seeds             checks
 ================================================  ===================  ===============================================================
 cluster ``test_geometry``                         ci 1, 2              lone seeds, equal neighbours in all 8 directions and a plateau,
-                                                                       seeds across phi 0, clusters at the eta edges and 36 seeds in a
-                                                                       row, in both banks, with the em bit everywhere, only off the
+                                                                       seeds across phi 0, clusters at the eta edges and at the
+                                                                       central rows next to the forward rows, 36 seeds in a row (rows
+                                                                       4, 10, 30, 55 and 59), in both banks, with the em bit everywhere, only off the
                                                                        highest towers, at random and on alternate pairs of phi
 cluster ``test_seed_thresholds``                  ci 1, 2              seeds from 1 to 1,023 at, one below and one above thresholds of
                                                                        1, 100, 300, 1,022 and 1,023, six e/γ and tau threshold pairs,
@@ -187,29 +229,42 @@ cluster ``test_random``                           ci 1, 2              physics-l
                                                                        junk, some gaps (14 events, 160 long)
 cluster ``test_reset_mid_event``                  ci 1, 2              resets 1, 30 and 60 clocks after row 0 of an event entered: its
                                                                        rows lost, every table back to 65,535, the events after it exact
-cand_sort ``test_directed``                       ci 1, 2              an empty event, one candidate at row 0 and one at row 55, ties
-                                                                       across and within rows, saturated entries, 13 candidates one
-                                                                       per row, 36 in one row, 36 equal in rows 0 and 55, candidates
+cluster ``test_forward_rows``                     ci 1, 2              strong e/γ and tau seeds in every forward row, offered and never
+                                                                       kept, equal towers across both boundaries (the forward tower
+                                                                       wins at 3/4, the central one at 59/60), and central seeds in
+                                                                       rows 4, 5, 58 and 59 with forward towers in their 3x3, 5x5 and
+                                                                       9x9 sums, the seeds of rows 4 and 59 passing and then failing
+                                                                       isolation with the threshold at the sum and one below it, then
+                                                                       random events (3, 9 long)
+cand_sort ``test_directed``                       ci 1, 2              an empty event, one candidate at row 0 and one at row 63, ties
+                                                                       across and within rows (rows 56, 60 and 63 among them),
+                                                                       saturated entries, 13 candidates one per row, 16 in rows 56 to
+                                                                       63, 36 in one row, 36 equal in rows 0 and 63, candidates
                                                                        of ET 0, events of 1,022, 1,023, 1,024 and 1,500 candidates,
                                                                        every slot valid (DR13)
 cand_sort ``test_random``                         ci 1, 2              rows from empty to full, ET ties from a small pool, events 81
                                                                        clocks apart or more (120 events, 1,500 long)
 cand_sort ``test_stale_empty_slots``              ci 1, 2              empty slots and idle rows carrying random fields, which the
                                                                        valid bit must hide (8 events, 30 long)
-cand_sort ``test_reset_mid_event``                ci 1, 2              resets at rows 1, 30 and 55 and one clock before the pulse: no
+cand_sort ``test_reset_mid_event``                ci 1, 2              resets at rows 1, 30, 55 and 63 and one clock before the pulse: no
                                                                        list for the cut event, the events after it exact
 cand_sort ``test_outputs_zero_from_reset``        ci 1, 2              every output zero from the first reset, and from resets at nine
                                                                        points between row 0 and after the pulse of an event (40 more
                                                                        long), until the next pulse
-cand_sort ``test_reset_rows_after_cut``           ci 1, 2              resets of 2 to 4 clocks at rows 1 to 52 while the rest of the
-                                                                       cut event, row 55 and candidates included, keeps coming: no
+cand_sort ``test_reset_rows_after_cut``           ci 1, 2              resets of 2 to 4 clocks at rows 1 to 60 while the rest of the
+                                                                       cut event, row 63 and candidates included, keeps coming: no
                                                                        list and outputs zero (25 more cuts long)
 ================================================  ===================  ===============================================================
 
-These benches were added in this version. Every test of both passed on the
-ci seeds in the CI run of this version and on the long seeds on the RTL of
-this release (see *Veery-L1T verification*, sections *Run times* and *CI
+These benches were added in version 1.1. Every test of both passed on the
+ci seeds in the CI run of version 1.1 and on the long seeds on the RTL of
+that release (see *Veery-L1T verification*, sections *Run times* and *CI
 run*). Their run times are not recorded here.
+
+On version 1.2 every test of both benches passed on the ci seeds 1 and 2.
+In the long suite every candidate unit test passed on seeds 11 to 14 and
+every candidate sorter test on seeds 11 and 12. The sorter run of seed 13
+was stopped before it ended and is not counted.
 
 Aligner
 -------
@@ -259,7 +314,7 @@ specification leaves open, and the bench accepts any restart from ``q`` =
 first clock of a stop may start or not.
 
 The harness also asserts that ``tready`` is high outside reset, that no row
-or statistics pulse is valid in reset, that a release is 56 back-to-back rows
+or statistics pulse is valid in reset, that a release is 64 back-to-back rows
 in order under one tag, and that the statistics pulse lasts one clock.
 
 Tests
@@ -268,7 +323,7 @@ Tests
 ===========================  =====================================================================
 test                         stimulus
 ===========================  =====================================================================
-``skew_limits_and_tag``      lanes at skews -2, -1, 0 and 12 good and 13 late (DR4), ``ORBIT`` 1,000
+``skew_limits_and_tag``      lanes at skews -2, -1, 0 and 4 good and 5 late (DR4), ``ORBIT`` 1,000
                              with a wrap, a bank change in every event, RUN before ``INIT_DONE``,
                              one lane sending its crossing ID plus ``ORBIT``, and two events after
                              the lanes stop
@@ -283,7 +338,7 @@ test                         stimulus
                              lane with a wrong crossing ID, a lane missing its frame in window A,
                              no majority in the first search, disabled lanes, ``ORBIT`` 9, and
                              no lane enabled (lock at ``q`` = 405 with crossing ID 0)
-``stop_at_release_rows``     RUN clear and RESYNC at release rows 0, 7, 8, 9, 31 and 55 (every
+``stop_at_release_rows``     RUN clear and RESYNC at release rows 0, 7, 8, 9, 31, 55 and 63 (every
                              row in the long suite), each with one release per started event and,
                              for RESYNC, a new lock after the last release (DR2)
 ``run_clear_and_set_again``  RUN cleared at phase 10 and set again at phase 40 of an event
@@ -294,7 +349,8 @@ test                         stimulus
                              so no row taken at such a phase 0 is left in a skew FIFO
 ``reset_mid_traffic``        reset during a release, a word on every lane in the first clock
                              after it, idle until RUN, then a lock with event numbers from 0
-``random_traffic``           jitter of up to 2 clocks, random frame errors on 2 % of the frames,
+``random_traffic``           jitter of up to 2 clocks within skews -2 to 4, random frame errors
+                             (lanes 5 to 12 clocks late among them) on 2 % of the frames,
                              random bank changes, RUN clears, RESYNCs and resets (6 actions, 40 in
                              the long suite)
 ``resync_during_search``     RESYNC at q 30, 100, 190, 280 and 350 of successive searches (every 23
@@ -307,6 +363,18 @@ test                         stimulus
 ``slot_while_locked``        ``slot_i`` changed at phase 40 of the event whose frames first carry
                              it, at phases 70 and 73, and at phase 5 among the headers: verdicts
                              follow ``slot_i`` at phase 72 on every lane, lock kept
+``skew_limit_every_row``     lanes 4 clocks late (on time in every row) and 5 late (zeroed as
+                             late), lanes 2 clocks early, lanes that jump between 4 late and 2
+                             early from event to event in both orders, and lanes whose row 0,
+                             a middle row or row 63 reaches its due clock exactly or one clock
+                             after it, with row 0 of every event released at phase 73 and row
+                             63 at phase 136 (10 events, 18 long)
+``frame_store_reuse``        after 8 events with every lane at skew 0 for the lock, events back
+                             to back with every lane 2 clocks early, every lane 4
+                             late, every lane jumping between the two from event to event, and
+                             the lanes split between the two by parity and swapped, so that the
+                             next event writes each row of the 64-row frame store as soon as
+                             the limits allow after its release (15 events, 45 long)
 ``event_number_wrap``        long suite only (``dv/tests/unit/aligner/wrap``, seed 11): no lane
                              enabled, 65,544 events, row 0 of every event and every row of the 12
                              events around the wrap, event number from 65,535 to 0
@@ -321,9 +389,18 @@ about 4.5 minutes a seed in the ``make test-long`` of version 1.0, where
 every test of that version passed on all four seeds with no assertion
 message. The RTL of version 1.0 showed ``link_stats_o`` at phase 73 and
 ``searching_o`` rising 1 clock after RUN and 1 or 2 clocks after the end of a
-release. ``stop_at_phase0`` was added in this version. On version 1.1 all
+release. ``stop_at_phase0`` was added in version 1.1. On version 1.1 all
 12 tests passed on both long seeds with no assertion message (see *Run
 times* in the verification notes).
+
+On version 1.2 all 14 tests passed on the ci seeds 1 and 2, and the whole
+long suite passed on seed 11. On seed 12 the long suite was stopped after
+its first 6 tests, all passed, to leave the machine to the other benches,
+and ``skew_limits_and_tag``, ``frame_errors``, ``skew_limit_every_row`` and
+``frame_store_reuse`` then passed with ``+vy_long``. The other tests of seed
+12 were not run long on version 1.2. ``frame_store_reuse`` first ran with every lane 2 clocks early
+during the search, so the lock placed phase 0 there and the lanes 4 clocks
+late afterwards were 6 late. It now locks on lanes at skew 0.
 
 ``event_number_wrap`` runs in the long suite only and took 27 minutes (5.3
 million clocks, ``make test-long`` of version 1.0) on a loaded machine. Its
@@ -356,7 +433,8 @@ compares every result with the Python transaction model in
 ``dv/model/vymodel``. The model and the tests are written from
 *Veery-L1T functional specification* and *Veery-L1T interface*. The RTL
 bodies were not read. Expected values come from the model, and for the pair
-masses also from a float64 NumPy evaluation of the formula.
+masses also from a float64 NumPy evaluation of the formula at the row
+centres, with dEta taken from the row positions of ``vy_pkg``.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -364,6 +442,8 @@ Reference model
 ================  ================================================================
 file              content
 ================  ================================================================
+``geometry.py``   rows, phi and lanes, the forward and central rows, ``u(r)``, the
+                  row centres and the largest dEta
 ``settings.py``   ``Settings`` with the fields and defaults of ``settings_t``, packing
                   to the ``settings_t`` bit vector and the bit offset of every
                   field, the depth rule of ``CFG_ERROR``
@@ -372,8 +452,9 @@ file              content
 ``calib.py``      ET bins and the calibration LUT with clamp and saturation bypass
 ``sort.py``       jets, their 32-bit record form, the event list order
 ``sums.py``       cos and sin tables, HT, MHT and the pass bits
-``mass.py``       the bit-exact m² code, code decoding, float64 reference, pairs,
-                  maximum and window counts
+``mass.py``       dEta from the row positions, the 96-entry cosh table, the
+                  bit-exact m² code, code decoding, float64 references on dEta
+                  and on the row centres, pairs, maximum and window counts
 ``menu.py``       jet, e/γ and tau conditions, items of seven terms and the
                   fractional prescalers with state
 ``throttle.py``   buckets, trigger rules, DAQ busy, eligibility and veto causes
@@ -383,6 +464,9 @@ file              content
 ``backend.py``    ``Backend``, holding the LUT, the isolation tables, prescalers and
                   buckets, from the jet candidates and conditioned towers of an
                   event to its decision and record
+``convert.py``    a version 1.1 settings set in version 1.2 (*Veery-L1T
+                  interface*, section *Converting version 1.1 settings*), and
+                  the renumbering of a central-only tower array to 64 rows
 ================  ================================================================
 
 Every unit that has settings takes its own settings struct of both banks
@@ -406,8 +490,9 @@ bit for bit.
 ``dv/model/tests/test_back_model.py`` checks the model against facts that do
 not come from it:
 
-* every pair 5 or more rows or phi apart, over all dEta and dPhi, within
-  2^-11 of float64, the DR8 pair (ET 40 and 30, dEta 0, dPhi 5) included,
+* every pair 5 or more units of dEta or phi apart, over dEta 0 to 95 and all
+  dPhi, within 2^-11 of float64, the DR8 pair (ET 40 and 30, dEta 0, dPhi 5)
+  included,
 * codes that order as their values,
 * the cosh and cos tables of the masses and the cos and sin tables of the
   sums against 200-bit arithmetic,
@@ -430,7 +515,7 @@ evaluates them. It fails on a register, field, array size or enumerated kind
 that one source lacks, on any difference in offset, bit position, width,
 access or reset value, and on a table row, define or localparam it cannot
 read. It also compiles the header with ``gcc -std=c99 -Wall -Wextra -Werror``
-and checks that ``ID`` reads "VY" version 1.1 in all three. The header
+and checks that ``ID`` reads "VY" version 1.2 in all three. The header
 carries no access type, and the package holds neither the access nor the
 reset value of a live control register, so the check reads those from the
 decode, read-back and reset of the register block. The same file compares
@@ -448,6 +533,32 @@ checks the spy buffer word image, the figures each event adds to the counters
 and the counter values allowed after a ``COUNTER_CLEAR``, against values
 worked by hand from the specification.
 
+``dv/model/tests/test_forward_model.py`` holds the checks of the 64-row
+geometry:
+
+* ``u(r)`` rebuilt from the row widths, and dEta of every row pair (the row
+  difference for two central rows, 95 for rows 0 and 63),
+* the 66-word frame with its CRC over 260 bytes, length errors at word 65,
+  lanes 2 clocks early and 4 late on time, 3 early and 5 late late, a trailer
+  after phase 69 late, and the lock with lanes 4 and 5 clocks apart,
+* conditioning and zero suppression over 4,608 towers, forward rows included,
+* the seed-row range at reset, on a single row, empty (minimum above
+  maximum), at the boundaries 3/4 and 59/60, with the rows outside it still
+  neighbours and in the sums, and a list kept free of forward jets,
+* forward seeds refused as candidates and left out of the found counts,
+  while their towers stay neighbours and count in the sums,
+* the 96 cosh entries against 200-bit arithmetic and float64, every dEta and
+  dPhi with a factor of at least 0.0937 within 2^-11 of float64 on a sweep of
+  ET pairs, every row pair against the float64 formula on the row centres,
+  and ET 65,535 at dEta 95 and dPhi 36 below all ones,
+* the record format number and the 7-bit dEta of the pair words,
+* the ``CFG_ERROR`` rule with 4,608 towers, the spy address map with its
+  wrap from 8,191,
+* the conversion of version 1.1 settings field by field, and six central
+  events whose version 1.2 jets, candidates, masses, fired items and accepts
+  equal those of the model steps run on the version 1.1 grid with the
+  version 1.1 settings and dEta the row difference.
+
 Running
 ~~~~~~~
 
@@ -464,7 +575,7 @@ Timing that the tests hold the units to:
 unit                rule checked on every event
 ==================  ===============================================================
 ``vy_jet_calib``    row and slots leave exactly 4 clocks after they enter
-``vy_jet_sort``     list exactly 7 clocks after row 55 enters, and at no other time
+``vy_jet_sort``     list exactly 7 clocks after row 63 enters, and at no other time
 ``vy_energy_sums``  sums exactly 11 clocks after the list
 ``vy_pair_mass``    masses exactly 11 clocks after the list
 ``vy_menu``         fired items exactly 3 clocks after the masses, each candidate list
@@ -486,10 +597,21 @@ Tests
 Pair masses (``dv/tests/unit/pair_mass``):
 
 * ``directed_pairs`` sends the DR8 pair at dEta 0 and dPhi 5 and at dEta 5
-  and dPhi 0, the smallest ET pair, a saturated pair at dEta 55, the largest
-  unsaturated value, phi 0 with phi 71, a valid jet of ET 0, a full list and
-  an empty list. Window limits are placed on codes that occur and next to
-  them, so both inclusive edges are hit.
+  and dPhi 0, the smallest ET pair, a saturated pair at dEta 95 (rows 0 and
+  63), the largest unsaturated value, the central pair of rows 4 and 59,
+  every forward row with the others and with rows 4 and 59, rows on both
+  sides of each boundary, phi 0 with phi 71, a valid jet of ET 0, a full list
+  and an empty list. Window limits are placed on codes and dEta values that
+  occur and next to them, so both inclusive edges are hit.
+* ``forward_deta_windows`` sends saturated, unsaturated and mixed pairs at
+  dEta 95, the largest unsaturated m², forward and boundary pairs and two
+  jets in one row, against windows that take every code and cut on dEta
+  alone: at 0, at 95, at the dEta of rows 0 and 62 and one above it, at the
+  dEta of rows 3 and 4 and of rows 0 and 1 and their neighbours, and with
+  the low limit above the high one.
+* ``accuracy_every_row_pair`` sends 193 lists that hold every pair of rows,
+  so every dEta from 0 to 95 that a pair can have, with jets 6 phi apart,
+  and requires each of those dEta values in a checked pair.
 * ``random_lists`` sends 1,000 lists (20,000 in the long suite), one per
   event, in both banks with their own windows. Most lists are real ones
   (sorted, jets at least 5 rows or phi apart, empty entries last). The rest
@@ -499,32 +621,36 @@ Pair masses (``dv/tests/unit/pair_mass``):
 * ``reset_mid_event`` resets the engine while a list is in its pipeline. No
   masses may follow, and the lists after the release must be exact.
 * Every pair is compared bit for bit (code and dEta), with the maximum and
-  the 8 window counts. Every valid unsaturated pair is also decoded and
-  compared with float64. A pair 5 or more rows or phi apart fails beyond
-  2^-11, and the worst error is printed. Closer pairs have no target and
+  the 8 window counts, and the model's dEta is compared with
+  ``|u(a) - u(b)|`` of the package positions. Every valid unsaturated pair is
+  also decoded and compared with float64 of ``2 ET ET (cosh(eta_a - eta_b) -
+  cos(dPhi))`` at the row centres. A pair 5 or more rows or phi apart fails
+  beyond 2^-11, and the worst error is printed. Closer pairs have no target and
   their worst error is only printed.
 
 Sorting (``dv/tests/unit/jet_sort``):
 
-* ``directed_events`` covers an empty event, one jet in row 55 at phi 71,
-  equal ET across rows and phi (including phi 0 and 71), saturated jets,
-  13 jets one per row and a row of 14 jets.
+* ``directed_events`` covers an empty event, one jet in row 63 at phi 71,
+  equal ET across rows and phi (including phi 0 and 71, and rows 56, 60 and
+  63), saturated jets, 13 jets one per row, two jets in each of rows 56 to
+  63 and a row of 14 jets.
 * ``random_events`` runs 200 events (3,000 long) back to back, 81 clocks
   apart, mixing rows of up to 14 jets at least 5 phi apart, sparse events,
   events with many ET ties and empty events. Empty slots carry stale
   fields.
 * ``dense_rows`` fills all 18 slots of every row. Real rows never hold this
   many, but the compaction allows it.
-* ``reset_mid_event`` cuts events at rows 1, 30 and 55 with a reset. They
-  give no list, and the events after them are sorted as usual.
+* ``reset_mid_event`` cuts events at rows 1, 30, 55 and 61 with a reset.
+  They give no list, and the events after them are sorted as usual.
 
 Throttle (``dv/tests/unit/throttle``):
 
 * ``steady_125`` checks the accepts of the unit itself at events 124, 249
   and so on, 125 apart, for cost 1,500, credit 12 and depth 1,511 (DR6).
 * ``depth_and_credit_edges`` covers a depth below the cost, a global bucket
-  that limits while the item buckets fill, and the zero-suppressed count up
-  to 4,032 in the cost.
+  that limits while the item buckets fill, the zero-suppressed count up to
+  4,608 in the cost, and buckets at the smallest depth the configuration
+  rule allows for 4,608 towers.
 * ``trigger_rules`` steps through ``(N, W)`` of (1, 1), (1, 2), (2, 5),
   (3, 3), (16, 20), (2, 150) and four rules at once. The long suite adds
   (4, 4,095).
@@ -563,7 +689,9 @@ Calibration (``dv/tests/unit/jet_calib``):
   negative offset and results on both sides of 65,535.
 * ``access_during_rows`` raises writes and reads at rows spread over an
   event. The rows after the write may show the old or the new entry, and the
-  longest wait for an acknowledge is printed (60 clocks at most).
+  longest wait for an acknowledge is printed. It may be at most the row
+  count plus 4 (68 clocks), the bound of a write that *Jet calibration,
+  sorting and energy sums* gives for 64 rows.
 * ``write_between_rows`` raises a multiplier write at rows spread over
   events whose rows hold a candidate in every fourth row, all in the written
   entry. Every write must land between two candidate rows of its event, the
@@ -571,16 +699,25 @@ Calibration (``dv/tests/unit/jet_calib``):
   rows from the acknowledge on the new one.
 * ``reset_restores_identity`` resets in the middle of an event after LUT
   writes. Rows in flight are lost, and the LUT reads identity again.
+* ``eta_bin_map_of_every_row`` requires the model's reset map to be
+  ``floor(row / 4)``, writes an entry per eta bin that tells the bins apart,
+  and sends events with candidates in every row in the reset map and in a
+  programmed map of all 64 rows whose forward rows take eta bins of their
+  own.
 
 Energy sums, menu, record output and register block:
 
 * ``vy_energy_sums``: full-scale lists, one jet at every phi, opposite jets,
-  the ET threshold and eta range at their edges, and random lists with the
+  the ET threshold and eta range at their edges, jets in rows 0, 1, 3, 4,
+  59, 60, 62 and 63 under eta ranges of the central rows, of either forward
+  side, of row 63 alone and of every row, and random lists (rows 0 to 63,
+  some ranges on the central or forward rows) with the
   HT and MHT2 thresholds on, just below and just above the actual sums, in
   both banks, with lists 2 to 13 clocks apart, a reset with lists in
   the pipeline, and outputs that read zero from reset until the first pulse,
   also after a reset in traffic.
-* ``vy_menu``: random conditions and items in both banks, every term alone
+* ``vy_menu``: random conditions and items in both banks (jet and
+  candidate rows 0 to 63, pair dEta up to 95), every term alone
   at its edge, 32 prescaler ratios (whole, fractional and below 256) with
   exact pass counts, ratios changed by a bank switch while the
   accumulators hold remainders, and a reset that clears the accumulators.
@@ -602,12 +739,18 @@ Energy sums, menu, record output and register block:
   carries random candidate lists and found counts. The candidate tests drive
   found counts of 0, 1, 11, 12 and 1,023 with empty, partly filled and full
   lists of extreme entries and read word 0 and ``tlast`` on word 58 alone,
-  move each list pulse between phase 147 and the jet list while the record
+  move each list pulse between phase 155 and the jet list while the record
   before is still being written, and with tready high require no drop and
   one slot hold for every record, above 59 and below 162 clocks. One test
   requires the slot to be held exactly 120 clocks from the decision to the
   handshake of word 58, and word 0 no earlier than 62 clocks after the
-  decision, as the interface gives.
+  decision, as the interface gives. ``format_number_and_wide_deta`` reads
+  the format number 2 in word 0 bits 23:20 of every record and the dEta in
+  bits 30:24 and code in bits 23:0 of both halves of every pair word, with
+  dEta from 64 to 95, 63 and 95 alternating, and random. The event phases
+  (conditioner result, jet list, masses, decision) come from ``vy_pkg``, and
+  random events carry jet and candidate rows up to 63, dEta up to 95 and
+  zero-suppressed counts up to 4,608.
 * ``vy_ctrl``: reset values of every register with an access in the first
   clock after reset, all staging registers with byte strobes, PSLVERR for
   holes, unaligned addresses, read-only registers and table rules with
@@ -619,7 +762,11 @@ Energy sums, menu, record output and register block:
   ``CFG_ERROR`` with depth 1,510 and 1,511 against cost 1,500 and credit 12,
   every counter after random events, ``COUNTER_CLEAR`` against increments on
   every clock around it, and the table windows with their unit addresses
-  and the wait for ``INIT_DONE``. The 16-bit lane counter limit
+  and the wait for ``INIT_DONE``, which the bench drives as the two table
+  flags of the conditioner and the calibration unit.
+  ``init_done_after_both_flags`` requires ``init_done_o`` to rise in the
+  clock after the later flag, never on one flag alone, and a LUT access
+  raised before to wait for it. The 16-bit lane counter limit
   (``lane_counter_saturates``) is a module of its own that only the long
   suite runs. The candidate tests check the reset value, implemented
   bits and byte strobes of every new staging register with the banks left
@@ -630,7 +777,16 @@ Energy sums, menu, record output and register block:
   table addresses, refused strobes, the wait for ``INIT_DONE`` and the last
   write read back, LUT, mask and isolation accesses in random order, each on
   its own port and never two ports at once, and ``ID`` reading
-  ``0x56590101`` (version 1.1) and refusing writes.
+  ``0x56590102`` (version 1.2, the value of ``vy_reg_pkg``) and refusing
+  writes. The version 1.2 tests check ``SEED_ROW_MIN`` and ``SEED_ROW_MAX``
+  (reset 0 and 63, 6 bits, banked, the minimum above the maximum included,
+  reaching the jet finder bank at the commit), the mask window of rows 0 to
+  63 up to ``0x23F8`` and the hot window up to ``0xFF1C`` with their unit
+  addresses and with word 3 and phi 72 to 127 refused, and ``CFG_ERROR``
+  with the depth at ``COST_BASE + COST_PER_TOWER * 4,608 - 1 + credit`` and
+  one below it for five costs. ``SPY_DATA`` reads start at 4,094, 4,095,
+  4,098 and 8,190 among others, so the auto-increment wraps from 8,191 to 0.
+  Release and decision of the bench events follow the 64-row timebase.
 
 Results
 ~~~~~~~
@@ -640,27 +796,37 @@ In version 1.0 all back-half tests passed in the ci suite on seed 1
 the register block on seed 2), with no assertion message. The times are
 wall-clock times of one seed on a shared machine, from those runs, with the
 number of tests of that version where it has grown since. The menu,
-record output and register block benches gained the candidate tests in this
-version, and the calibration bench gained ``write_between_rows`` with the
+record output and register block benches gained the candidate tests in
+version 1.1, and the calibration bench gained ``write_between_rows`` with the
 table write ports. Every back-half test passed on the ci seed in the CI run
-of this version and on the long seeds on the RTL of this release. The long
+of version 1.1 and on the long seeds on the RTL of that release. The long
 seeds of every back-half bench but the jet sorter's also passed on version
 1.1 before the table write ports (see *Veery-L1T verification*, sections
-*Run times* and *CI run*). The ci times of this version are not recorded
-here.
+*Run times* and *CI run*). The ci times of versions 1.1 and 1.2 are not
+recorded here.
 
 ==================  =====  ================  ================
 unit                tests  ci time (s)       long time (s)
 ==================  =====  ================  ================
-``vy_pair_mass``    4      32                240
+``vy_pair_mass``    6      32 (4 tests)      240 (4 tests)
 ``vy_jet_sort``     4      19                55
 ``vy_throttle``     9      52 (8 tests)      85 (8 tests)
-``vy_jet_calib``    7      24 (6 tests)      15 (6 tests)
+``vy_jet_calib``    8      24 (6 tests)      15 (6 tests)
 ``vy_energy_sums``  5      14                10
 ``vy_menu``         9      27 (5 tests)      30 (5 tests)
-``vy_jet_out``      9      22 (5 tests)      15 (5 tests)
-``vy_ctrl``         18     36 (13 tests)     45 (13 tests)
+``vy_jet_out``      10     22 (5 tests)      15 (5 tests)
+``vy_ctrl``         22     36 (13 tests)     45 (13 tests)
 ==================  =====  ================  ================
+
+On version 1.2 every back-half test passed on the ci seed 1 and in the long
+suite on seeds 2 and 3 (the register block on seed 2, with its long-only
+module). Against float64 at the row centres, the worst relative error for
+pairs 5 or more rows or phi apart was 6.6e-5 (0.136 of the 2^-11 target)
+over the 1,000 lists of the ci seed and 6.8e-5 (0.138) over the 20,000 lists
+of each long seed. ``accuracy_every_row_pair`` reached all 81 dEta values
+that a pair of rows can take between 0 and 95, with a worst error of 3.1e-5
+(0.063). The long pair-mass runs took about 10 minutes a seed on a loaded
+machine.
 
 In the version 1.0 runs the worst relative error of the pair-mass engine for
 pairs 5 or more rows or phi apart was 6.6e-5 (0.135 of the 2^-11 target)

@@ -12,16 +12,19 @@ from vytb import svpack
 from vytb.clock import cycle, start_clock, watchdog
 from vytb.top import frame_words
 
-N_LANES = 36
-N_ROWS = 56
-N_PHI = 72
-EVENT_CLKS = 81
-PHASE_VERDICT = 72
-PHASE_RELEASE = 73
+PKG = svpack.package()
+N_LANES = PKG.params["N_LANES"]
+N_ROWS = PKG.params["N_ROWS"]
+N_PHI = PKG.params["N_PHI"]
+EVENT_CLKS = PKG.params["EVENT_CLKS"]
+PHASE_VERDICT = PKG.params["PHASE_VERDICT"]
+PHASE_RELEASE = PKG.params["PHASE_RELEASE"]
+SKEW_MAX = PKG.params["SKEW_MAX"]
+JITTER_MAX = PKG.params["JITTER_MAX"]
+FRAME_WORDS = PKG.params["FRAME_WORDS"]
+TRAILER_WORD = FRAME_WORDS - 1
 ALL_LANES = (1 << N_LANES) - 1
 LONG = vytb.long_run()
-
-PKG = svpack.package()
 ROW_CTL = PKG["row_ctl_t"]
 QUALITY = PKG["quality_t"]
 STATS = PKG["link_stats_t"]
@@ -112,6 +115,7 @@ class AlignBench:
         self.stats_phases = set()
         self.checked_events = 0
         self.search_delays = set()
+        self.check_model_geometry()
         cocotb.start_soon(self._run())
 
     def error(self, text):
@@ -465,7 +469,8 @@ class AlignBench:
             pulses = [c for c in self.stats if exp.phase0 + PHASE_VERDICT <= c < exp.phase0 + PHASE_VERDICT + EVENT_CLKS]
             window_closed = exp.phase0 + PHASE_VERDICT + EVENT_CLKS <= end
             if len(pulses) > 1 or (window_closed and not pulses):
-                errors.append(f"{len(pulses)} link_stats_o pulses from phase 72 to 152, expected 1")
+                errors.append(f"{len(pulses)} link_stats_o pulses from phase {PHASE_VERDICT} to "
+                              f"{PHASE_VERDICT + EVENT_CLKS - 1}, expected 1")
             elif pulses:
                 self.stats_phases.add(pulses[0] - exp.phase0)
                 if self.stats[pulses[0]] != exp.verdicts:
@@ -485,6 +490,10 @@ class AlignBench:
         if len(self.stats_phases) > 1:
             self.error(f"link_stats_o pulses at phases {sorted(self.stats_phases)}, not one fixed phase")
         self.expected = expected
+
+    def check_model_geometry(self):
+        assert (frames.FRAME_WORDS, link.SKEW_MAX, link.PHASE_RELEASE) == (FRAME_WORDS, SKEW_MAX, PHASE_RELEASE), \
+            "model frame length, skew limit or release phase differ from the package"
 
     def expect_verdicts(self, wanted):
         """wanted(exp) -> list of 36 verdicts (None for don't care); the model must agree."""

@@ -2,8 +2,9 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import vytb  # noqa: F401  (puts the model on the path)
-from aligner.alignbench import EVENT_CLKS, LONG, N_LANES, N_ROWS, PHASE_RELEASE, SEARCH_DELAY_MAX, AlignBench
-from vymodel import towers
+from aligner.alignbench import (EVENT_CLKS, JITTER_MAX, LONG, N_LANES, N_ROWS, PHASE_RELEASE, SEARCH_DELAY_MAX,
+                                SKEW_MAX, TRAILER_WORD, AlignBench)
+from vymodel import link, towers
 from vytb.clock import cycle
 from vytb.top import LaneFrame
 
@@ -12,8 +13,8 @@ LATE = towers.LATE
 
 
 def spread_skews(rng=None):
-    """Skews 0 to 12, each at least twice."""
-    skews = [lane % 13 for lane in range(N_LANES)]
+    """Skews 0 to SKEW_MAX, each at least twice."""
+    skews = [lane % (SKEW_MAX + 1) for lane in range(N_LANES)]
     if rng is not None:
         rng.shuffle(skews)
         skews = [int(s) for s in skews]
@@ -52,14 +53,14 @@ def sender_event(base, exp):
 # SKEWS, TAG AND QUALITY
 @cocotb.test()
 async def test_skew_limits_and_tag(dut):
-    """Lanes at skew -2, 0 and 12 are good and a lane at 13 is late (DR4). The tag, the quality
+    """Lanes at skew -2, 0 and SKEW_MAX are good and a lane at SKEW_MAX + 1 is late (DR4). The tag, the quality
     word and the lane statistics follow every event across an orbit wrap and bank changes. One lane
     sends its crossing ID plus ORBIT, which helps the lock but fails the header check, and events
     run with every lane late once the lanes stop."""
     tb = AlignBench(dut)
     first = await start(tb, slot=5, orbit=1000, init_done=0)
-    skews = [0 if lane % 2 else 12 for lane in range(N_LANES)]
-    for lane, skew in ((3, -2), (9, -2), (7, -1), (5, 13), (11, 13)):
+    skews = [0 if lane % 2 else SKEW_MAX for lane in range(N_LANES)]
+    for lane, skew in ((3, -JITTER_MAX), (9, -JITTER_MAX), (7, -1), (5, SKEW_MAX + 1), (11, SKEW_MAX + 1)):
         skews[lane] = skew
     base = first + 20
     count = 16 if LONG else 13
@@ -84,7 +85,7 @@ async def test_skew_limits_and_tag(dut):
     def wanted(exp):
         if sender_event(base, exp) >= count:
             return [LATE] * N_LANES
-        return [LATE if skews[lane] > 12 else towers.HEADER if lane == 20 else GOOD for lane in range(N_LANES)]
+        return [LATE if skews[lane] > SKEW_MAX else towers.HEADER if lane == 20 else GOOD for lane in range(N_LANES)]
     tb.expect_verdicts(wanted)
     assert any(sender_event(base, exp) == count + 1 for exp in tb.expected), "no event after the lanes stopped"
     wraps = [exp.bcid for exp in tb.expected]
@@ -114,16 +115,16 @@ def error_frame(skew, error):
     if error == "bcid":
         return LaneFrame(skew=skew, bcid_offset=9)
     if error == "late_gap":
-        return LaneFrame(skew=skew, gaps={30: 13 - skew})   # row 29 one clock past its due clock
-    # Rows on time, word 57 at phase 70, so what it shows comes too late for the verdict.
+        return LaneFrame(skew=skew, gaps={30: SKEW_MAX + 1 - skew})   # row 29 one clock past its due clock
+    # Rows on time, the trailer at phase 70, so what it shows comes too late for the verdict.
     if error == "late_notlast":
-        return LaneFrame(skew=12, error="notlast", gaps={57: 1})
+        return LaneFrame(skew=SKEW_MAX, error="notlast", gaps={TRAILER_WORD: 1})
     if error == "late_notlast_bcid":
-        return LaneFrame(skew=12, error="notlast", gaps={57: 1}, bcid_offset=9)
+        return LaneFrame(skew=SKEW_MAX, error="notlast", gaps={TRAILER_WORD: 1}, bcid_offset=9)
     if error == "late_trailer":
-        return LaneFrame(skew=12, gaps={57: 1})
+        return LaneFrame(skew=SKEW_MAX, gaps={TRAILER_WORD: 1})
     if error == "early":
-        return LaneFrame(skew=-3)
+        return LaneFrame(skew=-JITTER_MAX - 1)
     # A header seen by phase 69 counts, one at phase 70 comes after the verdicts are formed.
     if error in ("slot_at_69", "slot_at_70"):
         return LaneFrame(skew=int(error[-2:]), error="slot")
@@ -224,17 +225,17 @@ def lock_case(name, rng):
         frame = lambda k, lane: LaneFrame(skew=skews[lane])
         verdict = lambda k, lane: LATE if lane == 17 else GOOD
     elif name == "earliest_bad_crc":
-        skews = [1 + lane % 12 for lane in range(N_LANES)]
+        skews = [1 + lane % SKEW_MAX for lane in range(N_LANES)]
         skews[6] = 0
         frame = lambda k, lane: LaneFrame(skew=skews[lane], error="crc" if lane == 6 else None)
         verdict = lambda k, lane: towers.CRC if lane == 6 else GOOD
     elif name == "first_wrong_crossing_id":
-        skews = [2 + lane % 11 for lane in range(N_LANES)]
+        skews = [2 + lane % (SKEW_MAX - 1) for lane in range(N_LANES)]
         skews[0] = 0
         frame = lambda k, lane: LaneFrame(skew=skews[lane], bcid_offset=27 if lane == 0 else 0)
         verdict = lambda k, lane: towers.HEADER if lane == 0 else GOOD
     elif name == "missing_in_search":
-        skews = [5 + lane % 8 for lane in range(N_LANES)]
+        skews = [2 + lane % (SKEW_MAX - 1) for lane in range(N_LANES)]
         skews[0] = 0
         offset = -40
         missing = run_event + 1   # q about 120, in window A
@@ -296,7 +297,7 @@ async def test_lock_cases(dut):
 
 
 # RUN CLEAR AND RESYNC DURING THE RELEASE
-STOP_ROWS = list(range(N_ROWS)) if LONG else [0, 7, 8, 9, 31, 55]
+STOP_ROWS = list(range(N_ROWS)) if LONG else [0, 7, 8, 9, 31, 55, N_ROWS - 1]
 
 
 @cocotb.test()
@@ -469,9 +470,10 @@ class Feeder:
         if rng.random() < self.error_rate:
             error = RANDOM_ERRORS[int(rng.integers(0, len(RANDOM_ERRORS)))]
             if error == "skew_late":
-                return LaneFrame(skew=int(rng.integers(13, 21)))
+                return LaneFrame(skew=int(rng.integers(SKEW_MAX + 1, SKEW_MAX + 9)))
             return error_frame(self.skews[lane], error)
-        return LaneFrame(skew=min(12, max(-2, self.skews[lane] + int(rng.integers(-2, 3)))))
+        jitter = int(rng.integers(-JITTER_MAX, JITTER_MAX + 1))
+        return LaneFrame(skew=min(SKEW_MAX, max(-JITTER_MAX, self.skews[lane] + jitter)))
 
     def restart(self, first):
         self.next_k = max(self.next_k, (first - self.base) // EVENT_CLKS + 1)
@@ -683,4 +685,106 @@ async def test_slot_while_locked(dut):
             return None
         return [towers.HEADER if k == 12 else GOOD for _ in range(N_LANES)]
     tb.expect_verdicts(wanted)
+    tb.finish()
+
+
+# SKEW LIMIT AND FRAME STORE
+def release_phases(tb):
+    """Phases of the first and last row of every released event."""
+    phases = set()
+    for exp in tb.expected:
+        for clock in (exp.phase0 + PHASE_RELEASE, exp.phase0 + PHASE_RELEASE + N_ROWS - 1):
+            got = tb.rows.get(clock)
+            if got is not None:
+                phases.add((got[0]["first"], got[0]["last"], clock - exp.phase0))
+    return phases
+
+
+SKEW_GROUPS = {   # lane -> (LaneFrame of even events, LaneFrame of odd events, verdict)
+    "limit": (LaneFrame(skew=SKEW_MAX), LaneFrame(skew=SKEW_MAX), GOOD),
+    "past_limit": (LaneFrame(skew=SKEW_MAX + 1), LaneFrame(skew=SKEW_MAX + 1), LATE),
+    "early": (LaneFrame(skew=-JITTER_MAX), LaneFrame(skew=-JITTER_MAX), GOOD),
+    "jitter": (LaneFrame(skew=SKEW_MAX), LaneFrame(skew=-JITTER_MAX), GOOD),
+    "jitter_back": (LaneFrame(skew=-JITTER_MAX), LaneFrame(skew=SKEW_MAX), GOOD),
+    "row0_due": (LaneFrame(skew=0, gaps={1: SKEW_MAX}), LaneFrame(skew=1, gaps={1: SKEW_MAX - 1}), GOOD),
+    "middle_due": (LaneFrame(skew=0, gaps={32: SKEW_MAX}), LaneFrame(skew=2, gaps={40: SKEW_MAX - 2}), GOOD),
+    "last_due": (LaneFrame(skew=0, gaps={N_ROWS: SKEW_MAX}), LaneFrame(skew=-JITTER_MAX,
+                                                                      gaps={N_ROWS: SKEW_MAX + JITTER_MAX}), GOOD),
+    "last_late": (LaneFrame(skew=0, gaps={N_ROWS: SKEW_MAX + 1}), LaneFrame(skew=SKEW_MAX, gaps={N_ROWS: 1}), LATE),
+    "row0_late": (LaneFrame(skew=0, gaps={1: SKEW_MAX + 1}), LaneFrame(skew=SKEW_MAX, gaps={1: 1}), LATE),
+}
+
+
+@cocotb.test()
+async def test_skew_limit_every_row(dut):
+    """Lanes SKEW_MAX clocks late are on time in every row and lanes one clock later are zeroed as late,
+    beside lanes JITTER_MAX clocks early, lanes that jump between the two from event to event, and lanes
+    whose first, middle or last row reaches its due clock exactly or one clock after it. The last row of
+    every event is released at phase PHASE_RELEASE + 63."""
+    tb = AlignBench(dut, budget=12000)
+    first = await start(tb, slot=7)
+    names = list(SKEW_GROUPS)
+    group = {lane: names[lane % len(names)] for lane in range(N_LANES)}
+    for lane in range(0, 12):
+        group[lane] = "limit" if lane % 3 else "early"     # keeps the majority for the lock
+    base = first + 20
+    count = 18 if LONG else 10
+
+    def frame(k, lane):
+        even, odd, _ = SKEW_GROUPS[group[lane]]
+        return even if k % 2 == 0 else odd
+
+    tb.send(base, 77, count, frame)
+    tb.set_at(base + 12, run_i=1)
+    tb.set_at(base + EVENT_CLKS * (count - 1) + 20, run_i=0)
+    await tb.wait_idle()
+    tb.check_segment(first, cycle())
+    tb.expect_verdicts(lambda exp: [SKEW_GROUPS[group[lane]][2] for lane in range(N_LANES)]
+                       if sender_event(base, exp) < count else None)
+    assert len(tb.expected) >= count - 6, f"only {len(tb.expected)} events released"
+    last = PHASE_RELEASE + N_ROWS - 1
+    assert last == link.PHASE_LAST_RELEASE, f"test: last release phase {last}, model {link.PHASE_LAST_RELEASE}"
+    phases = release_phases(tb)
+    assert phases == {(1, 0, PHASE_RELEASE), (0, 1, last)}, f"first and last rows released at {sorted(phases)}"
+    tb.finish()
+
+
+FRAME_STORE_PLAN = ["early", "early", "early", "late", "late", "alternate", "alternate", "alternate", "split",
+                    "split", "swap", "swap", "early", "late", "early"]
+LOCK_EVENTS = 8   # every lane at skew 0 until the lock, so that phase 0 is the senders' phase 0
+
+
+@cocotb.test()
+async def test_frame_store_reuse(dut):
+    """Events back to back with every lane at its earliest (JITTER_MAX early), at its latest (SKEW_MAX),
+    jumping between the two from event to event, and split between them by lane, so that each row of the
+    64-row frame store is written by the next event as close as the limits allow to its release."""
+    tb = AlignBench(dut, budget=8000)
+    first = await start(tb, slot=11)
+    base = first + 20
+    plan = ["lock"] * LOCK_EVENTS + FRAME_STORE_PLAN * (3 if LONG else 1)
+    early, late = -JITTER_MAX, SKEW_MAX
+
+    def skew(k, lane):
+        kind = plan[k % len(plan)]
+        if kind == "lock":
+            return 0
+        if kind == "early":
+            return early
+        if kind == "late":
+            return late
+        if kind == "alternate":
+            return early if k % 2 else late
+        if kind == "split":
+            return early if lane % 2 else late
+        return late if lane % 2 else early
+
+    tb.send(base, 3000, len(plan), lambda k, lane: LaneFrame(skew=skew(k, lane)))
+    tb.set_at(base + 40, run_i=1)
+    tb.set_at(base + EVENT_CLKS * (len(plan) - 1) + 20, run_i=0)
+    await tb.wait_idle()
+    tb.check_segment(first, cycle())
+    tb.expect_verdicts(lambda exp: [GOOD] * N_LANES if sender_event(base, exp) < len(plan) else None)
+    kinds = {plan[sender_event(base, exp) % len(plan)] for exp in tb.expected if sender_event(base, exp) < len(plan)}
+    assert {"early", "late", "alternate", "split", "swap"} <= kinds, f"test: event kinds released {sorted(kinds)}"
     tb.finish()

@@ -1,5 +1,6 @@
 import os
 import random
+import re
 import sys
 from pathlib import Path
 
@@ -8,18 +9,73 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "model"))
+ROOT = Path(__file__).resolve().parents[4]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
 
+from vymodel import geometry  # noqa: E402
 from vymodel.settings import Settings, SETTINGS_W  # noqa: E402
 from vymodel.sort import Jet, EMPTY  # noqa: E402
 from vymodel.sums import Sums  # noqa: E402
 from vymodel.mass import Masses  # noqa: E402
+from vytb import svpack  # noqa: E402
 from vytb.svpack import pack_unit_banks  # noqa: E402,F401
 
 CLOCK_NS = 2.772
 N_JETS = 12
 N_PAIRS = 66
 N_WINDOWS = 8
+
+
+# GEOMETRY
+def _package_positions():
+    """Row positions of the package's eta_position(), read from its case items."""
+    text = (ROOT / "rtl" / "pkg" / "vy_pkg.sv").read_text()
+    body = re.search(r"function automatic eta_pos_t eta_position\b(.*?)endfunction", text, re.S)
+    if body is None:
+        raise RuntimeError("eta_position() not found in the package")
+    items = {int(r): int(v) for r, v in re.findall(r"(\d+)\s*:\s*return\s+eta_pos_t'\((\d+)\)", body.group(1))}
+    default = re.search(r"default\s*:\s*return\s+eta_pos_t'\(row\s*\+\s*(\d+)\)", body.group(1))
+    if default is None or not items:
+        raise RuntimeError("eta_position() of the package not in the form of a case on the row")
+    return [items.get(r, r + int(default.group(1))) for r in range(PKG_PARAMS["N_ROWS"])]
+
+
+PKG_PARAMS = svpack.package().params
+N_ROWS = PKG_PARAMS["N_ROWS"]
+N_PHI = PKG_PARAMS["N_PHI"]
+N_FWD_ROWS = PKG_PARAMS["N_FWD_ROWS"]
+ROW_LAST = N_ROWS - 1
+ROW_CENTRAL_FIRST = N_FWD_ROWS
+ROW_CENTRAL_LAST = N_ROWS - N_FWD_ROWS - 1
+FORWARD_ROWS = list(range(ROW_CENTRAL_FIRST)) + list(range(ROW_CENTRAL_LAST + 1, N_ROWS))
+N_TOWERS = N_ROWS * N_PHI
+DETA_W = PKG_PARAMS["DETA_W"]
+DETA_MAX = PKG_PARAMS["DETA_MAX"]
+ETA_POS = _package_positions()
+ETA_STEP = 0.087
+ETA_CENTRE = 51.5   # position of eta 0
+
+
+def check_geometry():
+    """The model and the package must describe the same grid, or no expected value can be trusted."""
+    pairs = {"N_ROWS": (geometry.N_ROWS, N_ROWS), "N_FWD_ROWS": (geometry.N_FWD_ROWS, N_FWD_ROWS),
+             "DETA_W": (geometry.DETA_W, DETA_W), "DETA_MAX": (geometry.DETA_MAX, DETA_MAX),
+             "ETA_POS": (list(geometry.ETA_POS), ETA_POS)}
+    wrong = {k: v for k, v in pairs.items() if v[0] != v[1]}
+    assert not wrong, f"model and package differ (model, package): {wrong}"
+    assert max(ETA_POS) - min(ETA_POS) == DETA_MAX, "DETA_MAX is not the span of the row positions"
+
+
+check_geometry()
+
+
+def row_eta(row):
+    """Centre eta of a row, float64, from the package positions."""
+    return ETA_STEP * (ETA_POS[row] - ETA_CENTRE)
+
+
+def row_ctl(row, event_tag, valid=1):
+    return {"valid": valid, "first": int(row == 0), "last": int(row == ROW_LAST), "row": row, "tag": event_tag}
 
 
 def seed():
@@ -177,11 +233,11 @@ def unpack_sums(v):
                 f["mht_pass"])
 
 
-MASSES_W = N_PAIRS * 6 + N_PAIRS * 24 + 24 + N_WINDOWS * 7
+MASSES_W = N_PAIRS * DETA_W + N_PAIRS * 24 + 24 + N_WINDOWS * 7
 
 
 def pack_masses(m):
-    v = pack_array(m.deta, 6)
+    v = pack_array(m.deta, DETA_W)
     v = (v << (N_PAIRS * 24)) | pack_array(m.code, 24)
     v = (v << 24) | m.max_code
     v = (v << (N_WINDOWS * 7)) | pack_array(m.win_count, 7)
@@ -195,7 +251,7 @@ def unpack_masses(v):
     v >>= 24
     code = unpack_array(v, N_PAIRS, 24)
     v >>= N_PAIRS * 24
-    deta = unpack_array(v, N_PAIRS, 6)
+    deta = unpack_array(v, N_PAIRS, DETA_W)
     return Masses(deta, code, max_code, win)
 
 

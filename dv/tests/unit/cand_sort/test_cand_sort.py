@@ -9,12 +9,13 @@ from vymodel import clusters
 from vymodel.clusters import Candidate
 from vytb import svpack
 from vytb.clock import start_clock, watchdog
-from vytb.rowstream import EVENT_CLKS, N_ROWS, row_ctl, tag
+from backtb import N_ROWS, ROW_LAST, row_ctl
+from vytb.rowstream import EVENT_CLKS, tag
 
 PKG = svpack.package()
 N_SLOTS = PKG.params["N_CLUS_SLOTS"]
 N_LIST = PKG.params["N_CLUS"]
-LAT_LIST = PKG.params["LAT_CLUS_SORT_ROW"] + PKG.params["LAT_SORT_MERGE"]  # row 55 in to the list pulse
+LAT_LIST = PKG.params["LAT_CLUS_SORT_ROW"] + PKG.params["LAT_SORT_MERGE"]  # last row in to the list pulse
 ET_FULL = clusters.ET_FULL
 FOUND_MAX = clusters.FOUND_MAX
 ROW_CTL = PKG["row_ctl_t"]
@@ -162,7 +163,7 @@ class SortBench:
         want = self.expected.pop(self.cycle, None)
         if not pulse:
             if want is not None:
-                self.error(f"cycle {self.cycle}: no list_valid_o {LAT_LIST} clocks after row 55 of {want[3]}")
+                self.error(f"cycle {self.cycle}: no list_valid_o {LAT_LIST} clocks after row {ROW_LAST} of {want[3]}")
             elif self.held is None:
                 self.check_zero("before the first list pulse after reset")
             else:
@@ -244,18 +245,19 @@ async def start_bench(dut, budget=400000):
 # TESTS
 @cocotb.test()
 async def test_directed(dut):
-    """Empty event, one candidate, ties across and within rows, 13 and 36 in a row, saturated, ET 0, found limits."""
+    """Empty event, one candidate, ties across and within rows, 13 and 36 in a row, the top rows, saturated, ET 0,
+    found limits."""
     sb = await start_bench(dut)
     r = seed_rng("directed")
     sb.add_event(empty_event(), label="empty")
     one = empty_event()
-    one[55][35] = Candidate(55, 71, 3, 0, 1)
-    sb.add_event(one, label="one at row 55 phi 71")
+    one[ROW_LAST][35] = Candidate(ROW_LAST, 71, 3, 0, 1)
+    sb.add_event(one, label=f"one at row {ROW_LAST} phi 71")
     first = empty_event()
     first[0][0] = Candidate(0, 0, 9, 0, 0)
     sb.add_event(first, label="one at row 0 phi 0")
     ties = empty_event()
-    for row in (0, 5, 10, 30, 55):
+    for row in (0, 5, 10, 30, 55, 56, 60, ROW_LAST):
         for s, phi in ((0, 0), (1, 3), (18, 36), (35, 71)):
             ties[row][s] = Candidate(row, phi, 100, 0, row % 2)
     ties[20][5] = Candidate(20, 10, 101, 0, 0)
@@ -271,14 +273,19 @@ async def test_directed(dut):
         row, s = 4 * k, (11 * k) % N_SLOTS
         thirteen[row][s] = Candidate(row, 2 * s + k % 2, 500 - k, 0, k % 2)
     sb.add_event(thirteen, label="13 candidates")
+    upper = empty_event()
+    for k, row in enumerate(range(ROW_LAST - 7, N_ROWS)):
+        for s in (k, k + 18):
+            upper[row][s] = Candidate(row, 2 * s + 1, 2000 + 16 * row + s % 7, 0, row % 2)
+    sb.add_event(upper, label=f"16 candidates in rows {ROW_LAST - 7} to {ROW_LAST}")
     full = empty_event()
     full[17] = [Candidate(17, 2 * s + (s % 2), 1000 + (s % 3), 0, s % 2) for s in range(N_SLOTS)]
     sb.add_event(full, label="36 in one row")
     full_ties = empty_event()
     full_ties[0] = [Candidate(0, 2 * s + 1, 7, 0, 0) for s in range(N_SLOTS)]
-    full_ties[55] = [Candidate(55, 2 * s, 7, 0, 1) for s in range(N_SLOTS)]
-    full_ties[55][35] = Candidate(55, 70, ET_FULL, 1, 1)
-    sb.add_event(full_ties, label="36 equal in rows 0 and 55")
+    full_ties[ROW_LAST] = [Candidate(ROW_LAST, 2 * s, 7, 0, 1) for s in range(N_SLOTS)]
+    full_ties[ROW_LAST][35] = Candidate(ROW_LAST, 70, ET_FULL, 1, 1)
+    sb.add_event(full_ties, label=f"36 equal in rows 0 and {ROW_LAST}")
     zero = empty_event()
     zero[2][0] = Candidate(2, 0, 0, 0, 0)
     zero[2][15] = Candidate(2, 30, 0, 0, 1)
@@ -329,7 +336,7 @@ async def test_reset_mid_event(dut):
     """An event cut by a reset gives no list, and the events after it sort as usual."""
     sb = await start_bench(dut)
     r = seed_rng("reset")
-    for cut in (1, 30, 55, 55 + LAT_LIST - 1):
+    for cut in (1, 30, 55, ROW_LAST, ROW_LAST + LAT_LIST - 1):
         start = sb.add_event(random_event(r, fill=0.3), label="cut by a reset")
         while sb.cycle < start + cut:
             await RisingEdge(dut.clk_i)
@@ -354,7 +361,8 @@ async def test_outputs_zero_from_reset(dut):
     assert sb.lists == 1
 
     # Offsets from row 0 of the event that the reset falls in, up to after its pulse
-    points = [0, 1, 28, 55, 56, 55 + LAT_LIST - 1, 55 + LAT_LIST, 55 + LAT_LIST + 1, 70]
+    points = [0, 1, 28, 55, ROW_LAST, ROW_LAST + 1, ROW_LAST + LAT_LIST - 1, ROW_LAST + LAT_LIST,
+              ROW_LAST + LAT_LIST + 1, 70]
     if LONG:
         points += [r.randint(0, EVENT_CLKS - 1) for _ in range(40)]
     for point in points:
@@ -378,13 +386,13 @@ async def test_outputs_zero_from_reset(dut):
 
 @cocotb.test()
 async def test_reset_rows_after_cut(dut):
-    """Rows that remain of an event cut by a reset, row 55 among them, give no list and leave the outputs at zero."""
+    """Rows that remain of an event cut by a reset, the last row among them, give no list and leave the outputs at zero."""
     sb = await start_bench(dut)
     r = seed_rng("cut rows")
     # The reset is held over at least two clocks, as the reset synchronizer gives it.
-    cases = [(1, 2), (2, 3), (17, 2), (40, 4), (50, 4), (51, 3), (52, 2)]  # (row of the reset, clocks held)
+    cases = [(1, 2), (2, 3), (17, 2), (40, 4), (50, 4), (51, 3), (52, 2), (58, 3), (60, 2)]  # (row of the reset, clocks held)
     if LONG:
-        cases += [(cut, r.randint(2, 4)) for cut in r.sample(range(1, 51), 25)]
+        cases += [(cut, r.randint(2, 4)) for cut in r.sample(range(1, ROW_LAST - 5), 25)]
     for cut, hold in cases:
         assert cut + hold < N_ROWS - 1
         sb.add_event(random_event(r, fill=0.3), label="before the cut")
@@ -405,14 +413,14 @@ async def test_reset_rows_after_cut(dut):
         await sb.drain()
         assert sb.lists == lists + 2
 
-        # Rows driven after the reset read high, up to row 55
+        # Rows driven after the reset read high, up to the last row
         low = [row for row in range(N_ROWS) if start + row in sb.reset_low]
         left = [row for row in range(N_ROWS) if low and row > max(low)]
         assert low and left and left[-1] == N_ROWS - 1, f"cut at row {cut}: rows {low} in the reset"
         remaining = sum(c is not None for row in left for c in rows[row])
-        assert remaining > 0, f"cut at row {cut}: no candidate in rows {left[0]} to 55"
+        assert remaining > 0, f"cut at row {cut}: no candidate in rows {left[0]} to {ROW_LAST}"
         dut._log.info(f"cut at row {cut}: rows {low[0]} to {low[-1]} in the reset, "
-                      f"{remaining} candidates in rows {left[0]} to 55")
+                      f"{remaining} candidates in rows {left[0]} to {ROW_LAST}")
         assert sb.zero_checks >= checks + N_ROWS - 1 + LAT_LIST - cut - hold, \
             f"cut at row {cut}: clocks not checked at zero ({remaining} candidates in {len(left)} rows left)"
     await sb.finish()

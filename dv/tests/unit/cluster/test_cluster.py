@@ -11,7 +11,8 @@ from vymodel.settings import SETTINGS_W, Settings
 from vytb import svpack
 from vytb.svpack import pack_unit_banks
 from vytb.clock import start_clock, watchdog
-from vytb.rowstream import EVENT_CLKS, N_ROWS, RowBench, row_ctl, tag
+from vytb.rowstream import EVENT_CLKS, RowBench, tag
+from backtb import N_ROWS, ROW_LAST, ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST, FORWARD_ROWS, row_ctl
 
 PKG = svpack.package()
 N_PHI = PKG.params["N_PHI"]
@@ -160,7 +161,7 @@ class ClusterBench:
         self.next_start = None
         self.last_start = None
         self.stats = {"rows": 0, "events": 0, "eg": 0, "tau": 0, "eg_iso": 0, "tau_iso": 0, "eg_sat": 0,
-                      "tau_sat": 0, "reads": 0, "writes": 0, "split_events": 0}
+                      "tau_sat": 0, "reads": 0, "writes": 0, "split_events": 0, "forward_rows": 0}
         self.splits = []
         dut.iso_req_i.value = 0
         self.apply_settings()
@@ -289,6 +290,12 @@ class ClusterBench:
                 self.bench.error(f"{label} row {row}: no output row")
                 continue
             got = event.outputs[row]
+            if row in FORWARD_ROWS:
+                kept = [(KIND_NAMES[kind], slot) for kind in (EG, TAU) for slot in range(N_SLOTS)
+                        if SLOT.unpack(got[kind][slot])["valid"]]
+                if kept:
+                    self.bench.error(f"{label} forward row {row}: candidates in slots {kept[:4]}")
+                self.stats["forward_rows"] += 1
             matches = [j for j in range(len(states)) if all(got[k] == states[j][k][row] for k in (EG, TAU))]
             later = [j for j in matches if j >= current]
             if later:
@@ -387,7 +394,8 @@ def em_all(value=True):
 
 def lone_seeds():
     et = empty()
-    for (r, p, e) in ((0, 0, 17), (0, 40, 1), (55, 71, 1022), (55, 20, 300), (30, 10, 1023), (12, 35, 2)):
+    for (r, p, e) in ((0, 0, 17), (0, 40, 1), (55, 71, 1022), (55, 20, 300), (30, 10, 1023), (12, 35, 2),
+                      (ROW_CENTRAL_FIRST, 60, 40), (ROW_CENTRAL_LAST, 5, 41), (ROW_LAST, 30, 500)):
         et[r, p] = e
     et[55, 21] = 299
     et[0, 41] = 1
@@ -425,7 +433,8 @@ def straddle_phi0():
 
 def eta_edges():
     et = empty()
-    for (c, p) in ((0, 5), (1, 20), (2, 35), (3, 50), (52, 5), (53, 20), (54, 35), (55, 50)):
+    for (c, p) in ((0, 5), (1, 20), (2, 35), (3, 50), (ROW_LAST - 3, 5), (ROW_LAST - 2, 20), (ROW_LAST - 1, 35),
+                   (ROW_LAST, 50), (ROW_CENTRAL_FIRST + 1, 65), (ROW_CENTRAL_LAST - 1, 65)):
         for dr in range(-4, 5):
             for dp in range(-4, 5):
                 if 0 <= c + dr < N_ROWS:
@@ -443,6 +452,8 @@ def full_rows():
     et[30, 0::2] = 50
     et[55, 0::2] = 1023
     et[55, 1::2] = 1022
+    et[ROW_CENTRAL_LAST, 1::2] = 900
+    et[ROW_CENTRAL_FIRST, 0::2] = 600
     et[0, 1::2] = 7
     return et
 
@@ -798,3 +809,67 @@ async def test_reset_mid_event(dut):
             cb.add_event(random_physics(rng), random_em(rng, 0.8), bank=k, name=f"after a reset at row {cut}")
         await cb.drain()
     await cb.finish()
+
+
+# FORWARD ROWS
+def forward_seeds_event():
+    """Seeds in every forward row, equal towers across both boundaries, and central seeds at the
+    boundaries with forward towers in their 3x3, 5x5 and 9x9 sums."""
+    et = empty()
+    for k, row in enumerate(FORWARD_ROWS):
+        p = 4 + 9 * k
+        et[row, p] = 600 + 20 * k
+        et[row, p + 1] = 200
+    central = []
+    for c, p in ((ROW_CENTRAL_FIRST, 26), (ROW_CENTRAL_LAST, 8), (ROW_CENTRAL_FIRST + 1, 46),
+                 (ROW_CENTRAL_LAST - 1, 64)):
+        outward = -1 if c < N_ROWS // 2 else 1
+        et[c, p] = 700
+        et[c + outward, p] = 150
+        et[c + 2 * outward, p + 1] = 90
+        et[c + 3 * outward, p - 2] = 70
+        if 0 <= c + 4 * outward < N_ROWS:
+            et[c + 4 * outward, p - 3] = 60
+        central.append((c, p))
+    # ties across the boundaries: the earlier row wins
+    et[ROW_CENTRAL_FIRST - 1, 70] = et[ROW_CENTRAL_FIRST, 70] = 500
+    et[ROW_CENTRAL_LAST, 20] = et[ROW_CENTRAL_LAST + 1, 20] = 500
+    return et, central
+
+
+@cocotb.test()
+async def test_forward_rows(dut):
+    """Seeds in forward rows are offered and never kept, and are no candidates of the event, beside
+    central seeds whose e/gamma and tau sums and isolation sums take forward towers. The central seeds
+    at the boundary rows pass and then fail isolation with the threshold one step from the sum."""
+    cb = await start_bench(dut)
+    rng = seed_rng(5)
+    et, central = forward_seeds_event()
+    bins = Settings.default().calib_bin
+    plans = []
+    for kind in (EG, TAU):
+        for c, p in central[:2]:
+            raw, iso = (eg_sums if kind == EG else tau_sums)(et, c, p)
+            plans.append((kind, c, p, iso, (bins[c], int(clusters.iso_et_bin(field_of(raw, False))))))
+    for kind in (EG, TAU):
+        keys = [entry for k, *_, entry in plans if k == kind]
+        assert len(keys) == len(set(keys)), f"two {KIND_NAMES[kind]} plans share a table entry"
+    first = [k % 2 == 0 for k in range(len(plans))]
+    for passes in (first, [not x for x in first]):
+        for (kind, c, p, iso, entry), want in zip(plans, passes):
+            await cb.program(kind, {entry: planned_threshold(iso, want)})
+        event = cb.add_event(et, em_all(), name="forward seeds and boundary isolation")
+        check_plans(cb, event, plans, passes)
+        result = model_event(event, cb.tables)
+        seeds = [(c, p) for c, p in central if result.eg_slots[c][p // 2] is not None]
+        assert seeds == central, f"test: central seeds {seeds} in the model, planned {central}"
+        assert result.tau_slots[ROW_CENTRAL_FIRST][70 // 2] is None and \
+            result.tau_slots[ROW_CENTRAL_LAST][20 // 2] is not None, "test: boundary ties not as planned"
+        forward = clusters.seeds(et)[FORWARD_ROWS].sum()
+        assert forward >= len(FORWARD_ROWS), f"test: only {forward} local maxima in forward rows"
+        await cb.drain()
+    shapes = [random_physics(rng), random_full(rng), random_ties(rng)]
+    for k, shape in enumerate(shapes * (3 if LONG else 1)):
+        cb.add_event(shape, random_em(rng, 0.6), bank=k % 2, name="random with forward rows")
+    await cb.finish()
+    assert cb.stats["forward_rows"] >= len(FORWARD_ROWS) * 5

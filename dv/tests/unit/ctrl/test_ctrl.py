@@ -3,14 +3,16 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (CLOCK_NS, start, rng, cycle_now, skip, resolved, pack_fields, unpack_fields, pack_array,
-                    pack_row_ctl, pack_tag, DECISION_SPEC, Settings, SETTINGS_W, Failures, long_run)
+                    pack_row_ctl, pack_tag, DECISION_SPEC, Settings, SETTINGS_W, Failures, long_run, N_ROWS,
+                    N_TOWERS, ROW_LAST, N_PHI)
 from vymodel import regs
 from vymodel.settings import GLOBAL_BUCKET
 from vytb import svpack
 
+PKG = svpack.package()
+REG_PKG = svpack.Package([svpack.ROOT / "rtl" / "pkg" / "vy_pkg.sv", svpack.ROOT / "rtl" / "pkg" / "vy_reg_pkg.sv"])
 EVENT_CLKS = 81
-DECISION_AFTER_RELEASE = 102
-N_ROWS = 56
+DECISION_AFTER_RELEASE = PKG.params["PHASE_DECISION"] - PKG.params["PHASE_RELEASE"]
 N_LANES = 36
 TBL_REQ_SPEC = [("req", 1), ("write", 1), ("addr", 14), ("wdata", 32)]
 TBL_RSP_SPEC = [("ack", 1), ("rdata", 32)]
@@ -300,7 +302,8 @@ class Bench:
 
     def status_inputs(self):
         dut = self.dut
-        return (int(dut.init_done_i.value) * regs.STATUS_INIT_DONE | int(dut.locked_i.value) * regs.STATUS_LOCKED
+        init_done = int(dut.cond_init_done_i.value) & int(dut.calib_init_done_i.value)
+        return (init_done * regs.STATUS_INIT_DONE | int(dut.locked_i.value) * regs.STATUS_LOCKED
                 | int(dut.searching_i.value) * regs.STATUS_SEARCHING)
 
     async def commit(self):
@@ -316,7 +319,7 @@ class Bench:
 
     # EVENTS
     async def event(self, stats=True):
-        """Release of one event (56 rows) and its decision 102 clocks after row 0."""
+        """Release of one event (every row) and its decision DECISION_AFTER_RELEASE clocks after row 0."""
         dut = self.dut
         r = self.r
         await ReadOnly()
@@ -338,7 +341,7 @@ class Bench:
                     if v in VERDICT_KIND:
                         self.model.count(regs.lane_err(lane, VERDICT_KIND[v]))
             elif row == 40 and stats:
-                amounts = dict(valid=1, parity_errors=r.randint(0, 20), saturated=r.choice([0, 1, 4032]),
+                amounts = dict(valid=1, parity_errors=r.randint(0, 20), saturated=r.choice([0, 1, N_TOWERS]),
                                masks_set=r.randint(0, 3), masks_released=r.randint(0, 3))
                 dut.cond_stats_i.value = pack_fields(COND_STATS_SPEC, amounts)
                 self.model.count(regs.PARITY_ERRORS, amounts["parity_errors"])
@@ -402,13 +405,19 @@ def unpack_settings(dut):
     return [Settings.unpack(b) for b in bits]
 
 
+def set_init_done(dut, value, calib=None):
+    """Both table flags of the units, or each on its own when calib is given."""
+    dut.cond_init_done_i.value = value
+    dut.calib_init_done_i.value = value if calib is None else calib
+
+
 def drive_idle(dut):
     for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i", "locked_i",
                  "searching_i", "release_ctl_i", "decision_i", "link_stats_i", "cond_stats_i", "dropped_i",
                  "mask_rsp_i", "hot_rsp_i", "lut_rsp_i", "iso_rsp_i", "spy_rsp_i", "spy_armed_i",
                  "spy_captured_i", "spy_tag_i"):
         getattr(dut, name).value = 0
-    dut.init_done_i.value = 1
+    set_init_done(dut, 1)
 
 
 async def setup(dut):
@@ -474,9 +483,9 @@ async def slave_errors(dut):
     bench = await setup(dut)
     r = rng()
     holes = [0x004C, 0x03FC, 0x0400 + 0x20 * 3 + 4 * 5, 0x0400 + 0x20 * 35 + 4 * 7, 0x0400 + 0x20 * 36,
-             0x0930, 0x0B00, 0x0FFC, 0x1250, 0x1288, 0x12FC, 0x138C, 0x138C + 0x10 * 7, 0x1708, 0x171C,
-             0x1760, 0x177C, 0x1790, 0x17FC, 0x1800, 0x200C, 0x2380, 0x3FFC, 0x5800, 0x7FFC, 0x8120,
-             0x8000 + 512 * 56, 0xF000, 0xFFFC]
+             0x0930, 0x0B00, 0x0FFC, 0x1250, 0x1290, 0x12FC, 0x138C, 0x138C + 0x10 * 7, 0x1708, 0x171C,
+             0x1760, 0x177C, 0x1790, 0x17FC, 0x1800, 0x200C, 0x23FC, 0x2400, 0x3FFC, 0x5800, 0x7FFC, 0x8120,
+             0x8000 + 512 * ROW_LAST + 4 * N_PHI, 0xF1FC, 0xFFFC]
     holes += [r.randrange(0, 1 << 16) | 1 for _ in range(5)] + [0x1002, 0x0013, 0x4001, 0x140E, 0x5001, 0x57FE]
     for addr in holes:
         bench.fail.check(regs.region(addr) is None, f"test list: {addr:#06x} is mapped")
@@ -576,7 +585,8 @@ async def spy_registers(dut):
     spy = bench.units["spy"]
     for address in range(regs.SPY_WORDS):
         spy.memory[address] = r.getrandbits(32)
-    for start_addr in (0, 63, 3584, 3588, 4094):
+    starts = (0, 63, 3584, 3588, 4094, 4095, 4098, regs.SPY_WORDS - 2)
+    for start_addr in starts:
         await bench.write(regs.SPY_ADDR, start_addr)
         for _ in range(4):
             await bench.read_check(regs.SPY_DATA)
@@ -585,7 +595,7 @@ async def spy_registers(dut):
     await bench.read_check(regs.SPY_ADDR)
     reads = [a for a in spy.accesses if not a[0]]
     bench.fail.check(all(not a[0] for a in spy.accesses), "a write reached the spy buffer")
-    want = [a % regs.SPY_WORDS for s in (0, 63, 3584, 3588, 4094) for a in range(s, s + 4)]
+    want = [a % regs.SPY_WORDS for s in starts for a in range(s, s + 4)]
     bench.fail.check([a[1] for a in reads] == want, f"spy reads at {[a[1] for a in reads]}, expected {want}")
     bench.check_wait_states()
     bench.fail.done()
@@ -706,7 +716,7 @@ async def cfg_error_depth_rule(dut):
     s.cost_per_tower = 255
     s.cost_base = 65535
     for b in s.bucket:
-        b.credit, b.depth = 65535, 65535 + 255 * 4032 - 1 + 65535
+        b.credit, b.depth = 65535, 65535 + 255 * N_TOWERS - 1 + 65535
     s.bucket[7].depth -= 1
     cases.append(s.copy())
     for _ in range(5):
@@ -765,14 +775,14 @@ async def table_windows(dut):
     bench = await setup(dut)
     r = rng()
     # accesses wait while INIT_DONE is low
-    dut.init_done_i.value = 0
+    set_init_done(dut, 0)
     for addr, strb in ((regs.lut_addr(1, 2, 0), 0x3), (regs.hot_addr(4, 4), 0xF), (regs.mask_addr(0, 3), 0xF)):
         await bench.write(addr, 0x1234, strb)
     bench.check_wait_states()
     task = cocotb.start_soon(bench.apb.transfer(regs.lut_addr(5, 7, 1), True, 0xBEEF))
     await skip(dut, 30)
     bench.fail.check(not task.done() and not bench.units["lut"].accesses, "table access before INIT_DONE")
-    dut.init_done_i.value = 1
+    set_init_done(dut, 1)
     await task
     bench.fail.check(bench.units["lut"].accesses[-1:] == [(1, regs.lut_table_addr(5, 7, 1), 0xBEEF)],
                      f"LUT write seen as {bench.units['lut'].accesses}")
@@ -784,10 +794,10 @@ async def table_windows(dut):
             bin_, etbin, k = r.randint(0, 15), r.randint(0, 31), r.randint(0, 1)
             addr, unit_addr = regs.lut_addr(bin_, etbin, k), regs.lut_table_addr(bin_, etbin, k)
         elif kind == "mask":
-            row, w = r.randint(0, 55), r.randint(0, 2)
+            row, w = r.choice([0, ROW_LAST, r.randint(0, ROW_LAST)]), r.randint(0, 2)
             addr, unit_addr = regs.mask_addr(row, w), 4 * row + w
         else:
-            row, phi = r.randint(0, 55), r.randint(0, 71)
+            row, phi = r.choice([0, ROW_LAST, r.randint(0, ROW_LAST)]), r.randint(0, N_PHI - 1)
             addr, unit_addr = regs.hot_addr(row, phi), 128 * row + phi
         unit = bench.units[kind]
         if kind != "hot" and r.random() < 0.5:
@@ -808,15 +818,19 @@ async def table_windows(dut):
 
 @cocotb.test()
 async def status_inputs(dut):
-    """STATUS follows INIT_DONE, LOCKED and SEARCHING from the units."""
+    """STATUS follows INIT_DONE (both table flags), LOCKED and SEARCHING from the units."""
     bench = await setup(dut)
     for init_done, locked, searching in ((0, 0, 0), (1, 0, 1), (1, 1, 0), (0, 1, 1), (1, 1, 1)):
-        dut.init_done_i.value = init_done
+        set_init_done(dut, init_done)
         dut.locked_i.value = locked
         dut.searching_i.value = searching
         await skip(dut, 2)
         await bench.read_check(regs.STATUS)
-    dut.init_done_i.value = 1
+    for cond, calib in ((1, 0), (0, 1), (1, 1)):
+        set_init_done(dut, cond, calib)
+        await skip(dut, 2)
+        await bench.read_check(regs.STATUS)
+    set_init_done(dut, 1)
     bench.fail.done()
 
 
@@ -836,7 +850,7 @@ def candidate_registers():
 # reset value and implemented bits of each, as the interface note lists them
 CANDIDATE_RESETS = {"EG_SEED_THRESHOLD": (0x0, 0x3FF), "TAU_SEED_THRESHOLD": (0x0, 0x3FF),
                     "EG_HAD_FRAC_MAX": (0x7, 0x7), "EG_FG_VETO": (0x0, 0x1), "ITEM_CLUSTER": (0x0, 0xF7F73),
-                    "EG_COND": (0x37000000, 0x3F3FBFFF), "TAU_COND": (0x37000000, 0x3F3FBFFF)}
+                    "EG_COND": (0x3F000000, 0x3F3FBFFF), "TAU_COND": (0x3F000000, 0x3F3FBFFF)}
 
 
 def random_candidate_fields(r, s):
@@ -958,20 +972,20 @@ async def isolation_windows(dut):
     unit.delay = (0, 9)
 
     # waits for INIT_DONE, while refusals answer at once
-    dut.init_done_i.value = 0
+    set_init_done(dut, 0)
     for strb in (0x0, 0x3, 0xE):
         await bench.write(regs.iso_addr(regs.ISO_TAU, 1, 2), 0x1234, strb)
     bench.check_wait_states()
     pending = [cocotb.start_soon(bench.apb.transfer(regs.iso_addr(regs.ISO_EG, 3, 7), True, 0x00C0FFEE))]
     await skip(dut, 30)
     bench.fail.check(not pending[0].done() and not unit.accesses, "isolation write before INIT_DONE")
-    dut.init_done_i.value = 1
+    set_init_done(dut, 1)
     await pending[0]
-    dut.init_done_i.value = 0
+    set_init_done(dut, 0)
     pending = cocotb.start_soon(bench.apb.transfer(regs.iso_addr(regs.ISO_EG, 3, 7), False))
     await skip(dut, 30)
     bench.fail.check(not pending.done() and len(unit.accesses) == 1, "isolation read before INIT_DONE")
-    dut.init_done_i.value = 1
+    set_init_done(dut, 1)
     rdata, err, _, _ = await pending
     bench.fail.check(err == 0 and rdata == 0xFFEE, f"read after INIT_DONE: {rdata:#x}, PSLVERR {err}, "
                                                    "last write 0xC0FFEE (threshold 0xFFEE)")
@@ -1034,7 +1048,7 @@ async def table_windows_mixed(dut):
             bin_, etbin, k = r.randint(0, 15), r.randint(0, 31), r.randint(0, 1)
             addr, unit_addr = regs.lut_addr(bin_, etbin, k), regs.lut_table_addr(bin_, etbin, k)
         elif kind == "mask":
-            row, w = r.randint(0, 55), r.randint(0, 2)
+            row, w = r.choice([0, ROW_LAST, r.randint(0, ROW_LAST)]), r.randint(0, 2)
             addr, unit_addr = regs.mask_addr(row, w), 4 * row + w
         else:
             which, eta, et = r.randint(0, 1), r.randint(0, 15), r.randint(0, 15)
@@ -1062,13 +1076,147 @@ async def table_windows_mixed(dut):
 
 @cocotb.test()
 async def id_version(dut):
-    """ID reads 0x56590101, block 'VY' and version 1.1, and refuses writes."""
+    """ID reads 0x56590102, block 'VY' and version 1.2, and refuses writes."""
     bench = await setup(dut)
+    want = REG_PKG.params["ID_VALUE"]
+    bench.fail.check(want == regs.ID_VALUE == 0x56590102, f"test: ID {want:#010x} in the package, "
+                                                           f"{regs.ID_VALUE:#010x} in the model")
     rdata, err = await bench.apb.read(regs.ID)
-    bench.fail.check(err == 0 and rdata == 0x56590101, f"ID reads {rdata:#010x}, PSLVERR {err}")
-    bench.fail.check((rdata >> 16, (rdata >> 8) & 0xFF, rdata & 0xFF) == (0x5659, 1, 1), "ID fields")
+    bench.fail.check(err == 0 and rdata == want, f"ID reads {rdata:#010x}, PSLVERR {err}")
+    bench.fail.check((rdata >> 16, (rdata >> 8) & 0xFF, rdata & 0xFF) == (0x5659, 1, 2), "ID fields")
     err, _ = await bench.apb.write(regs.ID, 0)
     bench.fail.check(err == 1, "write to ID without PSLVERR")
     rdata, err = await bench.apb.read(regs.ID)
-    bench.fail.check(rdata == 0x56590101, f"ID reads {rdata:#010x} after a write")
+    bench.fail.check(rdata == want, f"ID reads {rdata:#010x} after a write")
+    bench.fail.done()
+
+
+# VERSION 1.2 REGISTERS
+@cocotb.test()
+async def seed_row_registers(dut):
+    """SEED_ROW_MIN and SEED_ROW_MAX reset to 0 and 63, hold 6 bits, and reach the jet finder bank at
+    the commit, the minimum above the maximum included."""
+    bench = await setup(dut)
+    r = rng()
+    addrs = (REG_PKG.params["REG_SEED_ROW_MIN"], REG_PKG.params["REG_SEED_ROW_MAX"])
+    bench.fail.check(addrs == (regs.SEED_ROW_MIN, regs.SEED_ROW_MAX), "test: model addresses differ from the package")
+    for addr, want in zip(addrs, (0, ROW_LAST)):
+        got = await bench.read_check(addr)
+        bench.fail.check(got == want, f"{addr:#06x} reads {got} after reset, expected {want}")
+    banks = unpack_settings(dut)
+    bench.fail.check(all((b.seed_row_min, b.seed_row_max) == (0, ROW_LAST) for b in banks),
+                     "seed rows of the banks after reset")
+    cases = [(4, 59), (0, 0), (ROW_LAST, ROW_LAST), (3, 4), (59, 60), (40, 20), (ROW_LAST, 0)]
+    cases += [(r.randint(0, ROW_LAST), r.randint(0, ROW_LAST)) for _ in range(3)]
+    for low, high in cases:
+        await bench.write(addrs[0], low | (r.getrandbits(26) << 6), r.choice([0xF, 0x1]))
+        await bench.write(addrs[1], high | (r.getrandbits(26) << 6), 0xF)
+        for addr in addrs:
+            await bench.read_check(addr)
+        await bench.commit()
+        await skip(dut, 4)
+        bench.check_banks(f"seed rows {low}, {high}")
+        got = unpack_settings(dut)[resolved(dut.active_bank_o)]
+        bench.fail.check((got.seed_row_min, got.seed_row_max) == (low, high),
+                         f"finder bank holds seed rows {got.seed_row_min}, {got.seed_row_max}, written {low}, {high}")
+    bench.check_wait_states()
+    bench.fail.done()
+
+
+@cocotb.test()
+async def row_windows_every_row(dut):
+    """Mask window of rows 0 to 63 (up to 0x23FF) and hot window of rows 0 to 63 (up to 0xFF1C) reach
+    their units at row * 4 + w and row * 128 + phi, with word 3 and phi 72 to 127 refused."""
+    bench = await setup(dut)
+    r = rng()
+    expected = {"mask": [], "hot": []}
+    rows = [0, 1, 3, 4, 31, 32, 59, 60, ROW_LAST]
+    for row in rows:
+        for w in range(3):
+            value = r.getrandbits(32)
+            err, _ = await bench.apb.write(regs.mask_addr(row, w), value)
+            bench.fail.check(err == 0, f"mask row {row} word {w} refused")
+            expected["mask"].append((1, 4 * row + w, value))
+            unit = bench.units["mask"]
+            unit.memory[4 * row + w] = value
+            rdata, err = await bench.apb.read(regs.mask_addr(row, w))
+            bench.fail.check(err == 0 and rdata == value, f"mask row {row} word {w} reads {rdata:#x} err {err}")
+            expected["mask"].append((0, 4 * row + w, None))
+        for phi in (0, 1, N_PHI - 1):
+            unit = bench.units["hot"]
+            unit.memory[128 * row + phi] = r.getrandbits(9)
+            rdata, err = await bench.apb.read(regs.hot_addr(row, phi))
+            bench.fail.check(err == 0 and rdata == unit.memory[128 * row + phi],
+                             f"hot ({row}, {phi}) reads {rdata:#x} err {err}")
+            expected["hot"].append((0, 128 * row + phi, None))
+    bench.fail.check(regs.hot_addr(ROW_LAST, N_PHI - 1) == 0xFF1C and regs.mask_addr(ROW_LAST, 2) == 0x23F8,
+                     "test: window addresses of the last row")
+    for addr in (0x200C, 0x23FC, 0x2400, 0x8000 + 4 * N_PHI, 0xFF20, 0xFFFC):
+        err, _ = await bench.apb.write(addr, r.getrandbits(32))
+        bench.fail.check(err == 1, f"write to {addr:#06x} without PSLVERR")
+        await bench.read_check(addr)
+    for kind in expected:
+        got = [(w, a, d) for w, a, d in bench.units[kind].accesses]
+        bench.fail.check(got == expected[kind], f"{kind} accesses {got[:4]}..., expected {expected[kind][:4]}...")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def cfg_error_every_tower(dut):
+    """The configuration-error rule with 4,608 towers: a depth of COST_BASE + COST_PER_TOWER * 4,608 - 1 +
+    credit is legal and one less is an error, for several costs per tower and credits."""
+    bench = await setup(dut)
+    for base, per_tower, credit in ((0, 1, 0), (1500, 1, 12), (100, 2, 7), (65535, 255, 65535), (7, 13, 1)):
+        s = regs.settings_from_staging(bench.model.staging)
+        s.cost_base, s.cost_per_tower = base, per_tower
+        limit = base + per_tower * N_TOWERS - 1 + credit
+        for k, b in enumerate(s.bucket):
+            b.credit = credit
+            b.depth = limit - (k % 3 == 1)
+        bench.fail.check(s.cfg_error() == sum(1 << k for k in range(len(s.bucket)) if k % 3 == 1),
+                         f"test: model CFG_ERROR {s.cfg_error():#x} for cost {base} + {per_tower} per tower")
+        for addr, value in regs.settings_writes(s, regs.settings_from_staging(bench.model.staging)):
+            await bench.write(addr, value)
+        await bench.commit()
+        await skip(dut, 6)
+        await bench.read_check(regs.CFG_ERROR_LO)
+        await bench.read_check(regs.CFG_ERROR_HI)
+    bench.fail.done()
+
+
+@cocotb.test()
+async def init_done_after_both_flags(dut):
+    """init_done_o and STATUS.INIT_DONE rise in the clock after the later of the two table flags of the
+    units, neither flag alone sets them, and a table access raised before waits for them."""
+    drive_idle(dut)
+    set_init_done(dut, 0)
+    await start(dut)
+    bench = Bench(dut)
+    seen = {}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            seen[cycle_now()] = resolved(dut.init_done_o)
+
+    watcher = cocotb.start_soon(watch())
+    task = cocotb.start_soon(bench.apb.transfer(regs.lut_addr(3, 4, 0), True, 0x55))
+    await skip(dut, 10)
+    dut.cond_init_done_i.value = 1
+    cond_at = cycle_now()
+    await skip(dut, 8)
+    bench.fail.check(not bench.units["lut"].accesses and not task.done(), "LUT access with one table flag low")
+    dut.calib_init_done_i.value = 1
+    calib_at = cycle_now()
+    await task
+    await skip(dut, 2)
+    watcher.cancel()
+    rise = min((c for c, v in seen.items() if v), default=None)
+    bench.fail.check(rise == calib_at + 1, f"init_done_o rises at {rise}, the calibration flag at {calib_at} "
+                                           f"(the conditioner flag at {cond_at})")
+    bench.fail.check(all(v for c, v in seen.items() if rise is not None and c >= rise), "init_done_o fell")
+    accesses = bench.units["lut"].accesses
+    bench.fail.check(accesses == [(1, regs.lut_table_addr(3, 4, 0), 0x55)], f"LUT accesses {accesses}")
+    await bench.read_check(regs.STATUS)
     bench.fail.done()

@@ -2,7 +2,8 @@ import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_jet_list, pack_tag, unpack_tag,
-                    unpack_sums, Settings, pack_unit_banks, Jet, EMPTY, Failures, long_run)
+                    unpack_sums, Settings, pack_unit_banks, Jet, EMPTY, Failures, long_run, ROW_LAST,
+                    ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST)
 from vymodel.sums import energy_sums
 
 LAT_SUMS = 11
@@ -15,12 +16,12 @@ def random_list(r):
     for _ in range(count):
         sat = r.random() < 0.05
         et = ET_MAX if sat else r.choice([r.randint(0, 200), r.randint(0, ET_MAX), ET_MAX])
-        jets.append(Jet(1, int(sat), r.randint(0, 55), r.randint(0, 71), et))
+        jets.append(Jet(1, int(sat), r.randint(0, ROW_LAST), r.randint(0, 71), et))
     jets.sort(key=Jet.key)
     out = jets + [EMPTY] * (12 - count)
     if r.random() < 0.2:
         # stale fields in empty entries must not count
-        out = [j if j.valid else Jet(0, 0, r.randint(0, 55), r.randint(0, 71), r.randint(0, ET_MAX)) for j in out]
+        out = [j if j.valid else Jet(0, 0, r.randint(0, ROW_LAST), r.randint(0, 71), r.randint(0, ET_MAX)) for j in out]
     return out
 
 
@@ -28,8 +29,11 @@ def sums_settings(r, jets):
     """Thresholds on and next to the sums of this list, so every compare edge is hit."""
     s = Settings()
     s.ht_jet_threshold = r.choice([0, 0, r.randint(0, 3000), ET_MAX])
-    lo, hi = sorted([r.randint(0, 55), r.randint(0, 55)])
-    s.ht_eta_min, s.ht_eta_max = (0, 55) if r.random() < 0.4 else (lo, hi)
+    lo, hi = sorted([r.randint(0, ROW_LAST), r.randint(0, ROW_LAST)])
+    if r.random() < 0.2:
+        lo, hi = r.choice([(ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST), (0, ROW_CENTRAL_FIRST - 1),
+                           (ROW_CENTRAL_LAST + 1, ROW_LAST)])
+    s.ht_eta_min, s.ht_eta_max = (0, ROW_LAST) if r.random() < 0.4 else (lo, hi)
     ref = energy_sums(jets, s)
     for n in range(4):
         s.ht_threshold[n] = max(0, min(ref.ht + r.choice([-1, 0, 1, 1000]), (1 << 20) - 1))
@@ -101,7 +105,8 @@ async def setup(dut):
 
 @cocotb.test()
 async def directed_sums(dut):
-    """Twelve full-scale jets, one jet per phi, opposite jets, eta and ET cuts at their edges."""
+    """Twelve full-scale jets, one jet per phi, opposite jets, eta and ET cuts at their edges, jets in
+    forward rows under eta cuts at the forward and central edges."""
     bench = await setup(dut)
     r = rng()
     lists = [[Jet(1, 1, k, 0, ET_MAX) for k in range(12)],
@@ -118,6 +123,21 @@ async def directed_sums(dut):
         await bench.send(jets, 0, r)
         await skip(dut, 79)
     await bench.send(edge_list, 1, r)
+    await skip(dut, 79)
+
+    # forward rows and the central edges under the eta cuts
+    rows = [0, 1, ROW_CENTRAL_FIRST - 1, ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST, ROW_CENTRAL_LAST + 1, ROW_LAST - 1,
+            ROW_LAST]
+    forward_list = sorted((Jet(1, 0, row, (11 * k) % 72, 3000 - 100 * k) for k, row in enumerate(rows)),
+                          key=Jet.key) + [EMPTY] * (12 - len(rows))
+    for lo, hi in ((0, ROW_LAST), (ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST), (0, ROW_CENTRAL_FIRST - 1),
+                   (ROW_CENTRAL_LAST + 1, ROW_LAST), (ROW_LAST, ROW_LAST), (1, ROW_LAST - 1)):
+        cut = Settings()
+        cut.ht_eta_min, cut.ht_eta_max = lo, hi
+        bench.banks = [cut, Settings()]
+        dut.settings_i.value = pack_unit_banks("sums_settings_t", *bench.banks)
+        await bench.send(forward_list, 0, r)
+        await skip(dut, 79)
     await bench.finish()
 
 

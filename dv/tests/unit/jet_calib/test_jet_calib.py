@@ -4,11 +4,10 @@ from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (CLOCK_NS, start, rng, cycle_now, skip, resolved, pack_fields, unpack_fields, pack_array,
                     unpack_array, pack_row_ctl, pack_tag, CAND_SPEC, CAND_W, CJET_SPEC, CJET_W,
-                    Settings, pack_unit_banks, Failures, long_run)
+                    Settings, pack_unit_banks, Failures, long_run, N_ROWS, ROW_LAST, FORWARD_ROWS)
 from vymodel.calib import CalibLut, et_bin, bin_edges
 from vymodel.regs import lut_table_addr
 
-N_ROWS = 56
 N_SLOTS = 18
 EVENT_CLKS = 81
 LAT_CALIB = 4
@@ -132,7 +131,7 @@ class Bench:
             self.rows += 1
 
     async def event(self, fill=0.5, bank=None, rows=None, during=None):
-        """56 rows back to back; `during` is started as a coroutine with row 0."""
+        """The rows of an event back to back; `during` is started as a coroutine with row 0."""
         dut = self.dut
         r = self.r
         bank = r.randint(0, 1) if bank is None else bank
@@ -311,7 +310,7 @@ async def clamp_and_bypass(dut):
     rows[2] = [(4 * k, 4096 + 100 * k, k % 7 == 0) for k in range(N_SLOTS)]
     rows[3] = [(4 * k, 65535 - 9 + k, False) if k < 9 else (4 * k, 65536 + 16384 + k, False)
                for k in range(N_SLOTS)]
-    rows[55] = [(4 * k, 0, k % 2 == 0) for k in range(N_SLOTS)]
+    rows[ROW_LAST] = [(4 * k, 0, k % 2 == 0) for k in range(N_SLOTS)]
     await bench.event(bank=0, rows=rows)
     await bench.finish()
 
@@ -324,7 +323,7 @@ async def access_during_rows(dut):
     bench.program(0, Settings())
     bench.program(1, Settings())
     worst = 0
-    for start_row in list(range(0, 60, 3 if long_run() else 11)):
+    for start_row in list(range(0, N_ROWS + 4, 3 if long_run() else 11)):
         eta_bin = r.randint(0, 15)
         bin_index = r.randint(8, 28)
         mult, offset = random_entry(r)
@@ -341,7 +340,7 @@ async def access_during_rows(dut):
         await skip(dut, LAT_CALIB + 1)
         bench.pending.clear()
     dut._log.info(f"longest wait for an ack with rows flowing: {worst} clocks")
-    bench.fail.check(worst <= 60, f"table ack took {worst} clocks")
+    bench.fail.check(worst <= N_ROWS + 4, f"table ack took {worst} clocks, more than {N_ROWS + 4}")
     await bench.finish()
 
 
@@ -370,7 +369,7 @@ async def write_between_rows(dut):
         assert et_bin(raw) == bin_index
         rows[row][row % N_SLOTS] = (4 * (row % N_SLOTS), raw, False)
     mults = iter(SPARSE_MULTS * 8)
-    for start_row in range(2, 48, 1 if long_run() else 5):
+    for start_row in range(2, N_ROWS - 8, 1 if long_run() else 5):
         old = bench.lut.entry(SPARSE_ETA_BIN, bin_index)
         mult = next(mults)
         ack = []
@@ -430,4 +429,29 @@ async def reset_restores_identity(dut):
             await bench.read_entry(eta_bin, bin_index)
     for _ in range(3):
         await bench.event(fill=0.6)
+    await bench.finish()
+
+
+@cocotb.test()
+async def eta_bin_map_of_every_row(dut):
+    """The reset map puts row r in eta bin floor(r / 4), forward rows included, and a programmed map
+    of all 64 rows is followed row by row, with an entry per eta bin that tells the bins apart."""
+    bench = await setup(dut)
+    r = rng("eta bins")
+    reset_map = Settings().calib_bin
+    want = [row // 4 for row in range(N_ROWS)]
+    assert list(reset_map) == want, f"model reset map {list(reset_map)}, expected floor(row / 4)"
+    for eta_bin in range(16):
+        for bin_index in range(32):
+            await bench.write_entry(eta_bin, bin_index, 1024 + 64 * eta_bin + bin_index, 3 * eta_bin - 7)
+    programmed = Settings()
+    programmed.calib_bin = [r.randint(0, 15) for _ in range(N_ROWS)]
+    for k, row in enumerate(FORWARD_ROWS):
+        programmed.calib_bin[row] = 15 - 2 * k if k < 4 else 2 * (k - 4) + 1
+    bench.program(0, Settings())
+    bench.program(1, programmed)
+    rows = [[(4 * s + row % 4, raw_et(r), False) if (s + row) % 3 else None for s in range(N_SLOTS)]
+            for row in range(N_ROWS)]
+    for bank in (0, 1, 0, 1):
+        await bench.event(bank=bank, rows=rows)
     await bench.finish()

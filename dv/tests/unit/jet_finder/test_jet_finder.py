@@ -10,7 +10,8 @@ from vymodel.settings import Settings
 from vytb import svpack
 from vytb.svpack import pack_unit_banks
 from vytb.clock import start_clock, watchdog
-from vytb.rowstream import EVENT_CLKS, N_ROWS, RowBench, row_ctl, tag
+from vytb.rowstream import EVENT_CLKS, RowBench, tag
+from backtb import N_ROWS, ROW_LAST, ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST, FORWARD_ROWS, row_ctl
 
 N_PHI = 72
 PKG = svpack.package()
@@ -40,7 +41,7 @@ def from_et(et):
 
 def lone_towers():
     et = empty()
-    for (r, p, e) in ((0, 0, 17), (20, 71, 1022), (55, 35, 1), (30, 10, 1023)):
+    for (r, p, e) in ((0, 0, 17), (20, 71, 1022), (55, 35, 1), (ROW_LAST, 50, 3), (30, 10, 1023)):
         et[r, p] = e
     return et
 
@@ -68,13 +69,14 @@ def plateau():
     et[10:16, 20:30] = 150
     et[30:33, 70:72] = 90
     et[30:33, 0:2] = 90
-    et[45:56, 40:43] = 400
+    et[45:N_ROWS, 40:43] = 400
     return et
 
 
 def eta_edges():
     et = empty()
-    for r, p in ((0, 5), (1, 20), (2, 35), (3, 50), (52, 5), (53, 20), (54, 35), (55, 50)):
+    for r, p in ((0, 5), (1, 20), (2, 35), (3, 50), (ROW_LAST - 3, 5), (ROW_LAST - 2, 20), (ROW_LAST - 1, 35),
+                 (ROW_LAST, 50)):
         for dr in range(-2, 3):
             for dp in range(-2, 3):
                 if 0 <= r + dr < N_ROWS:
@@ -117,6 +119,57 @@ def random_sparse_ties(rng):
     return et
 
 
+def blob(et, row, phi, peak, width=1):
+    """A peaked cluster around (row, phi), phi wrapped, cut at the eta edges."""
+    for dr in range(-2 * width, 2 * width + 1):
+        for dp in range(-2 * width, 2 * width + 1):
+            if 0 <= row + dr < N_ROWS:
+                et[row + dr, (phi + dp) % N_PHI] = max(et[row + dr, (phi + dp) % N_PHI],
+                                                       peak - 15 * (abs(dr) + abs(dp)))
+    et[row, phi % N_PHI] = peak + 3
+
+
+def forward_rows_event(phase):
+    """A jet in every forward row, phi staggered so that no two are neighbours, phi 0 and 71 among them."""
+    et = empty()
+    for k, row in enumerate(FORWARD_ROWS):
+        blob(et, row, (9 * k + 71 * phase) % N_PHI, 300 + 40 * k)
+    return et
+
+
+def boundary_wrap_event(offset):
+    """Clusters straddling both central-forward boundaries and phi 0 at the same time."""
+    et = empty()
+    lower = ROW_CENTRAL_FIRST - 1 + offset
+    upper = ROW_CENTRAL_LAST + offset
+    blob(et, lower, 0, 500, width=2)
+    blob(et, upper, N_PHI - 1, 450, width=2)
+    blob(et, lower + 1, 36, 200)
+    blob(et, upper + 1, 35 - 18, 220)
+    return et
+
+
+def boundary_ties():
+    """Equal towers across each boundary, straight and diagonal, and across phi 0 at a boundary."""
+    et = empty()
+    pairs = []
+    for first, second in ((ROW_CENTRAL_FIRST - 1, ROW_CENTRAL_FIRST), (ROW_CENTRAL_LAST, ROW_CENTRAL_LAST + 1)):
+        pairs += [((first, 4), (second, 4)), ((first, 20), (second, 22)), ((first, 40), (second, 37)),
+                  ((first, N_PHI - 1), (second, 0)), ((second, 57), (first, 60))]
+    for a, b in pairs:
+        et[a] = 300
+        et[b] = 300
+    return et
+
+
+def every_row_event(value=200):
+    """One lone tower in every row, 9 phi from the row before, so every row holds a local maximum."""
+    et = empty()
+    for row in range(N_ROWS):
+        et[row, (9 * row) % N_PHI] = value + row
+    return et
+
+
 # BENCH
 class JetBench:
     def __init__(self, dut, seeds=(1, 1)):
@@ -130,6 +183,7 @@ class JetBench:
         self.bcid = 100
         self.next_start = None
         self.slots_seen = 0
+        self.rows_with_jets = set()
         self.em_rng = np.random.default_rng(int(os.environ.get("SEED", "1")) * 31 + 5)
         self.wsum_expected = {}   # cycle -> (row control, 72 sums)
         self.wsum_rows = 0
@@ -138,6 +192,14 @@ class JetBench:
     def set_seeds(self, seed0, seed1):
         self.banks[0].seed_threshold = seed0
         self.banks[1].seed_threshold = seed1
+        self.apply()
+
+    def set_rows(self, bank, low, high):
+        self.banks[bank].seed_row_min = low
+        self.banks[bank].seed_row_max = high
+        self.apply()
+
+    def apply(self):
         self.dut.settings_i.value = pack_unit_banks("finder_settings_t", *self.banks)
 
     async def reset(self, cycles=5):
@@ -155,8 +217,11 @@ class JetBench:
 
     def add_event(self, et, bank=0, start=None, em=None):
         et, sat = from_et(et)
-        seed = self.banks[bank].seed_threshold
-        model = jets.find_jets(et, sat, seed)
+        model = jets.find_jets_settings(et, sat, self.banks[bank])
+        low, high = self.banks[bank].seed_row_min, self.banks[bank].seed_row_max
+        outside = [row for row in range(N_ROWS) if not low <= row <= high and any(model.slots[row])]
+        assert not outside, f"model declares jets in rows {outside} outside the seed rows {low} to {high}"
+        self.rows_with_jets |= {row for row in range(N_ROWS) if any(model.slots[row])}
         if em is None:
             # jets ignore the em bit, so it is random
             em = self.em_rng.random((N_ROWS, N_PHI)) < self.em_rng.choice([0.0, 0.5, 1.0])
@@ -247,7 +312,7 @@ async def test_directed(dut):
     offsets = [(dr, dp) for dr in range(-4, 5) for dp in range(-4, 5) if (dr, dp) != (0, 0)]
     events = [lone_towers(), straddle_phi0(), plateau(), eta_edges()]
     events += [equal_pairs(offsets[i:i + 12]) for i in range(0, len(offsets), 12)]
-    events += [full_window(1022), full_window(1023), full_window(1022, 0, 71), full_window(1023, 55, 36)]
+    events += [full_window(1022), full_window(1023), full_window(1022, 0, 71), full_window(1023, ROW_LAST, 36), full_window(1022, ROW_LAST - 1, 70)]
     for i, et in enumerate(events):
         jb.add_event(et, bank=i % 2)
     await jb.drain()
@@ -275,7 +340,7 @@ async def test_random(dut):
 
 @cocotb.test()
 async def test_bank_isolation(dut):
-    """An event reads only the seed of its own bank while the other bank changes."""
+    """An event reads only the seed threshold and seed rows of its own bank while the other bank changes."""
     rng = seed_rng()
     jb = await start_bench(dut, seeds=(2, 2))
     for i in range(6):
@@ -285,8 +350,9 @@ async def test_bank_isolation(dut):
             await RisingEdge(dut.clk_i)
         other = 1 - bank
         jb.banks[other].seed_threshold = int(rng.integers(0, 1024))
+        jb.banks[other].seed_row_min, jb.banks[other].seed_row_max = (int(x) for x in rng.integers(0, N_ROWS, 2))
         jb.dut.settings_i.value = pack_unit_banks("finder_settings_t", *jb.banks)
-        while jb.bench.cycle < start + 56 + LATENCY + 2:
+        while jb.bench.cycle < start + N_ROWS + LATENCY + 2:
             await RisingEdge(dut.clk_i)
         jb.next_start = jb.bench.cycle + 3
     await jb.drain()
@@ -307,5 +373,87 @@ async def test_reset_mid_traffic(dut):
     jb.next_start = jb.bench.cycle + 1
     for i in range(4):
         jb.add_event(random_physics(rng) if i % 2 else lone_towers(), bank=i % 2)
+    await jb.drain()
+    jb.finish()
+
+
+# FORWARD ROWS AND SEED ROWS
+@cocotb.test()
+async def test_forward_rows(dut):
+    """Jets in every forward row, clusters that straddle both central-forward boundaries and phi 0 at once,
+    and equal towers across each boundary under the tie rule."""
+    jb = await start_bench(dut, seeds=(1, 5))
+    events = [forward_rows_event(0), forward_rows_event(1), boundary_ties()]
+    events += [boundary_wrap_event(offset) for offset in (-1, 0, 1, 2)]
+    for i, et in enumerate(events):
+        jb.add_event(et, bank=i % 2)
+    await jb.drain()
+    missing = sorted(set(FORWARD_ROWS) - jb.rows_with_jets)
+    assert not missing, f"test: no jet expected in forward rows {missing}"
+    jb.finish()
+
+
+SEED_ROW_RANGES = [
+    (0, ROW_LAST),                                                   # reset values
+    (ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST),                           # the rows of version 1.1
+    (ROW_CENTRAL_FIRST - 1, ROW_CENTRAL_FIRST), (ROW_CENTRAL_LAST, ROW_CENTRAL_LAST + 1),
+    (ROW_CENTRAL_FIRST, ROW_CENTRAL_FIRST), (ROW_CENTRAL_FIRST - 1, ROW_CENTRAL_FIRST - 1),
+    (ROW_CENTRAL_LAST, ROW_CENTRAL_LAST), (ROW_CENTRAL_LAST + 1, ROW_CENTRAL_LAST + 1),
+    (0, 0), (ROW_LAST, ROW_LAST), (0, ROW_CENTRAL_FIRST - 1), (ROW_CENTRAL_LAST + 1, ROW_LAST),
+    (ROW_CENTRAL_FIRST + 1, ROW_CENTRAL_LAST - 1),
+    (31, 30), (ROW_LAST, 0), (ROW_CENTRAL_LAST + 1, ROW_CENTRAL_FIRST - 1),   # min above max: no jet
+]
+
+
+@cocotb.test()
+async def test_seed_rows(dut):
+    """SEED_ROW_MIN and SEED_ROW_MAX at their reset values, at single rows, at both sides of each
+    boundary and with the minimum above the maximum, on events with a local maximum in every row and
+    on physics-like events. Each event uses its own bank while the other bank is rewritten."""
+    rng = seed_rng()
+    jb = await start_bench(dut, seeds=(1, 1))
+    ranges = list(SEED_ROW_RANGES)
+    if LONG:
+        ranges += [tuple(int(x) for x in rng.integers(0, N_ROWS, 2)) for _ in range(60)]
+        ranges += [(row, row) for row in range(N_ROWS)]
+    plan = [(low, high, every_row_event()) for low, high in ranges]
+    plan += [(low, high, random_physics(rng)) for low, high in ranges[:6]]
+    bank = 0
+    jb.set_rows(bank, *plan[0][:2])
+    for index, (low, high, et) in enumerate(plan):
+        start = jb.add_event(et, bank=bank)
+        while jb.bench.cycle < start + 20:
+            await RisingEdge(dut.clk_i)
+        if index + 1 < len(plan):
+            bank = 1 - bank
+            jb.set_rows(bank, *plan[index + 1][:2])
+    await jb.drain()
+    assert jb.rows_with_jets == set(range(N_ROWS)), "test: not every row declared a jet"
+    jb.finish()
+
+
+@cocotb.test()
+async def test_flush_back_to_back(dut):
+    """Events exactly 81 clocks apart whose last rows and the next event's first rows are full: the
+    window flush of one event never reaches the first rows of the next, with and without a seed-row range
+    at the edges."""
+    rng = seed_rng()
+    jb = await start_bench(dut, seeds=(1, 1))
+    count = 24 if LONG else 8
+    for k in range(count):
+        et = random_physics(rng) if k % 3 == 2 else empty()
+        edge = 1023 - 100 * (k % 4)
+        et[ROW_LAST - 7:, :] = np.maximum(et[ROW_LAST - 7:, :], rng.integers(0, edge, size=(8, N_PHI), endpoint=True))
+        et[:8, :] = np.maximum(et[:8, :], rng.integers(0, edge, size=(8, N_PHI), endpoint=True))
+        if k % 2:
+            blob(et, 0, 10 * k, 900)
+            blob(et, ROW_LAST, 10 * k + 35, 900)
+        bank = k % 2
+        low, high = [(0, ROW_LAST), (0, 7), (ROW_LAST - 7, ROW_LAST), (0, 0)][k % 4]
+        jb.banks[bank].seed_row_min, jb.banks[bank].seed_row_max = low, high
+        jb.apply()
+        start = jb.add_event(et, bank=bank)
+        while jb.bench.cycle < start + 20:
+            await RisingEdge(dut.clk_i)
     await jb.drain()
     jb.finish()

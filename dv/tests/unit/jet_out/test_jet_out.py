@@ -3,7 +3,7 @@ from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_fields, pack_jet_list, pack_tag,
                     pack_sums, pack_masses, pack_cond_event, DECISION_SPEC, Jet, EMPTY, Failures,
-                    long_run)
+                    long_run, ROW_LAST, DETA_MAX, N_TOWERS, N_ROWS)
 from vymodel.sums import Sums
 from vymodel.mass import Masses
 from vymodel.record import record_words, describe_word, REC_WORDS
@@ -14,13 +14,14 @@ from vytb import svpack
 PKG = svpack.package()
 EVENT_CLKS = 81
 # phases of one event, as on the top level
-PHASE_COND = 132
+PHASE_COND = PKG.params["PHASE_COND_ROW0"] + N_ROWS  # conditioner event result, the clock after its last row
 # The candidate lists of the next event arrive 53 clocks after this event's decision, while
 # its 59 words are still being written.
 PHASE_CLUS_LIST = PKG.params["PHASE_CLUS_LIST"]
-PHASE_LIST = 158
-PHASE_MASS = 169
-PHASE_DECISION = 175
+PHASE_LIST = PKG.params["PHASE_LIST"]
+PHASE_MASS = PKG.params["PHASE_MASS"]
+PHASE_DECISION = PKG.params["PHASE_DECISION"]
+REC_FORMAT = PKG.params["REC_FORMAT"]
 WRITE_DELAY = 1  # record written in the clock after the decision
 FIRST_WORD = 3  # word 0 at this many clocks after the decision at the earliest
 CLUS_ET_FULL = PKG.params["CLUS_ET_FULL"]
@@ -37,7 +38,7 @@ def random_candidate_list(r, count=None):
     for _ in range(count):
         sat = r.random() < 0.1
         et = CLUS_ET_FULL if sat else r.choice([r.randint(1, 2046), r.randint(1, 9207), r.randint(1, CLUS_ET_FULL)])
-        cands.append(Candidate(r.randint(0, 55), r.randint(0, 71), et, int(sat), r.randint(0, 1)))
+        cands.append(Candidate(r.randint(0, ROW_LAST), r.randint(0, 71), et, int(sat), r.randint(0, 1)))
     entries = clusters.candidate_list(cands)
     found = count if count < N_LIST else r.choice([12, 13, r.randint(12, FOUND_MAX), FOUND_MAX, FOUND_MAX])
     return entries, found
@@ -46,19 +47,19 @@ def random_candidate_list(r, count=None):
 def random_event(r, number):
     bcid = r.getrandbits(12)
     count = r.randint(0, 12)
-    jets = sorted((Jet(1, r.randint(0, 1), r.randint(0, 55), r.randint(0, 71), r.getrandbits(16))
+    jets = sorted((Jet(1, r.randint(0, 1), r.randint(0, ROW_LAST), r.randint(0, 71), r.getrandbits(16))
                    for _ in range(count)), key=Jet.key) + [EMPTY] * (12 - count)
     mht_x = r.randint(-(1 << 20), (1 << 20) - 1)
     mht_y = r.randint(-(1 << 20), (1 << 20) - 1)
     sums = Sums(r.getrandbits(20), mht_x, mht_y, r.getrandbits(41), r.getrandbits(4), r.getrandbits(4))
-    masses = Masses([r.randint(0, 55) for _ in range(66)], [r.getrandbits(24) for _ in range(66)],
+    masses = Masses([r.randint(0, DETA_MAX) for _ in range(66)], [r.getrandbits(24) for _ in range(66)],
                     r.getrandbits(24), [r.randint(0, 66) for _ in range(8)])
     eg, eg_found = random_candidate_list(r)
     tau, tau_found = random_candidate_list(r)
     return dict(bcid=bcid, event_num=number & 0xFFFF, bank=r.randint(0, 1), jets=jets, sums=sums,
                 masses=masses, flags=r.getrandbits(9), lanes=r.getrandbits(36),
                 accept=r.randint(0, 1), fired=r.getrandbits(32), eligible=r.getrandbits(32),
-                veto=r.getrandbits(4), zs=r.randint(0, 4032), eg=eg, eg_found=eg_found, tau=tau,
+                veto=r.getrandbits(4), zs=r.choice([r.randint(0, N_TOWERS), N_TOWERS]), eg=eg, eg_found=eg_found, tau=tau,
                 tau_found=tau_found, clus_phase={kind: PHASE_CLUS_LIST for kind in KINDS})
 
 
@@ -314,13 +315,13 @@ def extreme_lists(ev, k):
         if shape == "empty":
             ev[kind], ev[f"{kind}_found"] = [None] * N_LIST, 0
         elif shape == "full_max":
-            ev[kind] = [Candidate(55, 71, CLUS_ET_FULL, 1, 1)] * N_LIST
+            ev[kind] = [Candidate(ROW_LAST, 71, CLUS_ET_FULL, 1, 1)] * N_LIST
             ev[f"{kind}_found"] = FOUND_MAX
         elif shape == "one":
             ev[kind] = [Candidate(0, 0, 1, 0, 0)] + [None] * (N_LIST - 1)
             ev[f"{kind}_found"] = 1
         elif shape == "full_mixed":
-            cands = [Candidate(row, (7 * row) % 72, 16000 - row, row % 2, (row // 2) % 2) for row in range(0, 56, 4)]
+            cands = [Candidate(row, (7 * row) % 72, 16000 - row, row % 2, (row // 2) % 2) for row in range(0, N_ROWS, 5)]
             ev[kind] = clusters.candidate_list(cands)
             ev[f"{kind}_found"] = FOUND_MAX - 1 if k % 2 else 12
         else:
@@ -402,4 +403,41 @@ async def slot_hold_as_documented(dut):
     bench.fail.check(holds == [120], f"slot held {holds} clocks (decision to the handshake of word 58), "
                                      "the interface gives 120")
     bench.fail.check(min(starts) >= 62, f"word 0 presented {starts} clocks after the decision, at the earliest 62")
+    bench.fail.done()
+
+
+# RECORD FORMAT
+@cocotb.test()
+async def format_number_and_wide_deta(dut):
+    """Word 0 carries the format number in bits 23:20, and every pair word carries the driven dEta in
+    bits 30:24 of each half, dEta values above 63 and up to the largest included."""
+    bench = await setup(dut, lambda c: True)
+    r = rng("format")
+    counter = {"k": 0}
+
+    def shape(ev):
+        k = counter["k"]
+        counter["k"] += 1
+        if k % 3 == 0:
+            ev["masses"].deta = [64 + (p + k) % (DETA_MAX - 63) for p in range(66)]
+        elif k % 3 == 1:
+            ev["masses"].deta = [DETA_MAX if p % 2 else 63 for p in range(66)]
+        ev["masses"].code = [r.choice([0, (1 << 24) - 1, r.getrandbits(24)]) for _ in range(66)]
+
+    await bench.run(12, shape=shape)
+    await skip(dut, 200)
+    records, drops = bench.check()
+    bench.fail.check(drops == 0 and len(records) == 12, f"{len(records)} records, {drops} drops")
+    widest = 0
+    for rec, (_, ev) in zip(records, bench.events):
+        word0 = rec[0][1]
+        bench.fail.check((word0 >> 20) & 0xF == REC_FORMAT,
+                         f"event {ev['event_num']}: format number {(word0 >> 20) & 0xF}, expected {REC_FORMAT}")
+        for p in range(66):
+            half = (rec[14 + p // 2][1] >> (32 * (p % 2))) & 0xFFFFFFFF
+            got = ((half >> 24) & 0x7F, half & 0xFFFFFF, half >> 31)
+            want = (ev["masses"].deta[p], ev["masses"].code[p], 0)
+            widest = max(widest, got[0])
+            bench.fail.check(got == want, f"event {ev['event_num']} pair {p}: dEta, code, bit 31 {got}, driven {want}")
+    bench.fail.check(widest == DETA_MAX, f"test: largest dEta read {widest}")
     bench.fail.done()

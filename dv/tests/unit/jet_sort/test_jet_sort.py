@@ -2,13 +2,12 @@ import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly, ClockCycles
 
 from backtb import (start, rng, cycle_now, skip, resolved, pack_fields, pack_array, pack_row_ctl, pack_tag,
-                    unpack_tag, unpack_jet_list, CJET_SPEC, CJET_W, Jet, Failures, long_run)
+                    unpack_tag, unpack_jet_list, CJET_SPEC, CJET_W, Jet, Failures, long_run, N_ROWS, ROW_LAST)
 from vymodel.sort import jet_list
 
-N_ROWS = 56
 N_SLOTS = 18
 EVENT_CLKS = 81
-LAT_LIST = 7  # row 55 in to list out
+LAT_LIST = 7  # last row in to list out
 ET_MAX = 0xFFFF
 
 
@@ -103,7 +102,7 @@ class Scoreboard:
 
     def finish(self):
         for cycle in sorted(self.expected):
-            self.fail.check(False, f"cycle {cycle}: no list_valid_o {LAT_LIST} clocks after row 55")
+            self.fail.check(False, f"cycle {cycle}: no list_valid_o {LAT_LIST} clocks after row {ROW_LAST}")
         self.log.info(f"{self.events} event lists checked")
         self.fail.done()
 
@@ -148,13 +147,13 @@ async def setup(dut):
 
 @cocotb.test()
 async def directed_events(dut):
-    """Empty event, one jet, ties in ET across rows and phi, phi 0 and 71, saturated jets, ET 0."""
+    """Empty event, one jet, ties in ET across rows and phi, phi 0 and 71, the top rows, saturated jets, ET 0."""
     await setup(dut)
     empty = [{} for _ in range(N_ROWS)]
     one = [{} for _ in range(N_ROWS)]
-    one[55] = {71: (3, False)}
+    one[ROW_LAST] = {71: (3, False)}
     ties = [{} for _ in range(N_ROWS)]
-    for row in (0, 5, 10, 30, 55):
+    for row in (0, 5, 10, 30, 55, 56, 60, ROW_LAST):
         ties[row] = {0: (100, False), 36: (100, False), 71: (100, False)}
     ties[20] = {10: (101, False)}
     sat = [{} for _ in range(N_ROWS)]
@@ -169,7 +168,10 @@ async def directed_events(dut):
     zero[2] = {0: (0, False), 30: (0, False)}
     zero[9] = {12: (0, False)}
     zero[50] = {60: (1, False)}
-    await run_events(dut, [empty, one, ties, sat, thirteen, full, zero, empty])
+    upper = [{} for _ in range(N_ROWS)]
+    for row in range(ROW_LAST - 7, N_ROWS):
+        upper[row] = {(9 * row) % 72: (3000 + row, False), (9 * row + 36) % 72: (3000 + row, row == ROW_LAST)}
+    await run_events(dut, [empty, one, ties, sat, thirteen, full, upper, zero, empty])
 
 
 @cocotb.test()
@@ -197,7 +199,7 @@ async def reset_mid_event(dut):
     r = rng()
     board = Scoreboard(dut._log)
     watcher = cocotb.start_soon(monitor(dut, board))
-    for cut in (1, 30, 55):
+    for cut in (1, 30, 55, ROW_LAST - 2):
         rows = random_event(r, "random")
         tag = pack_tag(5, 6, 0)
         for row in range(N_ROWS):

@@ -3,7 +3,7 @@ from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_jet_list, pack_tag, unpack_tag,
                     pack_sums, pack_masses, pack_cond_event, Settings, pack_unit_banks, Jet, EMPTY,
-                    Failures, long_run)
+                    Failures, long_run, ROW_LAST, DETA_MAX, N_TOWERS)
 from vymodel.menu import Menu, jet_counts, cond_counts
 from vymodel.sums import Sums
 from vymodel.mass import Masses
@@ -27,7 +27,7 @@ KINDS = ("eg", "tau")
 
 def random_list(r):
     count = r.choice([0, 1, 2, 3, 4, 6, 9, 12])
-    jets = sorted((Jet(1, 0, r.randint(0, 55), r.randint(0, 71), r.choice([r.randint(0, 300), r.randint(0, ET_MAX)]))
+    jets = sorted((Jet(1, 0, r.randint(0, ROW_LAST), r.randint(0, 71), r.choice([r.randint(0, 300), r.randint(0, ET_MAX)]))
                    for _ in range(count)), key=Jet.key)
     return jets + [EMPTY] * (12 - count)
 
@@ -38,7 +38,7 @@ def random_results(r):
     masses = Masses()
     masses.win_count = [r.choice([0, 0, 1, 2, 5, r.randint(0, 66), 66]) for _ in range(8)]
     masses.code = [r.getrandbits(24) for _ in range(66)]
-    masses.deta = [r.randint(0, 55) for _ in range(66)]
+    masses.deta = [r.choice([r.randint(0, DETA_MAX), DETA_MAX]) for _ in range(66)]
     masses.max_code = max(masses.code)
     return sums, masses
 
@@ -47,8 +47,8 @@ def random_menu(r, jets=None):
     s = Settings()
     for c in s.jet_cond:
         c.et = r.choice([0, r.randint(0, 400), r.randint(0, ET_MAX)])
-        lo, hi = sorted([r.randint(0, 55), r.randint(0, 55)])
-        c.eta_min, c.eta_max = (0, 55) if r.random() < 0.5 else (lo, hi)
+        lo, hi = sorted([r.randint(0, ROW_LAST), r.randint(0, ROW_LAST)])
+        c.eta_min, c.eta_max = (0, ROW_LAST) if r.random() < 0.5 else (lo, hi)
         if jets and r.random() < 0.3:
             # a threshold exactly on a listed ET
             c.et = r.choice([j.et for j in jets if j.valid] or [0])
@@ -127,7 +127,7 @@ class Bench:
         for kind in drive:
             leads.setdefault(kind, CAND_LEAD)
             assert 0 <= leads[kind] <= CAND_LEAD
-        dut.cond_event_i.value = pack_cond_event(tag, flags, r.getrandbits(36), r.randint(0, 4032))
+        dut.cond_event_i.value = pack_cond_event(tag, flags, r.getrandbits(36), r.randint(0, N_TOWERS))
         for clock in range(CAND_LEAD + 1):
             for kind, entries in drive.items():
                 now = clock == CAND_LEAD - leads[kind]
@@ -308,7 +308,7 @@ def random_candidate(r, row=None):
     sat = r.random() < 0.05
     et = CLUS_ET_FULL if sat else r.choice([r.randint(1, 60), r.randint(1, 2046), r.randint(1, 9207),
                                              r.randint(1, CLUS_ET_FULL)])
-    return Candidate(r.randint(0, 55) if row is None else row, r.randint(0, 71), et, int(sat), r.randint(0, 1))
+    return Candidate(r.randint(0, ROW_LAST) if row is None else row, r.randint(0, 71), et, int(sat), r.randint(0, 1))
 
 
 def random_candidates(r, count=None):
@@ -323,14 +323,16 @@ def edge_condition(r, cond, entries):
     listed = [c for c in entries if c is not None]
     if not listed:
         cond.et = r.choice([0, 1, CLUS_ET_FULL])
-        cond.eta_min, cond.eta_max, cond.iso = 0, 55, r.randint(0, 1)
+        cond.eta_min, cond.eta_max, cond.iso = 0, ROW_LAST, r.randint(0, 1)
         return
     ref = r.choice(listed)
     cond.et = min(ref.et + r.choice([0, 0, 1]), CLUS_ET_FULL) if r.random() < 0.8 else r.choice([0, CLUS_ET_FULL])
     edge = r.choice(["min", "max", "both", "out_low", "out_high", "full"])
     cond.eta_min, cond.eta_max = {
-        "min": (ref.row, 55), "max": (0, ref.row), "both": (ref.row, ref.row),
-        "out_low": (min(ref.row + 1, 63), 55), "out_high": (0, max(ref.row - 1, 0)), "full": (0, 55)}[edge]
+        "min": (ref.row, ROW_LAST), "max": (0, ref.row), "both": (ref.row, ref.row),
+        "out_low": (ref.row + 1, ROW_LAST) if ref.row < ROW_LAST else (ROW_LAST, ROW_LAST - 1),
+        "out_high": (0, max(ref.row - 1, 0)),
+        "full": (0, ROW_LAST)}[edge]
     cond.iso = r.randint(0, 1)
 
 
@@ -415,9 +417,9 @@ async def candidate_minimum_counts(dut):
     s = Settings()
     # condition 0 takes every valid candidate, 1 only isolated ones, 2 none
     for conds in (s.eg_cond, s.tau_cond):
-        conds[0].et, conds[0].eta_min, conds[0].eta_max, conds[0].iso = 0, 0, 55, 0
-        conds[1].et, conds[1].eta_min, conds[1].eta_max, conds[1].iso = 1, 0, 55, 1
-        conds[2].et, conds[2].eta_min, conds[2].eta_max = CLUS_ET_FULL, 56, 63
+        conds[0].et, conds[0].eta_min, conds[0].eta_max, conds[0].iso = 0, 0, ROW_LAST, 0
+        conds[1].et, conds[1].eta_min, conds[1].eta_max, conds[1].iso = 1, 0, ROW_LAST, 1
+        conds[2].et, conds[2].eta_min, conds[2].eta_max = CLUS_ET_FULL, ROW_LAST, 0
     minima = [0, 1, 12, 13]
     for i, item in enumerate(s.item):
         kind = "eg" if i < 16 else "tau"
@@ -478,7 +480,8 @@ async def candidate_lists_before_jet_list(dut):
     s.item[3].use_tau, s.item[3].tau_sel, s.item[3].tau_min = 1, 0, 12
     bench.program(0, s)
     bench.program(1, s)
-    full = clusters.candidate_list([Candidate(r.randint(0, 55), r.randint(0, 71), 1000 + n, 0, 1) for n in range(12)])
+    full = clusters.candidate_list([Candidate(r.randint(0, ROW_LAST), r.randint(0, 71), 1000 + n, 0, 1)
+                                    for n in range(12)])
     low = clusters.candidate_list([Candidate(3, 3, 499, 0, 1)])
     none = [None] * N_LIST
     fired = []

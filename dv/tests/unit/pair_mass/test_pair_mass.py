@@ -1,8 +1,11 @@
 import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly, ClockCycles
 
+import numpy as np
+
 from backtb import (start, reset, cycle_now, skip, rng, resolved, pack_jet_list, pack_tag, unpack_tag, unpack_masses,
-                    Settings, pack_unit_banks, Jet, EMPTY, Failures, long_run)
+                    Settings, pack_unit_banks, Jet, EMPTY, Failures, long_run, ETA_POS, DETA_MAX, ROW_LAST,
+                    ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST, row_eta)
 from vymodel import mass
 
 LAT_PAIR = 11
@@ -10,6 +13,20 @@ EVENT_CLKS = 81
 LIST_SPACING_MIN = 11  # the engine's own limit, below the event spacing
 ACCURACY = 2.0**-11
 ET_MAX = 0xFFFF
+FORWARD_EDGE_ROWS = [0, 1, 2, 3, ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST, 60, 61, 62, ROW_LAST]
+
+
+def position_deta(row_a, row_b):
+    """dEta of two rows from the package positions, independent of the model."""
+    return abs(ETA_POS[row_a] - ETA_POS[row_b])
+
+
+def centre_m2(a, b):
+    """float64 m2 of two jets at their row centres."""
+    dphi = mass.delta_phi(a.phi, b.phi)
+    return float(2.0 * np.float64(a.et) * np.float64(b.et)
+                 * (np.cosh(np.float64(row_eta(a.row)) - np.float64(row_eta(b.row)))
+                    - np.cos(np.deg2rad(np.float64(5.0) * dphi))))
 
 
 # STIMULUS
@@ -33,7 +50,7 @@ def random_list(r, real=True):
     count = r.choice([0, 1, 2, 3, 5, 8, 11, 12, 12, 12])
     places = []
     while len(places) < count:
-        p = (r.randint(0, 55), r.randint(0, 71))
+        p = (r.choice([r.randint(0, ROW_LAST), r.choice(FORWARD_EDGE_ROWS)]), r.randint(0, 71))
         if real and not all(separated(p, q) for q in places):
             continue
         if p in places:
@@ -55,7 +72,7 @@ def random_list(r, real=True):
         slots[slot] = jet
     for slot in free[count:]:
         if r.random() < 0.5:
-            slots[slot] = Jet(0, r.randint(0, 1), r.randint(0, 55), r.randint(0, 71), r.randint(0, ET_MAX))
+            slots[slot] = Jet(0, r.randint(0, 1), r.randint(0, ROW_LAST), r.randint(0, 71), r.randint(0, ET_MAX))
     return slots
 
 
@@ -66,8 +83,11 @@ def directed_lists():
     out.append([Jet(1, 0, 20, 10, 40), Jet(1, 0, 25, 10, 30)] + [EMPTY] * 10)
     out.append([Jet(1, 0, 3, 0, 1), Jet(1, 0, 8, 0, 1)] + [EMPTY] * 10)
     # saturated pair at the largest dEta, and the largest unsaturated value
-    out.append([Jet(1, 1, 0, 5, ET_MAX), Jet(1, 1, 55, 41, ET_MAX)] + [EMPTY] * 10)
-    out.append([Jet(1, 0, 0, 5, ET_MAX), Jet(1, 0, 55, 41, ET_MAX), Jet(1, 1, 30, 23, ET_MAX)] + [EMPTY] * 9)
+    out.append([Jet(1, 1, 0, 5, ET_MAX), Jet(1, 1, ROW_LAST, 41, ET_MAX)] + [EMPTY] * 10)
+    out.append([Jet(1, 0, 0, 5, ET_MAX), Jet(1, 0, ROW_LAST, 41, ET_MAX), Jet(1, 1, 30, 23, ET_MAX)] + [EMPTY] * 9)
+    out.append([Jet(1, 0, ROW_LAST, 5, ET_MAX), Jet(1, 1, 0, 41, ET_MAX), Jet(1, 0, 0, 23, ET_MAX)] + [EMPTY] * 9)
+    # the central pair of the largest dEta of version 1.1
+    out.append([Jet(1, 0, ROW_CENTRAL_FIRST, 5, ET_MAX), Jet(1, 0, ROW_CENTRAL_LAST, 41, ET_MAX)] + [EMPTY] * 10)
     # phi wrap
     out.append([Jet(1, 0, 10, 0, 500), Jet(1, 0, 10, 71, 400), Jet(1, 0, 30, 36, 300),
                 Jet(1, 0, 40, 1, 200)] + [EMPTY] * 8)
@@ -75,14 +95,27 @@ def directed_lists():
     out.append([Jet(1, 0, 10, 10, 900), Jet(1, 0, 30, 40, 0)] + [EMPTY] * 10)
     # full list, every dEta and dPhi class
     out.append([Jet(1, 0, 5 * k, (17 * k) % 72, 6000 - 400 * k) for k in range(11)]
-               + [Jet(1, 0, 55, 70, 1)])
+               + [Jet(1, 0, ROW_LAST, 70, 1)])
+    # every forward row with each other and with both central edges
+    edge = FORWARD_EDGE_ROWS
+    out.append([Jet(1, 0, row, (6 * k) % 72, 9000 - 500 * k) for k, row in enumerate(edge)] + [EMPTY] * (12 - len(edge)))
+    out.append([Jet(1, 0, row, 0, 40000 - 3000 * k) for k, row in enumerate(edge)] + [EMPTY] * (12 - len(edge)))
+    # rows at both sides of each central-forward boundary, 5 phi apart
+    out.append([Jet(1, 0, ROW_CENTRAL_FIRST - 1, 10, 700), Jet(1, 0, ROW_CENTRAL_FIRST, 15, 600),
+                Jet(1, 0, ROW_CENTRAL_LAST, 40, 500), Jet(1, 0, ROW_CENTRAL_LAST + 1, 45, 400)] + [EMPTY] * 8)
     # no jets
     out.append([EMPTY] * 12)
     return out
 
 
-def window_settings(r, pool):
-    """Windows with edges on codes that occur, so the inclusive limits are exercised."""
+def window_settings(r, pool, jets=None):
+    """Windows with edges on codes and dEta values that occur, so the inclusive limits are exercised."""
+    deta_pool = [0, 1, DETA_MAX - 1, DETA_MAX] + [r.randint(0, DETA_MAX) for _ in range(4)]
+    if jets is not None:
+        for i, j in mass.PAIRS:
+            if jets[i].valid and jets[j].valid:
+                d = position_deta(jets[i].row, jets[j].row)
+                deta_pool += [d, max(d - 1, 0), min(d + 1, DETA_MAX)]
     s = Settings()
     for w in s.window:
         kind = r.random()
@@ -94,7 +127,7 @@ def window_settings(r, pool):
         elif kind < 0.4:
             a, b = b, a
         w.m2_low, w.m2_high = a, b
-        lo, hi = sorted([r.randint(0, 55), r.randint(0, 55)])
+        lo, hi = sorted([r.choice(deta_pool), r.choice(deta_pool)])
         w.deta_low, w.deta_high = (lo, hi) if r.random() < 0.9 else (hi, lo)
     return s
 
@@ -121,6 +154,8 @@ class Scoreboard:
         self.worst = 0.0
         self.worst_case = None
         self.worst_close = 0.0
+        self.detas = set()            # dEta of the valid pairs seen
+        self.saturated_detas = set()
 
     def expect(self, cycle, tag, jets, settings):
         self.expected[cycle + LAT_PAIR] = (tag, jets, settings)
@@ -141,6 +176,13 @@ class Scoreboard:
             ok = got.code[p] == ref.code[p] and got.deta[p] == ref.deta[p]
             self.fail.check(ok, f"cycle {cycle} pair {p} ({i},{j}) {jets[i]} {jets[j]}: "
                                 f"code {got.code[p]:06x} dEta {got.deta[p]}, model {ref.code[p]:06x} dEta {ref.deta[p]}")
+            both = jets[i].valid and jets[j].valid
+            want_deta = position_deta(jets[i].row, jets[j].row) if both else 0
+            self.fail.check(ref.deta[p] == want_deta, f"pair {p}: model dEta {ref.deta[p]}, row positions give {want_deta}")
+            if both:
+                self.detas.add(want_deta)
+                if got.code[p] == mass.CODE_SATURATED:
+                    self.saturated_detas.add(want_deta)
             self.accuracy(jets[i], jets[j], got.code[p])
         self.fail.check(got.max_code == ref.max_code, f"cycle {cycle}: max {got.max_code:06x}, model {ref.max_code:06x}")
         self.fail.check(got.win_count == ref.win_count, f"cycle {cycle}: windows {got.win_count}, model {ref.win_count}")
@@ -149,15 +191,15 @@ class Scoreboard:
         if not (a.valid and b.valid) or a.sat or b.sat:
             return
         self.pairs += 1
-        deta = mass.delta_eta(a.row, b.row)
+        deta = position_deta(a.row, b.row)
         dphi = mass.delta_phi(a.phi, b.phi)
-        ref = mass.m2_float(a.et, b.et, deta, dphi)
+        ref = centre_m2(a, b)
         got = mass.decode(code)
         if ref == 0.0:
             self.fail.check(code == 0, f"zero mass {a} {b} gave code {code:06x}")
             return
         err = abs(got - ref) / ref
-        if deta >= 5 or dphi >= 5:
+        if abs(a.row - b.row) >= 5 or dphi >= 5:
             if err > self.worst:
                 self.worst, self.worst_case = err, (a.et, b.et, deta, dphi)
             self.fail.check(err <= ACCURACY, f"accuracy {err:.3e} > 2^-11 for ET {a.et},{b.et} dEta {deta} dPhi {dphi}")
@@ -165,7 +207,9 @@ class Scoreboard:
             self.worst_close = max(self.worst_close, err)
 
     def report(self):
-        self.log.info(f"{self.events} lists, {self.pairs} valid unsaturated pairs checked against float64")
+        self.log.info(f"{self.events} lists, {self.pairs} valid unsaturated pairs checked against float64 at the "
+                      f"row centres, {len(self.detas)} dEta values from {min(self.detas, default=None)} to "
+                      f"{max(self.detas, default=None)}")
         if self.pairs:
             self.log.info(f"worst relative error at >= 5 rows or phi apart: {self.worst:.3e} "
                           f"({self.worst / ACCURACY:.3f} of 2^-11) at ET, ET, dEta, dPhi = {self.worst_case}")
@@ -225,18 +269,20 @@ async def setup(dut):
 
 @cocotb.test()
 async def directed_pairs(dut):
-    """DR8 smallest pair, saturated pair at dEta 55, phi wrap, empty slots, window edges."""
+    """DR8 smallest pair, saturated and unsaturated pairs at the largest dEta, forward rows, phi wrap, empty slots,
+    window edges."""
     await setup(dut)
     board = Scoreboard(dut._log)
     r = rng()
     lists = directed_lists()
 
     def settings_of(jets):
-        return window_settings(r, code_pool([jets]))
+        return window_settings(r, code_pool([jets]), jets)
 
     await run_lists(dut, board, lists * 4, settings_of)
     board.report()
     assert board.worst_case is not None
+    assert DETA_MAX in board.detas and DETA_MAX in board.saturated_detas, "no pair at the largest dEta"
 
 
 @cocotb.test()
@@ -249,7 +295,7 @@ async def random_lists(dut):
     lists = [random_list(r, real=r.random() < 0.8) for _ in range(count)]
 
     def settings_of(jets):
-        return window_settings(r, code_pool([jets]))
+        return window_settings(r, code_pool([jets]), jets)
 
     await run_lists(dut, board, lists, settings_of)
     board.report()
@@ -277,7 +323,7 @@ async def reset_mid_event(dut):
     board.fail.check(board.events == 0, f"{board.events} masses from lists cut by a reset")
 
     def settings_of(jets):
-        return window_settings(r, code_pool([jets]))
+        return window_settings(r, code_pool([jets]), jets)
 
     await run_lists(dut, board, directed_lists(), settings_of)
     board.report()
@@ -308,3 +354,101 @@ async def lists_eleven_apart(dut):
     await skip(dut, LAT_PAIR + 2)
     watcher.cancel()
     board.report()
+
+
+async def run_fixed(dut, board, lists, banks, spacing=LIST_SPACING_MIN):
+    """Lists spacing clocks apart with fixed banks, banks alternating."""
+    dut.settings_i.value = pack_unit_banks("mass_settings_t", *banks)
+    watcher = cocotb.start_soon(monitor(dut, board))
+    for k, jets in enumerate(lists):
+        await RisingEdge(dut.clk_i)
+        bank = k % 2
+        tag = pack_tag(k % 4096, k, bank)
+        dut.list_valid_i.value = 1
+        dut.list_tag_i.value = tag
+        dut.list_i.value = pack_jet_list(jets)
+        board.expect(cycle_now(), tag, jets, banks[bank])
+        await RisingEdge(dut.clk_i)
+        dut.list_valid_i.value = 0
+        await skip(dut, spacing - 2)
+    await skip(dut, LAT_PAIR + 2)
+    watcher.cancel()
+
+
+def deta_windows(edges):
+    """Windows that take every code and cut on dEta alone, one per (low, high)."""
+    s = Settings()
+    for w, (low, high) in zip(s.window, edges):
+        w.m2_low, w.m2_high = 0, mass.CODE_SATURATED
+        w.deta_low, w.deta_high = low, high
+    return s
+
+
+@cocotb.test()
+async def forward_deta_windows(dut):
+    """dEta from the row positions for forward, boundary and central pairs, the largest dEta with a
+    saturated pair, an unsaturated pair and the largest unsaturated m2, and window dEta cuts at 0, at
+    dEta values of forward pairs and their neighbours, and at the largest dEta."""
+    await setup(dut)
+    board = Scoreboard(dut._log)
+    top = ROW_LAST
+    far = position_deta(0, top)
+    near_far = position_deta(0, top - 1)
+    boundary = position_deta(ROW_CENTRAL_FIRST - 1, ROW_CENTRAL_FIRST)
+    outer = position_deta(0, 1)
+    lists = [
+        [Jet(1, 1, 0, 5, ET_MAX), Jet(1, 1, top, 41, ET_MAX)] + [EMPTY] * 10,
+        [Jet(1, 0, 0, 5, ET_MAX), Jet(1, 0, top, 41, ET_MAX)] + [EMPTY] * 10,
+        [Jet(1, 0, top, 0, ET_MAX), Jet(1, 0, 0, 36, ET_MAX)] + [EMPTY] * 10,
+        [Jet(1, 0, 0, 10, 300), Jet(1, 0, top, 11, 200)] + [EMPTY] * 10,
+        [Jet(1, 0, 0, 5, 900), Jet(1, 1, top, 41, ET_MAX), Jet(1, 0, top - 1, 20, 800)] + [EMPTY] * 9,
+        [Jet(1, 0, row, (6 * k) % 72, 9000 - 500 * k) for k, row in enumerate(FORWARD_EDGE_ROWS)]
+        + [EMPTY] * (12 - len(FORWARD_EDGE_ROWS)),
+        [Jet(1, 0, 2, 0, 500), Jet(1, 0, 2, 30, 400), Jet(1, 0, 61, 50, 300), Jet(1, 0, 61, 60, 200)] + [EMPTY] * 8,
+        [Jet(1, 0, ROW_CENTRAL_FIRST - 1, 10, 700), Jet(1, 0, ROW_CENTRAL_FIRST, 15, 600),
+         Jet(1, 0, ROW_CENTRAL_LAST, 40, 500), Jet(1, 0, ROW_CENTRAL_LAST + 1, 45, 400)] + [EMPTY] * 8,
+        [Jet(1, 0, 30, 0, 800), Jet(1, 0, 30, 20, 700)] + [EMPTY] * 10,
+    ]
+    edges = [[(0, 0), (far, far), (0, far), (near_far, far), (near_far + 1, far), (0, near_far - 1),
+              (boundary, boundary), (outer, outer)],
+             [(1, far - 1), (far, 0), (boundary - 1, boundary + 1), (outer + 1, near_far), (far - 1, far),
+              (0, 1), (0, boundary - 1), (far, far)]]
+    banks = [deta_windows(edges[0]), deta_windows(edges[1])]
+    await run_fixed(dut, board, lists * 2, banks, spacing=EVENT_CLKS)
+    board.report()
+    for want in (0, far, near_far, boundary, outer):
+        assert want in board.detas, f"no valid pair at dEta {want}"
+    assert far in board.saturated_detas, "no saturated pair at the largest dEta"
+    largest = mass.pair_code(lists[2][0], lists[2][1])[0]
+    assert largest != mass.CODE_SATURATED, "the model gives the largest unsaturated pair the saturated code"
+
+
+def row_pair_lists(r):
+    """Lists that hold every pair of rows, each jet 6 phi from the next so every pair is checked."""
+    lists = []
+    for a in range(ROW_LAST + 1):
+        for block in (range(1, 12), range(12, 23), range(23, (ROW_LAST + 1) // 2 + 1)):
+            rows = [a] + [(a + d) % (ROW_LAST + 1) for d in block]
+            jets = [Jet(1, 0, row, 6 * k, random_et(r) if r.random() < 0.7 else r.randint(30000, ET_MAX))
+                    for k, row in enumerate(rows)]
+            jets.sort(key=Jet.key)
+            lists.append(jets + [EMPTY] * (12 - len(jets)))
+    same = [Jet(1, 0, row, 6 * k, r.randint(1, ET_MAX)) for k, row in enumerate([0, 0, 3, 3, 60, 60, 63, 63, 30, 30])]
+    lists.append(sorted(same, key=Jet.key) + [EMPTY] * 2)
+    return lists
+
+
+@cocotb.test()
+async def accuracy_every_row_pair(dut):
+    """m2 of every pair of rows (every dEta the table holds) against float64 at the row centres."""
+    await setup(dut)
+    board = Scoreboard(dut._log)
+    r = rng("rows")
+    lists = row_pair_lists(r)
+    pool = code_pool(lists[:20])
+    banks = [window_settings(r, pool), window_settings(r, pool)]
+    await run_fixed(dut, board, lists, banks)
+    board.report()
+    every = {abs(ETA_POS[a] - ETA_POS[b]) for a in range(ROW_LAST + 1) for b in range(ROW_LAST + 1)}
+    missing = sorted(every - board.detas)
+    assert not missing, f"dEta values of no checked pair: {missing}"

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly, Edge
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_tag, unpack_tag, unpack_decision,
-                    pack_cond_event, Settings, pack_unit_banks, Failures, long_run)
+                    pack_cond_event, Settings, pack_unit_banks, Failures, long_run, N_TOWERS)
 from vymodel.throttle import Throttle, sampled_busy
 from vymodel.settings import GLOBAL_BUCKET, N_BUCKETS
 
@@ -147,7 +147,8 @@ async def steady_125(dut):
 
 @cocotb.test()
 async def depth_and_credit_edges(dut):
-    """Depth below the cost never accepts, the global bucket limits while item buckets fill."""
+    """Depth below the cost never accepts, the global bucket limits while item buckets fill, and the
+    zero-suppressed count runs up to every tower against a bucket at the smallest legal depth."""
     bench = await setup(dut)
     shallow = bucket_settings(cost=100, credit=30, depth=99)
     bench.program(0, shallow)
@@ -163,13 +164,18 @@ async def depth_and_credit_edges(dut):
     # zero-suppressed count in the cost, up to the largest
     per_tower = bucket_settings(cost=50, per_tower=2, credit=3000, depth=9000)
     bench.program(0, per_tower)
-    for zs in (0, 1, 4032, 4031, 1000, 3000, 2, 4032):
+    for zs in (0, 1, N_TOWERS, N_TOWERS - 1, 4032, 1000, 3000, 2, 4032):
         await bench.event(1, zs_count=zs, bank=0)
+    # buckets at the smallest legal depth for an event of every tower
+    exact = bucket_settings(cost=50, per_tower=2, credit=10, depth=50 + 2 * N_TOWERS - 1 + 10)
+    bench.program(1, exact)
+    for zs in (N_TOWERS, N_TOWERS, 0, N_TOWERS - 1, N_TOWERS, 4032, N_TOWERS):
+        await bench.event(1, zs_count=zs, bank=1)
     # the largest cost against a full 24-bit bucket, where level plus credit needs 25 bits
     widest = bucket_settings(cost=65535, per_tower=255, credit=65535, depth=(1 << 24) - 1)
     bench.program(1, widest)
     for k in range(300):
-        await bench.event(1 if k % 40 == 39 else 0, zs_count=4032, bank=1)
+        await bench.event(1 if k % 40 == 39 else 0, zs_count=N_TOWERS, bank=1)
     await bench.finish()
     bench.fail.done()
 
@@ -245,7 +251,7 @@ async def random_buckets(dut):
         fired = 0
         for _ in range(r.choice([0, 1, 1, 2, 5])):
             fired |= 1 << r.randint(0, N_ITEMS - 1)
-        await bench.event(fired, zs_count=r.choice([0, 5, 100, r.randint(0, 4032)]),
+        await bench.event(fired, zs_count=r.choice([0, 5, 100, r.randint(0, N_TOWERS)]),
                           busy=r.random() < 0.1, bank=bank)
     await bench.finish()
     bench.fail.done()
@@ -260,7 +266,7 @@ async def bucket_bounds_fixed(dut):
     bench.program(0, s)
     bench.program(1, s)
     for _ in range(3000 if long_run() else 400):
-        await bench.event(r.getrandbits(32), zs_count=r.choice([0, 10, 200, 4032]), busy=r.random() < 0.05)
+        await bench.event(r.getrandbits(32), zs_count=r.choice([0, 10, 200, N_TOWERS]), busy=r.random() < 0.05)
     await bench.finish()
     bench.accepted_bytes_bound(90, 4400)
     bench.fail.done()

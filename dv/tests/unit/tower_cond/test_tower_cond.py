@@ -11,7 +11,8 @@ from vymodel.settings import Settings
 from vytb import svpack
 from vytb.svpack import pack_unit_banks
 from vytb.clock import start_clock, watchdog
-from vytb.rowstream import EVENT_CLKS, N_ROWS, RowBench, TableMaster, row_ctl, tag
+from vytb.rowstream import EVENT_CLKS, RowBench, TableMaster, tag
+from backtb import N_ROWS, N_TOWERS, ROW_LAST, FORWARD_ROWS, row_ctl
 
 N_PHI = 72
 N_LANES = 36
@@ -275,7 +276,7 @@ async def test_random(dut):
             raw[spot // N_PHI, spot % N_PHI] = frames.make_tower(int(rng.integers(900, 1024)))
         cb.add_event(raw, random_verdicts(rng, 0.1), bank=int(rng.integers(0, 2)))
     await cb.drain()
-    await cb.check_hot_memory(range(0, N_ROWS, 11))
+    await cb.check_hot_memory(list(range(0, N_ROWS, 11)) + [ROW_LAST])
     await cb.check_manual_mask()
     cb.finish()
 
@@ -501,4 +502,80 @@ async def test_mask_write_between_rows(dut):
         await cb.drain(extra=4)
         cb.next_start = cb.bench.cycle + 4
     await cb.check_manual_mask()
+    cb.finish()
+
+
+# FORWARD ROWS
+@cocotb.test()
+async def test_forward_rows(dut):
+    """Forward rows under every rule: hot towers auto-masked, the manual mask over the whole
+    array (rows 0 and 63, both halves and the rows at the split), parity errors, saturation and a zeroed
+    lane, with the mask array and the hot memory of the forward rows read back."""
+    rng = seed_rng()
+    cb = await start_bench(dut, budget=2000000)
+    for bank in cb.banks:
+        bank.hot_enable = 1
+        bank.hot_threshold = 900
+        bank.hot_rise = 64
+        bank.hot_fall = 16
+        bank.hot_mask_level = 128
+        bank.hot_release_level = 32
+        bank.zs_threshold = int(rng.integers(0, 50))
+    cb.banks[1].eta_scale = [int(x) for x in rng.integers(0, 1024, size=N_ROWS)]
+    cb.apply_settings()
+    half = N_ROWS // 2
+    mask = np.zeros((N_ROWS, N_PHI), dtype=bool)
+    mask[0, ::7] = True
+    mask[ROW_LAST, 3::5] = True
+    mask[half - 1, N_PHI - 1] = True
+    mask[half, 0] = True
+    mask[FORWARD_ROWS, 31] = True
+    mask[FORWARD_ROWS, 32] = True
+    mask |= rng.random((N_ROWS, N_PHI)) < 0.01
+    hot_spots = [(0, 2), (1, N_PHI - 1), (3, 35), (60, 10), (62, 41), (ROW_LAST, N_PHI - 1), (ROW_LAST, 2)]
+    for spot in hot_spots:
+        mask[spot] = False
+    await cb.write_manual_mask(mask)
+    await cb.check_manual_mask()
+    lane = N_LANES - 1
+    n_events = 30 if LONG else 12
+    for event in range(n_events):
+        raw = frames.random_towers(rng, occupancy=0.3, sat_rate=0.01, parity_rate=0.01).astype(np.int64)
+        if event < n_events - 6:
+            for row, phi in hot_spots:
+                raw[row, phi] = frames.make_tower(int(rng.integers(950, 1024)))
+        raw[2, 5] = frames.make_tower(100, bad_parity=True)
+        raw[61, 6] = frames.make_tower(0, sat=True)
+        raw[ROW_LAST, 40] = frames.make_tower(1023)
+        raw[0, 70] = frames.make_tower(700)
+        verdicts = [towers.GOOD] * N_LANES
+        if event % 4 == 3:
+            verdicts[lane] = towers.CRC
+        cb.add_event(raw, verdicts, bank=event % 2)
+    await cb.drain()
+    await cb.check_hot_memory(FORWARD_ROWS)
+    await cb.check_manual_mask()
+    masked = [spot for spot in hot_spots if any(result.et[spot] == 0 for result in cb.results[2:-6])]
+    assert len(masked) == len(hot_spots), f"test: the model auto-masks only {masked}"
+    cb.finish()
+
+
+@cocotb.test()
+async def test_zs_count_every_tower(dut):
+    """The zero-suppressed count reaches every tower of the event, and drops by one lane's towers
+    when that lane is zeroed."""
+    cb = await start_bench(dut)
+    for bank in cb.banks:
+        bank.zs_threshold = 0
+    cb.banks[1].zs_threshold = 999
+    cb.apply_settings()
+    raw = np.full((N_ROWS, N_PHI), frames.make_tower(1000), dtype=np.int64)
+    cb.add_event(raw, [towers.GOOD] * N_LANES, bank=0)
+    cb.add_event(raw, [towers.GOOD] * N_LANES, bank=1)
+    zeroed = [towers.GOOD] * N_LANES
+    zeroed[0] = towers.LATE
+    cb.add_event(raw, zeroed, bank=0)
+    await cb.drain()
+    counts = [result.zs_count for result in cb.results]
+    assert counts[:2] == [N_TOWERS, N_TOWERS] and counts[2] == N_TOWERS - 2 * N_ROWS, f"test: model counts {counts}"
     cb.finish()
