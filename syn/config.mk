@@ -50,8 +50,10 @@ export HOLD_SLACK_MARGIN ?= 10
 # the routed hold slack there ends within a few picoseconds of zero. A larger
 # repair margin keeps it positive. In the pair-mass engine the extracted
 # wires took back the whole margin (-4.7 ps at the fast corner with 10 ps,
-# 0.0 ps with 20 ps), so it is repaired to 30 ps.
-ifneq ($(filter vy_jet_finder vy_spy,$(DESIGN_NAME)),)
+# 0.0 ps with 20 ps), so it is repaired to 30 ps. The record output took back
+# the whole 10 ps in the same way (-3.7 ps) once the record format field came
+# in, so it is repaired to 20 ps.
+ifneq ($(filter vy_jet_finder vy_spy vy_jet_out,$(DESIGN_NAME)),)
   export HOLD_SLACK_MARGIN = 20
 endif
 ifeq ($(DESIGN_NAME),vy_pair_mass)
