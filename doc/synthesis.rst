@@ -21,15 +21,15 @@ Totals
 =============================================  ===================
 figure                                         value
 =============================================  ===================
-cells                                          1,011,280
-registers                                      189,467
-area                                           216,758 um²
+cells                                          1,025,739
+registers                                      191,045
+area                                           218,670 um²
 macros (``fakeram7_64x256``)                   42
-setup slack, estimate of the layout            +13 ps
-worst setup slack, ideal clocks                +35.4 ps
+setup slack, estimate of the layout            +6 ps
+worst setup slack, ideal clocks                +37.1 ps
 total negative setup slack, ideal clocks       0
 worst hold slack, fast corner, ideal clocks    -43.7 ps
-total negative hold slack, fast corner         -1,680,387 ps
+total negative hold slack, fast corner         -1,683,448 ps
 =============================================  ===================
 
 Hold is timed under ideal clocks and without wires, before any hold repair,
@@ -44,12 +44,12 @@ Macros
 ==================================================  ======  ===========================
 memory                                              macros  size
 ==================================================  ======  ===========================
-frame store (two banks by event parity)             10      2 x 56 x 1,152 bits
+frame store (two banks by event parity)             10      2 x 64 x 1,152 bits
 window strip delay line (two banks by row parity)   10      2 x 6 rows of 1,080 bits
 window line buffer (two banks by row parity)        6       2 x 5 rows of 720 bits
-hot-tower counters (two banks by row parity)        6       2 x 28 rows of 648 bits
+hot-tower counters (two banks by row parity)        6       2 x 32 rows of 648 bits
 calibration LUT                                     5       16 x 1,088 bits
-spy buffer                                          5       56 x 1,152 bits
+spy buffer                                          5       64 x 1,152 bits
 ==================================================  ======  ===========================
 
 The line buffer banks hold fewer than 4,096 bits each, which the wrapper
@@ -66,39 +66,42 @@ before hold repair.
 ==================  ==============  =========  =============  ================
 instance            setup WC (ps)   endpoints  hold BC (ps)   hold failing
 ==================  ==============  =========  =============  ================
-``u_menu``          35              1,818      -15.0          1,001
-``u_jet_finder``    100             36,073     -38.8          26,944
-``g_lane`` (x36)    199             25,992     -30.7          22,614
-``u_energy_sums``   325             2,384      -28.3          1,355
-``u_pair_mass``     470             31,663     -28.3          13,092
-``u_eg_sort``       530             5,905      -28.3          2,949
-``u_aligner``       697             6,263      -38.4          3,532
-``u_throttle``      702             3,237      -19.2          1,701
-``u_tower_cond``    726             10,739     -40.5          8,951
-``u_cluster``       736             23,043     -28.3          14,195
-``u_jet_sort``      740             4,344      -28.3          2,157
-``u_tau_sort``      779             5,905      -28.3          3,125
-``u_ctrl``          823             24,877     -28.5          12,068
-``u_jet_out``       868             11,340     -18.0          11,092
-``u_jet_calib``     887             4,172      -28.3          1,405
-``u_spy``           1,004           1,385      -43.7          1,299
+``u_menu``          37              1,818      -13.8          998
+``g_lane`` (x36)    113             26,028     -30.7          22,891
+``u_energy_sums``   337             2,384      -28.3          1,349
+``u_pair_mass``     388             32,137     -28.3          12,591
+``u_jet_sort``      407             4,344      -28.3          2,145
+``u_jet_finder``    449             36,079     -38.8          26,772
+``u_tau_sort``      474             5,905      -28.3          3,142
+``u_eg_sort``       521             5,905      -28.3          3,059
+``u_aligner``       529             6,263      -39.0          3,596
+``u_tower_cond``    650             11,315     -40.5          9,422
+``u_throttle``      660             3,237      -19.2          1,641
+``u_cluster``       754             23,044     -28.3          13,709
+``u_ctrl``          792             25,295     -28.5          12,296
+``u_jet_out``       882             11,406     -17.6          11,162
+``u_jet_calib``     971             4,172      -28.3          1,419
+``u_spy``           1,300           1,386      -43.7          1,308
 ==================  ==============  =========  =============  ================
 
 The output ports meet hold without repair (at least +9.4 ps), and the reset
 synchronizer misses by 19.2 ps like the other short register paths.
 
-The menu stays under a tenth of the period in this run (+35.4 ps), although
+The menu stays under a tenth of the period in this run (+37.1 ps), although
 it has +566 ps at the slow corner once laid out (``make pnr``, *Layout
 results*). Where a path has room, synthesis picks smaller and slower cells,
 so such a path can come out close to the clock. We take the routed figure as
 the one that counts. The estimate of the layout has its worst path in the tower
-conditioner (the eta scale product), at +13 ps. The run before the settings
+conditioner (the eta scale product), at +6 ps. Version 1.1 gave +35.4 ps under
+ideal clocks and +13 ps by the estimate. The run before the settings
 split, the registered unit outputs and the table write ports gave +43.7 ps
 under ideal clocks and +11 ps by the estimate. Version 1.0 gave +49.6 ps
 under ideal clocks and +13 ps by the estimate, and the RTL before it +99 ps
 and +53 ps, so these figures move by some tens of picoseconds from one run
-of synthesis to the next. Version 1.1 adds about 233,000 cells, most of them
-in the candidate unit and the two candidate sorters.
+of synthesis to the next. Version 1.1 added about 233,000 cells, most of them
+in the candidate unit and the two candidate sorters, and version 1.2 adds
+about 14,000, most of them in the pair-mass engine, the wider tower arrays and
+the rows of the frame store and spy buffer.
 
 History
 -------
