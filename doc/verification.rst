@@ -59,6 +59,13 @@ a candidate word, the row, phi, ET field and flags of both entries. With
 ``tready`` held high a test can also require every record to leave its 59
 words back to back, no sooner than 62 clocks after its decision.
 
+A test that writes tables or registers after the scenario has scheduled its
+frame clocks, and before the first of those frames, also checks its stimulus.
+The writes must end before the first frame is due, or every event that the
+test relies on must carry good frames on every lane. Otherwise the first
+frames go out late, the events come out empty, and the chip and the model
+agree on nothing of interest.
+
 Some tests also read every counter over APB at the end of the run and
 compare it with the totals of the modelled events: the lane error counters
 per kind, parity errors, saturated towers, masks set and released, events
@@ -150,7 +157,9 @@ run_control ``test_run_clear_at_release_rows``     ci 1            RUN clear at 
                                                                    long), no decision until RUN is set again (DR2)
 run_control ``test_reset_mid_traffic``             ci 1            reset in mid-event, a LUT write and an ID read in the first
                                                                    clock after it (DR5), a lane word held across the reset, then
-                                                                   a run that matches the model with the written LUT (DR3)
+                                                                   a run that matches the model with the written LUT (DR3), every
+                                                                   event carrying an isolated seed in row 27, the row whose bin
+                                                                   the LUT writes cover
 e2e ``test_latency_every_event``                   ci 1            L = 118 on every event, clean, with lane errors, with
                                                                    saturated and parity-error towers, and with a 9x9 window near
                                                                    1,022 whose raw ET saturates the calibration (DR7)
@@ -200,6 +209,13 @@ control ``test_resync_during_search``              ci 1            RESYNC at q 4
 control ``test_spy_read_while_armed``              ci 1            ARM with MODE for an event eight ahead of a first capture:
                                                                    reads before its release return the previous capture, reads
                                                                    started in it old or new words, and after CAPTURED the new
+                                                                   capture
+control ``test_commit_copy_at_release_start``      ci 1            COMMIT with the other bank free, completing so that the copy
+                                                                   falls at phase 73 of an event (its row 0 release) and at 72, 74
+                                                                   and 71, with seed and menu thresholds that a marked tower tells
+                                                                   apart: the event keeps the old bank for a copy at 72 to 74 and
+                                                                   takes the new one at 71, every later event takes the new one,
+                                                                   and every record and decision matches the model with that bank
 hardening ``test_stuck_valid_random_words``        ci 1            tvalid held high with random words on three lanes (ending on
                                                                    tlast, ending without it after a good frame, and at skew 4
                                                                    from phase 70): the other 35 lanes good, touched events not

@@ -967,6 +967,11 @@ async def test_reset_mid_traffic_with_candidates(dut):
     assert_clean(dut, result)
     assert not any(result.dropped)
     assert sum(eg + tau for eg, tau in found_counts(result)) > 0, "no candidate after the reset"
+    # stimulus check: the table writes after the reset must not leave the events without frames
+    last_sent = run.sc.phase0(run.sc.n_sent - 1) + EVENT_CLKS // 2
+    unsent = [exp.phase0 for exp in result.expected
+              if exp.phase0 <= last_sent and any(v != towers.GOOD for v in exp.verdicts)]
+    assert not unsent, f"events after the reset without good frames on every lane: phase 0 at {unsent[:6]}"
 
 
 # RANDOM FULL OCCUPANCY

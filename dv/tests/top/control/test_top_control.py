@@ -1,7 +1,11 @@
+import copy
+
 import cocotb
+import numpy as np
 
 import vytb  # noqa: F401
-from vymodel import regs, spy, towers
+from run_changes.livesearch import ApbLog
+from vymodel import frames, regs, spy, towers
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, hot_pair_towers, hot_settings, menu_settings, physics_towers, spread_skews
 from vytb.top import (EVENT_CLKS, N_LANES, N_ROWS, PHASE_DECISION, RELEASE_ROW0, LaneFrame, assert_clean,
@@ -358,3 +362,130 @@ async def test_spy_read_while_armed(dut):
                   f"{[(b - target_p0, e - target_p0, 'new' if g == new_words[a] else 'old') for b, e, a, g in during]}")
     assert differ >= len(SPY_PROBES) - 2, "the probe words do not tell the two captures apart"
     assert not bad, f"{len(bad)} spy words differ from the settled outcome"
+
+
+# BANK COPY AT A RELEASE START
+# Copy clock of each commit, as a phase of the event it meets. At 73 the copy falls in the clock
+# of that event's row 0 release, and 71 is the last clock from which the event takes the new bank.
+COPY_PHASES = [73, 72, 74, 71]
+COPY_SPACING = 3          # events between two commits, so the target bank is always free
+MARK_TOWER = (30, 36)
+MARK_ET = 650             # a jet seed under the first set only
+
+
+def marked_towers(rng):
+    """Physics towers with one isolated tower whose seed passes one bank and not the other."""
+    raw = physics_towers(rng, n_jets=3)
+    row, phi = MARK_TOWER
+    area = (slice(row - 4, row + 5), slice(phi - 4, phi + 5))
+    raw[area] = frames.fix_parity(raw[area] & (0xFFFF ^ frames.ET_MASK ^ frames.PARITY_BIT))
+    raw[row, phi] = frames.fix_parity(np.array([MARK_ET | (1 << 10)]))[0]
+    return raw
+
+
+def other_bank_settings(s):
+    """Thresholds that keep the marked tower from seeding a jet and move the menu's cuts."""
+    other = s.copy()
+    other.seed_threshold = MARK_ET + 50
+    other.jet_cond[0].et = s.jet_cond[0].et + 250
+    other.ht_threshold[0] = s.ht_threshold[0] + 40000
+    return other
+
+
+def bank_by_rule(copies, initial, phase0):
+    """The set an event carries: the last copy at least 2 clocks before its release start."""
+    chosen = initial
+    for copy_clock, settings in copies:
+        if phase0 + RELEASE_ROW0 >= copy_clock + 2:
+            chosen = settings
+    return chosen
+
+
+@cocotb.test()
+async def test_commit_copy_at_release_start(dut):
+    """COMMIT copies made in the row 0 release clock of an event, in the clock before and after
+    it, and two clocks before it: the event keeps the old bank when its release starts in the copy
+    clock or the clock after, carries the new one when it starts later, and every later event
+    carries the new one."""
+    sc = Scenario(dut, backpressure=0.0, budget=16000)
+    ports = ApbLog(dut)
+    sets = [menu_settings()]
+    sets.append(other_bank_settings(sets[0]))
+    await sc.start(sets[0])
+    tb = sc.tb
+    skews = spread_skews(sc.rng)
+    sc.send(16 + COPY_SPACING * len(COPY_PHASES), lambda k, lane: LaneFrame(skew=skews[lane]),
+            towers_of=lambda k: marked_towers(sc.rng))
+    await sc.run_at(0, 10)
+    first = await wait_decisions(tb, 1)
+
+    copies = []            # (copy clock, settings)
+    targets = []           # (phase 0, copy phase)
+    last_copy = tb.settings_log[-1][0] + 1
+    for index, phase in enumerate(COPY_PHASES):
+        target_p0 = first.cycle - PHASE_DECISION + COPY_SPACING * (index + 1) * EVENT_CLKS
+        new = sets[(index + 1) % 2]
+        writes = regs.settings_writes(new, tb.settings)
+        assert writes, "the two settings sets do not differ in any staging register"
+        for addr, value in writes[:-1]:
+            await tb.write(addr, value)
+        status = await tb.read(regs.STATUS)
+        assert not status & regs.STATUS_COMMIT_PENDING, f"STATUS {status:#x}: commit pending before the COMMIT"
+
+        # measure the lag of write_at on the last staging write, then aim the COMMIT. Both are
+        # timed by the clock of pready at the ports, since the stamp that the APB driver returns
+        # is a clock later on some simulators.
+        aim = target_p0 + phase - 1
+        trial = aim - 14
+        assert cycle() < trial - 6, f"staging writes ran to clock {cycle()}, past the trial write at {trial}"
+        addr, value = writes[-1]
+        await write_at(tb, addr, value, trial)
+        lag = ports.last_write(addr) - trial
+        assert cycle() < aim - lag - 6, f"trial write ended at {cycle()}, too late for the COMMIT at {aim}"
+        stamp = await write_at(tb, regs.COMMIT, 1, aim - lag)
+        done = ports.last_write(regs.COMMIT)
+        assert done == aim, (f"COMMIT completed in clock {done} at the ports (driver stamp {stamp}), aimed at "
+                             f"{aim} (phase {phase - 1} of the event with phase 0 at {target_p0})")
+        assert done > last_copy + 112, (f"COMMIT at {done} is within 112 clocks of the copy at {last_copy}, "
+                                        f"the target bank may still be named")
+        last_copy = done + 1
+        copies.append((last_copy, new.copy()))
+        targets.append((target_p0, phase))
+        tb.settings = new.copy()
+        tb.settings_log.append((done, new.copy()))
+        dut._log.info(f"COMMIT done in clock {done} (phase {done - target_p0}, driver stamp {stamp}), copy at "
+                      f"phase {last_copy - target_p0} of the event with phase 0 at {target_p0}")
+    await tb.drain()
+
+    # every probed event and the one after it must decide or record differently under the two sets
+    probes = {p0 + step * EVENT_CLKS for p0, _ in targets for step in (0, 1)}
+    contrast = {}
+
+    def prepare(model):
+        plain = model.event
+
+        def event(phase0, bcid, event_num, settings, busy=0):
+            if phase0 in probes:
+                other = sets[1] if settings == sets[0] else sets[0]
+                alternative = type(model).event(copy.deepcopy(model), phase0, bcid, event_num, other, busy)
+                contrast[phase0] = alternative.result
+            return plain(phase0, bcid, event_num, settings, busy)
+        model.event = event
+
+    phase0s = [dec.cycle - PHASE_DECISION for dec in tb.decisions.seen]
+    result = check_run(tb, settings_options=lambda e: [bank_by_rule(copies, sets[0], phase0s[e])],
+                       prepare_model=prepare)
+    assert_clean(dut, result)
+    assert len(result.segments) == 1, f"{len(result.segments)} runs of decisions"
+    by_phase0 = {exp.phase0: (exp, dropped) for exp, dropped in zip(result.expected, result.dropped)}
+    for p0 in sorted(probes):
+        assert p0 in by_phase0, f"the event with phase 0 at {p0} was not decided"
+        exp, dropped = by_phase0[p0]
+        alternative = contrast[p0]
+        same_decision = (exp.result.accept, exp.result.fired) == (alternative.accept, alternative.fired)
+        same_record = dropped or exp.result.record() == alternative.record()
+        assert not (same_decision and same_record), (f"the event with phase 0 at {p0} decides and records "
+                                                     f"alike under both banks, so the check cannot tell them apart")
+    carried = [(phase, sets.index(by_phase0[p0][0].settings), sets.index(by_phase0[p0 + EVENT_CLKS][0].settings))
+               for p0, phase in targets]
+    dut._log.info(f"copy phase and the set of the event and of the next one: {carried}")

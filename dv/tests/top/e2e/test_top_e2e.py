@@ -202,6 +202,10 @@ async def test_lanes_through_axi_sources(dut):
     assert all(v == towers.GOOD for exp in result.expected[:4] for v in exp.verdicts)
 
 
+def _bad_lanes(exp):
+    return [lane for lane, verdict in enumerate(exp.verdicts) if verdict != towers.GOOD]
+
+
 @cocotb.test()
 async def test_hot_tower_and_manual_mask(dut):
     """A hot tower and a stuck saturation bit are auto-masked, manual masks written over APB apply,
@@ -250,6 +254,12 @@ async def test_hot_tower_and_manual_mask(dut):
     if not result.errors:
         result.errors += await check_counters(tb, result)
     assert_clean(dut, result)
+    # stimulus check: the mask writes before the frames must not leave events without their frames
+    crc_event = sc.phase0(10)
+    last_sent = sc.phase0(sc.n_sent - 1) + EVENT_CLKS // 2
+    unsent = [(exp.phase0, _bad_lanes(exp)) for exp in result.expected if exp.phase0 <= last_sent
+              and len(_bad_lanes(exp)) > int(abs(exp.phase0 - crc_event) < EVENT_CLKS // 2)]
+    assert not unsent, f"events without good frames on every lane (phase 0, lanes): {unsent[:4]}"
     masked = [int(bool(exp.front.quality_flags & towers.QF_AUTO_MASKED)) for exp in result.expected]
     dut._log.info(f"auto-masked flag per event: {masked}")
     assert any(masked), "no event with an auto-masked tower"

@@ -5,6 +5,7 @@ import vytb  # noqa: F401
 from run_changes.livesearch import (ExactWriter, check_rule_decides, common_offsets, events_take, events_take_either,
                                     outcome, start_offsets)
 from vymodel import link, regs, towers
+from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, seed
 from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, RELEASE_LAST, SKEW_MAX, assert_clean, check_counters,
                       check_run, frame_words, last_started, split_segments, wait_decisions, write_at)
@@ -19,6 +20,12 @@ LAST_RELEASE = RELEASE_LAST
 
 def sender_index(sc, phase0):
     return (phase0 - sc.base + 40) // EVENT_CLKS
+
+
+def frames_ahead(sc):
+    """Stimulus check: the writes after start() ended before the first frame is due."""
+    assert cycle() < sc.phase0(0) + min(SKEWS), (f"setup writes ran to clock {cycle()}, past the first frame "
+                                                 f"due at {sc.phase0(0) + min(SKEWS)}")
 
 
 def send(sc, k, bcid, skews=SKEWS, slot_of=lambda lane: SLOT_A, bcid_of=None):
@@ -441,6 +448,7 @@ async def test_enable_write_at_close_of_records(dut):
     tb = sc.tb
     writer = ExactWriter(tb)
     await writer.measure(regs.SLOT, SLOT_A)
+    frames_ahead(sc)
     for k in range(n_sent):
         send(sc, k, plain_bcid(k),
              bcid_of=lambda lane, k=k: (plain_bcid(k) + SECOND_OFFSET * (lane not in first_group)) % 3564)
@@ -497,6 +505,7 @@ async def test_orbit_write_at_search_start(dut):
     tb = sc.tb
     writer = ExactWriter(tb)
     await writer.measure(regs.SLOT, SLOT_A)
+    frames_ahead(sc)
     for k in range(n_sent):
         send(sc, k, ORBIT_BCID0 + 9 * k)
     assert ORBIT_BCID0 + 9 * n_sent < 3564
@@ -571,6 +580,7 @@ async def test_slot_write_at_header_clock(dut):
     tb = sc.tb
     writer = ExactWriter(tb)
     await writer.measure(regs.SLOT, SLOT_A)
+    frames_ahead(sc)
     for k in range(n_sent):
         send(sc, k, plain_bcid(k), slot_of=lambda lane, k=k: header_slot(k, lane),
              bcid_of=lambda lane, k=k: (plain_bcid(k) + SECOND_OFFSET * (lane not in SLOT_FIRST)) % 3564)
@@ -629,6 +639,7 @@ async def test_enable_and_slot_writes_at_phase_72(dut):
     tb = sc.tb
     writer = ExactWriter(tb)
     await writer.measure(regs.SLOT, SLOT_A)
+    frames_ahead(sc)
     for k in range(n_sent):
         send(sc, k, plain_bcid(k))
     enable = link.Register(ALL)

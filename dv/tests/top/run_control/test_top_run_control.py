@@ -1,10 +1,11 @@
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import vytb  # noqa: F401
-from vymodel import regs
+from vymodel import frames, regs, towers
 from vytb.clock import cycle
-from vytb.scenario import LONG, Scenario, menu_settings, spread_skews
+from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
 from vytb.top import (EVENT_CLKS, N_ROWS, PHASE_DECISION, RELEASE_LAST, RELEASE_ROW0, LaneFrame, assert_clean,
                       check_counters, check_run, last_started, split_segments, write_at)
 
@@ -103,6 +104,20 @@ async def test_run_clear_at_release_rows(dut):
                                 f"{got}, expected {sorted(last_p0)}")
 
 
+LUT_ROW = 27
+
+
+def lut_row_towers(rng, k):
+    """Physics towers with one isolated seed in LUT_ROW, so that every event has a jet calibrated
+    by the LUT bin that the test writes."""
+    raw = physics_towers(rng)
+    phi = 8 + 11 * (k % 5)
+    area = (slice(LUT_ROW - 4, LUT_ROW + 5), slice(phi - 4, phi + 5))
+    raw[area] = frames.fix_parity(raw[area] & (0xFFFF ^ frames.ET_MASK ^ frames.PARITY_BIT))
+    raw[LUT_ROW, phi] = frames.fix_parity(np.array([300 + 40 * (k % 16)]))[0]
+    return raw
+
+
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """Reset in the middle of an event, an APB read and a lane word in the first clock after it,
@@ -110,7 +125,7 @@ async def test_reset_mid_traffic(dut):
     sc = Scenario(dut, budget=12000)
     await sc.start(menu_settings())
     skews = spread_skews(sc.rng)
-    sc.send(30, lambda k, lane: LaneFrame(skew=skews[lane]))
+    sc.send(30, lambda k, lane: LaneFrame(skew=skews[lane]), towers_of=lambda k: lut_row_towers(sc.rng, k))
     tb = sc.tb
     await sc.run_at(0, 10)
     dec = await wait_decision(tb, cycle())
@@ -125,7 +140,7 @@ async def test_reset_mid_traffic(dut):
     # a LUT write in the first clock after reset waits for INIT_DONE and must survive the
     # initialization sweep (DR5)
     settings = menu_settings()
-    eta_bin = settings.calib_bin[27]
+    eta_bin = settings.calib_bin[LUT_ROW]
     lut = {0: (1500, -3)}
     await tb.write(0x4000 + 256 * eta_bin, lut[0][0])
     ident = await tb.read(regs.ID)
@@ -153,3 +168,14 @@ async def test_reset_mid_traffic(dut):
     assert_clean(dut, result)
     rows = {j.row for exp in result.expected for j in exp.front.candidates}
     dut._log.info(f"candidates in rows {sorted(rows)}")
+    # stimulus check: the LUT writes after the reset must leave events with frames and with jets
+    # in the rows of the written bin, or the run would not test the LUT
+    last_sent = sc.phase0(sc.n_sent - 1) + EVENT_CLKS // 2
+    unsent = [exp.phase0 for exp in result.expected
+              if exp.phase0 <= last_sent and any(v != towers.GOOD for v in exp.verdicts)]
+    assert not unsent, f"events after the reset without good frames on every lane: phase 0 at {unsent[:6]}"
+    lut_jets = [(exp.phase0, j.row, j.phi) for exp in result.expected for j in exp.front.candidates
+                if settings.calib_bin[j.row] == eta_bin]
+    assert lut_jets, f"no jet candidate after the reset in the rows of calibration bin {eta_bin}"
+    dut._log.info(f"{len(result.expected)} events after the reset, {len(lut_jets)} candidates calibrated with "
+                  f"the written LUT bin")

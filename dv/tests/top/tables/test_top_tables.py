@@ -9,7 +9,7 @@ from vymodel import frames, regs
 from vymodel.calib import et_bin
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, hot_settings, menu_settings, seed, spread_skews
-from vytb.top import EVENT_CLKS, N_PHI, N_ROWS, LaneFrame, assert_clean, check_run, wait_decisions
+from vytb.top import EVENT_CLKS, N_PHI, N_ROWS, RELEASE_ROW0, LaneFrame, assert_clean, check_run, wait_decisions
 
 
 # STIMULUS
@@ -249,8 +249,11 @@ async def test_mask_writes_race_events(dut):
     await run.start(settings, n_events, lambda k: mask_towers(rng))
     toggled = {row: False for row in MASK_WORDS}
     for row, spec in MASK_WORDS.items():
-        await run.write("mask", regs.mask_addr(row, spec["toggle"] // 32), mask_value(row, False))
+        _, setup_done = await run.write("mask", regs.mask_addr(row, spec["toggle"] // 32), mask_value(row, False))
     await run.lock()
+    # stimulus check: the opening mask words land before the first event decided starts its release
+    first_release = run.sc.phase0(run.first_event) + RELEASE_ROW0
+    assert setup_done < first_release, f"opening mask writes ran to clock {setup_done}, release from {first_release}"
     assert run.first_event + 2 + MASK_PLAN[-1][0] + 4 < n_events
     for index, phase, rows in MASK_PLAN:
         await run.at(index, phase)
