@@ -352,6 +352,9 @@ module vy_cluster_find
   assign row_prev = row_ctl_i.row - 1'b1;
 
   `VY_ASSERT(a_rows_in_order, admit_later |-> $past(admit) && ($past(row_ctl_i.row) == row_prev))
+  `VY_ASSERT(a_seed_of_loaded_row,
+             (seed != '0) |-> valid1_q && (central1_q == ((row1_q >= row_t'(ROW_CENTRAL_FIRST)) &&
+                                                        (row1_q <= row_t'(ROW_CENTRAL_LAST)))))
 
   for (genvar s = 0; s < N_CLUS_SLOTS; s++) begin : g_slot_check
     seed_slot_t slot;

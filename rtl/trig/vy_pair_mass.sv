@@ -155,6 +155,8 @@ module vy_pair_mass
   for (genvar j = 0; j < N_JETS; j++) begin : g_position_check
     `VY_ASSERT(a_position_of_row,
                (stage_valid_q != '0) |-> position_q[j] == eta_position(32'(list_q[j].row)))
+    `VY_ASSERT(a_valid_position_of_row,
+               list_q[j].valid |-> position_q[j] == eta_position(32'(list_q[j].row)))
   end
 
   for (genvar p = 0; p < N_PAIRS; p++) begin : g_pair_check
