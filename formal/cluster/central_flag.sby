@@ -1,0 +1,32 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+prove: timeout 300
+cover: mode cover
+cover: depth 10
+cover: timeout 300
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_cluster_pkg.sv vy_cluster_find.sv vy_cluster_central_formal.sv --top vy_cluster_central_formal
+hierarchy -top vy_cluster_central_formal
+proc
+flatten
+opt_clean
+prep -top vy_cluster_central_formal
+prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/clus/vy_cluster_pkg.sv
+../../rtl/clus/vy_cluster_find.sv
+vy_cluster_central_formal.sv
