@@ -254,6 +254,8 @@ cand_sort ``test_outputs_zero_from_reset``        ci 1, 2              every out
 cand_sort ``test_reset_rows_after_cut``           ci 1, 2              resets of 2 to 4 clocks at rows 1 to 60 while the rest of the
                                                                        cut event, row 63 and candidates included, keeps coming: no
                                                                        list and outputs zero (25 more cuts long)
+cand_sort ``test_short_events``                   ci 1, 2              events of one and two rows with 0 to 11, 12, 13 to 72
+                                                                       candidates, back to back and after gaps, between full events
 ================================================  ===================  ===============================================================
 
 These benches were added in version 1.1. Every test of both passed on the

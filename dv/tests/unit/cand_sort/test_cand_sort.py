@@ -63,6 +63,18 @@ def event_with(count, r, et=None):
     return rows
 
 
+def short_rows(r, counts, first_row, et=None):
+    """One row of slots for each count, the candidates at random slots of rows first_row on."""
+    rows = []
+    for k, count in enumerate(counts):
+        row = first_row + k
+        slots = [None] * N_SLOTS
+        for s in r.sample(range(N_SLOTS), count):
+            slots[s] = candidate(r, row, s, et=et(r) if et else None)
+        rows.append(slots)
+    return rows
+
+
 def slots_value(r, slots, stale):
     value = clusters.slot_row_value(slots)
     if stale:
@@ -102,20 +114,29 @@ class SortBench:
             self.dut._log.error(text)
 
     def add_event(self, rows, start=None, stale=False, label="event", bank=None):
+        start = self.add_rows(rows, start=start, stale=stale, label=label, bank=bank)
+        self.next_start = start + EVENT_CLKS
+        return start
+
+    def add_rows(self, rows, first_row=0, start=None, stale=False, label="event", bank=None):
+        """Rows from first_row on, the first flag on the first of them and the last flag on the last.
+        The next event may follow in the clock after the last row."""
         r = self.r
         if start is None:
             start = self.next_start if self.next_start is not None else self.cycle + 4
         event_tag = tag(r.randint(0, 4095), self.event_num & 0xFFFF, r.randint(0, 1) if bank is None else bank)
-        for row in range(N_ROWS):
-            assert all(c is None or (c.row == row and c.phi // 2 == s) for s, c in enumerate(rows[row]))
-            assert start + row not in self.schedule
-            self.schedule[start + row] = (ROW_CTL.pack(row_ctl(row, event_tag)), slots_value(r, rows[row], stale))
-        found = [c for row in rows for c in row if c is not None]
+        for k, slots in enumerate(rows):
+            row = first_row + k
+            assert all(c is None or (c.row == row and c.phi // 2 == s) for s, c in enumerate(slots))
+            assert start + k not in self.schedule
+            ctl = dict(row_ctl(row, event_tag), first=int(k == 0), last=int(k == len(rows) - 1))
+            self.schedule[start + k] = (ROW_CTL.pack(ctl), slots_value(r, slots, stale))
+        found = [c for slots in rows for c in slots if c is not None]
         ref = clusters.candidate_list(found)
-        self.expected[start + N_ROWS - 1 + LAT_LIST] = (event_tag, clusters.list_value(ref),
-                                                       min(len(found), FOUND_MAX), f"{label} ({len(found)} found)")
+        self.expected[start + len(rows) - 1 + LAT_LIST] = (event_tag, clusters.list_value(ref),
+                                                          min(len(found), FOUND_MAX), f"{label} ({len(found)} found)")
         self.event_num += 1
-        self.next_start = start + EVENT_CLKS
+        self.next_start = start + len(rows)
         return start
 
     async def run(self):
@@ -163,7 +184,7 @@ class SortBench:
         want = self.expected.pop(self.cycle, None)
         if not pulse:
             if want is not None:
-                self.error(f"cycle {self.cycle}: no list_valid_o {LAT_LIST} clocks after row {ROW_LAST} of {want[3]}")
+                self.error(f"cycle {self.cycle}: no list_valid_o {LAT_LIST} clocks after the last row of {want[3]}")
             elif self.held is None:
                 self.check_zero("before the first list pulse after reset")
             else:
@@ -424,3 +445,37 @@ async def test_reset_rows_after_cut(dut):
         assert sb.zero_checks >= checks + N_ROWS - 1 + LAT_LIST - cut - hold, \
             f"cut at row {cut}: clocks not checked at zero ({remaining} candidates in {len(left)} rows left)"
     await sb.finish()
+
+
+@cocotb.test()
+async def test_short_events(dut):
+    """Events of one and two rows, with none, some, 12 and more than 12 candidates, back to back and after gaps,
+    between full events."""
+    sb = await start_bench(dut)
+    r = seed_rng("short")
+    cases = [[0]] + [[n] for n in range(1, N_LIST)]
+    cases += [[0, 0]] + [[a, n - a] for n in range(1, N_LIST) for a in sorted({0, n // 2, n})]
+    cases += [[N_LIST, 0], [0, N_LIST], [6, 6], [N_LIST, 1], [1, N_LIST], [6, 7], [N_LIST, N_LIST], [20, 3],
+              [N_SLOTS, N_SLOTS], [N_LIST + 1, 0], [0, N_LIST + 1]]
+    for _ in range(3 if LONG else 1):
+        for gap_mode in ("back to back", "gaps", "mixed"):
+            order = cases[:]
+            r.shuffle(order)
+            sb.idle_junk = gap_mode != "back to back"
+            start = sb.add_event(random_event(r), label=f"full before {gap_mode}")
+            sb.next_start = start + N_ROWS
+            for counts in order:
+                first_row = r.choice([0, ROW_LAST - len(counts) + 1, r.randint(0, N_ROWS - len(counts))])
+                ties = (lambda q: q.choice([0, 40, 41, ET_FULL])) if r.random() < 0.3 else None
+                rows = short_rows(r, counts, first_row, et=ties)
+                gap = 0
+                if gap_mode == "gaps" or (gap_mode == "mixed" and r.random() < 0.5):
+                    gap = r.choice([1, 2, 3, 5, 7, 8, r.randint(9, 90)])
+                name = f"{len(counts)} row{'s' * (len(counts) > 1)} at row {first_row}, counts {counts}, gap {gap}"
+                sb.add_rows(rows, first_row=first_row, start=sb.next_start + gap, stale=r.random() < 0.3,
+                            label=name)
+            sb.add_event(random_event(r), start=sb.next_start, label=f"full after {gap_mode}")
+            await sb.drain()
+    short_found = {n for n in sb.found_seen if n < N_LIST}
+    await sb.finish()
+    assert short_found == set(range(N_LIST)), f"found counts below 12 not all seen: {sorted(short_found)}"
