@@ -278,3 +278,52 @@ text and not in the RTL.
      - ``unit/jet_calib`` write_between_rows (the 60-clock bound at the
        unit); the phase range itself was traced in the scratch simulation
        only
+
+Version 1.2 review
+------------------
+
+The plan for the forward towers was read before design work by a reviewer
+who had the requirements and the whole plan. The reviewer recomputed the
+geometry and the row positions, the 66-word frame and its CRC length, the
+latency (L stays 118 with ``SKEW_MAX`` at 4), the common lane gap of 9
+clocks, the frame-store reuse 15 clocks before overwrite, the 17 clocks
+between the last row of an event and the first of the next, bank reuse, the
+4,608-tower widths, the 96-entry cosh table with its wider exponent, the
+range of the m² code and the worst accuracy, and found no fault there. The
+two findings below changed the plan before any RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR16
+     - A menu carried over from version 1.1 with ``JET_ETA_MIN/MAX`` at 0 and
+       55 now selects rows 0 to 55, eta -4.52 to +2.04. A jet of row 10 in
+       1.1 arrives as row 14, and a 1.1 decoder reads it 0.35 off in eta.
+       LUT bins and a ``WIN_DETA_HIGH`` of 55 move the same way, although
+       the plan claimed that registers and record keep their meaning.
+     - medium
+     - The claim is withdrawn. The interface gives the old-to-new row rule
+       and the conversion of every row setting (*Converting version 1.1
+       settings*), and word 0 of the record carries format number 2 in bits
+       23:20.
+     - ``top/forward`` test_v11_menu_converted (decisions, lists and pair
+       codes against the released 1.1 model), ``unit/jet_out`` and every
+       top-level record check (format number)
+   * - DR17
+     - Twelve forward jets of ET 60 in row 2, 5 phi apart, and a central
+       dijet of ET 50 at rows 30 and 40. The list keeps the 12 forward jets,
+       so HT over rows 4 to 59 is 0 and every central mass window counts 0,
+       where 1.1 gave HT 100 and one pair. No range applied after the list
+       can bring back a jet that was never listed.
+     - medium
+     - Banked ``SEED_ROW_MIN`` and ``SEED_ROW_MAX`` (reset 0 and 63) bound
+       the rows in which a jet can be declared, before calibration and
+       sorting. Rows outside stay neighbours and count in every sum.
+     - ``top/forward`` test_dr17_forward_jets_fill_list,
+       test_seed_row_range_edges, ``unit/jet_finder`` test_seed_rows

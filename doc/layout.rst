@@ -5,11 +5,10 @@ We lay out Veery-L1T unit by unit in the ASAP7 PDK with the stock
 OpenROAD-flow-scripts, from one configuration and one SDC for every unit.
 ``make pnr`` synthesizes each unit at the slow corner, then places, builds
 the clock tree, routes and extracts it, and prints the table below. ``make
-pnr UNIT=name`` runs one unit. The whole top (1,011,280 cells and 42 macros
+pnr UNIT=name`` runs one unit. The whole top (1,025,739 cells and 42 macros
 after synthesis, ``make synth``) is not laid out in one piece, and we did not
-try it. The largest unit, ``vy_pair_mass``, took 6.2 minutes on five cores in
-its last run and 9.2 minutes in the run before it, with other runs sharing the
-machine. The top, three times its size, would not have fitted the time or the
+try it. The largest unit, ``vy_pair_mass``, took 15.4 minutes on three cores
+with other runs sharing the machine. The top, three times its size, would not have fitted the time or the
 memory that the shared build machine has to spare.
 
 Each unit is one top-level instance of ``vy_l1t_top``. The 36 lane receivers
@@ -29,7 +28,7 @@ Flow
   setup and the fast corner (BC, FF libraries at 0.77 V and 0 C) for hold.
 * Pins take every track of M4 to M7. Each unit takes only its own settings
   of both banks, so the largest pin counts are those of the register block
-  (14,055), which drives every unit's settings, and of the menu (10,198).
+  (14,401), which drives every unit's settings, and of the menu (10,264).
   Every unit is placed at 40% core utilization.
 * After placement the constraints are read again in their placed form (see
   below). After the clock tree, hold is repaired a second time without the
@@ -63,8 +62,8 @@ once in the elaborated RTL of each unit, see *Known issues*), so a path
 between units starts at a register of one unit and ends at a register of the
 other, and the two port budgets bound it. The
 chip pins ``pready_o``, ``pslverr_o`` and ``jet_tvalid_o`` are driven by
-logic inside their third of the period. ``INIT_DONE`` passes one AND gate in
-the top, outside every unit.
+logic inside their third of the period. ``INIT_DONE`` is registered in the
+register block, so no gate sits between units in the top.
 
 Before placement the reset is a single unbuffered net to every register, so
 only data pins are timed then. Once placement has buffered it, the
@@ -82,59 +81,54 @@ Results
 Every unit meets every target at 2,772 ps: all nets are routed, the detailed
 router leaves no DRC violation, setup slack at the slow corner and hold slack
 at the fast corner are positive, with the minimum and maximum port delays
-above. The figures come from the unit runs and the table of ``make pnr``.
-We started the unit runs by hand, three units at a time on three cores each,
-where the target runs them one after the other. ``vy_cluster`` and
-``vy_pair_mass`` were run again alone (see *History*), the last pair-mass run
-on five cores, and the table was then made again from all 15 summaries.
+above. The figures come from the unit runs and the table of ``make pnr``
+(``scripts/layout_report.py`` over all 15 summaries). We started the unit
+runs by hand, in two streams of units side by side on three and two cores,
+where the target runs them one after the other. ``vy_jet_out`` and
+``vy_tower_cond`` were run again alone with a larger hold repair margin (see
+*History*).
 
 Cells are counted after layout without fillers and taps, so they include the
 clock tree, the port buffers and the hold buffers. Area is that of those
 cells and the macros. Pins are those of the routed layout, one a port bit
 and two for the supplies. Minutes are wall time, synthesis included, with
-other runs sharing the machine. The runs of the tower conditioner and the
-register block were stopped for about 28 minutes while a CI run was timed,
-the first in its final report and the second in detailed routing. For those
-two we count the stopped stage at its CPU time over the three cores it had,
-so their minutes are estimates (the measured wall times are 31.9 and 33.2
-minutes).
+other runs (simulations, proofs and the equivalence checks) sharing the
+machine.
 
 Every unit was synthesized from the RTL of this version, by the checksums of
-its own RTL files kept beside the netlist. The ``vy_jet_finder`` run started
-a few minutes before the last RTL change, which touched only the calibration
-and the candidate unit.
+its own RTL files kept beside the netlist.
 
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
 unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
-``vy_link_rx``      4,056    109     0       531         +1,072.5       +8.8          0    0         0.7
-``vy_aligner``      35,972   3,933   10      20,056      +1,021.6       +1.0          0    0         2.3
-``vy_tower_cond``   74,391   3,694   6       18,781      +892.6         +5.2          0    0         3.6
-``vy_spy``          13,252   1,429   5       8,955       +892.6         +12.5         0    0         0.9
-``vy_jet_out``      66,940   3,583   0       8,666       +1,215.2       +7.3          0    0         2.6
-``vy_menu``         38,992   10,198  0       4,497       +565.7         +8.8          0    0         2.3
-``vy_throttle``     28,057   3,093   0       3,637       +906.1         +8.9          0    0         1.2
-``vy_ctrl``         141,611  14,055  0       19,891      +1,136.5       +6.6          0    0         4.9
-``vy_jet_finder``   201,101  2,694   16      50,777      +878.3         +9.0          0    0         6.5
-``vy_jet_calib``    40,457   1,528   5       13,109      +1,006.2       +4.9          0    0         2.5
-``vy_jet_sort``     45,413   894     0       5,866       +1,188.5       +8.3          0    0         2.8
-``vy_energy_sums``  34,171   1,091   0       4,333       +509.9         +5.2          0    0         1.5
-``vy_pair_mass``    333,885  3,456   0       42,011      +681.2         +12.1         0    0         6.2
-``vy_cluster``      151,564  4,503   0       20,222      +965.5         +4.8          0    0         4.9
-``vy_cand_sort``    73,262   1,306   0       9,284       +1,233.0       +7.8          0    0         3.9
+``vy_link_rx``      4,107    109     0       533         +1,024.6       +8.9          0    0         1.2
+``vy_aligner``      35,713   3,933   10      20,008      +1,019.9       +2.8          0    0         3.1
+``vy_tower_cond``   84,229   3,854   6       19,703      +882.2         +10.6         0    0         5.9
+``vy_spy``          10,713   1,429   5       8,749       +931.5         +4.6          0    0         4.2
+``vy_jet_out``      74,893   3,649   0       9,329       +1,149.8       +10.4         0    0         6.3
+``vy_menu``         38,993   10,264  0       4,470       +495.1         +9.3          0    0         4.2
+``vy_throttle``     28,057   3,093   0       3,637       +906.1         +8.9          0    0         3.2
+``vy_ctrl``         144,431  14,401  0       20,204      +1,056.6       +7.8          0    0         13.1
+``vy_jet_finder``   200,915  2,718   16      50,784      +913.7         +2.9          0    0         12.4
+``vy_jet_calib``    40,307   1,592   5       13,104      +863.7         +8.4          0    0         7.0
+``vy_jet_sort``     45,413   894     0       5,866       +1,188.5       +8.3          0    0         5.1
+``vy_energy_sums``  34,171   1,091   0       4,333       +509.9         +5.2          0    0         2.5
+``vy_pair_mass``    345,664  3,554   0       43,417      +667.9         +10.3         0    0         15.4
+``vy_cluster``      151,945  4,567   0       20,323      +964.9         +6.5          0    0         9.2
+``vy_cand_sort``    73,262   1,306   0       9,284       +1,233.0       +7.8          0    0         9.5
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
 
 The other two corners are met as well: setup at the fast corner by at least
-1,197 ps and hold at the slow corner by at least 18.8 ps.
+1,171 ps and hold at the slow corner by at least 24.2 ps.
 
 The tightest figures are the hold slacks at the fast corner of
-``vy_aligner`` (+1.0 ps), ``vy_cluster`` (+4.8 ps), ``vy_jet_calib``
-(+4.9 ps), ``vy_tower_cond`` and ``vy_energy_sums`` (+5.2 ps). The flow
-repairs hold to a 10 ps margin on the estimated wires, and the extracted
-wires take part of that margin back. ``vy_jet_finder`` and ``vy_spy`` are
-repaired to a 20 ps margin, because their input registers and macro address
-pins sit right behind the ports, and ``vy_pair_mass`` to 30 ps (see
-*History*).
+``vy_aligner`` (+2.8 ps), ``vy_jet_finder`` (+2.9 ps), ``vy_spy``
+(+4.6 ps) and ``vy_energy_sums`` (+5.2 ps). The flow repairs hold to a 10 ps
+margin on the estimated wires, and the extracted wires take part of that
+margin back. ``vy_jet_finder``, ``vy_spy``, ``vy_jet_out`` and
+``vy_tower_cond`` are repaired to a 20 ps margin, because their input
+registers and macro address pins sit right behind the ports, and
+``vy_pair_mass`` to 30 ps (see *History*).
 
 For the equivalence check, each unit leaves its routed netlist without SDC,
 the synthesized netlist, the intermediate stages of synthesis and the
@@ -187,3 +181,7 @@ table.
   wrote into the folder of the third, so their reports are not kept.
   ``vy_cluster`` was laid out a second time after its row control moved to
   the shared delay line. The table gives the final runs.
+* For version 1.2 every unit was laid out again at 64 rows. With the 10 ps
+  repair margin ``vy_jet_out`` missed hold at the fast corner by 3.7 ps and
+  ``vy_tower_cond`` by 0.6 ps. Both met it with the margin raised to 20 ps,
+  at +10.4 ps and +10.6 ps. The table gives those runs.

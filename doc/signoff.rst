@@ -37,42 +37,45 @@ each unit in the run.
 
 The table gives the last runs of ``make equiv`` on the RTL of this version
 (``EQUIV_NETLISTS`` pointing at the routed netlists of *Layout results*,
-``BUILD/pnr/U/final/U.v``): one run of 14 units, two at a time, and one run
-of ``vy_pair_mass`` after it was laid out again with its larger hold repair
-margin. Every unit was synthesized from the RTL the reference read, by the
-checksums of the unit's own RTL files kept beside each netlist. Cells are the
-instances of the routed netlist, macros included, so a unit with macros
-counts that many more than in *Layout results*. Times are wall times on 2
-threads a unit, with other runs sharing the machine.
+``BUILD/pnr/U/final/U.v``): four runs of four to six units each, one unit at
+a time, as the layouts finished, ``vy_jet_out`` again after it was laid out
+again with its larger hold repair margin. Every unit was synthesized from the
+RTL the reference read, by the checksums of the unit's own RTL files kept
+beside each netlist. Cells are the instances of the routed netlist, macros
+included, so a unit with macros counts that many more than in *Layout
+results*. Times are wall times on 2 threads a unit, with other runs sharing
+the machine.
 
 ==================  =======  ======  ========  ==========  =========
 unit                cells    result  time (s)  budget (s)  note
 ==================  =======  ======  ========  ==========  =========
-``vy_link_rx``      4,056    proved  3         900
-``vy_aligner``      35,982   proved  18        3,600       undefined
-``vy_tower_cond``   74,397   proved  51        3,600       undefined
-``vy_spy``          13,257   proved  3         900
-``vy_jet_finder``   201,117  proved  91        5,400
-``vy_jet_calib``    40,462   proved  32        900         undefined
-``vy_jet_sort``     45,413   proved  25        3,600
-``vy_energy_sums``  34,171   proved  20        900
-``vy_pair_mass``    333,885  proved  147       5,400
-``vy_menu``         38,992   proved  24        900
-``vy_throttle``     28,057   proved  18        900
-``vy_jet_out``      66,940   proved  20        1,800       undefined
-``vy_ctrl``         141,611  proved  65        1,800       undefined
-``vy_cluster``      151,564  proved  86        900         undefined
-``vy_cand_sort``    73,262   proved  54        900
+``vy_link_rx``      4,107    proved  8         900
+``vy_aligner``      35,723   proved  22        3,600       undefined
+``vy_tower_cond``   84,235   proved  96        3,600
+``vy_spy``          10,718   proved  5         900
+``vy_jet_finder``   200,931  proved  100       5,400
+``vy_jet_calib``    40,312   proved  43        900
+``vy_jet_sort``     45,413   proved  34        3,600
+``vy_energy_sums``  34,171   proved  32        900
+``vy_pair_mass``    345,664  proved  674       5,400
+``vy_menu``         38,993   proved  43        900
+``vy_throttle``     28,057   proved  28        900
+``vy_jet_out``      74,893   proved  32        1,800       undefined
+``vy_ctrl``         144,431  proved  79        1,800       undefined
+``vy_cluster``      151,945  proved  185       900         undefined
+``vy_cand_sort``    73,262   proved  53        900
 ==================  =======  ======  ========  ==========  =========
 
 All 15 units are proved (``make equiv``).
 
 Units marked "undefined" have a place where the RTL leaves a value as ``x``:
 an explicit ``x`` constant (aligner, output buffer, control block, candidate
-unit), a read of a memory word that may be unwritten (tower conditioner,
-output buffer) or an index past the end of an array indexed by a 6-bit row
-(calibration and candidate unit, rows 56 to 63). The checker lets the netlist take any value there, so
-these places are not covered by the proof.
+unit), a read of a memory word that may be unwritten (output buffer) or an
+index that can pass the end of an array (candidate unit). The checker lets
+the netlist take any value there, so these places are not covered by the
+proof. With 64 rows every 6-bit row index names a row, so the calibration
+unit no longer has such a place, and the tower conditioner's memory reads
+were not reported as undefined in this run.
 
 During version 1.0 the menu and throttle netlists at first failed with a
 difference at ``menu_fired_o``, because both units had been laid out before
@@ -83,7 +86,7 @@ time, both proved.
 Gate-level test of the top
 --------------------------
 
-The netlist of ``make synth`` (1,011,280 cells and 42 macros) runs on the
+The netlist of ``make synth`` (1,025,739 cells and 42 macros) runs on the
 simulator with the ASAP7 functional cell models, without timing, and with
 the macro models of ``rtl/common/macro_models``. The harness of the
 top-level tests (``dv/tests/top/tb/vy_tb_top.sv``) is used unchanged with the
@@ -101,27 +104,29 @@ also requires at least 3 decided events, one of them flagged with a lane
 error, in one run of decisions. The run starts from random register state,
 as the RTL suite does. It is in neither the ci nor the long suite.
 
-A netlist clock takes about half a second of wall time through the cocotb
-interface (1,953 clocks in 987 s of test time, ``make gls``), so the test
+A netlist clock takes about a second of wall time through the cocotb
+interface with other runs sharing the machine (1,971 clocks in 2,427 s of
+test time, ``make gls``), so the test
 skips the read-back of the counters. The start from unknown state, which
-runs without that interface, takes 4 s in all.
+runs without that interface, takes 13 s in all.
 
 ========================  =====================================================
 netlist                   synthesized from the RTL of this version
-                          (1,011,280 cells, 42 macros)
-events sent, decided      11 sent, 7 decided after the lock at clock 981
+                          (1,025,739 cells, 42 macros)
+events sent, decided      11 sent, 7 decided after the lock at clock 991
 lane errors               in 5 of the 7 decided events (CRC, header, length
                           and late verdicts)
-records                   6 kept and 1 dropped at 30 % backpressure, as the
-                          model predicts for the 59-word record
+records                   7 kept and none dropped at 30 % backpressure, as
+                          the model predicts for the 59-word record
 result                    pass, every decision and record as the model
-wall time                 1,014 s (``make gls``, 1,020 s with the start
-                          from unknown state), with other runs sharing the
-                          machine
+wall time                 2,490 s (``make gls``), with layouts, proofs and
+                          simulations sharing the machine
 ========================  =====================================================
 
-The netlist of version 1.0 (778,067 cells) passed it with 7 records of 47
-words and none dropped.
+The netlist of version 1.1 (1,011,280 cells) passed it with 6 records kept
+and 1 dropped, and that of version 1.0 (778,067 cells) with 7 records of 47
+words and none dropped. On the timing of version 1.2 the same seed drops
+no record, and the model predicts none.
 
 Start from unknown state
 ------------------------
@@ -152,7 +157,7 @@ clocks checked            600 after the release, none with an unknown control
 ``STATUS``                known on every read, ``INIT_DONE`` set
 spare flop and macro      unknown, so the run started from unknown state
 result                    pass
-wall time                 4 s (``make gls``)
+wall time                 13 s (``make gls``)
 ========================  =====================================================
 
 We also checked that the harness can fail. Started without any reset pulse,
