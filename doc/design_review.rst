@@ -313,8 +313,9 @@ two findings below changed the plan before any RTL was written.
        settings*), and word 0 of the record carries format number 2 in bits
        23:20.
      - ``top/forward`` test_v11_menu_converted (decisions, lists and pair
-       codes against the released 1.1 model), ``unit/jet_out`` and every
-       top-level record check (format number)
+       codes against the released 1.1 model), ``unit/jet_out``
+       format_number_and_wide_deta and every top-level record check (format
+       number)
    * - DR17
      - Twelve forward jets of ET 60 in row 2, 5 phi apart, and a central
        dijet of ET 50 at rows 30 and 40. The list keeps the 12 forward jets,
