@@ -959,7 +959,7 @@ Not covered
   unit test of the record output. The top-level tests reach 1,008
   (``test_many_seeds_and_list_ties``).
 * Spy buffer reads served in a clock in which a row of the captured event is
-  stored. Reads started in that release wait until after row 55, and the
+  stored. Reads started in that release wait until after row 63, and the
   clock at which a row is stored is not specified, so such a read is checked
   as the old or the new word only.
 * An isolation write that splits the rows of an event at the top level is

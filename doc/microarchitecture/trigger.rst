@@ -271,8 +271,8 @@ past.
 
 ``daq_busy_i`` passes through ``vy_sync2``. The decision uses the synchronized
 level in clock 3, which is ``daq_busy_i`` as sampled by the rising edge that
-ends the ``menu_valid_i`` clock (phase 172 of the event, three clocks before
-the decision at phase 175).
+ends the ``menu_valid_i`` clock (phase 180 of the event, three clocks before
+the decision at phase 183).
 
 The decision carries ``eligible`` for every event, accepted or not. The veto
 bits are set only for an event with at least one fired item that was not
