@@ -725,37 +725,45 @@ corners ``test_hot_tower_goes_quiet``                           ci 1      a towe
 Run times
 ---------
 
-The figures are from the ``make test`` of the 1,165 s CI run of this version
-(see *CI run*), on an idle 8-core machine, eight runs at a time, with the
-proofs of ``make formal`` beside them on two of the cores.
+The figures are from the ``make test`` of the CI run of version 1.2 on a
+clean clone (see *CI run*), eight runs at a time, with the proofs of ``make
+formal`` beside them on two of the cores. The long suite and other
+simulations shared the 8-core machine during that run (load average about
+16), so every figure is about twice what an idle machine gives. The ci suite
+took 823 s there and passed 34 of 34 runs, 259 tests.
 
 =====================  ===========================
 run                    wall time of one seed
 =====================  ===========================
-top/run_changes        198 s
-top/clears             168 s
-top/e2e                147 s
-top/clusters           142 s
-top/link               139 s
-top/control            125 s
-top/spy                114 s
-top/tables             105 s
-top/hardening          91 s
-top/run_control        83 s
-unit/aligner           79 s
-top/corners            64 s
-unit/ctrl              42 s
-unit/throttle          29 s
-unit/cluster           25 s
-unit/pair_mass         24 s
-unit/menu              23 s
-unit/cand_sort         17 s to 18 s
-unit/tower_cond        15 s to 17 s
-unit/jet_out           13 s
-unit/jet_finder        11 s to 12 s
-unit/jet_calib         11 s
-unit/jet_sort          8 s
-unit/energy_sums       5 s
+top/run_changes        566 s
+top/clears             461 s
+top/spy                396 s
+top/e2e                371 s
+top/tables             363 s
+top/link               359 s
+top/clusters           356 s
+top/control            334 s
+unit/aligner           315 s to 323 s
+top/hardening          231 s
+top/forward/readout    212 s
+top/run_control        209 s
+unit/ctrl              165 s
+top/forward            162 s
+top/corners            145 s
+unit/cluster           99 s to 109 s
+top/forward/towers     77 s
+unit/pair_mass         75 s
+unit/throttle          73 s
+unit/cand_sort         70 s to 72 s
+unit/jet_finder        60 s to 64 s
+unit/tower_cond        54 s to 61 s
+top/forward/mass       59 s
+unit/jet_calib         53 s
+unit/menu              53 s
+top/forward/v11        52 s
+unit/jet_out           37 s
+unit/jet_sort          29 s
+unit/energy_sums       15 s
 =====================  ===========================
 
 In the ``make test-long`` of version 1.0, six runs at a time on the same
@@ -939,9 +947,10 @@ Not covered
 * The overflow verdict, which no lane input, legal or broken, reaches (the
   skew FIFO proof of ``make formal``). The hardening tests check that it never
   appears.
-* Stops within a clock of a phase 0 at the top level, and release starts
-  within 2 clocks of a settings copy (see above). The aligner unit test
-  ``stop_at_phase0`` stops runs exactly at a phase 0.
+* Stops within a clock of a phase 0 at the top level. The aligner unit test
+  ``stop_at_phase0`` stops runs exactly at a phase 0. Release starts in the
+  clock of a settings copy and one clock on either side are run by control
+  ``test_commit_copy_at_release_start``.
 * Jitter during the lock search is covered by one directed test only. The
   other searches see the lanes at their plain skews.
 * Counter saturation at the top level. Every counter is proved to saturate
