@@ -119,15 +119,15 @@ tested there.
 Results
 -------
 
-The ci suite ran 29 seed runs in 24 test directories under Verilator 5.052
-(``make coverage`` in the two CI runs of this version, on an idle 8-core
-machine and held to two CPUs, with the same figures), and every test passed.
+The ci suite ran 34 seed runs in 29 test directories under Verilator 5.052
+(``make coverage`` in the CI run of version 1.2 on a clean clone, 8 cores,
+with the long suite sharing the machine), and every test passed.
 
 ==========  =================  =================
 total       covered            points
 ==========  =================  =================
-lines       95.0%              705 of 742
-branches    97.0%              751 of 774
+lines       93.8%              709 of 756
+branches    97.3%              761 of 782
 ==========  =================  =================
 
 Files below 90% in lines or branches:
@@ -146,7 +146,9 @@ file                              lines            branches         points not r
                                                                     same limits in the reference counts of the
                                                                     assertions. The limits are proved at reduced
                                                                     widths (``make formal``)
-``rtl/pkg/vy_pkg.sv``             100% (20/20)     83.3% (5/6)      one arm, not traced further
+``rtl/pkg/vy_pkg.sv``             65.6% (21/32)    83.3% (5/6)      the row-position functions ``eta_position`` and
+                                                                    ``eta_position_table``, which only set a local
+                                                                    parameter, and one arm, not traced further
 ``rtl/pkg/vy_reg_pkg.sv``         51.7% (15/29)    50.0% (4/8)      functions of the register map that no logic calls
                                                                     during the tests, ``stage_from_settings`` among
                                                                     them
@@ -155,11 +157,11 @@ file                              lines            branches         points not r
                                                                     parameters, and of ``biased``, which Verilator
                                                                     reports unreached although the unit test sends
                                                                     every phi. We have not traced the second further
-``rtl/trig/vy_pair_mass.sv``      83.3% (5/6)      100% (6/6)       ``pair_index``, which only sets local parameters
+``rtl/trig/vy_pair_mass.sv``      85.7% (6/7)      100% (6/6)       ``pair_index``, which only sets local parameters
 ``rtl/trig/vy_trigger_rule.sv``   100% (6/6)       83.3% (5/6)      an age already at its maximum
 ================================  ===============  ===============  =================================================
 
-Of the 226 cover points, 225 were hit and one is excluded:
+Of the 252 cover points, 251 were hit and one is excluded:
 
 =======================================  ============================================================
 point                                    reason for the exclusion
@@ -171,11 +173,14 @@ point                                    reason for the exclusion
 =======================================  ============================================================
 
 The directed tests of ``dv/tests/top/corners`` are the only ones that reach
-``c_rule2_at_limit`` and ``c_rule3_at_limit``. Of the 23 cover properties
-inside the RTL, which are reported and do not decide the run, 22 were
-reached. ``vy_ctrl_stage.c_copy_at_release_start`` (a bank copy in the clock
-in which an event starts its release) was not.
+``c_rule2_at_limit`` and ``c_rule3_at_limit``. All 23 cover properties
+inside the RTL, which are reported and do not decide the run, were reached,
+``vy_ctrl_stage.c_copy_at_release_start`` (a bank copy in the clock in which
+an event starts its release) by control
+``test_commit_copy_at_release_start``.
 
-The coverage target took 460 s in that CI run, after the lint, tests and
-proofs, against 21 minutes in the CI run before the public signals were cut
-down and the C++ files were compiled in the shared pool.
+The coverage target took 1,265 s in that CI run, after the lint, tests and
+proofs, with the long suite running beside it on the same cores. On the idle
+machine of version 1.1 it took 460 s, against 21 minutes in the CI run before
+the public signals were cut down and the C++ files were compiled in the
+shared pool.
