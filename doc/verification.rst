@@ -914,7 +914,17 @@ top-level model build  47 of 157 C++ files compiled      all 137 files compiled 
 A run of four rows of the mutant table (``--ids 21 22 31 32``, ``JOBS=2``)
 with the new order gave the outcomes of the table's last report in 510 s.
 
-We ran the whole CI of this version on a clean clone with an empty
+For version 1.2 we ran the whole CI once on a clean clone with an empty
+``HOME`` on the 8-core machine, while ``make test-long`` and other
+simulations shared it (load average about 16). It passed: lint and
+elaboration ended at 153 s, the tests with the proofs beside them at 976 s
+(34 of 34 runs, 259 tests, 148 model checks, 13 proof configurations),
+coverage at 2,241 s and the mutants at 3,443 s (78 rows: 63 caught, 13
+proved equivalent, 2 waived). The load about doubles every figure, so the
+idle time is not known for this version, and the run held to two CPUs was
+not repeated. The figures below are those of version 1.1.
+
+We ran the whole CI of version 1.1 on a clean clone with an empty
 ``HOME``, once held to two CPUs with ``taskset -c 6,7 bash .ci/run``
 (``nproc`` then reports 2, so every target runs with ``JOBS=2``) on an
 otherwise idle machine, and once on the idle 8-core machine. The run prints
@@ -935,7 +945,7 @@ Both runs passed 219 tests and 116 model checks, every proof, coverage of
 mutants took 1,636 s, of which the eqy proofs of the candidate unit's row 40
 (688 s, one partition per bit) and of the local maximum's rows 8 and 58
 (294 s and 264 s) were the longest single runs. On 8 cores the mutants took
-427 s. The 2-CPU run was made on the code of this version before its last
+427 s. The 2-CPU run was made on the code of version 1.1 before its last
 changes, which touched documents, one docstring of the mutant script and
 the way the coverage report checks that every design file has points (from
 the points it has already read, with the same outcome). The 8-core run was

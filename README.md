@@ -2,14 +2,19 @@
 
 Veery-L1T is a calorimeter jet and dijet-mass trigger processor for a
 hadron-collider Level-1 trigger, written in SystemVerilog for the ASAP7 PDK
-at 360.72 MHz. It sees one bunch crossing in nine, so a new event of 4,032
-towers arrives every 81 clocks over 36 AXI4-Stream lanes. For every event it
-finds 9x9 jets with pile-up subtraction, keeps the 12 hardest, evaluates all
-66 pair masses, finds electron, photon and tau candidates and keeps the 12
+at 360.72 MHz. It sees one bunch crossing in nine, so a new event of 4,608
+towers (56 central eta rows and 4 forward rows of non-uniform width on each
+side, by 72 phi) arrives every 81 clocks over 36 AXI4-Stream lanes. For every
+event it finds 9x9 jets with pile-up subtraction, keeps the 12 hardest,
+evaluates all 66 pair masses with the cosh term taken by the eta positions of
+the two jets, finds electron, photon and tau candidates and keeps the 12
 hardest of each kind, forms 32 trigger items and throttles accepts with
 byte-based leaky buckets, at one fixed latency whatever the input.
 
-The `ID` register reads 0x56590101 ("VY", version 1.1).
+The `ID` register reads 0x56590102 ("VY", version 1.2). Version 1.2 numbers
+the rows 0 to 63, so settings written for version 1.1 must be converted as
+*Veery-L1T interface*, section *Converting version 1.1 settings*, gives, and
+word 0 of every record carries the format number 2.
 
 ## Block diagram
 
@@ -70,20 +75,25 @@ The `ID` register reads 0x56590101 ("VY", version 1.1).
 - Alignment to a common row index at fixed latency. A late, missing or
   corrupt frame zeroes its lane for that event and is flagged in the quality
   word.
-- Tower conditioning with parity, saturation, a 4,032-bit manual mask, per-eta
+- Forward towers: 4 rows on each side, 3, 5, 7 and 9 units of 0.087 wide, in
+  every frame, sum, window and list, with a banked seed-row range that keeps
+  forward jets under pile-up from pushing central jets out of the list.
+- Tower conditioning with parity, saturation, a 4,608-bit manual mask, per-eta
   scale and the zero-suppressed tower count. Hot-tower auto-masking with
   hysteresis, which also catches a stuck saturation bit.
 - 9x9 sliding-window jets for all 72 phi positions per clock with phi wrap,
   an 80-neighbour local maximum on the centre tower with an asymmetric tie
   rule, chunky-donut pile-up and a seed threshold.
 - Calibration LUT (16 eta by 32 ET bins), top-12 sort, HT and MHT.
-- Electron/photon and tau candidates from 3x3 seeds under the same tie rule,
-  with e/gamma ET (seed and largest edge neighbour), tau ET (3x3), 5x5 and
+- Electron/photon and tau candidates from 3x3 seeds of the central rows
+  under the same tie rule (forward towers count as neighbours and in the
+  sums), with e/gamma ET (seed and largest edge neighbour), tau ET (3x3), 5x5 and
   9x9 isolation sums against two 16 by 16 threshold tables, and the 12
   hardest of each kind with the number found in the event. One sorter design
   serves jets and both candidate kinds.
-- All 66 pair masses in parallel as a 24-bit floating code, the maximum and
-  8 mass windows with dEta cuts.
+- All 66 pair masses in parallel as a 24-bit floating code, with dEta taken
+  from the row positions of the two jets (0 to 95 units) and a 96-entry cosh
+  table, the maximum and 8 mass windows with dEta cuts.
 - 32 trigger items with fractional prescalers and masks, each combining jet,
   HT, MHT, mass-window, e/gamma, tau and quality terms, 33 byte-based leaky
   buckets, 4 sliding-window trigger rules and DAQ busy.
@@ -106,46 +116,46 @@ named beside it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks on every event, clean, corrupt, saturated and full of candidates | `make test` (top/e2e, top/clusters) |
-| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 59-word record present, records back to back with `tready` high | `make test` (top/e2e, top/clusters) |
-| m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.135 of 2^-11) over the random lists of the pair-mass test | `make test` (unit/pair_mass) |
+| latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks (decision at phase 183 after the trailer at 65) on every event, clean, corrupt, saturated, full of candidates and full of forward towers | `make test` (top/e2e, top/clusters, top/forward) |
+| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 59-word record present, records back to back with `tready` high | `make test` (top/e2e, top/clusters, top/forward) |
+| m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.135 of 2^-11) over the random lists of the pair-mass test, 3.1e-5 over every pair of rows, and 1.85e-5 over the forward-occupancy events of the top, each against float64 from the row centres | `make test` (unit/pair_mass, top/forward) |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
 | broken lanes | only the broken lane zeroed, L unchanged, recovery at the next clean frame | met for stuck valid, back-to-back, over-long, doubled and unterminated frames | `make test` (top/hardening) |
-| line and branch coverage of the RTL | 90% each | 95.0% of lines (705/742), 97.0% of branches (751/774) over the ci suite (*Line and branch coverage*) | `make coverage` |
-| cover points of the test plan | every point hit | 225 of 226 hit, the overflow verdict excluded because it is proved unreachable | `make coverage` |
-| formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 10 configurations: aligner release timing with the registered receiver boundary, bucket bounds, skew FIFO never full for any lane input, every counter at its limit, the shared saturating adder, spy address wrap and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent below saturation, record word index inside the record, valid rows of the candidate unit inside the 56 eta rows, each with cover traces where the harness has them | `make formal` |
-| mutants | 30 one-line faults, each caught or proved equivalent | 64 rows (32 control, 32 data): 51 caught, 11 proved equivalent (seven by eqy, four by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
+| line and branch coverage of the RTL | 90% each | 93.8% of lines (709/756), 97.3% of branches (761/782) over the ci suite (*Line and branch coverage*) | `make coverage` |
+| cover points of the test plan | every point hit | 251 of 252 hit, the overflow verdict excluded because it is proved unreachable; all 23 cover properties inside the RTL reached | `make coverage` |
+| formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 13 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 7 rows for any lane input, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, and the pair compares of the candidate sorter | `make formal` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 78 rows (39 control, 39 data): 63 caught, 13 proved equivalent (seven by eqy, six by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
 | long random suite | every seed passes | 60 of 60 runs clean, 523 tests passed in 44 minutes, in one invocation with `JOBS=6` on six of the eight cores while other runs shared the machine; the longest run is the aligner's event-number wrap (2,641 s). Three long directories changed in the testbench afterwards and passed again on the final tree (6 runs, 55 tests), so the suite now holds 525 tests (*Run times*) | `make test-long` |
-| synthesis of the whole top | 2,772 ps at the slow corner | met: +35.4 ps under ideal clocks, +13 ps by the layout estimate; 1,011,280 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
-| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +509.9 ps (slow), worst hold +1.0 ps (fast) (*Layout results*) | `make pnr` |
+| synthesis of the whole top | 2,772 ps at the slow corner | met: +37.1 ps under ideal clocks, +6 ps by the layout estimate; 1,025,739 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
+| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +495.1 ps (slow), worst hold +2.8 ps (fast) (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 15 of 15 proved (*Sign-off runs*) | `make equiv` |
 | gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 59-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | 8 cores: 1,069 s (lint and elaboration 47 s, tests 219 s with the proofs beside them, coverage 376 s, mutants 427 s). 2 CPUs: 3,489 s, 58 minutes (lint and elaboration 78 s, tests 465 s, coverage 1,310 s, mutants 1,636 s). Both passed 219 tests and 116 model checks (*CI run*) | `.ci/run` on an idle machine; `taskset -c 6,7 bash .ci/run` for 2 CPUs |
+| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | passed on 8 cores in 3,443 s (lint and elaboration 153 s, tests 976 s with the proofs beside them, coverage 2,241 s, mutants 3,443 s), with the long suite and other simulations sharing the machine (load average about 16), so not an idle figure; 259 tests and 148 model checks passed. Not measured on an idle machine or on 2 CPUs for this version; version 1.1 took 1,069 s idle on 8 cores and 3,489 s on 2 CPUs (*CI run*) | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
 
 | unit | cells | pins | setup, slow corner | hold, fast corner | equivalence (`make equiv`) |
 | --- | --- | --- | --- | --- | --- |
-| `vy_link_rx` (lane 0 of 36) | 4,056 | 109 | +1,072.5 ps | +8.8 ps | proved |
-| `vy_aligner` | 35,972 | 3,933 | +1,021.6 ps | +1.0 ps | proved |
-| `vy_tower_cond` | 74,391 | 3,694 | +892.6 ps | +5.2 ps | proved |
-| `vy_spy` | 13,252 | 1,429 | +892.6 ps | +12.5 ps | proved |
-| `vy_jet_out` | 66,940 | 3,583 | +1,215.2 ps | +7.3 ps | proved |
-| `vy_menu` | 38,992 | 10,198 | +565.7 ps | +8.8 ps | proved |
+| `vy_link_rx` (lane 0 of 36) | 4,107 | 109 | +1,024.6 ps | +8.9 ps | proved |
+| `vy_aligner` | 35,713 | 3,933 | +1,019.9 ps | +2.8 ps | proved |
+| `vy_tower_cond` | 84,229 | 3,854 | +882.2 ps | +10.6 ps | proved |
+| `vy_spy` | 10,713 | 1,429 | +931.5 ps | +4.6 ps | proved |
+| `vy_jet_out` | 74,893 | 3,649 | +1,149.8 ps | +10.4 ps | proved |
+| `vy_menu` | 38,993 | 10,264 | +495.1 ps | +9.3 ps | proved |
 | `vy_throttle` | 28,057 | 3,093 | +906.1 ps | +8.9 ps | proved |
-| `vy_ctrl` | 141,611 | 14,055 | +1,136.5 ps | +6.6 ps | proved |
-| `vy_jet_finder` | 201,101 | 2,694 | +878.3 ps | +9.0 ps | proved |
-| `vy_jet_calib` | 40,457 | 1,528 | +1,006.2 ps | +4.9 ps | proved |
+| `vy_ctrl` | 144,431 | 14,401 | +1,056.6 ps | +7.8 ps | proved |
+| `vy_jet_finder` | 200,915 | 2,718 | +913.7 ps | +2.9 ps | proved |
+| `vy_jet_calib` | 40,307 | 1,592 | +863.7 ps | +8.4 ps | proved |
 | `vy_jet_sort` | 45,413 | 894 | +1,188.5 ps | +8.3 ps | proved |
 | `vy_energy_sums` | 34,171 | 1,091 | +509.9 ps | +5.2 ps | proved |
-| `vy_pair_mass` | 333,885 | 3,456 | +681.2 ps | +12.1 ps | proved |
-| `vy_cluster` | 151,564 | 4,503 | +965.5 ps | +4.8 ps | proved |
+| `vy_pair_mass` | 345,664 | 3,554 | +667.9 ps | +10.3 ps | proved |
+| `vy_cluster` | 151,945 | 4,567 | +964.9 ps | +6.5 ps | proved |
 | `vy_cand_sort` (one of two) | 73,262 | 1,306 | +1,233.0 ps | +7.8 ps | proved |
 
 The pin counts include the two supply pins of each unit. The whole top is not
-laid out in one piece, and we have not tried it: at about 1,010,000 cells it
+laid out in one piece, and we have not tried it: at about 1,026,000 cells it
 is three times the largest unit laid out here (the pair-mass engine), so each
 of the 15 units of the top (one lane receiver for the 36, one candidate
 sorter for the two) is laid out alone at full size from the same
