@@ -19,23 +19,24 @@ README). Every unit meets setup at the slow corner and hold at the fast
 corner after layout (``make pnr``, see *Layout results*).
 
 - The whole top is not laid out in one piece, and we have not tried it. At
-  about 1,010,000 cells it is three times the largest unit laid out here, so
+  about 1,026,000 cells it is three times the largest unit laid out here, so
   every unit is laid out alone at full size. Paths between units are timed only through the port
   budgets of the SDC (a third of the period on each side), not through real
   wires.
 - The hold margin at the fast corner is thin in several routed units:
-  ``vy_aligner`` (+1.0 ps), ``vy_cluster`` (+4.8 ps), ``vy_jet_calib``
-  (+4.9 ps), ``vy_tower_cond`` and ``vy_energy_sums`` (+5.2 ps). The jet
-  finder and the spy buffer reach it only with a repair margin of 20 ps
-  instead of 10 ps, and the pair-mass engine with 30 ps (``syn/config.mk``):
-  its hold slack was -4.7 ps with 10 ps and 0.0 ps with 20 ps.
+  ``vy_aligner`` (+2.8 ps), ``vy_jet_finder`` (+2.9 ps), ``vy_spy``
+  (+4.6 ps) and ``vy_energy_sums`` (+5.2 ps). The jet finder, the spy
+  buffer, the record output and the tower conditioner reach it only with a
+  repair margin of 20 ps instead of 10 ps, and the pair-mass engine with
+  30 ps (``syn/config.mk``). With 10 ps the record output missed by 3.7 ps
+  and the tower conditioner by 0.6 ps in the layouts of this version.
 - Synthesis of the whole top reports hold at the fast corner before any
   repair, with ideal clocks and no wires (worst -43.7 ps, ``make synth``).
   The repair is made in layout, which the top has not had.
-- Synthesis of the whole top meets the clock by +13 ps by its estimate of the
-  layout and by +35.4 ps under ideal clocks (``make synth``). The margin moves
-  by tens of picoseconds from one synthesis run to the next, and every unit
-  has at least +509 ps after its own layout.
+- Synthesis of the whole top meets the clock by only +6 ps by its estimate of
+  the layout, and by +37.1 ps under ideal clocks (``make synth``). The margin
+  moves by tens of picoseconds from one synthesis run to the next, and every
+  unit has at least +495 ps after its own layout.
 - Every output of every laid-out unit comes from a register, a macro or a
   constant, by a trace of each output bit of the elaborated RTL of each unit
   back through buffers and inverters, made once with Yosys and not kept as a
@@ -44,10 +45,6 @@ corner after layout (``make pnr``, see *Layout results*).
   ``jet_tvalid_o`` of the record output, which are driven by logic and
   covered by the output delay of the SDC. The trace was run on the RTL of
   this version, not on the synthesized or routed unit netlists.
-- One gate sits between units in the top: ``INIT_DONE`` is the AND of the
-  registered flags of the conditioner and of the calibration unit, and feeds
-  the aligner and the register block. That path is timed whole only in the
-  synthesis of the top.
 - The bank copy strobe and the active bank bit drive the load enables of
   about 10,800 bank flops, and the counter clear about 5,300 counter flops,
   with no register tree. Both stay inside the register block, which meets
@@ -68,6 +65,24 @@ Not built or not run
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
+- ``make test-long`` did not pass whole on this version. In one invocation
+  (``JOBS=6``, 109 minutes, with the CI run and other simulations sharing
+  the machine) 61 of 62 runs were clean and 588 tests passed. The aligner's
+  event-number wrap reached its 5,400 s wall limit after 40,960 of the
+  65,536 events, so that run counts as failed and the wrap of version 1.2
+  is not shown. It took 2,641 s on an idle machine in version 1.1. The run
+  was on the RTL before two assertion-only lines of the pair-mass engine and
+  the candidate unit, and before the short-event test of the candidate
+  sorter and the commit test of the control directory. The long directories
+  of those units and tests were run again on the final tree: unit/cluster
+  (4 seeds), top/control (4 seeds) and unit/cand_sort (3 of 4 seeds) passed,
+  unit/pair_mass passed seed 3 and seed 2 reached its 1,800 s wall limit
+  with the machine loaded (it had passed in 471 s in the invocation above).
+- The CI run of this version was timed only with the long suite sharing the
+  machine (3,443 s, load about 16). Its time on an idle machine and on two
+  CPUs is not measured.
+- The gate-level test ran while layouts and simulations shared the machine,
+  so its wall time is not a measure of the netlist alone.
 - The unit-alone synthesis figures in the design notes were run by hand
   with the synthesis script of the top. No make target runs that script on
   a single unit. ``make pnr UNIT=name`` synthesizes one unit only as the
@@ -122,17 +137,29 @@ Weaknesses
   candidate unit. The directed tests that reach them (*Veery-L1T
   verification*, section *Electron, photon and tau candidates*) check their
   stimulus themselves.
-- The mutant table holds two control rows on the candidate unit, both proved
-  equivalent, so no control mutant of that unit is caught by a test. No row
-  lies on the data path of the candidate sorter, the ``em`` bit, the found
-  count or the candidate words of the record.
-- The four mutant rows proved by SymbiYosys (*Mutants*) prove on the design
+- No mutant row lies on the ``em`` bit, the found count or the candidate
+  words of the record. The candidate sorter's data path has two rows, one
+  proved equivalent and one caught by a test.
+- The mutant rows proved by SymbiYosys (*Mutants*) prove on the design
   that the value the mutant changes never reaches an output. The proof does
   not read the mutated copy.
-- Four proof configurations have no cover task (the candidate unit's bin
-  row, the saturating adder, the record word index and the pair-mass code),
-  so an assumption that can never hold would go unseen there. No proof has a
-  time limit of its own, so a proof that never ends holds the CI run until
-  the run's own limit.
 - The equivalence of the routed units (``make equiv``, outside CI) reports
   only the finding kinds that decide the proof.
+- A lock taken while every enabled lane arrives 2 clocks early (the jitter
+  limit) places phase 0 on those early headers. A lane that later arrives at
+  the skew limit is then 6 clocks late and is zeroed. This follows the lock
+  rule of the specification, and was the same in version 1.1 with its larger
+  skew limit.
+- The clock that the shared top-level testbench's register write returns can
+  be one clock after the clock in which ``pready_o`` is high, in a test that
+  runs after the first test of its module. Tests that need the exact clock
+  (the commit at a release start) read it from a monitor of the APB port,
+  and the others allow one clock.
+- The check that a converted version 1.1 menu gives the version 1.1
+  decisions compares 8 central events of one seed with the released 1.1
+  model (``dv/tests/cases``), on the ci suite only.
+- The pair-mass positions, the central-row flag of the candidate unit and
+  the pair compares of the candidate sorter are proved only for the mutant
+  rows that need them (*Mutants*). The positions and the central-row flag
+  also have concurrent assertions in the RTL. The pair compares have none,
+  because a default inside combinational logic has no concurrent form.

@@ -126,7 +126,7 @@ named beside it.
 | cover points of the test plan | every point hit | 251 of 252 hit, the overflow verdict excluded because it is proved unreachable; all 23 cover properties inside the RTL reached | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 13 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 7 rows for any lane input, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, and the pair compares of the candidate sorter | `make formal` |
 | mutants | 30 one-line faults, each caught or proved equivalent | 78 rows (39 control, 39 data): 63 caught, 13 proved equivalent (seven by eqy, six by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | 60 of 60 runs clean, 523 tests passed in 44 minutes, in one invocation with `JOBS=6` on six of the eight cores while other runs shared the machine; the longest run is the aligner's event-number wrap (2,641 s). Three long directories changed in the testbench afterwards and passed again on the final tree (6 runs, 55 tests), so the suite now holds 525 tests (*Run times*) | `make test-long` |
+| long random suite | every seed passes | not met whole on this version: one invocation with `JOBS=6` while the CI run and other simulations shared the machine (109 minutes) ran 61 of 62 runs clean, 588 tests passed, 0 failed; the aligner's event-number wrap reached its 5,400 s wall limit at 40,960 of the 65,536 events and counts as failed. That run was on the RTL before two assertion-only lines; the long directories of the changed units and tests (unit/cluster, unit/cand_sort, unit/pair_mass, top/control) were run again on the final tree (*Known issues*) | `make test-long` |
 | synthesis of the whole top | 2,772 ps at the slow corner | met: +37.1 ps under ideal clocks, +6 ps by the layout estimate; 1,025,739 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +495.1 ps (slow), worst hold +2.8 ps (fast) (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 15 of 15 proved (*Sign-off runs*) | `make equiv` |
