@@ -75,9 +75,10 @@ Not built or not run
   the candidate unit, and before the short-event test of the candidate
   sorter and the commit test of the control directory. The long directories
   of those units and tests were run again on the final tree: unit/cluster
-  (4 seeds), top/control (4 seeds) and unit/cand_sort (3 of 4 seeds) passed,
-  unit/pair_mass passed seed 3 and seed 2 reached its 1,800 s wall limit
-  with the machine loaded (it had passed in 471 s in the invocation above).
+  (4 seeds), top/control (4 seeds), unit/cand_sort (3 of its 4 seeds) and
+  unit/pair_mass (both seeds, 442 s each) passed. Seed 2 of unit/pair_mass
+  first reached its 1,800 s wall limit with the CI run sharing the machine,
+  and passed when run again alone.
 - The CI run of this version was timed only with the long suite sharing the
   machine (3,443 s, load about 16). Its time on an idle machine and on two
   CPUs is not measured.
