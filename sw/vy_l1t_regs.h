@@ -68,6 +68,8 @@
 #define VY_N_JET_CONDS             8u
 #define VY_N_CLUS_CONDS            8u
 #define VY_N_RULES                 4u
+#define VY_N_TRIJET_WINDOWS        4u
+#define VY_N_JET_MHT_CONDS         4u
 #define VY_N_ERR_KINDS             5u
 #define VY_N_VETO_CAUSES           4u
 #define VY_N_MASK_WORDS            3u
@@ -143,6 +145,13 @@
 #define VY_EG_COND(c)              (0x1720u + 4u * (c))
 #define VY_TAU_COND(c)             (0x1740u + 4u * (c))
 #define VY_RULE(n)                 (0x1780u + 4u * (n))
+#define VY_ITEM_TOPO(i)            (0x1800u + 4u * (i))
+#define VY_TRIJET_M2_LOW(t)        (0x1880u + 0x10u * (t))
+#define VY_TRIJET_M2_HIGH(t)       (0x1884u + 0x10u * (t))
+#define VY_TRIJET_ET_MIN(t)        (0x1888u + 0x10u * (t))
+#define VY_TRIJET_DETA_MAX(t)      (0x188Cu + 0x10u * (t))
+#define VY_JET_MHT_COND(c)         (0x18C0u + 8u * (c))
+#define VY_JET_MHT_RANGE(c)        (0x18C4u + 8u * (c))
 
 #define VY_GLOBAL_BUCKET           32u
 
@@ -201,6 +210,14 @@
 #define VY_EG_COND_RESET           0x3F000000u
 #define VY_TAU_COND_RESET          0x3F000000u
 #define VY_RULE_RESET              0x00010100u
+#define VY_TRIJET_M2_LOW_MASK      0xFFFFFFu
+#define VY_TRIJET_M2_HIGH_MASK     0xFFFFFFu
+#define VY_TRIJET_M2_HIGH_RESET    0xFFFFFFu
+#define VY_TRIJET_ET_MIN_MASK      0xFFFFu
+#define VY_TRIJET_DETA_MAX_MASK    0x7Fu
+#define VY_TRIJET_DETA_MAX_RESET   0x5Fu
+#define VY_JET_MHT_COND_RESET      0x000C0000u
+#define VY_JET_MHT_RANGE_RESET     0x24003F00u
 
 /* ITEM_TERMS fields */
 #define VY_TERMS_USE_JET           (1u << 0)
@@ -222,6 +239,26 @@
 #define VY_CLUSTER_EG_MIN(x)       (((x) & 0xFu) << 8)
 #define VY_CLUSTER_TAU_SEL(x)      (((x) & 0x7u) << 12)
 #define VY_CLUSTER_TAU_MIN(x)      (((x) & 0xFu) << 16)
+
+/* ITEM_TOPO fields */
+#define VY_TOPO_USE_TRIJET         (1u << 0)
+#define VY_TOPO_USE_JET_MHT        (1u << 1)
+#define VY_TOPO_JET_MHT_AT_MOST    (1u << 2)
+#define VY_TOPO_TRIJET_SEL(x)      (((x) & 0x3u) << 4)
+#define VY_TOPO_TRIJET_MIN(x)      (((x) & 0x1Fu) << 8)
+#define VY_TOPO_JET_MHT_SEL(x)     (((x) & 0x3u) << 16)
+#define VY_TOPO_JET_MHT_N(x)       (((x) & 0xFu) << 20)
+
+/* JET_MHT_COND fields */
+#define VY_JMHT_ET(x)              (((x) & 0xFFFFu) << 0)
+#define VY_JMHT_LEAD(x)            (((x) & 0xFu) << 16)
+#define VY_JMHT_MHT_SEL(x)         (((x) & 0x3u) << 24)
+
+/* JET_MHT_RANGE fields */
+#define VY_JMHT_ETA_MIN(x)         (((x) & 0x3Fu) << 0)
+#define VY_JMHT_ETA_MAX(x)         (((x) & 0x3Fu) << 8)
+#define VY_JMHT_DPHI_LOW(x)        (((x) & 0x3Fu) << 16)
+#define VY_JMHT_DPHI_HIGH(x)       (((x) & 0x3Fu) << 24)
 
 /* EG_COND and TAU_COND fields */
 #define VY_CLUS_COND_ET(x)         (((x) & 0x3FFFu) << 0)

@@ -69,6 +69,9 @@ package vy_pkg;
   localparam int unsigned LAT_SORT_ROW = 4;
   localparam int unsigned LAT_SORT_MERGE = 3;  // last sorted row to event list
   localparam int unsigned LAT_PAIR = 11;  // event list to masses, sums beside
+  localparam int unsigned LAT_PAIR_CODES = 8;  // event list to the registered pair codes
+  localparam int unsigned LAT_TRIJET = LAT_PAIR - LAT_PAIR_CODES;  // pair codes to trijet counts
+  localparam int unsigned LAT_TRIJET_MAX = 2;  // trijet counts to the largest trijet code
   localparam int unsigned LAT_MENU = 3;
   localparam int unsigned LAT_THROTTLE = 3;  // menu result to decision port
 
@@ -309,6 +312,26 @@ package vy_pkg;
 
   typedef logic [M2_W-1:0] m2_code_t;
 
+  // MHT DIRECTION
+  // Tangents of 5 to 40 degrees with 20 fraction bits, for the octant bins
+  localparam int unsigned N_MHT_TAN = 8;
+  localparam int unsigned MHT_TAN_W = 20;
+  localparam int unsigned DPHI_W = 6;
+  localparam int unsigned DPHI_MAX = 36;  // wrapped column distance
+  typedef logic [DPHI_W-1:0] dphi_t;
+
+  // TRIJETS
+  localparam int unsigned N_TRIJET_JETS = 6;  // first jets of the list
+  localparam int unsigned N_TRIPLETS = 20;
+  localparam int unsigned N_TRIJET_WINDOWS = 4;
+  localparam int unsigned TRIJET_SEL_W = $clog2(N_TRIJET_WINDOWS);
+  localparam int unsigned TRIJET_COUNT_W = 5;  // 0 to 20
+
+  // JET-MHT CONDITIONS
+  localparam int unsigned N_JET_MHT_CONDS = 4;
+  localparam int unsigned JET_MHT_SEL_W = $clog2(N_JET_MHT_CONDS);
+  localparam int unsigned LEAD_W = 4;  // above 12 acts as 12
+
   typedef struct packed {
     logic [HT_W-1:0] ht;
     logic signed [MHT_W-1:0] mht_x;
@@ -316,6 +339,8 @@ package vy_pkg;
     logic [MHT2_W-1:0] mht2;
     logic [N_HT_THR-1:0] ht_pass;
     logic [N_MHT_THR-1:0] mht_pass;
+    phi_t mht_phi;  // column of the MHT direction, 0 for a zero vector
+    logic [N_JETS-1:0][DPHI_W-1:0] dphi_mht;  // listed jet to MHT column
   } sums_t;
 
   typedef struct packed {
@@ -324,6 +349,18 @@ package vy_pkg;
     m2_code_t max_code;
     logic [N_WINDOWS-1:0][WIN_COUNT_W-1:0] win_count;
   } masses_t;
+
+  // Registered pair results of the engine in the clock they are formed
+  typedef struct packed {
+    logic [N_PAIRS-1:0] valid;
+    logic [N_PAIRS-1:0][DETA_W-1:0] deta;
+    logic [N_PAIRS-1:0][M2_W-1:0] code;
+  } pair_codes_t;
+
+  typedef struct packed {
+    logic [N_TRIPLETS-1:0][M2_W-1:0] code;  // 0 for an invalid triplet
+    logic [N_TRIJET_WINDOWS-1:0][TRIJET_COUNT_W-1:0] win_count;
+  } trijets_t;
 
   // MENU AND THROTTLE
   localparam int unsigned N_ITEMS = 32;
@@ -359,14 +396,18 @@ package vy_pkg;
 
   // OUTPUT RECORD
   localparam int unsigned REC_W = 64;
-  localparam int unsigned REC_WORDS = 59;
+  localparam int unsigned REC_WORDS = 60;
   localparam logic [MARKER_W-1:0] REC_MARKER = 8'hA5;
   localparam int unsigned REC_JET_WORD0 = 2;
   localparam int unsigned REC_PAIR_WORD0 = 14;
   localparam int unsigned REC_EG_WORD0 = 47;
   localparam int unsigned REC_TAU_WORD0 = 53;
+  localparam int unsigned REC_TOPO_WORD = 59;
+  localparam int unsigned REC_TRIJET_COUNT_LSB = 24;  // window t in bits 8t+28:8t+24
+  localparam int unsigned REC_TRIJET_COUNT_STRIDE = 8;
+  localparam int unsigned REC_MHT_PHI_LSB = 56;  // 62:56
   localparam int unsigned REC_FORMAT_W = 4;
-  localparam logic [REC_FORMAT_W-1:0] REC_FORMAT = 4'd2;  // word 0 bits 23:20, 64-row numbering
+  localparam logic [REC_FORMAT_W-1:0] REC_FORMAT = 4'd3;  // word 0 bits 23:20, 60-word record
 
   // SETTINGS (one bank; the control unit holds the staging copy and two banks)
   typedef struct packed {
@@ -390,6 +431,23 @@ package vy_pkg;
   } clus_cond_cfg_t;
 
   typedef struct packed {
+    m2_code_t m2_low;
+    m2_code_t m2_high;
+    jet_et_t et_min;  // every jet of the triplet
+    logic [DETA_W-1:0] deta_max;  // largest pair dEta of the triplet
+  } trijet_window_cfg_t;
+
+  typedef struct packed {
+    jet_et_t et;
+    row_t eta_min;
+    row_t eta_max;
+    dphi_t dphi_low;
+    dphi_t dphi_high;
+    logic [LEAD_W-1:0] lead;  // listed jets looked at, from the top
+    logic [MHT_SEL_W-1:0] mht_sel;  // MHT threshold the event must pass
+  } jet_mht_cond_cfg_t;
+
+  typedef struct packed {
     logic use_jet;
     logic [JET_SEL_W-1:0] jet_sel;
     logic [JET_COUNT_W-1:0] jet_min;
@@ -408,6 +466,13 @@ package vy_pkg;
     logic use_tau;
     logic [CLUS_SEL_W-1:0] tau_sel;
     logic [CLUS_COUNT_W-1:0] tau_min;
+    logic use_trijet;
+    logic [TRIJET_SEL_W-1:0] trijet_sel;
+    logic [TRIJET_COUNT_W-1:0] trijet_min;
+    logic use_jet_mht;
+    logic [JET_MHT_SEL_W-1:0] jet_mht_sel;
+    logic jet_mht_at_most;  // count at most N instead of at least N
+    logic [JET_COUNT_W-1:0] jet_mht_count;
     logic [PRESCALE_W-1:0] prescale;
   } item_cfg_t;
 
@@ -452,7 +517,9 @@ package vy_pkg;
     logic [N_MHT_THR-1:0][MHT2_W-1:0] mht2_threshold;
     // masses and menu
     window_cfg_t [N_WINDOWS-1:0] window;
+    trijet_window_cfg_t [N_TRIJET_WINDOWS-1:0] trijet_window;
     jet_cond_cfg_t [N_JET_CONDS-1:0] jet_cond;
+    jet_mht_cond_cfg_t [N_JET_MHT_CONDS-1:0] jet_mht_cond;
     item_cfg_t [N_ITEMS-1:0] item;
     logic [N_ITEMS-1:0] item_mask;
     // throttle
@@ -511,9 +578,14 @@ package vy_pkg;
   } mass_settings_t;
 
   typedef struct packed {
+    trijet_window_cfg_t [N_TRIJET_WINDOWS-1:0] trijet_window;
+  } trijet_settings_t;
+
+  typedef struct packed {
     jet_cond_cfg_t [N_JET_CONDS-1:0] jet_cond;
     clus_cond_cfg_t [N_CLUS_CONDS-1:0] eg_cond;
     clus_cond_cfg_t [N_CLUS_CONDS-1:0] tau_cond;
+    jet_mht_cond_cfg_t [N_JET_MHT_CONDS-1:0] jet_mht_cond;
     item_cfg_t [N_ITEMS-1:0] item;
     logic [N_ITEMS-1:0] item_mask;
   } menu_settings_t;
@@ -590,6 +662,15 @@ package vy_pkg;
       s.window[w].deta_high = DETA_W'(DETA_MAX);
     end
     for (int c = 0; c < N_JET_CONDS; c++) s.jet_cond[c].eta_max = row_t'(N_ROWS - 1);
+    for (int t = 0; t < N_TRIJET_WINDOWS; t++) begin
+      s.trijet_window[t].m2_high  = '1;
+      s.trijet_window[t].deta_max = DETA_W'(DETA_MAX);
+    end
+    for (int c = 0; c < N_JET_MHT_CONDS; c++) begin
+      s.jet_mht_cond[c].eta_max = row_t'(N_ROWS - 1);
+      s.jet_mht_cond[c].dphi_high = DPHI_W'(DPHI_MAX);
+      s.jet_mht_cond[c].lead = LEAD_W'(N_JETS);
+    end
     s.eg_had_frac_max = '1;
     for (int c = 0; c < N_CLUS_CONDS; c++) begin
       s.eg_cond[c].eta_max  = row_t'(N_ROWS - 1);
@@ -660,11 +741,18 @@ package vy_pkg;
     return u;
   endfunction
 
+  function automatic trijet_settings_t trijet_settings(input settings_t s);
+    trijet_settings_t u;
+    u.trijet_window = s.trijet_window;
+    return u;
+  endfunction
+
   function automatic menu_settings_t menu_settings(input settings_t s);
     menu_settings_t u;
     u.jet_cond = s.jet_cond;
     u.eg_cond = s.eg_cond;
     u.tau_cond = s.tau_cond;
+    u.jet_mht_cond = s.jet_mht_cond;
     u.item = s.item;
     u.item_mask = s.item_mask;
     return u;

@@ -56,8 +56,8 @@ package vy_reg_pkg;
 
   // STAGING SETTINGS
   localparam logic [15:0] STAGE_BASE = 16'h1000;
-  localparam int unsigned STAGE_WORDS = 512;
-  localparam int unsigned STAGE_IDX_W = 9;
+  localparam int unsigned STAGE_WORDS = 1024;
+  localparam int unsigned STAGE_IDX_W = 10;
 
   localparam logic [15:0] REG_ETA_SCALE_BASE = 16'h1000;  // + 4 * row
   localparam logic [15:0] REG_CALIB_BIN_BASE = 16'h1100;  // + 4 * row
@@ -90,6 +90,9 @@ package vy_reg_pkg;
   localparam logic [15:0] REG_EG_COND_BASE = 16'h1720;  // + 4 * condition
   localparam logic [15:0] REG_TAU_COND_BASE = 16'h1740;  // + 4 * condition
   localparam logic [15:0] REG_RULE_BASE = 16'h1780;  // + 4 * rule
+  localparam logic [15:0] REG_ITEM_TOPO_BASE = 16'h1800;  // + 4 * item
+  localparam logic [15:0] REG_TRIJET_WINDOW_BASE = 16'h1880;  // + 0x10 * window
+  localparam logic [15:0] REG_JET_MHT_BASE = 16'h18C0;  // + 8 * condition
 
   localparam int unsigned MHT2_STRIDE = 8;
   localparam int unsigned MHT2_LO = 0;
@@ -98,6 +101,8 @@ package vy_reg_pkg;
   localparam int unsigned JET_COND_STRIDE = 16;
   localparam int unsigned ITEM_STRIDE = 16;
   localparam int unsigned BUCKET_STRIDE = 8;
+  localparam int unsigned TRIJET_WINDOW_STRIDE = 16;
+  localparam int unsigned JET_MHT_STRIDE = 8;
 
   // word offsets inside a record
   localparam int unsigned WINDOW_M2_LOW = 0;
@@ -113,6 +118,12 @@ package vy_reg_pkg;
   localparam int unsigned ITEM_CLUSTER = 12;
   localparam int unsigned BUCKET_CREDIT = 0;
   localparam int unsigned BUCKET_DEPTH = 4;
+  localparam int unsigned TRIJET_M2_LOW = 0;
+  localparam int unsigned TRIJET_M2_HIGH = 4;
+  localparam int unsigned TRIJET_ET_MIN = 8;
+  localparam int unsigned TRIJET_DETA_MAX = 12;
+  localparam int unsigned JET_MHT_COND = 0;
+  localparam int unsigned JET_MHT_RANGE = 4;
 
   // ITEM_TERMS fields
   localparam int unsigned TERMS_USE_JET = 0;
@@ -134,6 +145,26 @@ package vy_reg_pkg;
   localparam int unsigned CLUSTER_EG_MIN = 8;  // 11:8
   localparam int unsigned CLUSTER_TAU_SEL = 12;  // 14:12
   localparam int unsigned CLUSTER_TAU_MIN = 16;  // 19:16
+
+  // ITEM_TOPO fields
+  localparam int unsigned TOPO_USE_TRIJET = 0;
+  localparam int unsigned TOPO_USE_JET_MHT = 1;
+  localparam int unsigned TOPO_JET_MHT_AT_MOST = 2;
+  localparam int unsigned TOPO_TRIJET_SEL = 4;  // 5:4
+  localparam int unsigned TOPO_TRIJET_MIN = 8;  // 12:8
+  localparam int unsigned TOPO_JET_MHT_SEL = 16;  // 17:16
+  localparam int unsigned TOPO_JET_MHT_N = 20;  // 23:20
+
+  // JET_MHT_COND fields
+  localparam int unsigned JMHT_ET = 0;  // 15:0
+  localparam int unsigned JMHT_LEAD = 16;  // 19:16
+  localparam int unsigned JMHT_MHT_SEL = 24;  // 25:24
+
+  // JET_MHT_RANGE fields
+  localparam int unsigned JMHT_ETA_MIN = 0;  // 5:0
+  localparam int unsigned JMHT_ETA_MAX = 8;  // 13:8
+  localparam int unsigned JMHT_DPHI_LOW = 16;  // 21:16
+  localparam int unsigned JMHT_DPHI_HIGH = 24;  // 29:24
 
   // EG_COND and TAU_COND fields
   localparam int unsigned CLUS_COND_ET = 0;  // 13:0
@@ -169,7 +200,7 @@ package vy_reg_pkg;
   localparam int unsigned CTRL_WORDS = 19;
   localparam int unsigned COUNTER_IDX_W = 10;
   localparam logic [15:0] COUNTER_END = 16'h0B00;
-  localparam logic [15:0] STAGE_END = 16'h1800;
+  localparam logic [15:0] STAGE_END = 16'h2000;
   localparam logic [15:0] MASK_WINDOW_END = 16'h2400;
   localparam logic [15:0] LUT_WINDOW_END = 16'h5000;
   localparam logic [15:0] ISO_WINDOW_END = 16'h5800;
@@ -234,9 +265,9 @@ package vy_reg_pkg;
     return stage_index(base + 16'(stride * n + field));
   endfunction
 
-  // ITEM_TERMS, ITEM_VETO_MASK, ITEM_PRESCALE and ITEM_CLUSTER of one item
-  function automatic logic [3:0][31:0] item_words(input item_cfg_t item);
-    logic [3:0][31:0] t;
+  // ITEM_TERMS, ITEM_VETO_MASK, ITEM_PRESCALE, ITEM_CLUSTER and ITEM_TOPO of one item
+  function automatic logic [4:0][31:0] item_words(input item_cfg_t item);
+    logic [4:0][31:0] t;
     t = '0;
     t[0][TERMS_USE_JET] = item.use_jet;
     t[0][TERMS_USE_HT] = item.use_ht;
@@ -257,7 +288,39 @@ package vy_reg_pkg;
     t[3][CLUSTER_EG_MIN+:CLUS_COUNT_W] = item.eg_min;
     t[3][CLUSTER_TAU_SEL+:CLUS_SEL_W] = item.tau_sel;
     t[3][CLUSTER_TAU_MIN+:CLUS_COUNT_W] = item.tau_min;
+    t[4][TOPO_USE_TRIJET] = item.use_trijet;
+    t[4][TOPO_USE_JET_MHT] = item.use_jet_mht;
+    t[4][TOPO_JET_MHT_AT_MOST] = item.jet_mht_at_most;
+    t[4][TOPO_TRIJET_SEL+:TRIJET_SEL_W] = item.trijet_sel;
+    t[4][TOPO_TRIJET_MIN+:TRIJET_COUNT_W] = item.trijet_min;
+    t[4][TOPO_JET_MHT_SEL+:JET_MHT_SEL_W] = item.jet_mht_sel;
+    t[4][TOPO_JET_MHT_N+:JET_COUNT_W] = item.jet_mht_count;
     return t;
+  endfunction
+
+  function automatic logic [1:0][31:0] jet_mht_words(input jet_mht_cond_cfg_t cond);
+    logic [1:0][31:0] t;
+    t = '0;
+    t[0][JMHT_ET+:JET_ET_W] = cond.et;
+    t[0][JMHT_LEAD+:LEAD_W] = cond.lead;
+    t[0][JMHT_MHT_SEL+:MHT_SEL_W] = cond.mht_sel;
+    t[1][JMHT_ETA_MIN+:ROW_W] = cond.eta_min;
+    t[1][JMHT_ETA_MAX+:ROW_W] = cond.eta_max;
+    t[1][JMHT_DPHI_LOW+:DPHI_W] = cond.dphi_low;
+    t[1][JMHT_DPHI_HIGH+:DPHI_W] = cond.dphi_high;
+    return t;
+  endfunction
+
+  function automatic jet_mht_cond_cfg_t jet_mht_from_words(input logic [1:0][31:0] t);
+    jet_mht_cond_cfg_t cond;
+    cond.et = t[0][JMHT_ET+:JET_ET_W];
+    cond.lead = t[0][JMHT_LEAD+:LEAD_W];
+    cond.mht_sel = t[0][JMHT_MHT_SEL+:MHT_SEL_W];
+    cond.eta_min = t[1][JMHT_ETA_MIN+:ROW_W];
+    cond.eta_max = t[1][JMHT_ETA_MAX+:ROW_W];
+    cond.dphi_low = t[1][JMHT_DPHI_LOW+:DPHI_W];
+    cond.dphi_high = t[1][JMHT_DPHI_HIGH+:DPHI_W];
+    return cond;
   endfunction
 
   function automatic logic [31:0] clus_cond_word(input clus_cond_cfg_t cond);
@@ -340,12 +403,29 @@ package vy_reg_pkg;
           32'(s.jet_cond[n].eta_max);
     end
     for (int n = 0; n < N_ITEMS; n++) begin
-      logic [3:0][31:0] t;
+      logic [4:0][31:0] t;
       t = item_words(s.item[n]);
       w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_TERMS)] = t[0];
       w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_VETO_MASK)] = t[1];
       w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_PRESCALE)] = t[2];
       w[record_index(REG_ITEM_BASE, ITEM_STRIDE, n, ITEM_CLUSTER)] = t[3];
+      w[stage_index(REG_ITEM_TOPO_BASE)+n] = t[4];
+    end
+    for (int n = 0; n < N_TRIJET_WINDOWS; n++) begin
+      w[record_index(REG_TRIJET_WINDOW_BASE, TRIJET_WINDOW_STRIDE, n, TRIJET_M2_LOW)] =
+          32'(s.trijet_window[n].m2_low);
+      w[record_index(REG_TRIJET_WINDOW_BASE, TRIJET_WINDOW_STRIDE, n, TRIJET_M2_HIGH)] =
+          32'(s.trijet_window[n].m2_high);
+      w[record_index(REG_TRIJET_WINDOW_BASE, TRIJET_WINDOW_STRIDE, n, TRIJET_ET_MIN)] =
+          32'(s.trijet_window[n].et_min);
+      w[record_index(REG_TRIJET_WINDOW_BASE, TRIJET_WINDOW_STRIDE, n, TRIJET_DETA_MAX)] =
+          32'(s.trijet_window[n].deta_max);
+    end
+    for (int c = 0; c < N_JET_MHT_CONDS; c++) begin
+      logic [1:0][31:0] t;
+      t = jet_mht_words(s.jet_mht_cond[c]);
+      w[record_index(REG_JET_MHT_BASE, JET_MHT_STRIDE, c, JET_MHT_COND)] = t[0];
+      w[record_index(REG_JET_MHT_BASE, JET_MHT_STRIDE, c, JET_MHT_RANGE)] = t[1];
     end
     for (int n = 0; n < N_BUCKETS; n++) begin
       w[record_index(REG_BUCKET_BASE, BUCKET_STRIDE, n, BUCKET_CREDIT)] = 32'(s.bucket[n].credit);
@@ -440,6 +520,30 @@ package vy_reg_pkg;
       s.item[n].eg_min = t[CLUSTER_EG_MIN+:CLUS_COUNT_W];
       s.item[n].tau_sel = t[CLUSTER_TAU_SEL+:CLUS_SEL_W];
       s.item[n].tau_min = t[CLUSTER_TAU_MIN+:CLUS_COUNT_W];
+      t = w[stage_index(REG_ITEM_TOPO_BASE)+n];
+      s.item[n].use_trijet = t[TOPO_USE_TRIJET];
+      s.item[n].use_jet_mht = t[TOPO_USE_JET_MHT];
+      s.item[n].jet_mht_at_most = t[TOPO_JET_MHT_AT_MOST];
+      s.item[n].trijet_sel = t[TOPO_TRIJET_SEL+:TRIJET_SEL_W];
+      s.item[n].trijet_min = t[TOPO_TRIJET_MIN+:TRIJET_COUNT_W];
+      s.item[n].jet_mht_sel = t[TOPO_JET_MHT_SEL+:JET_MHT_SEL_W];
+      s.item[n].jet_mht_count = t[TOPO_JET_MHT_N+:JET_COUNT_W];
+    end
+    for (int n = 0; n < N_TRIJET_WINDOWS; n++) begin
+      s.trijet_window[n].m2_low = w[record_index(
+          REG_TRIJET_WINDOW_BASE, TRIJET_WINDOW_STRIDE, n, TRIJET_M2_LOW)][M2_W-1:0];
+      s.trijet_window[n].m2_high = w[record_index(
+          REG_TRIJET_WINDOW_BASE, TRIJET_WINDOW_STRIDE, n, TRIJET_M2_HIGH)][M2_W-1:0];
+      s.trijet_window[n].et_min = w[record_index(
+          REG_TRIJET_WINDOW_BASE, TRIJET_WINDOW_STRIDE, n, TRIJET_ET_MIN)][JET_ET_W-1:0];
+      s.trijet_window[n].deta_max = w[record_index(
+          REG_TRIJET_WINDOW_BASE, TRIJET_WINDOW_STRIDE, n, TRIJET_DETA_MAX)][DETA_W-1:0];
+    end
+    for (int c = 0; c < N_JET_MHT_CONDS; c++) begin
+      s.jet_mht_cond[c] = jet_mht_from_words({
+        w[record_index(REG_JET_MHT_BASE, JET_MHT_STRIDE, c, JET_MHT_RANGE)],
+        w[record_index(REG_JET_MHT_BASE, JET_MHT_STRIDE, c, JET_MHT_COND)]
+      });
     end
     for (int n = 0; n < N_BUCKETS; n++) begin
       s.bucket[n].credit =
