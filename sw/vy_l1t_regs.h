@@ -250,15 +250,15 @@
 #define VY_TOPO_JET_MHT_N(x)       (((x) & 0xFu) << 20)
 
 /* JET_MHT_COND fields */
-#define VY_JMHT_ET(x)              (((x) & 0xFFFFu) << 0)
-#define VY_JMHT_LEAD(x)            (((x) & 0xFu) << 16)
-#define VY_JMHT_MHT_SEL(x)         (((x) & 0x3u) << 24)
+#define VY_JMHT_COND_ET(x)         (((x) & 0xFFFFu) << 0)
+#define VY_JMHT_COND_LEAD(x)       (((x) & 0xFu) << 16)
+#define VY_JMHT_COND_MHT_SEL(x)    (((x) & 0x3u) << 24)
 
 /* JET_MHT_RANGE fields */
-#define VY_JMHT_ETA_MIN(x)         (((x) & 0x3Fu) << 0)
-#define VY_JMHT_ETA_MAX(x)         (((x) & 0x3Fu) << 8)
-#define VY_JMHT_DPHI_LOW(x)        (((x) & 0x3Fu) << 16)
-#define VY_JMHT_DPHI_HIGH(x)       (((x) & 0x3Fu) << 24)
+#define VY_JMHT_RANGE_ETA_MIN(x)   (((x) & 0x3Fu) << 0)
+#define VY_JMHT_RANGE_ETA_MAX(x)   (((x) & 0x3Fu) << 8)
+#define VY_JMHT_RANGE_DPHI_LOW(x)  (((x) & 0x3Fu) << 16)
+#define VY_JMHT_RANGE_DPHI_HIGH(x) (((x) & 0x3Fu) << 24)
 
 /* EG_COND and TAU_COND fields */
 #define VY_CLUS_COND_ET(x)         (((x) & 0x3FFFu) << 0)

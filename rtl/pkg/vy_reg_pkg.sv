@@ -156,15 +156,15 @@ package vy_reg_pkg;
   localparam int unsigned TOPO_JET_MHT_N = 20;  // 23:20
 
   // JET_MHT_COND fields
-  localparam int unsigned JMHT_ET = 0;  // 15:0
-  localparam int unsigned JMHT_LEAD = 16;  // 19:16
-  localparam int unsigned JMHT_MHT_SEL = 24;  // 25:24
+  localparam int unsigned JMHT_COND_ET = 0;  // 15:0
+  localparam int unsigned JMHT_COND_LEAD = 16;  // 19:16
+  localparam int unsigned JMHT_COND_MHT_SEL = 24;  // 25:24
 
   // JET_MHT_RANGE fields
-  localparam int unsigned JMHT_ETA_MIN = 0;  // 5:0
-  localparam int unsigned JMHT_ETA_MAX = 8;  // 13:8
-  localparam int unsigned JMHT_DPHI_LOW = 16;  // 21:16
-  localparam int unsigned JMHT_DPHI_HIGH = 24;  // 29:24
+  localparam int unsigned JMHT_RANGE_ETA_MIN = 0;  // 5:0
+  localparam int unsigned JMHT_RANGE_ETA_MAX = 8;  // 13:8
+  localparam int unsigned JMHT_RANGE_DPHI_LOW = 16;  // 21:16
+  localparam int unsigned JMHT_RANGE_DPHI_HIGH = 24;  // 29:24
 
   // EG_COND and TAU_COND fields
   localparam int unsigned CLUS_COND_ET = 0;  // 13:0
@@ -301,25 +301,25 @@ package vy_reg_pkg;
   function automatic logic [1:0][31:0] jet_mht_words(input jet_mht_cond_cfg_t cond);
     logic [1:0][31:0] t;
     t = '0;
-    t[0][JMHT_ET+:JET_ET_W] = cond.et;
-    t[0][JMHT_LEAD+:LEAD_W] = cond.lead;
-    t[0][JMHT_MHT_SEL+:MHT_SEL_W] = cond.mht_sel;
-    t[1][JMHT_ETA_MIN+:ROW_W] = cond.eta_min;
-    t[1][JMHT_ETA_MAX+:ROW_W] = cond.eta_max;
-    t[1][JMHT_DPHI_LOW+:DPHI_W] = cond.dphi_low;
-    t[1][JMHT_DPHI_HIGH+:DPHI_W] = cond.dphi_high;
+    t[0][JMHT_COND_ET+:JET_ET_W] = cond.et;
+    t[0][JMHT_COND_LEAD+:LEAD_W] = cond.lead;
+    t[0][JMHT_COND_MHT_SEL+:MHT_SEL_W] = cond.mht_sel;
+    t[1][JMHT_RANGE_ETA_MIN+:ROW_W] = cond.eta_min;
+    t[1][JMHT_RANGE_ETA_MAX+:ROW_W] = cond.eta_max;
+    t[1][JMHT_RANGE_DPHI_LOW+:DPHI_W] = cond.dphi_low;
+    t[1][JMHT_RANGE_DPHI_HIGH+:DPHI_W] = cond.dphi_high;
     return t;
   endfunction
 
   function automatic jet_mht_cond_cfg_t jet_mht_from_words(input logic [1:0][31:0] t);
     jet_mht_cond_cfg_t cond;
-    cond.et = t[0][JMHT_ET+:JET_ET_W];
-    cond.lead = t[0][JMHT_LEAD+:LEAD_W];
-    cond.mht_sel = t[0][JMHT_MHT_SEL+:MHT_SEL_W];
-    cond.eta_min = t[1][JMHT_ETA_MIN+:ROW_W];
-    cond.eta_max = t[1][JMHT_ETA_MAX+:ROW_W];
-    cond.dphi_low = t[1][JMHT_DPHI_LOW+:DPHI_W];
-    cond.dphi_high = t[1][JMHT_DPHI_HIGH+:DPHI_W];
+    cond.et = t[0][JMHT_COND_ET+:JET_ET_W];
+    cond.lead = t[0][JMHT_COND_LEAD+:LEAD_W];
+    cond.mht_sel = t[0][JMHT_COND_MHT_SEL+:MHT_SEL_W];
+    cond.eta_min = t[1][JMHT_RANGE_ETA_MIN+:ROW_W];
+    cond.eta_max = t[1][JMHT_RANGE_ETA_MAX+:ROW_W];
+    cond.dphi_low = t[1][JMHT_RANGE_DPHI_LOW+:DPHI_W];
+    cond.dphi_high = t[1][JMHT_RANGE_DPHI_HIGH+:DPHI_W];
     return cond;
   endfunction
 

@@ -249,6 +249,15 @@ class DocMap:
             for _, text in paras:
                 if re.match(r"(Row|Lane) is 0 to", text) and sub in ranges:
                     ranges[sub].update(index_ranges(text.split(".")[0]))
+        # A sentence "In ``A[c]`` and ``B[c]``, ``c`` is 0 to N." gives the
+        # range of an index letter for those registers alone.
+        self.reg_ranges = {}
+        for sub, paras in paragraphs.items():
+            for _, text in paras:
+                for m in re.finditer(r"In ((?:``[A-Z][A-Z0-9_]*\[\w+\]``(?:, | and )?)+), ``(\w+)`` "
+                                     r"is 0 to (\d+)\.", text):
+                    for name in re.findall(r"``([A-Z][A-Z0-9_]*)\[", m.group(1)):
+                        self.reg_ranges[(name, m.group(2))] = int(m.group(3)) + 1
         # The counters take the item range of the staging section (i 0 to 31).
         if "i" in ranges["Staging settings"]:
             ranges["Counters"].setdefault("item", ranges["Staging settings"]["i"])
@@ -337,7 +346,8 @@ class DocMap:
                         raise ParseError(f"{where}: staging register without a reset value")
                     fields = None if text == "see below" else doc_fields(text, where)
                     reg = Reg(name, base, strides, "RW", value, fields, line=line)
-                    reg.counts = {i: ranges["Staging settings"].get(i) for i in indices}
+                    reg.counts = {i: self.reg_ranges.get((name, i), ranges["Staging settings"].get(i))
+                                  for i in indices}
                     self.add(reg)
             elif header == ("bits", "name", "meaning"):
                 if not pending_fields or any(n not in self.regs or self.regs[n].fields is not None
@@ -725,25 +735,31 @@ def ctrl_resets(package):
 # package. A register, field or define that no binding reaches fails.
 
 C_FIELD_PREFIX = {"ITEM_TERMS": "TERMS", "ITEM_CLUSTER": "CLUSTER", "EG_COND": "CLUS_COND",
-                  "TAU_COND": "CLUS_COND"}
+                  "TAU_COND": "CLUS_COND", "ITEM_TOPO": "TOPO", "JET_MHT_COND": "JMHT_COND",
+                  "JET_MHT_RANGE": "JMHT_RANGE"}
 
 C_COUNTS = {"row": "VY_N_ROWS", "w": "VY_N_WINDOWS", "c": "VY_N_JET_CONDS",
             "i": "VY_N_ITEMS", "b": "VY_N_BUCKETS", "lane": "VY_N_LANES",
             "kind": "VY_N_ERR_KINDS", "cause": "VY_N_VETO_CAUSES", "item": "VY_N_ITEMS",
-            "phi": "VY_N_PHI", "bin": "VY_N_ETA_BINS", "etbin": "VY_N_ET_BINS"}
+            "phi": "VY_N_PHI", "bin": "VY_N_ETA_BINS", "etbin": "VY_N_ET_BINS",
+            "t": "VY_N_TRIJET_WINDOWS"}
 C_COUNTS_N = {"HT_THRESHOLD": "VY_N_HT_THRESHOLDS", "MHT2_THRESHOLD_LO": "VY_N_MHT2_THRESHOLDS",
               "MHT2_THRESHOLD_HI": "VY_N_MHT2_THRESHOLDS", "RULE": "VY_N_RULES"}
 
 SV_COUNTS = {"row": "N_ROWS", "w": "N_WINDOWS", "c": "N_JET_CONDS", "i": "N_ITEMS",
              "b": "N_BUCKETS", "lane": "N_LANES", "kind": "N_ERR_KINDS",
              "cause": "N_VETO_CAUSES", "item": "N_ITEMS", "phi": "N_PHI", "bin": "N_ETA_BINS",
-             "etbin": "N_ET_BINS"}
+             "etbin": "N_ET_BINS", "t": "N_TRIJET_WINDOWS"}
 SV_COUNTS_N = {"HT_THRESHOLD": "N_HT_THR", "MHT2_THRESHOLD_LO": "N_MHT_THR",
                "MHT2_THRESHOLD_HI": "N_MHT_THR", "RULE": "N_RULES"}
 
 # an index whose count is not the one its letter gives elsewhere
-C_COUNTS_REG = {("EG_COND", "c"): "VY_N_CLUS_CONDS", ("TAU_COND", "c"): "VY_N_CLUS_CONDS"}
-SV_COUNTS_REG = {("EG_COND", "c"): "N_CLUS_CONDS", ("TAU_COND", "c"): "N_CLUS_CONDS"}
+C_COUNTS_REG = {("EG_COND", "c"): "VY_N_CLUS_CONDS", ("TAU_COND", "c"): "VY_N_CLUS_CONDS",
+                ("JET_MHT_COND", "c"): "VY_N_JET_MHT_CONDS",
+                ("JET_MHT_RANGE", "c"): "VY_N_JET_MHT_CONDS"}
+SV_COUNTS_REG = {("EG_COND", "c"): "N_CLUS_CONDS", ("TAU_COND", "c"): "N_CLUS_CONDS",
+                 ("JET_MHT_COND", "c"): "N_JET_MHT_CONDS",
+                 ("JET_MHT_RANGE", "c"): "N_JET_MHT_CONDS"}
 
 
 def c_count(reg, index):
@@ -774,6 +790,12 @@ SV_RECORDS = {
     "ITEM_CLUSTER": ("REG_ITEM_BASE", "ITEM_STRIDE", "ITEM_CLUSTER"),
     "BUCKET_CREDIT": ("REG_BUCKET_BASE", "BUCKET_STRIDE", "BUCKET_CREDIT"),
     "BUCKET_DEPTH": ("REG_BUCKET_BASE", "BUCKET_STRIDE", "BUCKET_DEPTH"),
+    "TRIJET_M2_LOW": ("REG_TRIJET_WINDOW_BASE", "TRIJET_WINDOW_STRIDE", "TRIJET_M2_LOW"),
+    "TRIJET_M2_HIGH": ("REG_TRIJET_WINDOW_BASE", "TRIJET_WINDOW_STRIDE", "TRIJET_M2_HIGH"),
+    "TRIJET_ET_MIN": ("REG_TRIJET_WINDOW_BASE", "TRIJET_WINDOW_STRIDE", "TRIJET_ET_MIN"),
+    "TRIJET_DETA_MAX": ("REG_TRIJET_WINDOW_BASE", "TRIJET_WINDOW_STRIDE", "TRIJET_DETA_MAX"),
+    "JET_MHT_COND": ("REG_JET_MHT_BASE", "JET_MHT_STRIDE", "JET_MHT_COND"),
+    "JET_MHT_RANGE": ("REG_JET_MHT_BASE", "JET_MHT_STRIDE", "JET_MHT_RANGE"),
 }
 
 # width of the value field of a control register, from the package
