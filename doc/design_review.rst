@@ -328,3 +328,52 @@ two findings below changed the plan before any RTL was written.
        sorting. Rows outside stay neighbours and count in every sum.
      - ``top/forward`` test_dr17_forward_jets_fill_list,
        test_seed_row_range_edges, ``unit/jet_finder`` test_seed_rows
+
+Version 1.3 review
+------------------
+
+The plan for the trijet masses and the jet-MHT conditions was read before
+design work by a reviewer who had no part in it and had the requirements and
+the whole plan. The reviewer worked the commonest events first, recomputed the
+trijet identity, the range of the code, the precision of the tangents, the
+stage timing and the bank spacing, and found the budgets sound. The three
+findings below changed the plan before any RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR18
+     - Two saturated jets in columns 2 and 38. The cosine and sine tables are
+       antisymmetric, so ``MHT_X`` and ``MHT_Y`` are both 0, ``MHT_PHI`` falls
+       to column 0, ``DPHI_MHT`` is 2 and 36, and a minimum-dPhi veto fails.
+       The same event turned by 18 columns passes. Every equal back-to-back
+       dijet behaves so, and at-least conditions fire towards a direction
+       that does not exist.
+     - medium
+     - Each jet-MHT condition names one of the four MHT thresholds
+       (``MHT_SEL``), and its item term is false in both modes in an event
+       that does not pass that threshold.
+     - ``top/topo`` test_topo_dr18_back_to_back
+   * - DR19
+     - The largest trijet code has mantissa 2^17, and the two others have
+       mantissa 2^18 - 1 and an exponent 18 lower. Both shift to 0, so
+       nearly 2 units are dropped, 2^-16 relative, where the plan said
+       2^-17. The worst total stays near 0.17 of 2^-11.
+     - low
+     - The plan gives 2^-16 for the alignment loss. The accuracy rule is
+       unchanged.
+     - ``unit/trijet`` test_trijet_alignment_shifts
+   * - DR20
+     - An MHT at 0.5° (column 0) and a jet in column 4, 22.0° apart, are
+       vetoed by a cut of dPhi 0 to 4, while an MHT at 4.9° and a jet in
+       column 5, 22.6° apart, pass. The plan's example called this a 20° cut.
+     - low
+     - ``DPHI_MHT`` is a column distance, and the interface states that
+       index ``d`` covers (d - 0.5) x 5° to (d + 0.5) x 5°.
+     - ``top/topo`` test_topo_dr20_column_edges

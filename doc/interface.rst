@@ -3,7 +3,7 @@ Veery-L1T interface
 
 Veery-L1T has one clock (``clk_i``, 360.72 MHz) and one asynchronous
 active-low reset (``rst_ni``). It takes 36 AXI4-Stream tower lanes, gives one
-decision pulse and one 59-word record per event, and is programmed over
+decision pulse and one 60-word record per event, and is programmed over
 APB4. Every port other than ``rst_ni`` and ``daq_busy_i`` is sampled or
 driven on the rising edge of ``clk_i``. The functions behind the ports are
 given in *Veery-L1T functional specification*, and this note gives what
@@ -24,7 +24,7 @@ port               dir    width        meaning
 ``jet_tvalid_o``   out    1            record word valid
 ``jet_tready_i``   in     1            record word accepted
 ``jet_tdata_o``    out    64           record word
-``jet_tlast_o``    out    1            word 58 of a record
+``jet_tlast_o``    out    1            word 59 of a record
 ``dec_valid_o``    out    1            one-clock decision pulse per event
 ``dec_accept_o``   out    1            event accepted
 ``dec_bcid_o``     out    12           crossing ID of the event
@@ -83,25 +83,25 @@ clocks before its decision pulse (see the specification's section
 Jet record stream
 -----------------
 
-Every event gives one record of 59 words of 64 bits in the layout of
+Every event gives one record of 60 words of 64 bits in the layout of
 *Veery-L1T functional specification*, section *Outputs*. Word 0 goes first
-and ``jet_tlast_o`` is set on word 58 only. The stream follows AXI4-Stream:
+and ``jet_tlast_o`` is set on word 59 only. The stream follows AXI4-Stream:
 once ``jet_tvalid_o`` is high it stays high, with ``jet_tdata_o`` and
 ``jet_tlast_o`` stable, until ``jet_tready_i`` is high. Records leave in event
 order, and the words of two records never interleave.
 
 The output buffer holds two whole records. The record of an event takes a
 slot in the clock after its decision pulse, when room is checked, and holds it
-until the handshake of its word 58. The slot is free again from the clock
+until the handshake of its word 59. The slot is free again from the clock
 after that handshake. A record that finds neither slot free is dropped whole,
 the ``RECORDS_DROPPED`` counter counts it, and the next record that takes a
 slot has the drop bit (word 0 bit 27) set. The decision output never waits
 for the record stream.
 
 A record is copied into its slot one word per clock, and its word 0 is
-presented 62 clocks after the decision pulse at the earliest. With
-``jet_tready_i`` held high the 59 words follow back to back and a slot is held
-for 120 clocks, so the two slots keep up with one event every 81 clocks.
+presented 63 clocks after the decision pulse at the earliest. With
+``jet_tready_i`` held high the 60 words follow back to back and a slot is held
+for 122 clocks, so the two slots keep up with one event every 81 clocks.
 
 A reset cuts the record being sent. The downstream sees its words end without
 ``jet_tlast_o``, and the first record after the reset starts with its word 0.
@@ -173,7 +173,7 @@ range              content
 =================  ====================================================
 0x0000 to 0x004B   control, status and spy buffer, not banked
 0x0400 to 0x0AFF   counters, read-only
-0x1000 to 0x17FF   staging settings, banked by ``COMMIT``
+0x1000 to 0x1FFF   staging settings, banked by ``COMMIT``
 0x2000 to 0x23FF   manual mask window
 0x4000 to 0x4FFF   calibration LUT window
 0x5000 to 0x57FF   isolation table windows
@@ -376,11 +376,20 @@ offset                                   name                         reset     
 0x1720 + 4 * c                           ``EG_COND[c]``               0x3F000000    see below
 0x1740 + 4 * c                           ``TAU_COND[c]``              0x3F000000    see below
 0x1780 + 4 * n                           ``RULE[n]``                  0x00010100    see below
+0x1800 + 4 * i                           ``ITEM_TOPO[i]``             0x00000000    see below
+0x1880 + 0x10 * t                        ``TRIJET_M2_LOW[t]``         0x00000000    23:0 m² code
+0x1884 + 0x10 * t                        ``TRIJET_M2_HIGH[t]``        0x00FFFFFF    23:0 m² code
+0x1888 + 0x10 * t                        ``TRIJET_ET_MIN[t]``         0x00000000    15:0
+0x188C + 0x10 * t                        ``TRIJET_DETA_MAX[t]``       0x0000005F    6:0
+0x18C0 + 8 * c                           ``JET_MHT_COND[c]``          0x000C0000    see below
+0x18C4 + 8 * c                           ``JET_MHT_RANGE[c]``         0x24003F00    see below
 =======================================  ===========================  ============  ============================
 
-Row is 0 to 63, ``n`` 0 to 3, ``w`` and ``c`` 0 to 7, ``i`` 0 to 31 and ``b``
-0 to 32 (bucket 32 is the global bucket). Offsets 0x138C + 0x10 * c in the jet
-condition block are unmapped. The reset value of ``CALIB_BIN[row]`` is
+Row is 0 to 63, ``n`` and ``t`` 0 to 3, ``w`` and ``c`` 0 to 7, ``i`` 0 to 31
+and ``b`` 0 to 32 (bucket 32 is the global bucket). In ``JET_MHT_COND[c]`` and
+``JET_MHT_RANGE[c]``, ``c`` is 0 to 3. Offsets 0x138C + 0x10 * c in the jet
+condition block are unmapped, as is every address of 0x1000 to 0x1FFF that
+the table does not list. The reset value of ``CALIB_BIN[row]`` is
 ``floor(row / 4)``. ``SEED_ROW_MIN`` and ``SEED_ROW_MAX`` bound the rows in
 which a jet can be found (the specification's section *Pile-up and seed*). ``EG_HAD_FRAC_MAX`` and ``EG_FG_VETO`` give the
 ``em`` bit of every tower, and the seed thresholds, conditions and isolation
@@ -418,6 +427,56 @@ bits   name          meaning
 14:12  ``TAU_SEL``   tau condition 0 to 7
 19:16  ``TAU_MIN``   minimum tau count
 =====  ============  =====================================
+
+``ITEM_TOPO[i]`` fields:
+
+=====  ===================  ====================================================
+bits   name                 meaning
+=====  ===================  ====================================================
+0      ``USE_TRIJET``       trijet term enabled
+1      ``USE_JET_MHT``      jet-MHT term enabled
+2      ``JET_MHT_AT_MOST``  jet-MHT count at most ``JET_MHT_N``, else at least
+5:4    ``TRIJET_SEL``       trijet window 0 to 3
+12:8   ``TRIJET_MIN``       minimum triplet count
+17:16  ``JET_MHT_SEL``      jet-MHT condition 0 to 3
+23:20  ``JET_MHT_N``        jet count compared with the condition's count
+=====  ===================  ====================================================
+
+``JET_MHT_COND[c]`` fields:
+
+=====  =============  =====================================================
+bits   name           meaning
+=====  =============  =====================================================
+15:0   ``ET``         minimum jet ET
+19:16  ``LEAD``       list entries looked at from the top, above 12 acts as 12
+25:24  ``MHT_SEL``    MHT threshold 0 to 3 that the jet-MHT term needs
+=====  =============  =====================================================
+
+``JET_MHT_RANGE[c]`` fields:
+
+=====  =============  =====================================
+bits   name           meaning
+=====  =============  =====================================
+5:0    ``ETA_MIN``    lowest row
+13:8   ``ETA_MAX``    highest row
+21:16  ``DPHI_LOW``   lowest ``DPHI_MHT``
+29:24  ``DPHI_HIGH``  highest ``DPHI_MHT``
+=====  =============  =====================================
+
+The trijet windows and the jet-MHT conditions act as the specification's
+sections *Trijet masses*, *MHT direction* and *Trigger menu* describe. A
+jet-MHT term is false in both modes in an event that does not pass the MHT
+threshold that ``MHT_SEL`` of its condition names. ``DPHI_MHT`` is a column
+distance. A jet sits at its column centre and the MHT can lie anywhere in its
+column, so index ``d`` covers true angles from (d - 0.5) x 5° to
+(d + 0.5) x 5°, clipped to 0° and 180°.
+
+After reset a jet-MHT condition counts every valid jet of the list, and every
+valid triplet falls in every trijet window. With their reset values no item
+uses a trijet or jet-MHT term, so a settings set written for version 1.2 gives
+the same items. These registers are staged, banked and committed like every
+other setting, and *Settings banks* and *Concurrent requests* apply to them
+unchanged.
 
 ``EG_COND[c]`` and ``TAU_COND[c]`` fields:
 
@@ -513,9 +572,10 @@ Converting version 1.1 settings
 
 Version 1.2 adds four forward rows on each side, so every row index moves.
 Central row ``k`` of version 1.1 (0 to 55) is row ``k + 4``, rows 0 to 3 and
-60 to 63 are the new forward rows, and the record carries format number 2
-(word 0, bits 23:20) so that a reader sees the numbering. A setting written
-for version 1.1 converts as follows:
+60 to 63 are the new forward rows, and the record carries a format number
+(word 0, bits 23:20) so that a reader sees the numbering. It is 2 in version
+1.2 and 3 from version 1.3, which adds word 59. A setting written for
+version 1.1 converts as follows:
 
 ===================================================  ==========================================================
 setting of version 1.1                               version 1.2
@@ -697,7 +757,7 @@ live register write and an event in flight     the new value is out from the clo
 ``daq_busy_i`` and a decision                  only the level at the edge that ends phase 180 of the event counts
                                                (see *Decision*)
 two decisions and one free slot                the first record takes the slot, the second is dropped
-room check and a slot being emptied            a slot is free from the clock after its word 58 handshake, so a
+room check and a slot being emptied            a slot is free from the clock after its word 59 handshake, so a
                                                record checked in the clock of the handshake sees it occupied
 a dropped record and the next record           the drop bit is carried by the next record kept. Further dropped
                                                records leave it set, and one record carries it.

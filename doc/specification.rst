@@ -5,9 +5,11 @@ Veery-L1T is a calorimeter jet and dijet-mass trigger processor on one
 360.72 MHz clock (``clk_i``). It sees one bunch crossing in nine, so a new
 event arrives every 81 clocks. For every event it takes 4,608 towers
 (64 eta rows by 72 phi columns) over 36 lanes, finds 9x9 jets with pile-up
-subtraction, keeps the 12 hardest, forms all 66 pair masses, finds
-electron, photon and tau candidates and keeps the 12 hardest of each kind,
-forms 32 trigger items, and throttles accepts with byte-based leaky buckets. Every stage after
+subtraction, keeps the 12 hardest, forms all 66 pair masses and the 20
+trijet masses of the six hardest jets, finds the direction of the MHT and the
+angle of every listed jet to it, finds electron, photon and tau candidates and
+keeps the 12 hardest of each kind, forms 32 trigger items, and throttles
+accepts with byte-based leaky buckets. Every stage after
 the link receivers is a fixed pipeline without stall, so the decision for
 every event leaves a constant number of clocks after its nominal trailer.
 Errors change data and flags, never timing.
@@ -60,6 +62,9 @@ latest on-time trailer      69           ``SKEW_MAX`` = 4
 row ``r`` due               7 + r        ``1 + r + SKEW_MAX + 2``
 lane verdicts final         72
 release of row ``r``        73 + r       rows 0 to 63 at 73 to 136
+pair masses and sums        177          with ``MHT_PHI``, ``DPHI_MHT`` and the
+                                         trijet window counts
+largest trijet code         179
 decision                    183          L = 118 clocks after phase 65
 ==========================  ===========  ==========================================
 
@@ -466,6 +471,45 @@ its row is within ``HT_ETA_MIN`` to ``HT_ETA_MAX`` inclusive.
 ``MHT2_THRESHOLD[n]`` is ``MHT2_THRESHOLD_HI[n]`` (bits 40:32) and
 ``MHT2_THRESHOLD_LO[n]`` (bits 31:0).
 
+MHT direction
+~~~~~~~~~~~~~
+
+``MHT_PHI`` (0 to 71) is the column that holds the direction of the vector
+(``MHT_X``, ``MHT_Y``), numbered and oriented as the tower columns. It is
+formed from constant multiplies and compares, without a divider. With ``X``
+and ``Y`` the two components:
+
+#. If ``X`` and ``Y`` are both zero, ``MHT_PHI`` is 0.
+#. The quadrant ``n`` and the folded vector ``(x, y)`` follow from the signs,
+   as the table below gives. Then ``x > 0`` and ``y >= 0``.
+#. The tangents are ``T[k] = floor(tan(5k°) * 2^20 + 0.5)`` for k = 1 to 8:
+   91,739, 184,892, 280,965, 381,650, 488,959, 605,396, 734,221 and 879,860.
+#. If ``y < x``, ``c`` is the number of k in 1 to 8 with
+   ``y * 2^20 >= x * T[k]`` (0 to 8). Otherwise ``c`` is 9 plus the number
+   of k in 1 to 8 with ``x * 2^20 <= y * T[k]`` (9 to 17).
+#. ``MHT_PHI = 18 * n + c``.
+
+===  ======================  ===============
+n    components              ``(x, y)``
+===  ======================  ===============
+0    ``X > 0``, ``Y >= 0``   ``(X, Y)``
+1    ``X <= 0``, ``Y > 0``   ``(Y, -X)``
+2    ``X < 0``, ``Y <= 0``   ``(-X, -Y)``
+3    ``X >= 0``, ``Y < 0``   ``(-Y, X)``
+===  ======================  ===============
+
+This equals ``floor(atan2(Y, X) / 5°)``, with the angle taken in [0°, 360°),
+for every vector more than 2^-20 rad from a column boundary. A vector exactly
+on an axis or a diagonal takes the column that starts there, so 45° gives 9,
+90° gives 18 and 180° gives 36.
+
+Every list entry ``j`` (0 to 11) has the column distance
+``DPHI_MHT[j] = min(|phi_j - MHT_PHI|, 72 - |phi_j - MHT_PHI|)`` (0 to 36).
+An empty entry has phi 0, and no condition counts it. A jet sits at its
+column centre and the MHT can lie anywhere in its column, so an index ``d``
+covers true angles from (d - 0.5) x 5° to (d + 0.5) x 5°, clipped to 0° and
+180°. ``MHT_PHI`` and ``DPHI_MHT`` are ready with the other sums.
+
 Pair masses
 -----------
 
@@ -516,6 +560,60 @@ relative of a float64 evaluation of the formula on the same ET, dEta and
 dPhi, with the eta difference taken from the row centres. The largest value
 that does not saturate, two jets of ET 65,535 at dEta 95 and dPhi 36, is
 about 1.67e13 and has a code below all ones.
+
+Trijet masses
+-------------
+
+The triplets are the 20 triplets ``(i, j, k)`` with ``i < j < k`` of the
+first six list entries, numbered in lexicographic order:
+
+=========  ========================================================================
+numbers    triplets
+=========  ========================================================================
+0 to 9     (0,1,2), (0,1,3), (0,1,4), (0,1,5), (0,2,3), (0,2,4), (0,2,5), (0,3,4),
+           (0,3,5), (0,4,5)
+10 to 15   (1,2,3), (1,2,4), (1,2,5), (1,3,4), (1,3,5), (1,4,5)
+16 to 18   (2,3,4), (2,3,5), (2,4,5)
+19         (3,4,5)
+=========  ========================================================================
+
+A triplet is valid when its three jets are. For massless jets the trijet m²
+is the sum of the m² of the three pairs ``(i, j)``, ``(i, k)`` and
+``(j, k)``, so the code of a valid triplet is formed from their three codes
+of *Pair masses* as follows:
+
+#. If any of the three codes is all ones (``0xFFFFFF``), the code is all ones.
+#. For each pair ``p``, ``e_p = code[23:18]`` and ``m_p = code[17:0]``. With
+   ``E`` the largest of the three ``e_p``, ``s_p = m_p >> (E - e_p)``. A
+   shift of 18 or more gives 0, and the bits shifted out are dropped.
+#. ``S = s_1 + s_2 + s_3`` (at most 20 bits). If ``S`` is zero the code is 0.
+#. If ``S >= 2^19``, ``m = S >> 2`` and ``E' = E + 2``. Otherwise, if
+   ``S >= 2^18``, ``m = S >> 1`` and ``E' = E + 1``. Otherwise ``m = S`` and
+   ``E' = E``.
+#. If ``E'`` is above 62 the code is all ones. Otherwise it is
+   ``{E'[5:0], m[17:0]}``.
+
+An invalid triplet has code 0. The value of a code is ``m * 2^(E' - 33)``,
+as for the pairs, and the codes order as the values do.
+
+Each of the four trijet windows ``t`` counts the valid triplets with
+``TRIJET_M2_LOW[t] <= code <= TRIJET_M2_HIGH[t]``, with the ET of each of its
+three jets at least ``TRIJET_ET_MIN[t]``, and with the largest dEta of its
+three pairs at most ``TRIJET_DETA_MAX[t]``. A count is 0 to 20. The largest
+trijet code is the maximum code over the valid triplets, and 0 when none is
+valid. The window counts are ready with the pair masses and the largest code
+two clocks later (*Event timebase*).
+
+For every valid triplet whose code is not all ones, the value is within
+2^-11 relative of a float64 evaluation of the invariant mass squared of the
+three jets taken as massless four-vectors, with ``E = ET cosh(eta)``,
+``px = ET cos(phi)``, ``py = ET sin(phi)`` and ``pz = ET sinh(eta)``, eta the
+row centre of *Geometry* and phi the column centre ``(p + 0.5) x 5°``. Any two
+listed jets are at least 5 rows or 5 phi apart, so every pair of a triplet has
+the pair accuracy. The pair codes were measured within 6.8e-5 at worst, a sum
+of positive terms keeps the largest relative error of its terms, and the bits
+dropped by the alignment and the normalization come to less than 2^-16
+relative, so the worst is about 8.3e-5 against 2^-11 = 4.9e-4.
 
 Electron, photon and tau candidates
 -----------------------------------
@@ -613,7 +711,12 @@ Shared conditions are formed once per event:
   ``JET_ET[c]`` and row within ``JET_ETA_MIN[c]`` to ``JET_ETA_MAX[c]``
   inclusive,
 * ``HT_PASS[3:0]`` and ``MHT_PASS[3:0]``,
-* the 8 window counts,
+* the 8 window counts and the 4 trijet window counts,
+* 4 jet-MHT conditions, each the count of list entries ``j`` below
+  ``min(LEAD, 12)`` that are valid, have ET at least the ``ET`` field, a row
+  within ``ETA_MIN`` to ``ETA_MAX`` and ``DPHI_MHT[j]`` within ``DPHI_LOW`` to
+  ``DPHI_HIGH``, all inclusive, with the fields of ``JET_MHT_COND[c]`` and
+  ``JET_MHT_RANGE[c]`` (0 to 12),
 * 8 e/γ conditions and 8 tau conditions, each the count of listed
   candidates of its kind with ET field at least the ``ET`` field of
   ``EG_COND[c]`` or ``TAU_COND[c]``, row within its ``ETA_MIN`` to
@@ -621,9 +724,10 @@ Shared conditions are formed once per event:
   set,
 * the quality flags.
 
-Each of the 32 items has enable bits for seven terms, in ``ITEM_TERMS[i]``
-and ``ITEM_CLUSTER[i]`` with the selects and minimum counts below. The item
-is true when at least one term is enabled and every enabled term holds:
+Each of the 32 items has enable bits for nine terms, in ``ITEM_TERMS[i]``,
+``ITEM_CLUSTER[i]`` and ``ITEM_TOPO[i]`` with the selects and counts below.
+The item is true when at least one term is enabled and every enabled term
+holds:
 
 =========  ====================================================================
 term       holds when
@@ -635,7 +739,22 @@ mass       count of window ``WIN_SEL`` is at least ``WIN_MIN``
 veto       ``quality flags & ITEM_VETO_MASK[i]`` is zero
 e/γ        count of e/γ condition ``EG_SEL`` is at least ``EG_MIN``
 tau        count of tau condition ``TAU_SEL`` is at least ``TAU_MIN``
+trijet     count of trijet window ``TRIJET_SEL`` is at least ``TRIJET_MIN``
+jet-MHT    ``MHT_PASS[s]``, with ``s`` the ``MHT_SEL`` of jet-MHT condition
+           ``JET_MHT_SEL``, and the count of that condition is at least
+           ``JET_MHT_N`` (``JET_MHT_AT_MOST`` clear) or at most ``JET_MHT_N``
+           (``JET_MHT_AT_MOST`` set)
 =========  ====================================================================
+
+An MHT near zero has no meaningful direction. Two equal back-to-back jets give
+``MHT_X`` = ``MHT_Y`` = 0 and so column 0, which would make a jet-MHT cut
+depend on where the event lies in phi. The jet-MHT term is therefore false, in
+both modes, in an event that does not pass the MHT threshold of its
+condition. A veto on jets close to the MHT is the at-most mode with
+``JET_MHT_N`` = 0. With ``LEAD`` 4, ``DPHI_LOW`` 0 and ``DPHI_HIGH`` 4, for
+example, the term fails when one of the four leading jets lies closer to the
+MHT than a limit between 17.5° and 22.5°, set by where the MHT lies in its
+column.
 
 A true item passes its prescaler. Each item has a 24-bit accumulator and a
 24-bit ratio ``P`` (``ITEM_PRESCALE[i]``) with 8 fraction bits (256 is 1.0).
@@ -697,7 +816,7 @@ Outputs
 Every event gives one decision pulse at phase 183 (``L`` = 118) with the
 accept bit, the crossing ID and the fired items.
 
-Every event also gives one record of 59 words of 64 bits on the jet output
+Every event also gives one record of 60 words of 64 bits on the jet output
 stream, ``tlast`` on the last word:
 
 ========  ==========  ===========================================================
@@ -708,7 +827,7 @@ word      bits        field
 0         43:28       event number
 0         27          a record was dropped since the previous record
 0         26          accept
-0         23:20       record format, 2 for the 64-row numbering
+0         23:20       record format, 3 for this layout and the 64-row numbering
 0         19:10       e/γ found count
 0         9:0         tau found count
 1         63:48       quality flags
@@ -733,15 +852,18 @@ word      bits        field
 47 to 52  63:32       e/γ candidate ``2(w-47)+1``
 53 to 58  31:0        tau candidate ``2(w-53)``
 53 to 58  63:32       tau candidate ``2(w-53)+1``
+59        23:0        largest trijet code
+59        52:24       trijet window counts, window ``t`` in bits ``8t+28:8t+24``
+59        62:56       MHT_PHI
 ========  ==========  ===========================================================
 
 A jet is 32 bits: valid (31), saturation (30), row (29:24), phi (22:16) and
 ET (15:0). Rows are numbered as in *Geometry*, and the format number of word
-0 tells a reader that numbering. A candidate is 32 bits: valid (31), saturation (30), row (29:24),
+0 tells a reader that numbering and this layout. A candidate is 32 bits: valid (31), saturation (30), row (29:24),
 isolated (23), phi (22:16) and ET field (13:0). Unused bits are zero.
 
 The output buffer holds two records. When a new record finds no room for all
-of its 59 words, it is dropped whole, counted, and the next record that is
+of its 60 words, it is dropped whole, counted, and the next record that is
 written carries the drop bit. The decision is never delayed.
 
 Spy buffer
