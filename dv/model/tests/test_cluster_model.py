@@ -542,4 +542,4 @@ def test_backend_finds_candidates_from_conditioned_towers():
     assert back.event(front, s, busy=False).record()[47] == eg_word
     # without conditioned towers there are no candidates
     bare = EventFront(bcid=100, event_num=2, quality_flags=0, quality_lanes=0, zs_count=0)
-    assert back.event(bare, s, busy=False).record()[47:] == [0] * 12
+    assert back.event(bare, s, busy=False).record()[47:] == [0] * 13

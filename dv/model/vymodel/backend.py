@@ -5,6 +5,7 @@ from .clusters import ClusterEvent, IsoTables, find_candidates
 from .sort import jet_list, calibrated_jets
 from .sums import energy_sums, Sums
 from .mass import pair_masses, Masses
+from .trijet import trijets, Trijets
 from .menu import Menu
 from .throttle import Throttle
 from .record import record_words
@@ -29,13 +30,15 @@ class BackendResult:
     clusters: ClusterEvent = None
     eg_counts: list = None
     tau_counts: list = None
+    trijets: Trijets = None
+    jet_mht_counts: list = None
 
     def record(self, drop=False):
         clusters = self.clusters if self.clusters is not None else ClusterEvent.empty()
         return record_words(self.bcid, self.event_num, drop, self.accept, self.quality_flags,
                             self.quality_lanes, self.jets, self.sums, self.masses, self.fired,
                             self.eligible, self.veto, clusters.eg_list, clusters.tau_list,
-                            clusters.eg_found, clusters.tau_found)
+                            clusters.eg_found, clusters.tau_found, self.trijets)
 
 
 class Backend:
@@ -66,7 +69,7 @@ class Backend:
                            settings, busy)
 
     def decide(self, front, jets, settings, busy, clusters=None):
-        """Sums, masses, menu and throttle of an event whose jet list is given.
+        """Sums, masses, trijets, menu and throttle of an event whose jet list is given.
 
         The candidates are found from front.cond with the current isolation
         tables unless they are given.
@@ -75,10 +78,11 @@ class Backend:
             clusters = self.clusters(front, settings)
         sums = energy_sums(jets, settings)
         masses = pair_masses(jets, settings)
+        triplets = trijets(jets, masses, settings)
         menu = self.menu.event(jets, sums, masses, front.quality_flags, settings,
-                               eg_list=clusters.eg_list, tau_list=clusters.tau_list)
+                               eg_list=clusters.eg_list, tau_list=clusters.tau_list, trijets=triplets)
         decision = self.throttle.event(menu.fired, front.zs_count, busy, settings)
         return BackendResult(front.bcid, front.event_num, front.quality_flags, front.quality_lanes,
                              jets, sums, masses, menu.counts, menu.true, menu.fired,
                              decision.eligible, decision.accept, decision.veto, decision.cost,
-                             clusters, menu.eg_counts, menu.tau_counts)
+                             clusters, menu.eg_counts, menu.tau_counts, triplets, menu.jet_mht_counts)

@@ -1,15 +1,22 @@
 from .clusters import candidate_word, N_LIST
 from .geometry import DETA_MAX
 
-REC_WORDS = 59
+REC_WORDS = 60
 REC_MARKER = 0xA5
-REC_FORMAT = 2           # 64-row numbering
+REC_FORMAT = 3           # 64-row numbering, trijet word
 FORMAT_LSB = 20
 DETA_LSB = 24
 JET_WORD0 = 2
 PAIR_WORD0 = 14
 EG_WORD0 = 47
 TAU_WORD0 = 53
+TOPO_WORD = 59
+TRIJET_COUNT_LSB = 24
+TRIJET_COUNT_STRIDE = 8
+TRIJET_COUNT_W = 5
+MHT_PHI_LSB = 56
+MHT_PHI_W = 7
+CODE_W = 24
 FOUND_W = 10
 MASK64 = (1 << 64) - 1
 
@@ -19,8 +26,9 @@ def _u(value, width):
 
 
 def record_words(bcid, event_num, drop, accept, quality_flags, quality_lanes, jets, sums, masses,
-                 fired, eligible, veto, eg_list=None, tau_list=None, eg_found=0, tau_found=0):
-    """The 59 words of an event's record; candidate lists hold Candidate or None entries."""
+                 fired, eligible, veto, eg_list=None, tau_list=None, eg_found=0, tau_found=0, trijets=None):
+    """The 60 words of an event's record; candidate lists hold Candidate or None entries, and
+    trijets the largest trijet code and window counts (None for an event without triplets)."""
     eg_list = list(eg_list) if eg_list is not None else [None] * N_LIST
     tau_list = list(tau_list) if tau_list is not None else [None] * N_LIST
     assert len(eg_list) == len(tau_list) == N_LIST
@@ -45,8 +53,23 @@ def record_words(bcid, event_num, drop, accept, quality_flags, quality_lanes, je
     for word0, entries in ((EG_WORD0, eg_list), (TAU_WORD0, tau_list)):
         for k in range(N_LIST // 2):
             w[word0 + k] = candidate_word(entries[2 * k]) | (candidate_word(entries[2 * k + 1]) << 32)
+    w[TOPO_WORD] = topo_word(trijets, sums.mht_phi)
     assert all(0 <= x <= MASK64 for x in w)
     return w
+
+
+def topo_word(trijets, mht_phi):
+    """Word 59: largest trijet code, trijet window counts and MHT_PHI."""
+    assert 0 <= mht_phi < (1 << MHT_PHI_W)
+    word = mht_phi << MHT_PHI_LSB
+    if trijets is None:
+        return word
+    assert 0 <= trijets.max_code < (1 << CODE_W)
+    word |= trijets.max_code
+    for t, count in enumerate(trijets.win_count):
+        assert 0 <= count < (1 << TRIJET_COUNT_W)
+        word |= count << (TRIJET_COUNT_LSB + TRIJET_COUNT_STRIDE * t)
+    return word
 
 
 def describe_word(index):
@@ -62,4 +85,6 @@ def describe_word(index):
         return f"pairs {2 * (index - 14)},{2 * (index - 14) + 1}"
     if index < TAU_WORD0:
         return f"e/gamma {2 * (index - EG_WORD0)},{2 * (index - EG_WORD0) + 1}"
+    if index == TOPO_WORD:
+        return "trijets and MHT direction"
     return f"tau {2 * (index - TAU_WORD0)},{2 * (index - TAU_WORD0) + 1}"

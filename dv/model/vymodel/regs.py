@@ -2,7 +2,7 @@ import itertools
 
 from .geometry import DETA_W, N_LANES, N_PHI
 from .settings import Settings, N_ROWS, N_HT_THR, N_MHT_THR, N_WINDOWS, N_JET_CONDS, N_ITEMS, \
-    N_BUCKETS, N_RULES, N_CLUS_CONDS
+    N_BUCKETS, N_RULES, N_CLUS_CONDS, N_TRIJET_WINDOWS, N_JET_MHT_CONDS
 from .towers import CRC, HEADER, LATE, LENGTH, OVERFLOW
 
 # CONTROL AND STATUS
@@ -143,6 +143,20 @@ def rule_reg(n):
     return 0x1780 + 4 * n
 
 
+def item_topo_reg(i):
+    return 0x1800 + 4 * i
+
+
+def trijet_window_reg(t, field_index):
+    """field 0 m2_low, 1 m2_high, 2 et_min, 3 deta_max"""
+    return 0x1880 + 0x10 * t + 4 * field_index
+
+
+def jet_mht_reg(c, field_index):
+    """field 0 JET_MHT_COND, 1 JET_MHT_RANGE"""
+    return 0x18C0 + 8 * c + 4 * field_index
+
+
 def item_terms(item):
     return (item.use_jet | (item.use_ht << 1) | (item.use_mht << 2) | (item.use_mass << 3)
             | (item.use_veto << 4) | (item.jet_sel << 8) | (item.jet_min << 12) | (item.ht_sel << 16)
@@ -155,6 +169,17 @@ CLUSTER_FIELDS = (("use_eg", 0, 1), ("use_tau", 1, 1), ("eg_sel", 4, 3), ("eg_mi
 # EG_COND and TAU_COND fields: 13:0 ET, 15 ISO, 21:16 ETA_MIN, 29:24 ETA_MAX
 CLUS_COND_FIELDS = (("et", 0, 14), ("iso", 15, 1), ("eta_min", 16, 6), ("eta_max", 24, 6))
 CLUS_COND_RESET = 0x3F000000
+# ITEM_TOPO fields: 0 USE_TRIJET, 1 USE_JET_MHT, 2 JET_MHT_AT_MOST, 5:4 TRIJET_SEL, 12:8 TRIJET_MIN,
+# 17:16 JET_MHT_SEL, 23:20 JET_MHT_N
+TOPO_FIELDS = (("use_trijet", 0, 1), ("use_jet_mht", 1, 1), ("jet_mht_at_most", 2, 1), ("trijet_sel", 4, 2),
+               ("trijet_min", 8, 5), ("jet_mht_sel", 16, 2), ("jet_mht_count", 20, 4))
+TRIJET_WINDOW_WIDTHS = (24, 24, 16, DETA_W)
+# JET_MHT_COND fields: 15:0 ET, 19:16 LEAD, 25:24 MHT_SEL
+JET_MHT_COND_FIELDS = (("et", 0, 16), ("lead", 16, 4), ("mht_sel", 24, 2))
+# JET_MHT_RANGE fields: 5:0 ETA_MIN, 13:8 ETA_MAX, 21:16 DPHI_LOW, 29:24 DPHI_HIGH
+JET_MHT_RANGE_FIELDS = (("eta_min", 0, 6), ("eta_max", 8, 6), ("dphi_low", 16, 6), ("dphi_high", 24, 6))
+JET_MHT_COND_RESET = 0x000C0000
+JET_MHT_RANGE_RESET = 0x24003F00
 
 
 def _fields_mask(layout):
@@ -176,6 +201,18 @@ def item_cluster(item):
 
 def clus_cond_word(cond):
     return _to_word(cond, CLUS_COND_FIELDS)
+
+
+def item_topo(item):
+    return _to_word(item, TOPO_FIELDS)
+
+
+def trijet_window_words(win):
+    return [win.m2_low, win.m2_high, win.et_min, win.deta_max]
+
+
+def jet_mht_words(cond):
+    return [_to_word(cond, JET_MHT_COND_FIELDS), _to_word(cond, JET_MHT_RANGE_FIELDS)]
 
 
 def rule_word(rule):
@@ -216,6 +253,13 @@ def staging_words(s):
         w[item_reg(n, 1)] = item.veto_mask
         w[item_reg(n, 2)] = item.prescale
         w[item_cluster_reg(n)] = item_cluster(item)
+        w[item_topo_reg(n)] = item_topo(item)
+    for n, win in enumerate(s.trijet_window):
+        for k, value in enumerate(trijet_window_words(win)):
+            w[trijet_window_reg(n, k)] = value
+    for n, cond in enumerate(s.jet_mht_cond):
+        for k, value in enumerate(jet_mht_words(cond)):
+            w[jet_mht_reg(n, k)] = value
     for n, bucket in enumerate(s.bucket):
         w[bucket_reg(n, 0)] = bucket.credit
         w[bucket_reg(n, 1)] = bucket.depth
@@ -266,6 +310,13 @@ def staging_masks():
         m[item_reg(n, 1)] = 0xFFFF
         m[item_reg(n, 2)] = 0xFFFFFF
         m[item_cluster_reg(n)] = _fields_mask(CLUSTER_FIELDS)
+        m[item_topo_reg(n)] = _fields_mask(TOPO_FIELDS)
+    for n in range(N_TRIJET_WINDOWS):
+        for k, width in enumerate(TRIJET_WINDOW_WIDTHS):
+            m[trijet_window_reg(n, k)] = (1 << width) - 1
+    for n in range(N_JET_MHT_CONDS):
+        m[jet_mht_reg(n, 0)] = _fields_mask(JET_MHT_COND_FIELDS)
+        m[jet_mht_reg(n, 1)] = _fields_mask(JET_MHT_RANGE_FIELDS)
     for n in range(N_BUCKETS):
         m[bucket_reg(n, 0)] = 0xFFFF
         m[bucket_reg(n, 1)] = 0xFFFFFF
@@ -428,6 +479,12 @@ def settings_from_staging(words):
         item.veto_mask = words[item_reg(n, 1)]
         item.prescale = words[item_reg(n, 2)]
         _from_word(item, words[item_cluster_reg(n)], CLUSTER_FIELDS)
+        _from_word(item, words[item_topo_reg(n)], TOPO_FIELDS)
+    for n, win in enumerate(s.trijet_window):
+        win.m2_low, win.m2_high, win.et_min, win.deta_max = (words[trijet_window_reg(n, k)] for k in range(4))
+    for n, cond in enumerate(s.jet_mht_cond):
+        _from_word(cond, words[jet_mht_reg(n, 0)], JET_MHT_COND_FIELDS)
+        _from_word(cond, words[jet_mht_reg(n, 1)], JET_MHT_RANGE_FIELDS)
     for n, bucket in enumerate(s.bucket):
         bucket.credit, bucket.depth = words[bucket_reg(n, 0)], words[bucket_reg(n, 1)]
     for n in range(N_CLUS_CONDS):

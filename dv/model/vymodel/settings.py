@@ -15,6 +15,13 @@ GLOBAL_BUCKET = N_ITEMS
 N_RULES = 4
 N_CLUS_CONDS = 8
 CLUS_ET_W = 14
+N_TRIJET_WINDOWS = 4
+N_JET_MHT_CONDS = 4
+N_LIST_JETS = 12
+DPHI_W = 6
+DPHI_MAX = N_PHI // 2
+LEAD_W = 4
+TRIJET_COUNT_W = 5
 
 
 # FIELD LAYOUT
@@ -41,6 +48,25 @@ class Window:
     m2_high: int = _f(24, (1 << 24) - 1)
     deta_low: int = _f(DETA_W)
     deta_high: int = _f(DETA_W, DETA_MAX)
+
+
+@dataclass
+class TrijetWindow:
+    m2_low: int = _f(24)
+    m2_high: int = _f(24, (1 << 24) - 1)
+    et_min: int = _f(16)
+    deta_max: int = _f(DETA_W, DETA_MAX)
+
+
+@dataclass
+class JetMhtCond:
+    et: int = _f(16)
+    eta_min: int = _f(6)
+    eta_max: int = _f(6, N_ROWS - 1)
+    dphi_low: int = _f(DPHI_W)
+    dphi_high: int = _f(DPHI_W, DPHI_MAX)
+    lead: int = _f(LEAD_W, N_LIST_JETS)
+    mht_sel: int = _f(2)
 
 
 @dataclass
@@ -71,6 +97,13 @@ class Item:
     use_tau: int = _f(1)
     tau_sel: int = _f(3)
     tau_min: int = _f(4)
+    use_trijet: int = _f(1)
+    trijet_sel: int = _f(2)
+    trijet_min: int = _f(TRIJET_COUNT_W)
+    use_jet_mht: int = _f(1)
+    jet_mht_sel: int = _f(2)
+    jet_mht_at_most: int = _f(1)
+    jet_mht_count: int = _f(4)
     prescale: int = _f(24, 256)
 
 
@@ -118,7 +151,10 @@ class Settings:
     mht2_threshold: list = _arr(N_MHT_THR, 41, lambda: [(1 << 41) - 1] * N_MHT_THR)
     # masses and menu
     window: list = _arr(N_WINDOWS, Window, lambda: [Window() for _ in range(N_WINDOWS)])
+    trijet_window: list = _arr(N_TRIJET_WINDOWS, TrijetWindow,
+                               lambda: [TrijetWindow() for _ in range(N_TRIJET_WINDOWS)])
     jet_cond: list = _arr(N_JET_CONDS, JetCond, lambda: [JetCond() for _ in range(N_JET_CONDS)])
+    jet_mht_cond: list = _arr(N_JET_MHT_CONDS, JetMhtCond, lambda: [JetMhtCond() for _ in range(N_JET_MHT_CONDS)])
     item: list = _arr(N_ITEMS, Item, lambda: [Item() for _ in range(N_ITEMS)])
     item_mask: int = _f(N_ITEMS)
     # throttle
@@ -241,5 +277,5 @@ def field_offsets(kind=Settings, base=0, prefix=""):
     return out
 
 
-__all__ = ["Settings", "JetCond", "Window", "ClusCond", "Item", "Bucket", "Rule", "SETTINGS_W",
-           "pack_banks", "field_offsets", "GLOBAL_BUCKET"]
+__all__ = ["Settings", "JetCond", "Window", "ClusCond", "Item", "Bucket", "Rule", "TrijetWindow", "JetMhtCond",
+           "SETTINGS_W", "pack_banks", "field_offsets", "GLOBAL_BUCKET"]
