@@ -18,12 +18,16 @@ module vy_pair_mass
 
     output logic       masses_valid_o,
     output event_tag_t masses_tag_o,
-    output masses_t    masses_o
+    output masses_t    masses_o,
+
+    output logic        pairs_valid_o,
+    output pair_codes_t pairs_o
 );
 
   localparam int unsigned PAIR_STAGES = 7;
   localparam int unsigned WINDOW_STAGES = 2;
   localparam int unsigned LOAD_DELAY = 1 + PAIR_STAGES + WINDOW_STAGES;
+  localparam int unsigned CODES_TO_MASSES = LAT_PAIR - LAT_PAIR_CODES;
 
   // Pair number of jets (i, j) with i < j, in the order (0,1), (0,2) .. (10,11)
   function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
@@ -55,6 +59,7 @@ module vy_pair_mass
   logic     [N_PAIRS-1:0]             pair_valid;
   logic     [N_PAIRS-1:0][DETA_W-1:0] pair_deta;
   m2_code_t [N_PAIRS-1:0]             pair_code;
+  logic     [N_PAIRS-1:0]             jets_valid;  // for the checks only
 
   for (genvar i = 0; i < N_JETS - 1; i++) begin : g_first
     for (genvar j = i + 1; j < N_JETS; j++) begin : g_second
@@ -75,6 +80,7 @@ module vy_pair_mass
       `VY_ASSERT(a_invalid_pair_empty,
                  masses_valid_o && !(list_q[i].valid && list_q[j].valid) |->
                  masses_o.code[P] == '0 && masses_o.deta[P] == '0)
+      assign jets_valid[P] = list_q[i].valid && list_q[j].valid;
     end
   end
 
@@ -136,8 +142,16 @@ module vy_pair_mass
   assign masses_tag_o   = masses_tag_q;
   assign masses_o       = masses_q;
 
+  // PAIR RESULTS
+  // Pair registers as they stand, for the trijet unit
+  assign pairs_valid_o  = stage_valid_q[LAT_PAIR_CODES];
+  assign pairs_o.valid  = pair_valid;
+  assign pairs_o.deta   = pair_deta;
+  assign pairs_o.code   = pair_code;
+
   // ASSERTIONS
   `VY_ASSERT_INIT(a_load_before_valid, LOAD_DELAY == LAT_PAIR - 1)
+  `VY_ASSERT_INIT(a_pairs_at_codes, 1 + PAIR_STAGES == LAT_PAIR_CODES)
   `VY_ASSERT(a_list_spacing, list_valid_i |=> !list_valid_i [* LAT_PAIR - 1])
   `VY_ASSERT(a_list_held, stage_valid_q[LOAD_DELAY] |-> list_q == $past(list_q, LOAD_DELAY - 1))
   `VY_ASSERT(a_masses_latency, list_valid_i |-> ##LAT_PAIR masses_valid_o)
@@ -147,6 +161,15 @@ module vy_pair_mass
   `VY_ASSERT(a_masses_tag, masses_valid_o |-> masses_tag_o == $past(list_tag_i, LAT_PAIR))
   /* verilator lint_on TICKCOUNT */
   `VY_ASSERT_KNOWN(a_masses_known, masses_valid_o ? masses_o : '0)
+  `VY_ASSERT(a_pairs_latency, list_valid_i |-> ##LAT_PAIR_CODES pairs_valid_o)
+  `VY_ASSERT_KNOWN(a_pairs_known, pairs_valid_o ? pairs_o : '0)
+  // The masses of an event are the pair results three clocks on.
+  `VY_ASSERT(a_pairs_code_as_masses, masses_valid_o |-> masses_o.code == $past(pairs_o.code,
+                                                                               CODES_TO_MASSES))
+  `VY_ASSERT(a_pairs_deta_as_masses, masses_valid_o |-> masses_o.deta == $past(pairs_o.deta,
+                                                                               CODES_TO_MASSES))
+  `VY_ASSERT(a_pairs_held, pairs_valid_o |=> $stable(pairs_o) [* CODES_TO_MASSES])
+  `VY_ASSERT(a_pairs_valid_of_jets, pairs_valid_o |-> pairs_o.valid == jets_valid)
 
   for (genvar w = 0; w < N_WINDOWS; w++) begin : g_window_check
     `VY_ASSERT(a_count_bounded, masses_valid_o |-> masses_o.win_count[w] <= WIN_COUNT_W'(N_PAIRS))

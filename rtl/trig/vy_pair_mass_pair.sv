@@ -21,7 +21,6 @@ module vy_pair_mass_pair
     output m2_code_t              code_o
 );
 
-  localparam int unsigned DPHI_W = COS_INDEX_W;  // 0 to 36
   localparam int unsigned PHI_HALF = N_PHI / 2;
   localparam int unsigned PRODUCT_W = 2 * JET_ET_W;
   localparam int unsigned PRODUCT_MANT_W = 24;
@@ -365,5 +364,6 @@ module vy_pair_mass_pair
       s7_valid_q && (s7_code_q != M2_SATURATED) |-> s7_code_q[M2_W-1-:M2_EXP_W] <= CODE_EXP_TOP)
   `VY_ASSERT_INIT(a_largest_code_fits, CODE_EXP_LARGEST < CODE_EXP_MAX)
   `VY_ASSERT_INIT(a_deta_index_fits, DETA_W == COSH_INDEX_W && DETA_MAX < COSH_ENTRIES)
+  `VY_ASSERT_INIT(a_dphi_index_fits, DPHI_W == COS_INDEX_W && DPHI_MAX < COS_ENTRIES)
 
 endmodule
