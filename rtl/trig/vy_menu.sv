@@ -13,7 +13,8 @@ module vy_menu
     input menu_settings_t [1:0] settings_i,
 
     // Only the ET and row of the jets and candidates, the isolation flags, the
-    // pass bits of the sums, the window counts and the quality flags are read.
+    // pass bits and jet dPhi of the sums, the pair and trijet window counts
+    // and the quality flags are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic       list_valid_i,
     input event_tag_t list_tag_i,
@@ -26,6 +27,10 @@ module vy_menu
     input logic       masses_valid_i,
     input event_tag_t masses_tag_i,
     input masses_t    masses_i,
+
+    input logic       trijets_valid_i,
+    input event_tag_t trijets_tag_i,
+    input trijets_t   trijets_i,
 
     input cond_event_t cond_event_i,
 
@@ -91,6 +96,29 @@ module vy_menu
     end
   end
 
+  // JET-MHT CONDITIONS
+  // The list cuts are taken with the list, and the dPhi cut and the count
+  // with the sums in stage 1.
+  jet_mht_cond_cfg_t [N_JET_MHT_CONDS-1:0]                  jet_mht_cfg;
+  logic              [N_JET_MHT_CONDS-1:0][JET_COUNT_W-1:0] jet_mht_count;
+  logic              [N_JET_MHT_CONDS-1:0]                  jet_mht_pass;
+
+  assign jet_mht_cfg = settings_i[list_tag_i.bank].jet_mht_cond;
+
+  for (genvar c = 0; c < N_JET_MHT_CONDS; c++) begin : g_jet_mht
+    vy_menu_jet_mht u_cond (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cond_i      (jet_mht_cfg[c]),
+        .list_valid_i(list_valid_i),
+        .list_i      (list_i),
+        .sums_valid_i(sums_valid_i),
+        .sums_i      (sums_i),
+        .count_o     (jet_mht_count[c]),
+        .mht_pass_o  (jet_mht_pass[c])
+    );
+  end
+
   // CANDIDATE CONDITIONS
   // Both lists of an event come no later than its jet list, so their counts
   // are held beside the jet counts until the masses arrive.
@@ -120,42 +148,70 @@ module vy_menu
   end
 
   // STAGE 1: ITEM TERMS
-  item_cfg_t  [N_ITEMS-1:0] item_cfg;
-  logic       [QFLAG_W-1:0] flags;
-  logic       [N_ITEMS-1:0] jet_term;
-  logic       [N_ITEMS-1:0] ht_term;
-  logic       [N_ITEMS-1:0] mht_term;
-  logic       [N_ITEMS-1:0] mass_term;
-  logic       [N_ITEMS-1:0] veto_term;
-  logic       [N_ITEMS-1:0] eg_term;
-  logic       [N_ITEMS-1:0] tau_term;
-  logic       [N_ITEMS-1:0] item_true;
-  logic       [N_ITEMS-1:0] item_true_q;
-  event_tag_t               stage1_tag_q;
-  logic       [        2:0] stage_valid_q;
+  typedef struct packed {
+    logic jet;
+    logic ht;
+    logic mht;
+    logic mass;
+    logic veto;
+    logic eg;
+    logic tau;
+    logic trijet;
+    logic jet_mht;
+  } item_terms_t;
+
+  item_cfg_t   [ N_ITEMS-1:0]                  item_cfg;
+  logic        [ QFLAG_W-1:0]                  flags;
+  item_terms_t [ N_ITEMS-1:0]                  term_used;
+  item_terms_t [ N_ITEMS-1:0]                  term_holds;
+  logic        [ N_ITEMS-1:0][JET_COUNT_W-1:0] item_jet_mht_count;
+  logic        [ N_ITEMS-1:0]                  item_mht_pass;
+  logic        [ N_ITEMS-1:0]                  jet_mht_term;
+  logic        [ N_ITEMS-1:0]                  item_true;
+  logic        [ N_ITEMS-1:0]                  item_true_q;
+  event_tag_t                                  stage1_tag_q;
+  logic        [LAT_MENU-1:0]                  stage_valid_q;
 
   assign item_cfg = settings_i[masses_tag_i.bank].item;
   assign flags    = cond_event_i.quality.flags;
 
+  // A jet-MHT term never holds in an event below its MHT threshold, whatever
+  // the mode, since the direction of a small MHT carries no meaning.
   always_comb begin
     for (int i = 0; i < N_ITEMS; i++) begin
-      jet_term[i] = jet_count_q[item_cfg[i].jet_sel] >= item_cfg[i].jet_min;
-      ht_term[i] = sums_i.ht_pass[item_cfg[i].ht_sel];
-      mht_term[i] = sums_i.mht_pass[item_cfg[i].mht_sel];
-      mass_term[i] = masses_i.win_count[item_cfg[i].win_sel] >= item_cfg[i].win_min;
-      veto_term[i] = (flags & item_cfg[i].veto_mask) == '0;
-      eg_term[i] = eg_count_q[item_cfg[i].eg_sel] >= item_cfg[i].eg_min;
-      tau_term[i] = tau_count_q[item_cfg[i].tau_sel] >= item_cfg[i].tau_min;
-      item_true[i] = (item_cfg[i].use_jet || item_cfg[i].use_ht || item_cfg[i].use_mht ||
-                      item_cfg[i].use_mass || item_cfg[i].use_veto || item_cfg[i].use_eg ||
-                      item_cfg[i].use_tau) &&
-                     (!item_cfg[i].use_jet || jet_term[i]) &&
-                     (!item_cfg[i].use_ht || ht_term[i]) &&
-                     (!item_cfg[i].use_mht || mht_term[i]) &&
-                     (!item_cfg[i].use_mass || mass_term[i]) &&
-                     (!item_cfg[i].use_veto || veto_term[i]) &&
-                     (!item_cfg[i].use_eg || eg_term[i]) &&
-                     (!item_cfg[i].use_tau || tau_term[i]);
+      item_jet_mht_count[i] = jet_mht_count[item_cfg[i].jet_mht_sel];
+      item_mht_pass[i] = jet_mht_pass[item_cfg[i].jet_mht_sel];
+      jet_mht_term[i] = item_mht_pass[i] &&
+          (item_cfg[i].jet_mht_at_most ? item_jet_mht_count[i] <= item_cfg[i].jet_mht_count :
+                                         item_jet_mht_count[i] >= item_cfg[i].jet_mht_count);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_ITEMS; i++) begin
+      term_used[i] = '{
+          jet: item_cfg[i].use_jet,
+          ht: item_cfg[i].use_ht,
+          mht: item_cfg[i].use_mht,
+          mass: item_cfg[i].use_mass,
+          veto: item_cfg[i].use_veto,
+          eg: item_cfg[i].use_eg,
+          tau: item_cfg[i].use_tau,
+          trijet: item_cfg[i].use_trijet,
+          jet_mht: item_cfg[i].use_jet_mht
+      };
+      term_holds[i] = '{
+          jet: jet_count_q[item_cfg[i].jet_sel] >= item_cfg[i].jet_min,
+          ht: sums_i.ht_pass[item_cfg[i].ht_sel],
+          mht: sums_i.mht_pass[item_cfg[i].mht_sel],
+          mass: masses_i.win_count[item_cfg[i].win_sel] >= item_cfg[i].win_min,
+          veto: (flags & item_cfg[i].veto_mask) == '0,
+          eg: eg_count_q[item_cfg[i].eg_sel] >= item_cfg[i].eg_min,
+          tau: tau_count_q[item_cfg[i].tau_sel] >= item_cfg[i].tau_min,
+          trijet: trijets_i.win_count[item_cfg[i].trijet_sel] >= item_cfg[i].trijet_min,
+          jet_mht: jet_mht_term[i]
+      };
+      item_true[i] = (term_used[i] != '0) && ((term_holds[i] | ~term_used[i]) == '1);
     end
   end
 
@@ -165,7 +221,7 @@ module vy_menu
       item_true_q   <= '0;
       stage1_tag_q  <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[1:0], masses_valid_i};
+      stage_valid_q <= {stage_valid_q[LAT_MENU-2:0], masses_valid_i};
       if (masses_valid_i) begin
         item_true_q  <= item_true;
         stage1_tag_q <= masses_tag_i;
@@ -223,6 +279,8 @@ module vy_menu
   `VY_ASSERT_INIT(a_menu_depth, LAT_MENU == 3)
   `VY_ASSERT(a_sums_with_masses, masses_valid_i == sums_valid_i)
   `VY_ASSERT(a_sums_tag, masses_valid_i |-> sums_tag_i == masses_tag_i)
+  `VY_ASSERT(a_trijets_with_masses, masses_valid_i == trijets_valid_i)
+  `VY_ASSERT(a_trijets_tag, masses_valid_i |-> trijets_tag_i == masses_tag_i)
   `VY_ASSERT(a_list_tag, masses_valid_i |-> list_tag_q == masses_tag_i)
   `VY_ASSERT(a_eg_tag, masses_valid_i |-> eg_tag_q == masses_tag_i)
   `VY_ASSERT(a_tau_tag, masses_valid_i |-> tau_tag_q == masses_tag_i)
@@ -231,6 +289,16 @@ module vy_menu
   `VY_ASSERT(a_menu_latency, masses_valid_i |-> ##LAT_MENU menu_valid_o)
   `VY_ASSERT(a_menu_from_masses, menu_valid_o |-> $past(masses_valid_i, LAT_MENU))
   `VY_ASSERT(a_fired_were_true, menu_valid_o |-> (menu_fired_o & ~$past(item_true, LAT_MENU)) == '0)
+  for (genvar t = 0; t < N_TRIJET_WINDOWS; t++) begin : g_trijet_assert
+    `VY_ASSERT(a_trijet_count_max,
+               masses_valid_i |-> trijets_i.win_count[t] <= TRIJET_COUNT_W'(N_TRIPLETS))
+  end
+  // The MHT threshold is read again from the settings port of the event's bank.
+  for (genvar i = 0; i < N_ITEMS; i++) begin : g_item_assert
+    `VY_ASSERT(a_jet_mht_needs_mht,
+               masses_valid_i && !sums_i.mht_pass[settings_i[masses_tag_i.bank].jet_mht_cond[
+                   item_cfg[i].jet_mht_sel].mht_sel] |-> !jet_mht_term[i])
+  end
   `VY_ASSERT_KNOWN(a_menu_known, menu_valid_o ? {menu_tag_o, menu_fired_o} : '0)
 
 endmodule
