@@ -50,6 +50,22 @@ module vy_ctrl_cover
   assign tau_cond_addr = paddr_i >= REG_TAU_COND_BASE &&
       paddr_i < REG_TAU_COND_BASE + 16'(4 * N_CLUS_CONDS);
 
+  // Completed writes to the topology staging words, and accesses past them
+  localparam logic [15:0] ITEM_TOPO_END = REG_ITEM_TOPO_BASE + 16'(4 * N_ITEMS);
+  localparam logic [15:0] TRIJET_WINDOW_END =
+      REG_TRIJET_WINDOW_BASE + 16'(TRIJET_WINDOW_STRIDE * N_TRIJET_WINDOWS);
+  localparam logic [15:0] JET_MHT_END = REG_JET_MHT_BASE + 16'(JET_MHT_STRIDE * N_JET_MHT_CONDS);
+
+  logic item_topo_addr;
+  logic trijet_window_addr;
+  logic jet_mht_addr;
+  logic stage_top_addr;
+
+  assign item_topo_addr = paddr_i >= REG_ITEM_TOPO_BASE && paddr_i < ITEM_TOPO_END;
+  assign trijet_window_addr = paddr_i >= REG_TRIJET_WINDOW_BASE && paddr_i < TRIJET_WINDOW_END;
+  assign jet_mht_addr = paddr_i >= REG_JET_MHT_BASE && paddr_i < JET_MHT_END;
+  assign stage_top_addr = paddr_i >= JET_MHT_END && paddr_i < STAGE_END;
+
   // Completed accesses to the last row of the table windows
   localparam logic [15:0] MASK_LAST_ROW = MASK_WINDOW_BASE + 16'((N_ROWS - 1) << MASK_ROW_LSB);
   localparam logic [15:0] HOT_LAST_ROW = HOT_WINDOW_BASE + 16'((N_ROWS - 1) << HOT_ROW_LSB);
@@ -74,6 +90,10 @@ module vy_ctrl_cover
   `VY_COVER(c_mask_window_last_row, access_done && mask_last_row_addr)
   `VY_COVER(c_hot_window_last_row, access_done && hot_last_row_addr)
   `VY_COVER(c_seed_row_write, write_done && seed_row_addr)
+  `VY_COVER(c_item_topo_write, write_done && item_topo_addr)
+  `VY_COVER(c_trijet_window_write, write_done && trijet_window_addr)
+  `VY_COVER(c_jet_mht_write, write_done && jet_mht_addr)
+  `VY_COVER(c_stage_top_unmapped, psel_i && penable_i && pready_o && pslverr_o && stage_top_addr)
   `VY_COVER(c_spy_addr_wrap, spy_advance && !spy_addr_write && spy_addr_q == '1)
 
 endmodule

@@ -389,6 +389,8 @@ module vy_ctrl_apb
   assign pslverr_o = pready_o && pslverr_q;
 
   // ASSERTIONS
+  `VY_ASSERT_INIT(a_stage_index_fits, STAGE_IDX_W <= COUNTER_IDX_W)
+  `VY_ASSERT_INIT(a_stage_span, 32'(STAGE_END - STAGE_BASE) == 4 * STAGE_WORDS)
   `VY_ASSERT(a_ready_in_access, pready_o |-> psel_i && penable_i)
   `VY_ASSERT(a_addr_stable, psel_i && (state_q != APB_IDLE) |-> paddr_i == addr_q)
   `VY_ASSERT(a_tbl_req_held, table_req_q != '0 && !tbl_ack |=> $stable(table_req_q)

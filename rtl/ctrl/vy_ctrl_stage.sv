@@ -26,6 +26,7 @@ module vy_ctrl_stage
     output cluster_settings_t  [          1:0] cluster_settings_o,
     output sums_settings_t     [          1:0] sums_settings_o,
     output mass_settings_t     [          1:0] mass_settings_o,
+    output trijet_settings_t   [          1:0] trijet_settings_o,
     output menu_settings_t     [          1:0] menu_settings_o,
     output throttle_settings_t [          1:0] throttle_settings_o,
     output logic               [N_BUCKETS-1:0] cfg_error_o,
@@ -63,27 +64,45 @@ module vy_ctrl_stage
 
   // The read is split in two: each group of 64 words registers its word at
   // the read strobe, and the group is picked by the still stable index in the
-  // next clock, when the slave takes the data.
-  localparam int unsigned READ_GROUPS = 8;
-  localparam int unsigned GROUP_IDX_W = STAGE_IDX_W - $clog2(READ_GROUPS);
+  // next clock, when the slave takes the data. Groups without an implemented
+  // word have no register and read as zero.
+  localparam int unsigned GROUP_WORDS = 64;
+  localparam int unsigned GROUP_IDX_W = $clog2(GROUP_WORDS);
+  localparam int unsigned READ_GROUPS = STAGE_WORDS / GROUP_WORDS;
 
-  logic [READ_GROUPS-1:0][APB_DATA_W-1:0] group_rdata_q;
+  function automatic logic group_mapped(input int unsigned g);
+    logic [APB_DATA_W-1:0] bits;
+    bits = '0;
+    for (int i = 0; i < GROUP_WORDS; i++) bits |= STAGE_IMPL[g*GROUP_WORDS+i];
+    return bits != '0;
+  endfunction
+
+  `VY_ASSERT_INIT(a_read_groups_whole, READ_GROUPS * GROUP_WORDS == STAGE_WORDS)
+
+  logic [READ_GROUPS-1:0][APB_DATA_W-1:0] group_rdata;
 
   for (genvar g = 0; g < READ_GROUPS; g++) begin : g_read_group
-    logic [2**GROUP_IDX_W-1:0][APB_DATA_W-1:0] group_words;
+    if (group_mapped(g)) begin : g_mapped
+      logic [GROUP_WORDS-1:0][APB_DATA_W-1:0] group_words;
+      logic [APB_DATA_W-1:0] rdata_q;
 
-    assign group_words = stage_words[g*(2**GROUP_IDX_W)+:2**GROUP_IDX_W];
+      assign group_words = stage_words[g*GROUP_WORDS+:GROUP_WORDS];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        group_rdata_q[g] <= '0;
-      end else if (read_i) begin
-        group_rdata_q[g] <= group_words[index_i[GROUP_IDX_W-1:0]];
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rdata_q <= '0;
+        end else if (read_i) begin
+          rdata_q <= group_words[index_i[GROUP_IDX_W-1:0]];
+        end
       end
+
+      assign group_rdata[g] = rdata_q;
+    end else begin : g_hole
+      assign group_rdata[g] = '0;
     end
   end
 
-  assign rdata_o = group_rdata_q[index_i[STAGE_IDX_W-1:GROUP_IDX_W]];
+  assign rdata_o = group_rdata[index_i[STAGE_IDX_W-1:GROUP_IDX_W]];
 
   // EVENTS IN FLIGHT PER BANK
   logic [1:0][INFLIGHT_W-1:0] inflight_q;
@@ -168,6 +187,7 @@ module vy_ctrl_stage
     assign cluster_settings_o[b]  = cluster_settings(bank_q[b]);
     assign sums_settings_o[b]     = sums_settings(bank_q[b]);
     assign mass_settings_o[b]     = mass_settings(bank_q[b]);
+    assign trijet_settings_o[b]   = trijet_settings(bank_q[b]);
     assign menu_settings_o[b]     = menu_settings(bank_q[b]);
     assign throttle_settings_o[b] = throttle_settings(bank_q[b]);
   end

@@ -55,6 +55,7 @@ module vy_l1t_top
   cluster_settings_t [1:0] settings_cluster;
   sums_settings_t [1:0] settings_sums;
   mass_settings_t [1:0] settings_mass;
+  trijet_settings_t [1:0] settings_trijet;
   menu_settings_t [1:0] settings_menu;
   throttle_settings_t [1:0] settings_throttle;
   logic active_bank;
@@ -273,13 +274,20 @@ module vy_l1t_top
       .list_o      (jet_list)
   );
 
-  // SUMS AND PAIR MASSES
+  // SUMS, PAIR MASSES AND TRIJETS
   logic sums_valid;
   event_tag_t sums_tag;
   sums_t sums;
   logic masses_valid;
   event_tag_t masses_tag;
   masses_t masses;
+  logic pairs_valid;
+  pair_codes_t pairs;
+  logic trijets_valid;
+  event_tag_t trijets_tag;
+  trijets_t trijets;
+  logic trijet_max_valid;
+  m2_code_t trijet_max;
 
   vy_energy_sums u_energy_sums (
       .clk_i       (clk_i),
@@ -302,7 +310,25 @@ module vy_l1t_top
       .list_i        (jet_list),
       .masses_valid_o(masses_valid),
       .masses_tag_o  (masses_tag),
-      .masses_o      (masses)
+      .masses_o      (masses),
+      .pairs_valid_o (pairs_valid),
+      .pairs_o       (pairs)
+  );
+
+  vy_trijet u_trijet (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .settings_i     (settings_trijet),
+      .list_valid_i   (list_valid),
+      .list_tag_i     (list_tag),
+      .list_i         (jet_list),
+      .pairs_valid_i  (pairs_valid),
+      .pairs_i        (pairs),
+      .trijets_valid_o(trijets_valid),
+      .trijets_tag_o  (trijets_tag),
+      .trijets_o      (trijets),
+      .max_valid_o    (trijet_max_valid),
+      .max_code_o     (trijet_max)
   );
 
   // MENU AND THROTTLE
@@ -312,28 +338,31 @@ module vy_l1t_top
   decision_t decision;
 
   vy_menu u_menu (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .settings_i    (settings_menu),
-      .list_valid_i  (list_valid),
-      .list_tag_i    (list_tag),
-      .list_i        (jet_list),
-      .sums_valid_i  (sums_valid),
-      .sums_tag_i    (sums_tag),
-      .sums_i        (sums),
-      .masses_valid_i(masses_valid),
-      .masses_tag_i  (masses_tag),
-      .masses_i      (masses),
-      .cond_event_i  (cond_event),
-      .eg_valid_i    (eg_valid),
-      .eg_tag_i      (eg_tag),
-      .eg_list_i     (eg_list),
-      .tau_valid_i   (tau_valid),
-      .tau_tag_i     (tau_tag),
-      .tau_list_i    (tau_list),
-      .menu_valid_o  (menu_valid),
-      .menu_tag_o    (menu_tag),
-      .menu_fired_o  (menu_fired)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .settings_i     (settings_menu),
+      .list_valid_i   (list_valid),
+      .list_tag_i     (list_tag),
+      .list_i         (jet_list),
+      .sums_valid_i   (sums_valid),
+      .sums_tag_i     (sums_tag),
+      .sums_i         (sums),
+      .masses_valid_i (masses_valid),
+      .masses_tag_i   (masses_tag),
+      .masses_i       (masses),
+      .trijets_valid_i(trijets_valid),
+      .trijets_tag_i  (trijets_tag),
+      .trijets_i      (trijets),
+      .cond_event_i   (cond_event),
+      .eg_valid_i     (eg_valid),
+      .eg_tag_i       (eg_tag),
+      .eg_list_i      (eg_list),
+      .tau_valid_i    (tau_valid),
+      .tau_tag_i      (tau_tag),
+      .tau_list_i     (tau_list),
+      .menu_valid_o   (menu_valid),
+      .menu_tag_o     (menu_tag),
+      .menu_fired_o   (menu_fired)
   );
 
   vy_throttle u_throttle (
@@ -350,28 +379,32 @@ module vy_l1t_top
 
   // OUTPUTS
   vy_jet_out u_jet_out (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .list_valid_i  (list_valid),
-      .list_tag_i    (list_tag),
-      .list_i        (jet_list),
-      .sums_valid_i  (sums_valid),
-      .sums_i        (sums),
-      .masses_valid_i(masses_valid),
-      .masses_i      (masses),
-      .cond_event_i  (cond_event),
-      .eg_valid_i    (eg_valid),
-      .eg_list_i     (eg_list),
-      .eg_found_i    (eg_found),
-      .tau_valid_i   (tau_valid),
-      .tau_list_i    (tau_list),
-      .tau_found_i   (tau_found),
-      .decision_i    (decision),
-      .m_tvalid_o    (jet_tvalid_o),
-      .m_tready_i    (jet_tready_i),
-      .m_tdata_o     (jet_tdata_o),
-      .m_tlast_o     (jet_tlast_o),
-      .dropped_o     (record_dropped)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .list_valid_i      (list_valid),
+      .list_tag_i        (list_tag),
+      .list_i            (jet_list),
+      .sums_valid_i      (sums_valid),
+      .sums_i            (sums),
+      .masses_valid_i    (masses_valid),
+      .masses_i          (masses),
+      .trijets_valid_i   (trijets_valid),
+      .trijets_i         (trijets),
+      .trijet_max_valid_i(trijet_max_valid),
+      .trijet_max_i      (trijet_max),
+      .cond_event_i      (cond_event),
+      .eg_valid_i        (eg_valid),
+      .eg_list_i         (eg_list),
+      .eg_found_i        (eg_found),
+      .tau_valid_i       (tau_valid),
+      .tau_list_i        (tau_list),
+      .tau_found_i       (tau_found),
+      .decision_i        (decision),
+      .m_tvalid_o        (jet_tvalid_o),
+      .m_tready_i        (jet_tready_i),
+      .m_tdata_o         (jet_tdata_o),
+      .m_tlast_o         (jet_tlast_o),
+      .dropped_o         (record_dropped)
   );
 
   assign dec_valid_o  = decision.valid;
@@ -399,6 +432,7 @@ module vy_l1t_top
       .cluster_settings_o (settings_cluster),
       .sums_settings_o    (settings_sums),
       .mass_settings_o    (settings_mass),
+      .trijet_settings_o  (settings_trijet),
       .menu_settings_o    (settings_menu),
       .throttle_settings_o(settings_throttle),
       .active_bank_o      (active_bank),
@@ -441,6 +475,7 @@ module vy_l1t_top
 
   `VY_ASSERT_INIT(a_latency_within_target, LATENCY_L <= 120)
   `VY_ASSERT_INIT(a_candidates_before_jets, PHASE_CLUS_LIST <= PHASE_LIST)
+  `VY_ASSERT_INIT(a_trijet_max_before_decision, PHASE_MASS + LAT_TRIJET_MAX < PHASE_DECISION)
   `VY_ASSERT(a_no_tready_in_reset, !rst_n |-> lane_tready_o == '0, clk_i, 1'b1)
 
 `ifdef VY_ASSERTIONS_ON
@@ -504,6 +539,13 @@ module vy_l1t_top
                                  : {recent_q[NEAR_ROWS-2:0], cand_phi};
     end
   end
+
+  // Trijet counts come with the pair masses, the pair codes and the largest
+  // trijet code at their fixed distances from them
+  `VY_ASSERT(a_trijets_with_masses, trijets_valid == masses_valid, clk_i, rst_n)
+  `VY_ASSERT(a_trijets_tag, trijets_valid |-> trijets_tag == masses_tag, clk_i, rst_n)
+  `VY_ASSERT(a_pairs_to_trijets, pairs_valid |-> ##LAT_TRIJET trijets_valid, clk_i, rst_n)
+  `VY_ASSERT(a_trijets_to_max, trijets_valid |-> ##LAT_TRIJET_MAX trijet_max_valid, clk_i, rst_n)
 
   `VY_ASSERT(a_no_overlapping_maxima,
              cand_ctl.valid && !cand_ctl.first |-> (cand_phi & near_phi) == '0, clk_i, rst_n)

@@ -18,6 +18,10 @@ module vy_jet_out
     input sums_t       sums_i,
     input logic        masses_valid_i,
     input masses_t     masses_i,
+    input logic        trijets_valid_i,
+    input trijets_t    trijets_i,
+    input logic        trijet_max_valid_i,
+    input m2_code_t    trijet_max_i,
     input cond_event_t cond_event_i,
     input decision_t   decision_i,
 
@@ -75,6 +79,17 @@ module vy_jet_out
 
   typedef logic [REC_WORDS-1:0][REC_W-1:0] record_t;
 
+  // Sums as the record carries them, without the jet angles
+  typedef struct packed {
+    logic [HT_W-1:0] ht;
+    logic signed [MHT_W-1:0] mht_x;
+    logic signed [MHT_W-1:0] mht_y;
+    logic [MHT2_W-1:0] mht2;
+    logic [N_HT_THR-1:0] ht_pass;
+    logic [N_MHT_THR-1:0] mht_pass;
+    phi_t mht_phi;
+  } record_sums_t;
+
   function automatic logic [31:0] jet_field(input jet_t jet);
     return {jet.valid, jet.sat, jet.row, 1'b0, jet.phi, jet.et};
   endfunction
@@ -91,7 +106,7 @@ module vy_jet_out
   // CAPTURE
   event_tag_t list_tag_q;
   jet_list_t list_q;
-  sums_t sums_q;
+  record_sums_t sums_q;
   masses_t masses_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,7 +123,13 @@ module vy_jet_out
     if (!rst_ni) begin
       sums_q <= '0;
     end else if (sums_valid_i) begin
-      sums_q <= sums_i;
+      sums_q.ht <= sums_i.ht;
+      sums_q.mht_x <= sums_i.mht_x;
+      sums_q.mht_y <= sums_i.mht_y;
+      sums_q.mht2 <= sums_i.mht2;
+      sums_q.ht_pass <= sums_i.ht_pass;
+      sums_q.mht_pass <= sums_i.mht_pass;
+      sums_q.mht_phi <= sums_i.mht_phi;
     end
   end
 
@@ -117,6 +138,27 @@ module vy_jet_out
       masses_q <= '0;
     end else if (masses_valid_i) begin
       masses_q <= masses_i;
+    end
+  end
+
+  // The record keeps the window counts and the largest code, not the codes
+  // of the triplets.
+  logic [N_TRIJET_WINDOWS-1:0][TRIJET_COUNT_W-1:0] trijet_count_q;
+  m2_code_t trijet_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trijet_count_q <= '0;
+    end else if (trijets_valid_i) begin
+      trijet_count_q <= trijets_i.win_count;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trijet_max_q <= '0;
+    end else if (trijet_max_valid_i) begin
+      trijet_max_q <= trijet_max_i;
     end
   end
 
@@ -173,10 +215,15 @@ module vy_jet_out
   logic [N_VETO_CAUSES-1:0] veto_q;
   quality_t quality_q;
 
-  // The zero-suppressed count is not part of the record.
+  // The zero-suppressed count, the jet angles to the MHT and the triplet
+  // codes are not part of the record.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ZS_COUNT_W-1:0] unused_zs_count;
+  logic [N_JETS-1:0][DPHI_W-1:0] unused_dphi_mht;
+  logic [N_TRIPLETS-1:0][M2_W-1:0] unused_trijet_codes;
   assign unused_zs_count = cond_event_i.zs_count;
+  assign unused_dphi_mht = sums_i.dphi_mht;
+  assign unused_trijet_codes = trijets_i.code;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cond_match = cond_seen_q && (cond_tag_q == decision_i.tag);
@@ -250,6 +297,13 @@ module vy_jet_out
           pair_field(masses_q.deta[2*w+1], masses_q.code[2*w+1]);
     end
 
+    record[REC_TOPO_WORD][M2_W-1:0] = trijet_max_q;
+    for (int t = 0; t < N_TRIJET_WINDOWS; t++) begin
+      record[REC_TOPO_WORD][REC_TRIJET_COUNT_LSB+REC_TRIJET_COUNT_STRIDE*t+:TRIJET_COUNT_W] =
+          trijet_count_q[t];
+    end
+    record[REC_TOPO_WORD][REC_MHT_PHI_LSB+:PHI_W] = sums_q.mht_phi;
+
     for (int w = 0; w < N_CLUS_WORDS; w++) begin
       record[REC_EG_WORD0+w][HALF_W-1:0] = clus_field(eg_list_q[2*w]);
       record[REC_EG_WORD0+w][REC_W-1:HALF_W] = clus_field(eg_list_q[2*w+1]);
@@ -295,10 +349,10 @@ module vy_jet_out
   assign dropped_o = dropped_q;
 
   // SLOT FILL
-  // Word 0 is written in the allocation clock, then the candidate words from
-  // word 47 to the last, then words 1 to 46. The candidate lists of the next
-  // event can come while the last words of a record are written, so their
-  // words go first.
+  // Word 0 is written in the allocation clock, then the words from the first
+  // candidate word to the last word, then the rest from word 1. The candidate
+  // lists of the next event can come while the last words of a record are
+  // written, so their words go first.
   logic filling_q;
   logic fill_slot_q;
   logic [WORD_IDX_W-1:0] fill_word_q;
@@ -460,8 +514,6 @@ module vy_jet_out
   `VY_ASSERT(a_list_tag, write_q |-> list_tag_q == tag_q)
   `VY_ASSERT(a_no_overwrite, accept_record |-> !full_q[write_slot_q])
   `VY_ASSERT(a_fill_before_next, filling_q |-> !write_q)
-  `VY_ASSERT(a_capture_held_while_fill,
-             filling_q |-> !(list_valid_i || sums_valid_i || masses_valid_i || decision_i.valid))
   `VY_ASSERT(a_queue_bound, queue_count_q <= 2'(QUEUE_DEPTH))
   `VY_ASSERT(a_push_fits, read_pending_q |-> queue_count_q - 2'(pop) < 2'(QUEUE_DEPTH))
   `VY_ASSERT(a_read_written, read_issue |-> written_q[read_slot_q])
@@ -473,6 +525,13 @@ module vy_jet_out
   `VY_COVER(c_queue_full, queue_count_q == 2'(QUEUE_DEPTH))
 
 `ifdef VY_ASSERTIONS_ON
+  logic results_arrive;
+
+  assign results_arrive = list_valid_i || sums_valid_i || masses_valid_i || trijets_valid_i ||
+      trijet_max_valid_i || decision_i.valid;
+
+  `VY_ASSERT(a_capture_held_while_fill, filling_q |-> !results_arrive)
+
   // From the decision to the write of the last candidate word
   logic candidates_in_use;
 
@@ -480,6 +539,21 @@ module vy_jet_out
       (filling_q && (fill_word_q >= FIRST_FILL_WORD));
 
   `VY_ASSERT(a_candidates_held_while_fill, candidates_in_use |-> !(eg_valid_i || tau_valid_i))
+
+  // The largest trijet code of an event comes after its counts and before its decision.
+  logic trijet_max_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trijet_max_due_q <= 1'b0;
+    end else if (trijets_valid_i) begin
+      trijet_max_due_q <= 1'b1;
+    end else if (trijet_max_valid_i) begin
+      trijet_max_due_q <= 1'b0;
+    end
+  end
+
+  `VY_ASSERT(a_trijet_max_before_decision, decision_i.valid |-> !trijet_max_due_q)
 `endif
 
 endmodule
