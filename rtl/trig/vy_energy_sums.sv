@@ -1,4 +1,4 @@
-// HT, missing HT and their threshold bits for the event jet list.
+// HT, missing HT, its direction and threshold bits for the event jet list.
 `include "vy_assert.svh"
 
 module vy_energy_sums
@@ -43,6 +43,8 @@ module vy_energy_sums
   localparam int unsigned MHT2_LOW_W = 20;
   localparam int unsigned HT2_W = JET_ET_W + 1;
   localparam int unsigned HT3_W = JET_ET_W + 2;
+  localparam int unsigned MHT_STAGE = 6;
+  localparam int unsigned ANGLE_STAGE = N_STAGES - 1;
 
   typedef logic [BIASED_W-1:0] biased_t;
   typedef logic [PROD_W-1:0] prod_t;
@@ -180,7 +182,7 @@ module vy_energy_sums
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < N_JETS; k++) begin
       et1_q[k]  <= take[k] ? list_i[k].et : '0;
-      phi1_q[k] <= list_i[k].phi;
+      phi1_q[k] <= list_i[k].valid ? list_i[k].phi : '0;
     end
   end
 
@@ -356,6 +358,40 @@ module vy_energy_sums
     ht6_q <= ht5_q;
   end
 
+  // MHT DIRECTION
+  logic direction_valid;
+  phi_t mht_phi10;
+
+  vy_mht_direction #(
+      .COMPONENT_W(MHT_W)
+  ) u_direction (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(stage_q[MHT_STAGE].valid),
+      .x_i    (mht_x6_q),
+      .y_i    (mht_y6_q),
+      .valid_o(direction_valid),
+      .phi_o  (mht_phi10)
+  );
+
+  // JET COLUMNS
+  // An empty entry already carries column 0 from the first stage.
+  phi_t [ANGLE_STAGE:2][N_JETS-1:0] phi_q;
+
+  always_ff @(posedge clk_i) begin
+    phi_q[2] <= phi1_q;
+    for (int s = 3; s <= ANGLE_STAGE; s++) begin
+      phi_q[s] <= phi_q[s-1];
+    end
+  end
+
+  function automatic dphi_t column_distance(input phi_t from, input phi_t to);
+    phi_t difference;
+    difference = (from > to) ? from - to : to - from;
+    return (difference > PHI_W'(PHI_HALF)) ? DPHI_W'(PHI_W'(N_PHI) - difference)
+                                           : DPHI_W'(difference);
+  endfunction
+
   // SQUARES
   // Each square is two products by the low 11 and high 10 bits.
   logic signed [SQ_PP_LOW_W-1:0] x_sq_low7_q;
@@ -449,6 +485,10 @@ module vy_energy_sums
     for (int n = 0; n < N_MHT_THR; n++) begin
       sums_d.mht_pass[n] = mht2_10_q >= mht2_threshold[n];
     end
+    sums_d.mht_phi = mht_phi10;
+    for (int k = 0; k < N_JETS; k++) begin
+      sums_d.dphi_mht[k] = column_distance(phi_q[ANGLE_STAGE][k], mht_phi10);
+    end
   end
 
   sums_t sums_q;
@@ -477,6 +517,15 @@ module vy_energy_sums
   `VY_ASSERT(a_tag_kept, sums_valid_o |-> sums_tag_o == $past(list_tag_i, LAT_PAIR))
   /* verilator lint_on TICKCOUNT */
   `VY_ASSERT(a_sums_stable, !sums_valid_o |-> $stable(sums_o) && $stable(sums_tag_o))
+  `VY_ASSERT(a_direction_in_step, direction_valid == stage_q[ANGLE_STAGE].valid)
+  `VY_ASSERT(a_mht_phi_range, sums_valid_o |-> sums_o.mht_phi < PHI_W'(N_PHI))
+  `VY_ASSERT(a_zero_vector_column,
+             sums_valid_o && sums_o.mht_x == '0 && sums_o.mht_y == '0 |-> sums_o.mht_phi == '0)
+  `VY_ASSERT(a_direction_known, sums_valid_o |-> !$isunknown({sums_o.mht_phi, sums_o.dphi_mht}))
+  for (genvar k = 0; k < N_JETS; k++) begin : g_angle_check
+    `VY_ASSERT(a_list_phi_range, list_valid_i && list_i[k].valid |-> list_i[k].phi < PHI_W'(N_PHI))
+    `VY_ASSERT(a_dphi_range, sums_valid_o |-> sums_o.dphi_mht[k] <= DPHI_W'(DPHI_MAX))
+  end
 `ifdef VY_ASSERTIONS_ON
   logic [MHT2_W-1:0] mht2_check;
 

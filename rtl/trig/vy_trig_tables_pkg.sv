@@ -3,8 +3,11 @@ package vy_trig_tables_pkg;
 
   import vy_pkg::N_PHI;
   import vy_pkg::TRIG_COS_W;
+  import vy_pkg::N_MHT_TAN;
+  import vy_pkg::MHT_TAN_W;
 
   typedef logic signed [TRIG_COS_W-1:0] mht_trig_t;
+  typedef logic [MHT_TAN_W-1:0] mht_tan_t;
 
   // floor(65536 * cos(2 * pi * (phi + 0.5) / 72) + 0.5), and the same with sin
   localparam mht_trig_t MHT_COS[N_PHI] = '{
@@ -155,6 +158,18 @@ package vy_trig_tables_pkg;
       -18'sd14185,
       -18'sd8554,
       -18'sd2859
+  };
+
+  // Entry k - 1 is floor(2^20 * tan(5k deg) + 0.5), k = 1 to 8
+  localparam mht_tan_t MHT_TAN[N_MHT_TAN] = '{
+      20'd91739,
+      20'd184892,
+      20'd280965,
+      20'd381650,
+      20'd488959,
+      20'd605396,
+      20'd734221,
+      20'd879860
   };
 
 endpackage

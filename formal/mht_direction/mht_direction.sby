@@ -1,0 +1,33 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+prove: timeout 600
+cover: mode cover
+cover: depth 6
+cover: timeout 600
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_trig_tables_pkg.sv vy_popcount.sv vy_csa_tree.sv vy_mht_direction.sv vy_mht_direction_formal.sv --top vy_mht_direction_formal
+hierarchy -top vy_mht_direction_formal
+proc
+flatten
+prep -top vy_mht_direction_formal
+prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/trig/vy_trig_tables_pkg.sv
+../../rtl/common/vy_popcount.sv
+../../rtl/common/vy_csa_tree.sv
+../../rtl/trig/vy_mht_direction.sv
+vy_mht_direction_formal.sv
