@@ -505,10 +505,10 @@ on an axis or a diagonal takes the column that starts there, so 45° gives 9,
 
 Every list entry ``j`` (0 to 11) has the column distance
 ``DPHI_MHT[j] = min(|phi_j - MHT_PHI|, 72 - |phi_j - MHT_PHI|)`` (0 to 36).
-An empty entry has phi 0, and no condition counts it. A jet sits at its
-column centre and the MHT can lie anywhere in its column, so an index ``d``
-covers true angles from (d - 0.5) x 5° to (d + 0.5) x 5°, clipped to 0° and
-180°. ``MHT_PHI`` and ``DPHI_MHT`` are ready with the other sums.
+An empty entry is taken at phi 0, whatever its phi field holds, and no
+condition counts it. A jet sits at its column centre and the MHT can lie
+anywhere in its column, so an index ``d`` covers true angles from
+(d - 0.5) x 5° to (d + 0.5) x 5°, clipped to 0° and 180°. ``MHT_PHI`` and ``DPHI_MHT`` are ready with the other sums.
 
 Pair masses
 -----------

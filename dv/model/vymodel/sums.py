@@ -88,5 +88,6 @@ def energy_sums(jets, settings):
     ht_pass = sum(1 << n for n, t in enumerate(settings.ht_threshold) if ht >= t)
     mht_pass = sum(1 << n for n, t in enumerate(settings.mht2_threshold) if mht2 >= t)
     column = mht_phi(mht_x, mht_y)
-    angles = [dphi_mht(j.phi, column) for j in jets]
+    # an empty entry is taken at phi 0
+    angles = [dphi_mht(j.phi if j.valid else 0, column) for j in jets]
     return Sums(ht, mht_x, mht_y, mht2, ht_pass, mht_pass, column, angles)
