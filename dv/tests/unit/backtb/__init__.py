@@ -185,8 +185,8 @@ CAND_W = 26
 TAG_SPEC = [("bcid", 12), ("event_num", 16), ("bank", 1)]
 TAG_W = 29
 ROW_CTL_SPEC = [("valid", 1), ("first", 1), ("last", 1), ("row", 6), ("tag", TAG_W)]
-SUMS_SPEC = [("ht", 20), ("mht_x", 21), ("mht_y", 21), ("mht2", 41), ("ht_pass", 4), ("mht_pass", 4)]
-SUMS_W = 111
+SUMS_T = svpack.package()["sums_t"]
+SUMS_W = SUMS_T.width
 DECISION_SPEC = [("valid", 1), ("tag", TAG_W), ("accept", 1), ("fired", 32), ("eligible", 32),
                  ("veto", 4)]
 QUALITY_SPEC = [("flags", 16), ("lanes", 36)]
@@ -222,15 +222,14 @@ def pack_row_ctl(valid, first, last, row, tag):
 
 
 def pack_sums(s):
-    return pack_fields(SUMS_SPEC, dict(ht=s.ht, mht_x=s.mht_x & ((1 << 21) - 1),
-                                       mht_y=s.mht_y & ((1 << 21) - 1), mht2=s.mht2,
-                                       ht_pass=s.ht_pass, mht_pass=s.mht_pass))
+    return SUMS_T.pack(dict(ht=s.ht, mht_x=s.mht_x, mht_y=s.mht_y, mht2=s.mht2, ht_pass=s.ht_pass,
+                            mht_pass=s.mht_pass, mht_phi=s.mht_phi, dphi_mht=list(s.dphi_mht)))
 
 
 def unpack_sums(v):
-    f = unpack_fields(SUMS_SPEC, v)
-    return Sums(f["ht"], signed(f["mht_x"], 21), signed(f["mht_y"], 21), f["mht2"], f["ht_pass"],
-                f["mht_pass"])
+    f = SUMS_T.unpack(v)
+    return Sums(f["ht"], f["mht_x"], f["mht_y"], f["mht2"], f["ht_pass"], f["mht_pass"], f["mht_phi"],
+                f["dphi_mht"])
 
 
 MASSES_W = N_PAIRS * DETA_W + N_PAIRS * 24 + 24 + N_WINDOWS * 7
@@ -253,6 +252,31 @@ def unpack_masses(v):
     v >>= N_PAIRS * 24
     deta = unpack_array(v, N_PAIRS, DETA_W)
     return Masses(deta, code, max_code, win)
+
+
+# PAIR CODES AND TRIJETS
+PAIR_CODES_T = svpack.package()["pair_codes_t"]
+TRIJETS_T = svpack.package()["trijets_t"]
+
+
+def pack_pair_codes(valid, deta, code):
+    """pair_codes_t from per-pair lists, pair 0 at the bottom of each array."""
+    bits = sum(int(bool(v)) << p for p, v in enumerate(valid))
+    return PAIR_CODES_T.pack(dict(valid=bits, deta=list(deta), code=list(code)))
+
+
+def unpack_pair_codes(v):
+    f = PAIR_CODES_T.unpack(v)
+    return [(f["valid"] >> p) & 1 for p in range(N_PAIRS)], f["deta"], f["code"]
+
+
+def pack_trijets(codes, win_count):
+    return TRIJETS_T.pack(dict(code=list(codes), win_count=list(win_count)))
+
+
+def unpack_trijets(v):
+    f = TRIJETS_T.unpack(v)
+    return f["code"], f["win_count"]
 
 
 def unpack_decision(v):

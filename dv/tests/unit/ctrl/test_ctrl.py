@@ -394,7 +394,7 @@ class Bench:
 
 
 UNIT_PORTS = {f"{unit}_settings_o": f"{unit}_settings_t"
-              for unit in ("cond", "finder", "calib", "cluster", "sums", "mass", "menu", "throttle")}
+              for unit in ("cond", "finder", "calib", "cluster", "sums", "mass", "trijet", "menu", "throttle")}
 
 
 def unpack_settings(dut):
@@ -484,9 +484,11 @@ async def slave_errors(dut):
     r = rng()
     holes = [0x004C, 0x03FC, 0x0400 + 0x20 * 3 + 4 * 5, 0x0400 + 0x20 * 35 + 4 * 7, 0x0400 + 0x20 * 36,
              0x0930, 0x0B00, 0x0FFC, 0x1250, 0x1290, 0x12FC, 0x138C, 0x138C + 0x10 * 7, 0x1708, 0x171C,
-             0x1760, 0x177C, 0x1790, 0x17FC, 0x1800, 0x200C, 0x23FC, 0x2400, 0x3FFC, 0x5800, 0x7FFC, 0x8120,
+             0x1760, 0x177C, 0x1790, 0x17FC, 0x18E0, 0x1900, 0x1FFC, 0x200C, 0x23FC, 0x2400,
+             0x3FFC, 0x5800, 0x7FFC, 0x8120,
              0x8000 + 512 * ROW_LAST + 4 * N_PHI, 0xF1FC, 0xFFFC]
-    holes += [r.randrange(0, 1 << 16) | 1 for _ in range(5)] + [0x1002, 0x0013, 0x4001, 0x140E, 0x5001, 0x57FE]
+    holes += [r.randrange(0, 1 << 16) | 1 for _ in range(5)] + [0x1002, 0x0013, 0x4001, 0x140E, 0x5001, 0x57FE,
+                                                                  0x1801, 0x18C6]
     for addr in holes:
         bench.fail.check(regs.region(addr) is None, f"test list: {addr:#06x} is mapped")
         err, _ = await bench.apb.write(addr, r.getrandbits(32))
@@ -1219,4 +1221,167 @@ async def init_done_after_both_flags(dut):
     accesses = bench.units["lut"].accesses
     bench.fail.check(accesses == [(1, regs.lut_table_addr(3, 4, 0), 0x55)], f"LUT accesses {accesses}")
     await bench.read_check(regs.STATUS)
+    bench.fail.done()
+
+
+# VERSION 1.3 REGISTERS
+ITEM_TOPO_BITS = 0x1 | 0x2 | 0x4 | (0x3 << 4) | (0x1F << 8) | (0x3 << 16) | (0xF << 20)
+JET_MHT_COND_BITS = 0xFFFF | (0xF << 16) | (0x3 << 24)
+JET_MHT_RANGE_BITS = 0x3F | (0x3F << 8) | (0x3F << 16) | (0x3F << 24)
+TOPO_RANGE = (0x1800, 0x2000)
+
+
+def topology_registers():
+    """Every staging register of the trijet windows, jet-MHT conditions and item topology words, as
+    name: (address, reset, implemented bits), from the register table of the interface note."""
+    out = {}
+    for i in range(32):
+        out[f"ITEM_TOPO[{i}]"] = (0x1800 + 4 * i, 0, ITEM_TOPO_BITS)
+    for t in range(4):
+        out[f"TRIJET_M2_LOW[{t}]"] = (0x1880 + 0x10 * t, 0, 0xFFFFFF)
+        out[f"TRIJET_M2_HIGH[{t}]"] = (0x1884 + 0x10 * t, 0xFFFFFF, 0xFFFFFF)
+        out[f"TRIJET_ET_MIN[{t}]"] = (0x1888 + 0x10 * t, 0, 0xFFFF)
+        out[f"TRIJET_DETA_MAX[{t}]"] = (0x188C + 0x10 * t, 95, 0x7F)
+    for c in range(4):
+        out[f"JET_MHT_COND[{c}]"] = (0x18C0 + 8 * c, 0x000C0000, JET_MHT_COND_BITS)
+        out[f"JET_MHT_RANGE[{c}]"] = (0x18C4 + 8 * c, 0x24003F00, JET_MHT_RANGE_BITS)
+    return out
+
+
+def check_topology_table(fail):
+    """The test's table against the register package and the model."""
+    params = REG_PKG.params
+    bases = (params.get("REG_ITEM_TOPO_BASE"), params.get("REG_TRIJET_WINDOW_BASE"), params.get("REG_JET_MHT_BASE"))
+    fail.check(bases == (0x1800, 0x1880, 0x18C0), f"test: register package bases {bases}")
+    masks = regs.staging_masks()
+    resets = regs.staging_words(Settings())
+    for name, (addr, reset, bits) in topology_registers().items():
+        fail.check(masks.get(addr) == bits and resets.get(addr) == reset,
+                   f"test: {name} at {addr:#06x}, model mask {masks.get(addr)} reset {resets.get(addr)}, "
+                   f"note {bits:#x} {reset:#x}")
+
+
+def random_topology_fields(r, s, largest=False):
+    """Random values in every trijet window, jet-MHT condition and item topology field."""
+    for w in s.trijet_window:
+        w.m2_low, w.m2_high = r.getrandbits(24), r.getrandbits(24)
+        w.et_min, w.deta_max = r.getrandbits(16), r.getrandbits(7)
+    for c in s.jet_mht_cond:
+        c.et, c.lead, c.mht_sel = r.getrandbits(16), r.getrandbits(4), r.getrandbits(2)
+        c.eta_min, c.eta_max, c.dphi_low, c.dphi_high = (r.getrandbits(6) for _ in range(4))
+    for item in s.item:
+        item.use_trijet, item.use_jet_mht, item.jet_mht_at_most = (r.getrandbits(1) for _ in range(3))
+        item.trijet_sel, item.trijet_min = r.getrandbits(2), r.getrandbits(5)
+        item.jet_mht_sel, item.jet_mht_count = r.getrandbits(2), r.getrandbits(4)
+    if largest:
+        for w in s.trijet_window:
+            w.m2_low = w.m2_high = 0xFFFFFF
+            w.et_min, w.deta_max = 0xFFFF, 0x7F
+        for c in s.jet_mht_cond:
+            c.et, c.lead, c.mht_sel = 0xFFFF, 15, 3
+            c.eta_min = c.eta_max = c.dphi_low = c.dphi_high = 63
+        for item in s.item:
+            item.use_trijet = item.use_jet_mht = item.jet_mht_at_most = 1
+            item.trijet_sel, item.trijet_min, item.jet_mht_sel, item.jet_mht_count = 3, 31, 3, 15
+    return s
+
+
+@cocotb.test()
+async def topology_register_resets_and_masks(dut):
+    """ITEM_TOPO, the trijet window registers and the jet-MHT condition registers: reset values, read-back of
+    the implemented bits only, byte strobes, and nothing reaches the banks without a commit."""
+    bench = await setup(dut)
+    r = rng()
+    check_topology_table(bench.fail)
+    named = topology_registers()
+    for name, (addr, reset, bits) in named.items():
+        got = await bench.read_check(addr)
+        bench.fail.check(got == reset, f"{name} at {addr:#06x} reads {got:#010x} after reset, note gives {reset:#010x}")
+    for name, (addr, reset, bits) in named.items():
+        await bench.write(addr, 0xFFFFFFFF)
+        got = await bench.read_check(addr)
+        bench.fail.check(got == bits, f"{name} reads {got:#010x} after writing all ones, implemented bits {bits:#010x}")
+        await bench.write(addr, 0)
+        got = await bench.read_check(addr)
+        bench.fail.check(got == 0, f"{name} reads {got:#010x} after writing zero")
+    for name, (addr, reset, bits) in named.items():
+        await bench.write(addr, r.getrandbits(32), r.choice([0xF, 0x1, 0x2, 0x4, 0x8, 0x6, 0x9, 0x0]))
+    for name, (addr, reset, bits) in named.items():
+        await bench.read_check(addr)
+    bench.check_wait_states()
+    bench.check_banks("topology staging writes without commit")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def topology_unmapped_holes(dut):
+    """Every word of 0x1800 to 0x1FFF that the register table does not list, and unaligned addresses among the
+    new registers, answer with PSLVERR and change nothing."""
+    bench = await setup(dut)
+    r = rng()
+    mapped = {addr for addr, _, _ in topology_registers().values()}
+    holes = [a for a in range(*TOPO_RANGE, 4) if a not in mapped]
+    bench.fail.check(len(holes) == 512 - 56, f"test: {len(holes)} holes")
+    holes += [a + r.randint(1, 3) for a in r.sample(sorted(mapped), 12)]
+    for addr in holes:
+        bench.fail.check(regs.region(addr) is None, f"test: {addr:#06x} mapped in the model")
+    before = {addr: r.getrandbits(32) for addr in sorted(mapped)}
+    for addr, value in before.items():
+        await bench.write(addr, value)
+    for addr in holes:
+        err, _ = await bench.apb.write(addr, r.getrandbits(32), r.choice([0xF, 0x1, 0x8]))
+        bench.fail.check(err == 1, f"write to unmapped {addr:#06x} without PSLVERR")
+        await bench.read_check(addr)
+    for addr in sorted(mapped):
+        await bench.read_check(addr)
+    bench.check_wait_states()
+    bench.check_banks("after writes to holes")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def topology_settings_commit(dut):
+    """Trijet windows, jet-MHT conditions and item topology fields written over APB reach the bank of the
+    trijet and menu settings ports at the commit, alternating banks, the largest values and a return to the
+    reset values included, and the other bank keeps its own."""
+    bench = await setup(dut)
+    r = rng()
+    for k in range(6):
+        target = regs.settings_from_staging(bench.model.staging)
+        if k < 5:
+            random_topology_fields(r, target, largest=k == 4)
+        else:
+            # back to the reset values
+            reset = Settings()
+            target.trijet_window, target.jet_mht_cond = reset.trijet_window, reset.jet_mht_cond
+            for item in target.item:
+                item.use_trijet = item.trijet_sel = item.trijet_min = 0
+                item.use_jet_mht = item.jet_mht_sel = item.jet_mht_at_most = item.jet_mht_count = 0
+        writes = regs.settings_writes(target, regs.settings_from_staging(bench.model.staging))
+        r.shuffle(writes)
+        for addr, value in writes:
+            await bench.write(addr, value)
+        bench.fail.check(regs.settings_from_staging(bench.model.staging) == target, "test: staging model")
+        copies = len(bench.copies)
+        await bench.commit()
+        await skip(dut, 4)
+        bench.fail.check(len(bench.copies) == copies + 1, f"commit {k}: no copy")
+        bench.check_banks(f"commit {k}")
+        active = resolved(dut.active_bank_o)
+        ports = {"trijet_settings_o": "trijet_settings_t", "menu_settings_o": "menu_settings_t"}
+        for port, typ in ports.items():
+            want = svpack.pack_unit_banks(typ, *bench.model.banks)
+            bench.fail.check(resolved(getattr(dut, port)) == want, f"commit {k}: {port} differs from the banks")
+        got = unpack_settings(dut)[active]
+        bench.fail.check(got.trijet_window == target.trijet_window,
+                         f"commit {k}: bank {active} trijet windows {got.trijet_window}, "
+                         f"written {target.trijet_window}")
+        bench.fail.check(got.jet_mht_cond == target.jet_mht_cond, f"commit {k}: bank {active} jet-MHT conditions "
+                                                                  f"{got.jet_mht_cond}, written {target.jet_mht_cond}")
+        fields = ("use_trijet", "trijet_sel", "trijet_min", "use_jet_mht", "jet_mht_sel", "jet_mht_at_most",
+                  "jet_mht_count")
+        for i in range(32):
+            g = tuple(getattr(got.item[i], f) for f in fields)
+            w = tuple(getattr(target.item[i], f) for f in fields)
+            bench.fail.check(g == w, f"commit {k}: bank {active} item {i} {dict(zip(fields, g))}, written {w}")
     bench.fail.done()

@@ -2,11 +2,12 @@ import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_fields, pack_jet_list, pack_tag,
-                    pack_sums, pack_masses, pack_cond_event, DECISION_SPEC, Jet, EMPTY, Failures,
+                    pack_sums, pack_masses, pack_trijets, pack_cond_event, DECISION_SPEC, Jet, EMPTY, Failures,
                     long_run, ROW_LAST, DETA_MAX, N_TOWERS, N_ROWS)
 from vymodel.sums import Sums
 from vymodel.mass import Masses
 from vymodel.record import record_words, describe_word, REC_WORDS
+from vymodel.trijet import Trijets
 from vymodel import clusters
 from vymodel.clusters import Candidate
 from vytb import svpack
@@ -16,11 +17,12 @@ EVENT_CLKS = 81
 # phases of one event, as on the top level
 PHASE_COND = PKG.params["PHASE_COND_ROW0"] + N_ROWS  # conditioner event result, the clock after its last row
 # The candidate lists of the next event arrive 53 clocks after this event's decision, while
-# its 59 words are still being written.
+# its 60 words are still being written.
 PHASE_CLUS_LIST = PKG.params["PHASE_CLUS_LIST"]
 PHASE_LIST = PKG.params["PHASE_LIST"]
 PHASE_MASS = PKG.params["PHASE_MASS"]
 PHASE_DECISION = PKG.params["PHASE_DECISION"]
+LAT_TRIJET_MAX = 2  # largest trijet code after the window counts
 REC_FORMAT = PKG.params["REC_FORMAT"]
 WRITE_DELAY = 1  # record written in the clock after the decision
 FIRST_WORD = 3  # word 0 at this many clocks after the decision at the earliest
@@ -29,6 +31,14 @@ FOUND_MAX = (1 << PKG.params["CLUS_FOUND_W"]) - 1
 N_LIST = PKG.params["N_CLUS"]
 KINDS = ("eg", "tau")
 CANDIDATE_PORTS = [f"{kind}_{what}_i" for kind in KINDS for what in ("valid", "list", "found")]
+TRIJET_PORTS = ["trijets_valid_i", "trijets_i", "trijet_max_valid_i", "trijet_max_i"]
+N_TRIPLETS = PKG.params["N_TRIPLETS"]
+N_TRIJET_WINDOWS = PKG.params["N_TRIJET_WINDOWS"]
+# record word of the trijets and MHT direction, as the specification lays it out
+TOPO_WORD = 59
+TOPO_COUNT_LSB = 24
+TOPO_COUNT_STRIDE = 8
+TOPO_PHI_LSB = 56
 
 
 def random_candidate_list(r, count=None):
@@ -51,13 +61,18 @@ def random_event(r, number):
                    for _ in range(count)), key=Jet.key) + [EMPTY] * (12 - count)
     mht_x = r.randint(-(1 << 20), (1 << 20) - 1)
     mht_y = r.randint(-(1 << 20), (1 << 20) - 1)
-    sums = Sums(r.getrandbits(20), mht_x, mht_y, r.getrandbits(41), r.getrandbits(4), r.getrandbits(4))
+    sums = Sums(r.getrandbits(20), mht_x, mht_y, r.getrandbits(41), r.getrandbits(4), r.getrandbits(4),
+                r.randint(0, 71), [r.randint(0, 36) for _ in range(12)])
     masses = Masses([r.randint(0, DETA_MAX) for _ in range(66)], [r.getrandbits(24) for _ in range(66)],
                     r.getrandbits(24), [r.randint(0, 66) for _ in range(8)])
     eg, eg_found = random_candidate_list(r)
     tau, tau_found = random_candidate_list(r)
+    trijets = Trijets()
+    trijets.codes = [r.choice([0, (1 << 24) - 1, r.getrandbits(24)]) for _ in range(N_TRIPLETS)]
+    trijets.win_count = [r.choice([0, r.randint(0, N_TRIPLETS), N_TRIPLETS]) for _ in range(N_TRIJET_WINDOWS)]
+    trijets.max_code = r.choice([max(trijets.codes), 0, (1 << 24) - 1, r.getrandbits(24)])
     return dict(bcid=bcid, event_num=number & 0xFFFF, bank=r.randint(0, 1), jets=jets, sums=sums,
-                masses=masses, flags=r.getrandbits(9), lanes=r.getrandbits(36),
+                masses=masses, trijets=trijets, flags=r.getrandbits(9), lanes=r.getrandbits(36),
                 accept=r.randint(0, 1), fired=r.getrandbits(32), eligible=r.getrandbits(32),
                 veto=r.getrandbits(4), zs=r.choice([r.randint(0, N_TOWERS), N_TOWERS]), eg=eg, eg_found=eg_found, tau=tau,
                 tau_found=tau_found, clus_phase={kind: PHASE_CLUS_LIST for kind in KINDS})
@@ -66,7 +81,7 @@ def random_event(r, number):
 def words_of(ev, drop):
     return record_words(ev["bcid"], ev["event_num"], drop, ev["accept"], ev["flags"], ev["lanes"], ev["jets"],
                         ev["sums"], ev["masses"], ev["fired"], ev["eligible"], ev["veto"], ev["eg"], ev["tau"],
-                        ev["eg_found"], ev["tau_found"])
+                        ev["eg_found"], ev["tau_found"], ev["trijets"])
 
 
 class Bench:
@@ -146,10 +161,18 @@ class Bench:
         dut.sums_i.value = pack_sums(ev["sums"])
         dut.masses_valid_i.value = 1
         dut.masses_i.value = pack_masses(ev["masses"])
+        dut.trijets_valid_i.value = 1
+        dut.trijets_i.value = pack_trijets(ev["trijets"].codes, ev["trijets"].win_count)
         await RisingEdge(dut.clk_i)
         dut.sums_valid_i.value = 0
         dut.masses_valid_i.value = 0
-        await skip(dut, PHASE_DECISION - PHASE_MASS - 1)
+        dut.trijets_valid_i.value = 0
+        await skip(dut, LAT_TRIJET_MAX - 1)
+        dut.trijet_max_valid_i.value = 1
+        dut.trijet_max_i.value = ev["trijets"].max_code
+        await RisingEdge(dut.clk_i)
+        dut.trijet_max_valid_i.value = 0
+        await skip(dut, PHASE_DECISION - PHASE_MASS - LAT_TRIJET_MAX - 1)
         decision = dict(valid=1, tag=tag, accept=ev["accept"], fired=ev["fired"], eligible=ev["eligible"],
                         veto=ev["veto"])
         dut.decision_i.value = pack_fields(DECISION_SPEC, decision)
@@ -214,7 +237,7 @@ class Bench:
 
 async def setup(dut, ready_pattern):
     for name in ["list_valid_i", "list_tag_i", "list_i", "sums_valid_i", "sums_i", "masses_valid_i",
-                 "masses_i", "cond_event_i", "decision_i", "m_tready_i"] + CANDIDATE_PORTS:
+                 "masses_i", "cond_event_i", "decision_i", "m_tready_i"] + CANDIDATE_PORTS + TRIJET_PORTS:
         getattr(dut, name).value = 0
     await start(dut)
     return Bench(dut, ready_pattern)
@@ -222,7 +245,7 @@ async def setup(dut, ready_pattern):
 
 @cocotb.test()
 async def ready_held_high(dut):
-    """With tready high every record leaves whole, 59 words on 59 clocks, none dropped."""
+    """With tready high every record leaves whole, 60 words on 60 clocks, none dropped."""
     bench = await setup(dut, lambda c: True)
     await bench.run(40)
     await skip(dut, 200)
@@ -270,7 +293,7 @@ async def long_stall_drops(dut):
 
 @cocotb.test()
 async def slot_frees_at_handshake_edge(dut):
-    """tready released so that word 58 is taken around the clock of the next write."""
+    """tready released so that word 59 is taken around the clock of the next write."""
     release = {"at": 0}
     bench = await setup(dut, lambda c: c >= release["at"])
     for offset in range(-3, 4):
@@ -331,7 +354,7 @@ def extreme_lists(ev, k):
 
 @cocotb.test()
 async def candidate_words_and_found_counts(dut):
-    """Records of 59 words with candidate words 47 to 58 and found counts in word 0, 1,023 included."""
+    """Records of 60 words with candidate words 47 to 58 and found counts in word 0, 1,023 included."""
     bench = await setup(dut, lambda c: True)
     counter = {"k": 0}
 
@@ -343,7 +366,7 @@ async def candidate_words_and_found_counts(dut):
     await skip(dut, 200)
     records, drops = bench.check()
     bench.fail.check(drops == 0 and len(records) == 20, f"{len(records)} records, {drops} drops")
-    # the found fields and word 58 read directly, besides the word-by-word comparison
+    # the found fields and the last word read directly, besides the word-by-word comparison
     for rec, (_, ev) in zip(records, bench.events):
         word0 = rec[0][1]
         got = ((word0 >> 10) & 0x3FF, word0 & 0x3FF)
@@ -351,7 +374,7 @@ async def candidate_words_and_found_counts(dut):
                          f"event {ev['event_num']}: found counts {got} in word 0, driven "
                          f"{(ev['eg_found'], ev['tau_found'])}")
         bench.fail.check(rec[-1][2] == 1 and all(h[2] == 0 for h in rec[:-1]),
-                         f"event {ev['event_num']}: tlast not on word 58 alone")
+                         f"event {ev['event_num']}: tlast not on word {REC_WORDS - 1} alone")
     seen = {ev[f"{kind}_found"] for _, ev in bench.events for kind in KINDS}
     bench.fail.check({0, 1, 11, 12, FOUND_MAX} <= seen, f"test: found counts {sorted(seen)}")
     bench.fail.done()
@@ -392,17 +415,17 @@ async def one_event_every_81_clocks(dut):
 
 @cocotb.test()
 async def slot_hold_as_documented(dut):
-    """With tready high a slot is held 120 clocks (interface, section Jet record stream) and word 0 is
-    presented no earlier than 62 clocks after the decision."""
+    """With tready high a slot is held 122 clocks (interface, section Jet record stream) and word 0 is
+    presented no earlier than 63 clocks after the decision."""
     bench = await setup(dut, lambda c: True)
     await bench.run(12)
     await skip(dut, 300)
     records, drops = bench.check()
     holds = sorted({rec[-1][0] - decision for rec, (decision, _) in zip(records, bench.events)})
     starts = sorted({rec[0][0] - decision for rec, (decision, _) in zip(records, bench.events)})
-    bench.fail.check(holds == [120], f"slot held {holds} clocks (decision to the handshake of word 58), "
-                                     "the interface gives 120")
-    bench.fail.check(min(starts) >= 62, f"word 0 presented {starts} clocks after the decision, at the earliest 62")
+    bench.fail.check(holds == [122], f"slot held {holds} clocks (decision to the handshake of word 59), "
+                                     "the interface gives 122")
+    bench.fail.check(min(starts) >= 63, f"word 0 presented {starts} clocks after the decision, at the earliest 63")
     bench.fail.done()
 
 
@@ -440,4 +463,72 @@ async def format_number_and_wide_deta(dut):
             widest = max(widest, got[0])
             bench.fail.check(got == want, f"event {ev['event_num']} pair {p}: dEta, code, bit 31 {got}, driven {want}")
     bench.fail.check(widest == DETA_MAX, f"test: largest dEta read {widest}")
+    bench.fail.done()
+
+
+# TRIJETS AND MHT DIRECTION
+def topo_fields(word):
+    """Word 59 split as the specification lays it out, with the bits it leaves zero."""
+    counts = [(word >> (TOPO_COUNT_LSB + TOPO_COUNT_STRIDE * t)) & 0x1F for t in range(N_TRIJET_WINDOWS)]
+    used = 0xFFFFFF | (0x7F << TOPO_PHI_LSB)
+    for t in range(N_TRIJET_WINDOWS):
+        used |= 0x1F << (TOPO_COUNT_LSB + TOPO_COUNT_STRIDE * t)
+    return word & 0xFFFFFF, counts, (word >> TOPO_PHI_LSB) & 0x7F, word & ~used
+
+
+@cocotb.test()
+async def topo_word_and_format(dut):
+    """Records of 60 words with format 3 in word 0, and word 59 read field by field: the largest trijet code in
+    23:0, window t's count in 8t+28:8t+24, MHT_PHI in 62:56 and every other bit zero, with codes 0, 1 and all
+    ones, counts 0 and 20 and MHT_PHI 0, 36 and 71."""
+    bench = await setup(dut, lambda c: True)
+    r = rng("topo")
+    counter = {"k": 0}
+    codes = [0, 1, (1 << 24) - 1, 1 << 23, (62 << 18) | ((1 << 18) - 1)]
+    count_sets = [[0] * 4, [N_TRIPLETS] * 4, [1, 2, 3, 4], [N_TRIPLETS, 0, 19, 1]]
+    phis = [0, 71, 36, 1, 70]
+
+    def shape(ev):
+        k = counter["k"]
+        counter["k"] += 1
+        ev["trijets"].max_code = codes[k % len(codes)] if k < 15 else r.getrandbits(24)
+        ev["trijets"].win_count = list(count_sets[k % len(count_sets)]) if k < 15 else \
+            [r.randint(0, N_TRIPLETS) for _ in range(N_TRIJET_WINDOWS)]
+        ev["sums"].mht_phi = phis[k % len(phis)] if k < 15 else r.randint(0, 71)
+
+    await bench.run(24, shape=shape)
+    await skip(dut, 200)
+    records, drops = bench.check()
+    bench.fail.check(REC_WORDS == 60 and drops == 0 and len(records) == 24, f"{len(records)} records of "
+                                                                           f"{REC_WORDS} words, {drops} drops")
+    for rec, (_, ev) in zip(records, bench.events):
+        if len(rec) != REC_WORDS:
+            continue
+        bench.fail.check((rec[0][1] >> 20) & 0xF == 3, f"event {ev['event_num']}: format {(rec[0][1] >> 20) & 0xF}")
+        got = topo_fields(rec[TOPO_WORD][1])
+        want = (ev["trijets"].max_code, ev["trijets"].win_count, ev["sums"].mht_phi, 0)
+        bench.fail.check(got == want, f"event {ev['event_num']}: word 59 code, counts, MHT_PHI, other bits {got}, "
+                                      f"driven {want}")
+        bench.fail.check(rec[TOPO_WORD][2] == 1, f"event {ev['event_num']}: tlast not on word 59")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def drop_with_two_records_buffered(dut):
+    """tready low while two records fill both slots: the next two are dropped whole with one dropped_o pulse
+    each, the first record kept after the release carries the drop bit, and the one after it does not."""
+    release = {"at": 1 << 40}
+    bench = await setup(dut, lambda c: c >= release["at"])
+    first = cycle_now()
+    # events k decide about first + 81 k + PHASE_DECISION - 81, so the buffer frees before event 4 decides
+    release["at"] = first + 3 * EVENT_CLKS + PHASE_DECISION - EVENT_CLKS + 5
+    await bench.run(6)
+    await skip(dut, 400)
+    records, drops = bench.check()
+    kept = [rec[0][1] for rec in records if rec]
+    numbers = [(w >> 28) & 0xFFFF for w in kept]
+    drop_bits = [(w >> 27) & 1 for w in kept]
+    bench.fail.check(numbers == [0, 1, 4, 5], f"records of events {numbers}, expected 0, 1, 4 and 5")
+    bench.fail.check(drop_bits == [0, 0, 1, 0], f"drop bits {drop_bits}, expected on the record of event 4 only")
+    bench.fail.check(len(bench.drop_pulses) == 2, f"{len(bench.drop_pulses)} dropped_o pulses, expected 2")
     bench.fail.done()

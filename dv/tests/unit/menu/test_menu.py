@@ -2,9 +2,10 @@ import cocotb
 from cocotb.triggers import RisingEdge, ReadOnly
 
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_jet_list, pack_tag, unpack_tag,
-                    pack_sums, pack_masses, pack_cond_event, Settings, pack_unit_banks, Jet, EMPTY,
+                    pack_sums, pack_masses, pack_trijets, pack_cond_event, Settings, pack_unit_banks, Jet, EMPTY,
                     Failures, long_run, ROW_LAST, DETA_MAX, N_TOWERS)
 from vymodel.menu import Menu, jet_counts, cond_counts
+from vymodel.trijet import Trijets
 from vymodel.sums import Sums
 from vymodel.mass import Masses
 from vymodel import clusters
@@ -23,6 +24,11 @@ CAND_LEAD = PKG.params["PHASE_LIST"] - PKG.params["PHASE_CLUS_LIST"]
 CLUS_ET_FULL = PKG.params["CLUS_ET_FULL"]
 N_LIST = PKG.params["N_CLUS"]
 KINDS = ("eg", "tau")
+N_TRIPLETS = PKG.params["N_TRIPLETS"]
+N_TRIJET_WINDOWS = PKG.params["N_TRIJET_WINDOWS"]
+N_JET_MHT = PKG.params["N_JET_MHT_CONDS"]
+DPHI_MAX = 36
+TRIJET_MIN_MAX = (1 << PKG.params["TRIJET_COUNT_W"]) - 1
 
 
 def random_list(r):
@@ -32,9 +38,24 @@ def random_list(r):
     return jets + [EMPTY] * (12 - count)
 
 
+def random_dphi(r):
+    return r.choice([0, 1, DPHI_MAX - 1, DPHI_MAX, r.randint(0, DPHI_MAX), r.randint(0, DPHI_MAX)])
+
+
+def random_trijets(r):
+    out = Trijets()
+    out.codes = [r.choice([0, (1 << 24) - 1, r.getrandbits(24)]) for _ in range(N_TRIPLETS)]
+    out.win_count = [r.choice([0, 0, 1, 2, r.randint(0, N_TRIPLETS), N_TRIPLETS]) for _ in range(N_TRIJET_WINDOWS)]
+    out.max_code = max(out.codes)
+    return out
+
+
 def random_results(r):
+    """Sums, masses and trijets of an event. The MHT direction and jet angles are random, since the menu takes
+    them as given."""
     sums = Sums(ht=r.getrandbits(20), mht_x=0, mht_y=0, mht2=r.getrandbits(41),
-                ht_pass=r.getrandbits(4), mht_pass=r.getrandbits(4))
+                ht_pass=r.getrandbits(4), mht_pass=r.getrandbits(4), mht_phi=r.randint(0, 71),
+                dphi_mht=[random_dphi(r) for _ in range(12)])
     masses = Masses()
     masses.win_count = [r.choice([0, 0, 1, 2, 5, r.randint(0, 66), 66]) for _ in range(8)]
     masses.code = [r.getrandbits(24) for _ in range(66)]
@@ -108,12 +129,14 @@ class Bench:
         for i in range(32):
             self.fired[i] += (got >> i) & 1
 
-    async def event(self, jets, sums, masses, flags, bank=None, eg=None, tau=None, leads=None):
+    async def event(self, jets, sums, masses, flags, bank=None, eg=None, tau=None, leads=None, trijets=None):
         """One event. eg and tau are candidate lists (Candidate or None entries), and leads gives the
         clocks by which each list pulse comes before the jet list (CAND_LEAD by default). Without
-        candidate ports only an event with no candidate lists can be driven."""
+        candidate ports only an event with no candidate lists can be driven. trijets (codes and window
+        counts) comes with the masses, random when not given."""
         dut = self.dut
         r = self.r
+        trijets = trijets if trijets is not None else random_trijets(r)
         bank = r.randint(0, 1) if bank is None else bank
         tag = pack_tag(r.getrandbits(12), r.getrandbits(16), bank)
         lists = {"eg": eg, "tau": tau}
@@ -150,13 +173,20 @@ class Bench:
         dut.masses_valid_i.value = 1
         dut.masses_tag_i.value = tag
         dut.masses_i.value = pack_masses(masses)
+        dut.trijets_valid_i.value = 1
+        dut.trijets_tag_i.value = tag
+        dut.trijets_i.value = pack_trijets(trijets.codes, trijets.win_count)
         result = self.model.event(jets, sums, masses, flags, self.banks[bank], eg_list=drive.get("eg"),
-                                  tau_list=drive.get("tau"))
+                                  tau_list=drive.get("tau"), trijets=trijets)
+        self.fail.check(result.jet_mht_counts == rule_jet_mht_counts(jets, sums.dphi_mht, self.banks[bank]),
+                        f"test: model jet-MHT counts {result.jet_mht_counts}, rule "
+                        f"{rule_jet_mht_counts(jets, sums.dphi_mht, self.banks[bank])}")
         self.expected[cycle_now() + LAT_MENU] = (tag, result.fired, result.true, self.checked + len(self.expected))
         self.results.append(result)
         await RisingEdge(dut.clk_i)
         dut.sums_valid_i.value = 0
         dut.masses_valid_i.value = 0
+        dut.trijets_valid_i.value = 0
         await skip(dut, EVENT_CLKS - LAT_LIST_TO_MASS - 2 - CAND_LEAD)
         return result
 
@@ -172,6 +202,16 @@ class Bench:
 CANDIDATE_PORTS = [f"{kind}_{what}_i" for kind in KINDS for what in ("valid", "tag", "list")]
 
 
+def rule_jet_mht_counts(jets, dphi_mht, settings):
+    """Jet-MHT counts as the conditions are specified, for a check of the model."""
+    out = []
+    for c in settings.jet_mht_cond:
+        looked = range(min(c.lead, 12))
+        out.append(sum(1 for j in looked if jets[j].valid and jets[j].et >= c.et
+                       and c.eta_min <= jets[j].row <= c.eta_max and c.dphi_low <= dphi_mht[j] <= c.dphi_high))
+    return out
+
+
 def has_candidate_ports(dut):
     return all(hasattr(dut, name) for name in CANDIDATE_PORTS)
 
@@ -180,7 +220,8 @@ async def setup(dut, candidates=False):
     """Reset and bench; a test that drives candidate lists needs the candidate ports and fails without them."""
     dut.settings_i.value = pack_unit_banks("menu_settings_t", Settings(), Settings())
     names = ["list_valid_i", "list_tag_i", "list_i", "sums_valid_i", "sums_tag_i", "sums_i",
-             "masses_valid_i", "masses_tag_i", "masses_i", "cond_event_i"]
+             "masses_valid_i", "masses_tag_i", "masses_i", "cond_event_i", "trijets_valid_i", "trijets_tag_i",
+             "trijets_i"]
     if candidates or has_candidate_ports(dut):
         names += CANDIDATE_PORTS
     for name in names:
@@ -493,4 +534,232 @@ async def candidate_lists_before_jet_list(dut):
             fired.append(result.fired & 0xF)
     await bench.finish()
     bench.fail.check(len(set(fired)) >= 4, f"test: model outcomes {sorted(set(fired))}")
+    bench.fail.done()
+
+
+# TRIJET AND JET-MHT TERMS
+LEADS = (0, 1, 4, 12, 15)
+
+
+def full_list(r, count=None):
+    """A sorted list, often full, so that LEAD decides which entries count."""
+    count = r.choice([12, 12, 12, 11, 8, 5, 4, 1, 0]) if count is None else count
+    jets = sorted((Jet(1, 0, r.randint(0, ROW_LAST), r.randint(0, 71),
+                       r.choice([r.randint(0, 300), r.randint(0, ET_MAX)])) for _ in range(count)), key=Jet.key)
+    return jets + [EMPTY] * (12 - count)
+
+
+def topo_sums(r, mht_pass=None):
+    sums, _ = random_results(r)
+    if mht_pass is not None:
+        sums.mht_pass = mht_pass
+    return sums
+
+
+def edge_jet_mht_cond(r, cond, jets, dphi, lead=None):
+    """A condition on the edges of one listed jet: ET at, above or below its own, a row range and a dPhi range
+    starting or ending on its value or one past it."""
+    cond.lead = r.choice(LEADS) if lead is None else lead
+    cond.mht_sel = r.randint(0, 3)
+    listed = [n for n in range(12) if jets[n].valid]
+    if not listed:
+        cond.et, cond.eta_min, cond.eta_max = r.choice([0, 1]), 0, ROW_LAST
+        cond.dphi_low, cond.dphi_high = 0, DPHI_MAX
+        return
+    n = r.choice(listed)
+    ref, d = jets[n], dphi[n]
+    cond.et = min(max(ref.et + r.choice([-1, 0, 0, 1]), 0), ET_MAX) if r.random() < 0.7 else r.choice([0, ET_MAX])
+    cond.eta_min, cond.eta_max = r.choice([
+        (ref.row, ROW_LAST), (0, ref.row), (ref.row, ref.row), (min(ref.row + 1, ROW_LAST), ROW_LAST),
+        (0, max(ref.row - 1, 0)), (0, ROW_LAST), (0, ROW_LAST)])
+    cond.dphi_low, cond.dphi_high = r.choice([
+        (d, DPHI_MAX), (0, d), (d, d), (min(d + 1, DPHI_MAX), DPHI_MAX), (0, max(d - 1, 0)), (0, DPHI_MAX),
+        (d + 1, d), (0, 4), (5, DPHI_MAX)])
+
+
+def jet_mht_item(r, item, counts, only, at_most=None, sel=None):
+    """Enable the jet-MHT term of an item with N at, below or above the count of its condition."""
+    sel = r.randint(0, N_JET_MHT - 1) if sel is None else sel
+    at_most = r.randint(0, 1) if at_most is None else at_most
+    n = max(0, min(15, counts[sel] + r.choice([-1, 0, 0, 1])))
+    if r.random() < 0.15:
+        n = r.choice([0, 1, 12, 13, 15])
+    item.use_jet_mht, item.jet_mht_sel, item.jet_mht_at_most, item.jet_mht_count = 1, sel, at_most, n
+    if only:
+        item.use_jet = item.use_ht = item.use_mht = item.use_mass = item.use_veto = 0
+
+
+def trijet_item(r, item, trijets, only, sel=None):
+    """Enable the trijet term of an item with its minimum at, one above or one below the window count."""
+    sel = r.randint(0, N_TRIJET_WINDOWS - 1) if sel is None else sel
+    count = trijets.win_count[sel]
+    minimum = max(0, min(TRIJET_MIN_MAX, count + r.choice([-1, 0, 0, 1, 1])))
+    if r.random() < 0.1:
+        minimum = r.choice([0, 1, N_TRIPLETS, N_TRIPLETS + 1, TRIJET_MIN_MAX])
+    item.use_trijet, item.trijet_sel, item.trijet_min = 1, sel, minimum
+    if only:
+        item.use_jet = item.use_ht = item.use_mht = item.use_mass = item.use_veto = 0
+
+
+@cocotb.test()
+async def jet_mht_lead_and_modes(dut):
+    """Jet-MHT conditions with LEAD 0, 1, 4, 12 and 15 on full lists, each item with the jet-MHT term alone in
+    the at-least and at-most modes, N at, below and above the count."""
+    bench = await setup(dut)
+    r = rng()
+    outcomes = {0: Outcomes(), 1: Outcomes()}
+    leads_seen = set()
+    for k in range(200 if long_run() else 80):
+        jets = full_list(r)
+        sums = topo_sums(r, mht_pass=0xF if k % 4 else None)
+        s = Settings()
+        for c, cond in enumerate(s.jet_mht_cond):
+            edge_jet_mht_cond(r, cond, jets, sums.dphi_mht, lead=LEADS[(k + c) % len(LEADS)])
+            leads_seen.add(cond.lead)
+            if r.random() < 0.5:
+                cond.et, cond.eta_min, cond.eta_max, cond.dphi_low, cond.dphi_high = 0, 0, ROW_LAST, 0, DPHI_MAX
+        counts = rule_jet_mht_counts(jets, sums.dphi_mht, s)
+        for i, item in enumerate(s.item):
+            jet_mht_item(r, item, counts, only=True, at_most=i % 2, sel=(i // 2) % N_JET_MHT)
+        bank = k % 2
+        bench.program(bank, s)
+        _, masses = random_results(r)
+        result = await bench.event(jets, sums, masses, flags_of(r) & QFLAGS_USED, bank)
+        outcomes[0].add(result, 0x55555555)
+        outcomes[1].add(result, 0xAAAAAAAA)
+    await bench.finish()
+    for mode, o in outcomes.items():
+        dut._log.info(f"mode {'at most' if mode else 'at least'}: items true {o.true} times, false {o.false} times")
+        bench.fail.check(o.true > 100 and o.false > 100, f"test: mode {mode} not met both ways")
+    bench.fail.check(leads_seen == set(LEADS), f"test: leads {sorted(leads_seen)}")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def jet_mht_needs_mht_threshold(dut):
+    """A jet-MHT term is false in both modes when the event fails the MHT threshold its condition names,
+    although the count alone passes, and true when it passes."""
+    bench = await setup(dut)
+    r = rng()
+    s = Settings()
+    for c, cond in enumerate(s.jet_mht_cond):
+        cond.mht_sel = (c + 1) % 4
+    # count alone always passes: at least 0, at most 12, at least and at most the list length
+    shapes = [(0, 0), (1, 12), (0, 0), (1, 0)]
+    for i, item in enumerate(s.item):
+        item.use_jet_mht, item.jet_mht_sel = 1, i % N_JET_MHT
+        item.jet_mht_at_most, item.jet_mht_count = shapes[(i // N_JET_MHT) % 4]
+    bench.program(0, s)
+    bench.program(1, s)
+    for k in range(64):
+        count = r.choice([0, 1, 5, 12])
+        jets = full_list(r, count)
+        for i, item in enumerate(s.item):
+            if (i // N_JET_MHT) % 4 >= 2:
+                item.jet_mht_count = count
+        bank = k % 2
+        bench.program(bank, s)
+        mht_pass = [0, 1, 2, 4, 8, 0xF, 0xE, r.getrandbits(4)][k % 8]
+        sums = topo_sums(r, mht_pass)
+        _, masses = random_results(r)
+        result = await bench.event(jets, sums, masses, 0, bank)
+        want = sum(1 << i for i, item in enumerate(s.item)
+                   if (mht_pass >> s.jet_mht_cond[item.jet_mht_sel].mht_sel) & 1)
+        bench.fail.check(result.true == want, f"test: model items {result.true:08x}, MHT bits give {want:08x} "
+                                              f"(pass {mht_pass:x}, count {count})")
+    await bench.finish()
+
+
+@cocotb.test()
+async def jet_mht_condition_edges(dut):
+    """Jet-MHT conditions at their dPhi range edges (0 and 36 included), row range and ET edges, with the
+    other conditions and both modes at random."""
+    bench = await setup(dut)
+    r = rng()
+    outcomes = Outcomes()
+    dphi_edges = set()
+    for k in range(250 if long_run() else 100):
+        jets = full_list(r)
+        sums = topo_sums(r, mht_pass=0xF if k % 3 else None)
+        s = Settings()
+        for cond in s.jet_mht_cond:
+            edge_jet_mht_cond(r, cond, jets, sums.dphi_mht)
+            dphi_edges.update({cond.dphi_low, cond.dphi_high})
+        counts = rule_jet_mht_counts(jets, sums.dphi_mht, s)
+        for item in s.item:
+            jet_mht_item(r, item, counts, only=True)
+        bank = r.randint(0, 1)
+        bench.program(bank, s)
+        _, masses = random_results(r)
+        result = await bench.event(jets, sums, masses, 0, bank)
+        outcomes.add(result, 0xFFFFFFFF)
+    await bench.finish()
+    dut._log.info(f"jet-MHT items true {outcomes.true} times, false {outcomes.false} times")
+    bench.fail.check(outcomes.true > 200 and outcomes.false > 200, "test: edges not met both ways")
+    bench.fail.check({0, DPHI_MAX} <= dphi_edges, f"test: dPhi edges {sorted(dphi_edges)}")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def trijet_term_minimum(dut):
+    """Trijet term alone with its minimum at the window count and one above it, counts 0 and 20, minimum 0,
+    21 and 31, in both banks."""
+    bench = await setup(dut)
+    r = rng()
+    outcomes = Outcomes()
+    for k in range(120):
+        trijets = random_trijets(r)
+        if k % 5 == 0:
+            trijets.win_count = [0, N_TRIPLETS, r.randint(0, N_TRIPLETS), 1]
+        s = Settings()
+        for i, item in enumerate(s.item):
+            trijet_item(r, item, trijets, only=True, sel=i % N_TRIJET_WINDOWS)
+        bank = k % 2
+        bench.program(bank, s)
+        sums, masses = random_results(r)
+        result = await bench.event(random_list(r), sums, masses, 0, bank, trijets=trijets)
+        want = sum(1 << i for i, item in enumerate(s.item) if trijets.win_count[item.trijet_sel] >= item.trijet_min)
+        bench.fail.check(result.true == want, f"test: model items {result.true:08x}, counts give {want:08x}")
+        outcomes.add(result, 0xFFFFFFFF)
+    await bench.finish()
+    bench.fail.check(outcomes.true > 200 and outcomes.false > 200, "test: minimum not met both ways")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def topology_terms_combined(dut):
+    """Trijet and jet-MHT terms alone, together and with every older term, cluster terms included, random
+    menus in both banks."""
+    bench = await setup(dut, candidates=True)
+    r = rng()
+    outcomes = Outcomes()
+    for k in range(1500 if long_run() else 300):
+        jets = full_list(r) if r.random() < 0.5 else random_list(r)
+        sums, masses = random_results(r)
+        trijets = random_trijets(r)
+        eg, tau = random_candidates(r), random_candidates(r)
+        bank = r.randint(0, 1)
+        if k % 5 == 0:
+            s = edge_settings(r, eg, tau, base=random_menu(r, jets))
+            for cond in s.jet_mht_cond:
+                edge_jet_mht_cond(r, cond, jets, sums.dphi_mht)
+            counts = rule_jet_mht_counts(jets, sums.dphi_mht, s)
+            for i, item in enumerate(s.item):
+                shape = i % 4
+                if shape in (0, 2):
+                    trijet_item(r, item, trijets, only=False)
+                if shape in (1, 2):
+                    jet_mht_item(r, item, counts, only=False)
+                if shape == 3 and r.random() < 0.5:
+                    trijet_item(r, item, trijets, only=True)
+                    jet_mht_item(r, item, counts, only=False)
+                    item.use_eg = item.use_tau = 0
+            bench.program(bank, s)
+        result = await bench.event(jets, sums, masses, flags_of(r) & QFLAGS_USED, bank, eg=eg, tau=tau,
+                                   trijets=trijets)
+        mask = sum(1 << i for i, item in enumerate(bench.banks[bank].item) if item.use_trijet or item.use_jet_mht)
+        outcomes.add(result, mask)
+    await bench.finish()
+    dut._log.info(f"items with a trijet or jet-MHT term true {outcomes.true} times, false {outcomes.false} times")
+    bench.fail.check(outcomes.true > 100 and outcomes.false > 100, "test: combined terms not met both ways")
     bench.fail.done()

@@ -4,11 +4,12 @@ from cocotb.triggers import RisingEdge, ReadOnly, ClockCycles
 import numpy as np
 
 from backtb import (start, reset, cycle_now, skip, rng, resolved, pack_jet_list, pack_tag, unpack_tag, unpack_masses,
-                    Settings, pack_unit_banks, Jet, EMPTY, Failures, long_run, ETA_POS, DETA_MAX, ROW_LAST,
-                    ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST, row_eta)
+                    unpack_pair_codes, Settings, pack_unit_banks, Jet, EMPTY, Failures, long_run, ETA_POS, DETA_MAX,
+                    ROW_LAST, ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST, row_eta)
 from vymodel import mass
 
 LAT_PAIR = 11
+LAT_PAIR_CODES = 8  # list to the pair codes on pairs_o
 EVENT_CLKS = 81
 LIST_SPACING_MIN = 11  # the engine's own limit, below the event spacing
 ACCURACY = 2.0**-11
@@ -149,6 +150,9 @@ class Scoreboard:
         self.log = log
         self.fail = Failures(log)
         self.expected = {}  # cycle -> (tag, jets, settings)
+        self.expected_pairs = {}  # cycle -> (jets, cycle of the masses)
+        self.pairs_seen = {}  # cycle of the masses -> pair codes on pairs_o at list + 8
+        self.pair_events = 0
         self.events = 0
         self.pairs = 0
         self.worst = 0.0
@@ -159,8 +163,29 @@ class Scoreboard:
 
     def expect(self, cycle, tag, jets, settings):
         self.expected[cycle + LAT_PAIR] = (tag, jets, settings)
+        self.expect_pairs(cycle, jets)
 
-    def observe(self, cycle, valid, tag, masses):
+    def expect_pairs(self, cycle, jets):
+        self.expected_pairs[cycle + LAT_PAIR_CODES] = (jets, cycle + LAT_PAIR)
+
+    def observe_pairs(self, cycle, pairs):
+        """pairs_o at pairs_valid_o: valid bits, codes and dEta of every pair of the list LAT_PAIR_CODES before."""
+        want = self.expected_pairs.pop(cycle, None)
+        if not self.fail.check(want is not None, f"cycle {cycle}: pairs_valid_o without a list {LAT_PAIR_CODES} "
+                                                 "clocks before"):
+            return
+        jets, masses_cycle = want
+        self.pair_events += 1
+        self.pairs_seen[masses_cycle] = pairs
+        valid, deta, code = pairs
+        for p, (i, j) in enumerate(mass.PAIRS):
+            want_code, want_deta = mass.pair_code(jets[i], jets[j])
+            both = int(bool(jets[i].valid and jets[j].valid))
+            self.fail.check((valid[p], code[p], deta[p]) == (both, want_code, want_deta),
+                            f"cycle {cycle} pair {p} ({i},{j}) on pairs_o: valid {valid[p]} code {code[p]:06x} "
+                            f"dEta {deta[p]}, model {both} {want_code:06x} {want_deta}")
+
+    def observe(self, cycle, valid, tag, masses, pairs_now=None):
         want = self.expected.pop(cycle, None)
         if want is None:
             self.fail.check(not valid, f"cycle {cycle}: masses_valid_o without a list {LAT_PAIR} clocks before")
@@ -185,6 +210,14 @@ class Scoreboard:
                     self.saturated_detas.add(want_deta)
             self.accuracy(jets[i], jets[j], got.code[p])
         self.fail.check(got.max_code == ref.max_code, f"cycle {cycle}: max {got.max_code:06x}, model {ref.max_code:06x}")
+        # the pair codes of the same event, held on pairs_o from list + 8 to the masses
+        early = self.pairs_seen.pop(cycle, None)
+        if self.fail.check(early is not None,
+                           f"cycle {cycle}: masses without pair codes {LAT_PAIR - LAT_PAIR_CODES} clocks before"):
+            self.fail.check(early[1] == got.deta and early[2] == got.code,
+                            f"cycle {cycle}: pair codes on pairs_o differ from the masses of the same event")
+            if pairs_now is not None:
+                self.fail.check(pairs_now == early, f"cycle {cycle}: pairs_o changed before the next event")
         self.fail.check(got.win_count == ref.win_count, f"cycle {cycle}: windows {got.win_count}, model {ref.win_count}")
 
     def accuracy(self, a, b, code):
@@ -215,20 +248,41 @@ class Scoreboard:
                           f"({self.worst / ACCURACY:.3f} of 2^-11) at ET, ET, dEta, dPhi = {self.worst_case}")
             self.log.info(f"worst relative error closer than 5 (no target): {self.worst_close:.3e}")
         self.fail.check(not self.expected, f"{len(self.expected)} lists got no masses")
+        self.fail.check(not self.expected_pairs, f"{len(self.expected_pairs)} lists got no pair codes")
+        self.log.info(f"{self.pair_events} pair code outputs checked")
         self.fail.done()
 
 
 async def monitor(dut, board):
     """Wakes on every rising edge of masses_valid_o and on the clock after it."""
+    pairs = cocotb.start_soon(monitor_pairs(dut, board))
+    try:
+        while True:
+            await RisingEdge(dut.masses_valid_o)
+            await ReadOnly()
+            cycle = cycle_now()
+            board.observe(cycle, 1, int(dut.masses_tag_o.value), unpack_masses(resolved(dut.masses_o)),
+                          unpack_pair_codes(resolved(dut.pairs_o)))
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if resolved(dut.masses_valid_o):
+                board.observe(cycle + 1, 1, int(dut.masses_tag_o.value), unpack_masses(resolved(dut.masses_o)),
+                              unpack_pair_codes(resolved(dut.pairs_o)))
+    finally:
+        pairs.cancel()
+
+
+async def monitor_pairs(dut, board):
+    """Wakes on every rising edge of pairs_valid_o and on the clock after it."""
     while True:
-        await RisingEdge(dut.masses_valid_o)
+        await RisingEdge(dut.pairs_valid_o)
         await ReadOnly()
         cycle = cycle_now()
-        board.observe(cycle, 1, int(dut.masses_tag_o.value), unpack_masses(resolved(dut.masses_o)))
+        board.observe_pairs(cycle, unpack_pair_codes(resolved(dut.pairs_o)))
         await RisingEdge(dut.clk_i)
         await ReadOnly()
-        if resolved(dut.masses_valid_o):
-            board.observe(cycle + 1, 1, int(dut.masses_tag_o.value), unpack_masses(resolved(dut.masses_o)))
+        if resolved(dut.pairs_valid_o):
+            board.observe_pairs(cycle + 1, unpack_pair_codes(resolved(dut.pairs_o)))
 
 
 async def run_lists(dut, board, lists, settings_of, gap=EVENT_CLKS):
@@ -311,9 +365,13 @@ async def reset_mid_event(dut):
     # the reset starts 2 clocks after the delay, ahead of the masses of the list
     for delay in (1, 4, 8):
         await RisingEdge(dut.clk_i)
+        jets = random_list(r)
         dut.list_valid_i.value = 1
         dut.list_tag_i.value = pack_tag(1, 2, 0)
-        dut.list_i.value = pack_jet_list(random_list(r))
+        dut.list_i.value = pack_jet_list(jets)
+        if delay + 2 > LAT_PAIR_CODES:
+            # the reset comes after the pair codes have left
+            board.expect_pairs(cycle_now(), jets)
         await RisingEdge(dut.clk_i)
         dut.list_valid_i.value = 0
         await skip(dut, delay)
@@ -321,6 +379,8 @@ async def reset_mid_event(dut):
         await skip(dut, LAT_PAIR + 4)
     watcher.cancel()
     board.fail.check(board.events == 0, f"{board.events} masses from lists cut by a reset")
+    board.fail.check(not board.expected_pairs, "pair codes of a list cut after list + 8 missing")
+    board.pairs_seen.clear()
 
     def settings_of(jets):
         return window_settings(r, code_pool([jets]), jets)
