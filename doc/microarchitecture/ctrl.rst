@@ -3,7 +3,7 @@ Register block and record output
 
 The register block (``vy_ctrl``) holds the APB4 slave, the live control
 registers, the staging copy of the settings with its two banks, and the
-counters. The record output (``vy_jet_out``) assembles one 59-word record per
+counters. The record output (``vy_jet_out``) assembles one 60-word record per
 event and sends it on the jet stream. Both run on ``clk_i`` and reset
 asynchronously on ``rst_ni``. The register map and the outcome of every
 collision seen at the ports are in *Veery-L1T interface*.
@@ -45,11 +45,15 @@ The states are:
 * ``APB_DONE`` drives ``pready_o`` for one clock.
 
 The read multiplexers are split across ``APB_EXEC`` and ``APB_READ``. At the
-read strobe the staging copy registers one word from each group of 64, and the
-counters one word from each counter group (lane errors, item fired, item
-accepted, the rest). In ``APB_READ`` the still stable index picks the group
-and the region, and ``prdata`` is registered. A write completes with 2 wait
-states and a read with 3.
+read strobe the staging copy registers one word from each group of 64 that
+holds settings, and the counters one word from each counter group (lane
+errors, item fired, item accepted, the rest). In ``APB_READ`` the still stable
+index picks the group and the region, and ``prdata`` is registered. The
+staging space of 1,024 words is 16 groups. The 9 groups from 0x1000 to 0x18FF
+each have a read register behind a 64-to-1 select, and the 7 groups above have
+none and give constant zero to the 16-to-1 pick. Their words are unmapped in
+the decode, so an access to them ends in an error in any case. A write
+completes with 2 wait states and a read with 3.
 
 The write flag, address and data of a table request are registers shared by
 every table port (``req_write_q``, ``req_addr_q``, ``req_wdata_q``), and each
@@ -106,25 +110,29 @@ word back.
 Staging words and banks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The staging copy is held as an array of 512 words indexed by address, and
-``vy_reg_pkg`` packs and unpacks ``settings_t`` to and from it
+The staging copy is held as an array of 1,024 words indexed by address (0x1000
+to 0x1FFF), and ``vy_reg_pkg`` packs and unpacks ``settings_t`` to and from it
 (``stage_from_settings`` and ``settings_from_stage``). The reset values and
 the implemented bits of every word are constants built from
 ``settings_default()`` and from an all-ones ``settings_t``, so the register
 layout is written once. Only words with implemented bits get flops, and their
-outputs are masked with the implemented bits, so unused bits have no load
-and are removed in synthesis. The staging copy is 6,491 flops, the same as one
-bank.
+outputs are masked with the implemented bits, so unused bits have no load and
+are removed in synthesis. 486 words are implemented, the last at 0x18DC, and
+the staging copy is 7,471 flops, the width of ``settings_t``.
 
-Each bank is a ``settings_t`` register of 6,491 flops that loads the unpacked
+Each bank is a ``settings_t`` register of 7,471 flops that loads the unpacked
 staging copy when it is the copy target. Together the register block holds
-about 19,500 settings flops. Version 1.1 added 968 bits to each copy: the
+22,413 settings flops. Version 1.1 added 968 bits to each copy: the
 seed thresholds, the ``em`` settings, ``ITEM_CLUSTER`` of every item and the
 16 candidate conditions. Version 1.2 adds 140: the 8 new rows of
 ``ETA_SCALE`` and ``CALIB_BIN`` (112), ``SEED_ROW_MIN`` and ``SEED_ROW_MAX``
 (12, reset 0 and 63) and the seventh bit of the 16 ``WIN_DETA`` fields.
 The two seed-row words need nothing of their own in this block, because the
 package places them in the staging layout and in ``finder_settings_t``.
+Version 1.3 adds 980: ``ITEM_TOPO`` of every item (512), the four trijet
+windows (284) and the four jet-MHT conditions (184), all in 0x1800 to
+0x18DC. They too come from the package, and only the read groups and the
+trijet port are new here.
 
 Settings ports
 ~~~~~~~~~~~~~~
@@ -147,13 +155,14 @@ port                     struct                         unit                bits
 ``cluster_settings_o``   ``cluster_settings_t [1:0]``   ``vy_cluster``      552
 ``sums_settings_o``      ``sums_settings_t [1:0]``      ``vy_energy_sums``  544
 ``mass_settings_o``      ``mass_settings_t [1:0]``      ``vy_pair_mass``    992
-``menu_settings_o``      ``menu_settings_t [1:0]``      ``vy_menu``         6,624
+``trijet_settings_o``    ``trijet_settings_t [1:0]``    ``vy_trijet``       568
+``menu_settings_o``      ``menu_settings_t [1:0]``      ``vy_menu``         8,016
 ``throttle_settings_o``  ``throttle_settings_t [1:0]``  ``vy_throttle``     2,832
-total                                                                       13,494
+total                                                                       15,454
 =======================  =============================  ==================  ======
 
 The finder port carries the seed threshold and the seed-row range of each
-bank. The total is above the 12,982 bits of both banks because the calibration and
+bank. The total is above the 14,942 bits of both banks because the calibration and
 the candidate unit each take ``calib_bin``. The conditioner passes the
 ``hot`` field of both banks (``hot_settings_t [1:0]``, 86 bits) on to the
 hot-tower monitor.
@@ -171,7 +180,7 @@ that bound and that no count underflows, and a formal proof shows it (see
 A ``COMMIT`` write sets ``pending``. The copy is decided in a clock in which
 ``pending`` is set, the inactive bank has no event in flight and no event
 starts its release on it, and is made in the next clock from the registered
-decision (``copy_q``), so the load enable of the 6,351 bank flops starts at a
+decision (``copy_q``), so the load enable of the 7,471 bank flops starts at a
 flop. In the copy clock the inactive bank loads the staging copy,
 ``active_bank`` toggles and ``pending`` clears. The aligner registers
 ``active_bank_o`` in the clock before row 0 and puts it into the tag, so an
@@ -324,23 +333,25 @@ Record output
 -------------
 
 ``vy_jet_out`` captures the jet list at ``list_valid_i``, the sums at
-``sums_valid_i``, the masses at ``masses_valid_i`` and the tag and quality
-word of ``cond_event_i`` at its valid pulse. At the decision it registers the
-decision fields and the quality word. A quality word whose tag differs from
-the decision's is replaced by zero, and an assertion flags it. The next
-event's list arrives 81 clocks after this one's, long after the decision, so
-one capture register per field is enough.
+``sums_valid_i``, the masses at ``masses_valid_i``, the trijet window counts
+at ``trijets_valid_i``, the largest trijet code at ``trijet_max_valid_i`` and
+the tag and quality word of ``cond_event_i`` at its valid pulse. At the
+decision it registers the decision fields and the quality word. A quality word
+whose tag differs from the decision's is replaced by zero, and an assertion
+flags it. The next event's list arrives 81 clocks after this one's, long after
+the decision, so one capture register per field is enough.
 
-The 59 words are formed from the capture registers, which is wiring only.
+The 60 words are formed from the capture registers, which is wiring only.
 The candidate lists and found counts are captured at ``eg_valid_i`` and
 ``tau_valid_i``. In the clock after the decision the record takes the free
-slot of a two-slot buffer, if there is one, and writes its word 0, then the
-candidate words 47 to 58, then words 1 to 46, one per clock. Each slot is a
-``vy_ram_1p`` of 59 words of 64 bits, which the wrapper keeps in flops. The
-next event's candidate lists arrive while a record is still being written,
-53 clocks after the decision (``PHASE_CLUS_LIST`` of that event), so the
-candidate words go first and are written within 13 clocks of the decision. The next
-jet list comes 64 clocks after the decision, after the last write at 59.
+slot of a two-slot buffer, if there is one, and writes its word 0, then words
+47 to 59 (the candidate words and the trijet word), then words 1 to 46, one
+per clock. Each slot is a ``vy_ram_1p`` of 60 words of 64 bits, which the
+wrapper keeps in flops. The next event's candidate lists arrive while a
+record is still being written, 53 clocks after the decision
+(``PHASE_CLUS_LIST`` of that event), so the candidate words go first and are
+written within 13 clocks of the decision. Word 59 follows them. The next
+jet list comes 64 clocks after the decision, after the last write at 60.
 Assertions check that no result, decision or candidate list arrives while
 the words it feeds are being written. The slots are used as a ring with one write and one read pointer
 bit. With both slots full the record is dropped, ``dropped_o`` pulses once
@@ -351,17 +362,21 @@ read and a write in one clock. Reads go into a two-entry output queue whose
 head drives the stream. A read is issued when the queue, counting the word
 still leaving the RAM, has room after this clock's handshake, so a held
 ``m_tready_i`` gives one word per clock. The read pointer moves to the other
-slot once word 58 is read, but the slot stays full until word 58 is
-handshaken, so the queue never adds a third record of room.
+slot once word 59 is read, but the slot stays full until word 59 is
+handshaken, so the queue never adds a third record of room. The figures of
+the buffer with the 60-word record are in *Pair masses, menu and throttle*,
+section *Record fields of the masses and trijets*.
 
-Besides the 7,552 bits of the two slots, the unit holds the capture
+Besides the 7,680 bits of the two slots, the unit holds the capture
 registers of every field, including 720 bits of candidate lists.
 
 The write data is taken from a view of the record padded to 64 words, so the
 six-bit word index always selects a defined word. ``formal/jet_out`` proves
-with free inputs that the fill index never leaves words 0 to 58, so a padding
-word is never written (k-induction at depth 2 in a few seconds,
-``make formal``). The proof also shows that mutant row 71, which sets the
+with free inputs that the fill index never leaves words 0 to 59
+(``REC_WORDS``), so a padding word is never written (k-induction at depth 2 in
+a few seconds, ``make formal``). Its harness predates the trijet inputs and
+leaves them unconnected. They feed only capture registers and take no part in
+the fill index. The proof also shows that mutant row 71, which sets the
 padding words to ones, cannot change any output.
 
 Timing
@@ -395,39 +410,55 @@ path did not come back in the whole design (*Synthesis results*,
 ``make synth``) or in the layout of either unit (*Layout results*,
 ``make pnr``), so the clear is registered once.
 
+Version 1.3 adds to ``vy_ctrl`` 2,940 settings flops (980 in the staging copy
+and in each bank) and a 32-bit read register for the new group, of which 30
+bits can ever be set. ``vy_jet_out`` gains 179 flops, 128 in the two slots and
+51 in the captures of word 59. These are counts from the RTL. The designers
+synthesized both units alone in build-folder runs made before the commit and
+not repeated for these notes. There ``vy_ctrl`` met the clock with 640 ps to
+spare by the layout estimate, its latest path running from the registered word
+index through the 64-to-1 select of a group into its read register, and
+``vy_jet_out`` with 396 ps, from ``m_tready_i`` into the output queue.
+
 Checks
 ------
 
 Both units pass Verilator ``-Wall`` and slang alone and in the top level, and
 the structural check of synthesis finds no latch, loop or undriven net. The
-unit tests in ``dv/tests/unit/ctrl`` and ``dv/tests/unit/jet_out`` test them,
+lint of version 1.3 covers each unit alone with its file list and the whole
+design with storage in flops (``make lint-verilator-flops`` and
+``make lint-slang-flops``). The lint with the macro wrappers was not run on
+it. The unit tests in ``dv/tests/unit/ctrl`` and ``dv/tests/unit/jet_out`` test them,
 and the top-level tests in ``dv/tests/top`` run them with every assertion
 below enabled.
 
 Assertions
 ----------
 
-=============================  ==================================================
-assertion                      checks
-=============================  ==================================================
-``a_tbl_req_held``             a table request is held unchanged until acknowledged
-``a_tbl_one_hot``              at most one table port is requested
-``a_tbl_req_in_table``         a request flop is set only in ``APB_TABLE``
-``a_tbl_after_init``           no mask, hot-tower, LUT or isolation request before
-                               ``INIT_DONE``
-``a_no_write_while_pending``   no staging write under a pending commit
-``a_no_read_after_reset``      no register read in the first clock after reset
-``a_no_underflow``             an event decision matches an event in flight
-``a_no_overflow``              no more events in flight than the counter holds
-``a_lane_count`` and others    every counter follows its plain saturating count
-``a_spy_addr_advance``         ``SPY_ADDR`` steps by one and wraps from 8,191 to 0
-``a_spy_addr_held``            ``SPY_ADDR`` holds without a read or a write
-``a_copy_only_free_bank``      the copy target has no event in flight
-``a_start_uses_active``        an event starts with the active bank
-``a_stream_held``              AXI4-Stream payload stable while not accepted
-``a_cond_tag``                 the conditioner result belongs to the decided event
-``a_list_tag``                 the captured jet list belongs to the decided event
-``a_no_overwrite``             no record is written into a full slot
-``a_one_port``                 a record slot never sees a read and a write together
-``a_capture_held_while_fill``  no result or decision arrives while a slot fills
-=============================  ==================================================
+==================================  ==================================================
+assertion                           checks
+==================================  ==================================================
+``a_tbl_req_held``                  a table request is held unchanged until acknowledged
+``a_tbl_one_hot``                   at most one table port is requested
+``a_tbl_req_in_table``              a request flop is set only in ``APB_TABLE``
+``a_tbl_after_init``                no mask, hot-tower, LUT or isolation request before
+                                    ``INIT_DONE``
+``a_no_write_while_pending``        no staging write under a pending commit
+``a_no_read_after_reset``           no register read in the first clock after reset
+``a_no_underflow``                  an event decision matches an event in flight
+``a_no_overflow``                   no more events in flight than the counter holds
+``a_lane_count`` and others         every counter follows its plain saturating count
+``a_spy_addr_advance``              ``SPY_ADDR`` steps by one and wraps from 8,191 to 0
+``a_spy_addr_held``                 ``SPY_ADDR`` holds without a read or a write
+``a_copy_only_free_bank``           the copy target has no event in flight
+``a_start_uses_active``             an event starts with the active bank
+``a_stream_held``                   AXI4-Stream payload stable while not accepted
+``a_cond_tag``                      the conditioner result belongs to the decided event
+``a_list_tag``                      the captured jet list belongs to the decided event
+``a_no_overwrite``                  no record is written into a full slot
+``a_one_port``                      a record slot never sees a read and a write together
+``a_capture_held_while_fill``       no result, trijet count, largest trijet code or
+                                    decision arrives while a slot fills
+``a_trijet_max_before_decision``    no decision while the largest trijet code of
+                                    the event is still due
+==================================  ==================================================

@@ -3,8 +3,8 @@ Jet calibration, sorting and energy sums
 
 Three units sit between the jet finder and the pair-mass engine.
 ``vy_jet_calib`` calibrates the 18 candidate slots of each row,
-``vy_jet_sort`` keeps the 12 hardest jets of the event, and
-``vy_energy_sums`` forms HT and missing HT from that list beside the pair-mass
+``vy_jet_sort`` keeps the 12 hardest jets of the event, and ``vy_energy_sums``
+forms HT, missing HT and its direction from that list beside the pair-mass
 engine. All three are fixed pipelines without stall. The rows of an event
 arrive back to back, one per clock, and events are at least 81 clocks apart.
 
@@ -20,8 +20,11 @@ file                                  content
 ``rtl/common/vy_popcount.sv``         count of set bits, balanced adder tree
 ``rtl/common/vy_delay.sv``            delay line with reset (row control, slot
                                       valid bits, event tag)
-``rtl/trig/vy_energy_sums.sv``        HT, MHT x and y, MHT2 and the threshold bits
-``rtl/trig/vy_trig_tables_pkg.sv``    cos and sin tables, written by
+``rtl/trig/vy_energy_sums.sv``        HT, MHT x and y, MHT2, the threshold bits
+                                      and the jet angles to the MHT
+``rtl/trig/vy_mht_direction.sv``      column of the MHT direction
+``rtl/trig/vy_trig_tables_pkg.sv``    cos and sin tables and the tangents of the
+                                      direction, written by
                                       ``scripts/gen_trig_tables.py``
 ====================================  ==================================================
 
@@ -326,7 +329,8 @@ port              dir  type                       use
 ``list_i``        in   ``jet_list_t``             event list, sampled at ``list_valid_i``
 ``sums_valid_o``  out  ``logic``                  one-clock pulse ``LAT_PAIR`` = 11 clocks later
 ``sums_tag_o``    out  ``event_tag_t``            list tag, held until the next pulse
-``sums_o``        out  ``sums_t``                 sums, held until the next pulse
+``sums_o``        out  ``sums_t``                 sums with ``MHT_PHI`` and ``DPHI_MHT``,
+                                                  held until the next pulse
 ================  ===  =========================  ==============================================
 
 ``sums_tag_o`` and ``sums_o`` read zero from reset until the first pulse.
@@ -341,7 +345,8 @@ carries its valid bit and tag down the pipeline in the common delay line
 =======  =====================================================================
 clock    work
 =======  =====================================================================
-c        jet selection (valid, ET threshold, eta range), phi registered
+c        jet selection (valid, ET threshold, eta range), phi registered (0
+         for an empty entry)
 c+1      phi folded into the first quarter of the tables, HT pairs
 c+2      cos and sin read from the quarter tables (18 entries), HT to three
          terms
@@ -350,11 +355,14 @@ c+3      192 partial products of each axis reduced to a sum and a carry row
 c+4      carry out of the low 16 bits, ``-HT`` added to the upper 21 bits as a
          third row
 c+5      upper 21 bits added, MHT x and y
-c+6      squares as two partial products each
-c+7      squares complete (40 bits)
-c+8      low 20 bits of MHT2 and their carry
-c+9      upper 21 bits of MHT2, HT thresholds
-c+10     MHT2 thresholds, output register loaded
+c+6      squares as two partial products each, quadrant fold of the MHT
+c+7      squares complete (40 bits), tangent products and their low half
+c+8      low 20 bits of MHT2 and their carry, high half of the tangent
+         products
+c+9      upper 21 bits of MHT2, HT thresholds, tangent compares and
+         ``MHT_PHI``
+c+10     MHT2 thresholds, column distance of every entry to ``MHT_PHI``,
+         output register loaded
 c+11     ``sums_valid_o``
 =======  =====================================================================
 
@@ -385,8 +393,12 @@ commit rules keep unchanged while the event is in flight.
 
 The cos and sin tables are 72 signed 18-bit constants each. The script
 ``scripts/gen_trig_tables.py`` writes them from the formula of the
-specification, and the package must be written again by it if the formula
-changes.
+specification, with the eight 20-bit tangents of the direction, and the
+package must be written again by it if a formula changes.
+
+The direction runs in ``vy_mht_direction`` from the registered MHT x and y,
+and the phi of every entry is carried down the pipeline to meet it. Both are
+described in *Pair masses, menu and throttle*, section *MHT direction*.
 
 Assertions
 ----------
@@ -428,6 +440,12 @@ assertion                         check
 ``a_mht_split``                   MHT x and y equal bits 36:16 of that sum less
                                   HT
 ``a_mht2_of_parts``               MHT2 equals the sum of the squared components
+``a_direction_in_step``           direction result valid in the clock of the
+                                  output load
+``a_mht_phi_range``               ``MHT_PHI`` below 72
+``a_zero_vector_column``          zero MHT x and y give ``MHT_PHI`` 0
+``a_list_phi_range``              phi of every valid list entry below 72
+``a_dphi_range``                  every ``DPHI_MHT`` at most 36
 ================================  ================================================
 
 Status
@@ -445,7 +463,10 @@ The three units are synthesized as part of the whole design
 (*Synthesis results*, ``make synth``, instances ``u_jet_calib``,
 ``u_jet_sort`` and ``u_energy_sums``), laid out one by one (*Layout
 results*, ``make pnr``) and checked against their RTL after layout
-(*Sign-off runs*, ``make equiv``). No formal proof covers them. Those runs
-were made on the version 1.1 RTL. In version 1.2 the calibration lost the
-range guard of its eta bin lookup and the sorters did not change, and none
-of the three runs has been repeated.
+(*Sign-off runs*, ``make equiv``). Those runs were made on the version 1.1
+RTL. In version 1.2 the calibration lost the range guard of its eta bin
+lookup and the sorters did not change, and none of the three runs has been
+repeated. The MHT direction and the jet angles of version 1.3 are therefore
+not in them. No formal proof covers the three units, apart from
+``formal/mht_direction``, which proves the direction submodule of the energy
+sums at a reduced width.

@@ -1,25 +1,49 @@
 Pair masses, menu and throttle
 ==============================
 
-The back end of the event path is three fixed pipelines. The pair-mass engine
-takes the sorted jet list, the menu combines the masses with the sums and the
-quality flags into 32 item bits, and the throttle turns those bits into the
-decision. None of them stalls. Each takes its own settings struct of both
-banks from the register block (``mass_settings_t``, ``menu_settings_t`` and
-``throttle_settings_t``) and reads the bank named in its event tag. The pair-mass engine and the menu need list pulses at least 11
-clocks apart and the throttle needs menu results at least 2 clocks apart.
-The 81-clock event spacing always gives both.
+The back end of the event path is four fixed pipelines. The pair-mass engine
+takes the sorted jet list, the trijet unit adds the pair masses of the first
+six jets into triplet masses, the menu combines the masses with the sums and
+the quality flags into 32 item bits, and the throttle turns those bits into
+the decision. None of them stalls. Each takes its own settings struct of both
+banks from the register block (``mass_settings_t``, ``trijet_settings_t``,
+``menu_settings_t`` and ``throttle_settings_t``) and reads the bank named in
+its event tag. The pair-mass engine, the trijet unit and the menu need list
+pulses at least 11 clocks apart and the throttle needs menu results at least
+2 clocks apart. The 81-clock event spacing always gives both.
 
-=================  =========================  =============  ===================
-unit               starts on                  clocks         result
-=================  =========================  =============  ===================
-``vy_pair_mass``   ``list_valid_i``           11 (LAT_PAIR)  ``masses_valid_o``
-``vy_menu``        ``masses_valid_i``         3 (LAT_MENU)   ``menu_valid_o``
-``vy_throttle``    ``menu_valid_i``           3              ``decision_o.valid``
-=================  =========================  =============  ===================
+=================  =========================  ===================  ===================
+unit               starts on                  clocks               result
+=================  =========================  ===================  ===================
+``vy_pair_mass``   ``list_valid_i``           8 (LAT_PAIR_CODES)   ``pairs_valid_o``
+``vy_pair_mass``   ``list_valid_i``           11 (LAT_PAIR)        ``masses_valid_o``
+``vy_trijet``      ``pairs_valid_i``          3 (LAT_TRIJET)       ``trijets_valid_o``
+``vy_trijet``      ``trijets_valid_o``        2 (LAT_TRIJET_MAX)   ``max_valid_o``
+``vy_menu``        ``masses_valid_i``         3 (LAT_MENU)         ``menu_valid_o``
+``vy_throttle``    ``menu_valid_i``           3                    ``decision_o.valid``
+=================  =========================  ===================  ===================
 
 Every result is a one-clock valid pulse, and its data is held until the next
-pulse of the same unit.
+pulse of the same unit. The energy sums run beside the pair-mass engine
+(*Jet calibration, sorting and energy sums*, section *Energy sums*) and give
+the MHT direction and the jet angles with the other sums. In the phases of
+the event:
+
+==========================================================  =====  ===========
+point                                                       phase  from list
+==========================================================  =====  ===========
+event list (``PHASE_LIST``)                                 166    0
+pair codes and dEta on ``pairs_o``                          174    8
+masses, sums with ``MHT_PHI`` and ``DPHI_MHT``, trijet      177    11
+window counts (``PHASE_MASS``)
+largest trijet code                                         179    13
+menu result                                                 180    14
+decision                                                    183    17
+==========================================================  =====  ===========
+
+The largest trijet code is needed only by the record, which is written after
+the decision, so it may come two clocks after the masses without moving the
+menu or ``L``.
 
 Pair-mass engine
 ----------------
@@ -175,16 +199,304 @@ code 0xEFCBD6, 2.8e-6 from float64. The unit test
 ``accuracy_every_row_pair`` repeats the float64 comparison in simulation for
 every pair of rows.
 
-Record fields of the masses
----------------------------
+Pair outputs
+~~~~~~~~~~~~
 
-``vy_jet_out`` writes the masses into the 59-word record as before. Word 0
-carries the format number ``REC_FORMAT`` (2) in bits 23:20, so that a reader
-can tell the 64-row numbering from version 1.1. Words 14 to 46 carry two
-pairs each, pair ``2(w - 14)`` in bits 31:0 and the next in bits 63:32. In
-each half dEta fills bits 30:24 and the code bits 23:0, and bit 31 is zero.
-Word 11 holds the maximum code in bits 23:0, and word 12 the eight 7-bit
-window counts.
+The trijet unit takes the result of every pair in the clock it is formed.
+``pairs_valid_o`` is tap 8 of the valid delay line that drives the output load
+(``LAT_PAIR_CODES``, list + 8), and ``pairs_o`` is wired from the pair
+registers as they stand: the valid bit and the code from the clock 8 register,
+and dEta from the clock 2 register. No logic and no register were added for
+it.
+
+The fields therefore change at different times. Valid bits and codes stand
+from list + 8 until 8 clocks after the next list, and dEta from list + 2
+until 2 clocks after the next list. Both are stable at ``pairs_valid_o`` and
+for the three clocks up to the output load, but a reader must sample them at
+the pulse.
+
+============================  ================================================
+assertion                     checks
+============================  ================================================
+``a_pairs_latency``           pair pulse exactly 8 clocks after each list
+``a_pairs_held``              pair results stable for the 3 clocks after the
+                              pulse
+``a_pairs_code_as_masses``    the codes of the masses are those of the pair
+                              pulse 3 clocks before
+``a_pairs_deta_as_masses``    the same for dEta
+``a_pairs_valid_of_jets``     a pair is valid exactly when both captured jets
+                              are
+============================  ================================================
+
+Trijet unit
+-----------
+
+``vy_trijet`` forms the codes of the 20 triplets of the first six listed
+jets, counts them in four windows and finds the largest. For massless jets the
+m² of a triplet is the sum of the m² of its three pairs, so the unit needs no
+multiplier and no table. It adds the three pair codes as floating values, in
+the pair code format, from ``pairs_o`` of the pair-mass engine.
+
+==============================  ==============================================
+file                            content
+==============================  ==============================================
+``rtl/trig/vy_trijet.sv``       list capture, ET and dEta cuts, window counts,
+                                output registers
+``rtl/trig/vy_trijet_sum.sv``   code of one triplet from its three pair codes,
+                                two stages, 20 instances
+``rtl/trig/vy_trijet_max.sv``   largest of the 20 codes, two stages
+==============================  ==============================================
+
+The file list is ``rtl/trig/vy_trijet.f``. Each clock below is counted from
+the list clock and names the logic in that clock and the registers that it
+loads at the end of it.
+
+=========  ======================================  ============================
+clock      work                                    registers
+=========  ======================================  ============================
+list       valid bit of jets 0 to 5, their ET      tag, 6 valid bits, 4 x 6 ET
+           against ``ET_MIN`` of every window in   flags, held until the next
+           the bank of ``list_tag_i``              list
+list + 8   sum stage 1 of each triplet: exponent   per triplet: valid,
+           differences, largest term, alignment,   saturated, exponent (6),
+           saturated flag. The 15 pair dEta        three aligned mantissas
+           against ``DETA_MAX`` and the window     (3 x 18). Window selection
+           selection of each triplet               (4 x 20), held
+list + 9   sum stage 2: three-term add,            per triplet: code (24)
+           normalization, code
+list + 10  stage 3: each code against              20 codes, 4 window counts
+           ``M2_LOW`` and ``M2_HIGH`` of every     (4 x 5), tag
+           window, AND with the selection,
+           count of 20 per window
+list + 11  ``trijets_valid_o``. Largest of each    5 group maxima
+           group of four codes
+list + 12  largest of the five                     largest code, held
+list + 13  ``max_valid_o``
+=========  ======================================  ============================
+
+The stage strobes are the five taps of a ``vy_delay`` of ``pairs_valid_i``.
+The unit holds 2,537 flops, 1,720 of them in the 20 sums. The ET cut is taken
+once per jet at the list, and the dEta cut once per pair at the pair pulse,
+so each triplet only ANDs three flags of each kind. A triplet is valid when
+its three captured jets are, and ``a_pair_valid_of_jets`` checks that the
+pair pulse agrees.
+
+Sum
+~~~
+
+Stage 1 forms the six ordered differences of the three 6-bit exponents at 7
+bits, all in parallel. The borrow of each difference is the compare, so the
+largest term is known as a one-hot (the first of equals) without a maximum
+tree, and the shift of each term is the difference to the largest, picked by
+the one-hot. Each mantissa goes through an 18-bit right shift with a 6-bit
+amount, which gives zero for a shift of 18 or more. The largest exponent is
+picked by the same one-hot. A code of all ones on any of the three pairs sets
+the saturated flag.
+
+Stage 2 adds the three aligned mantissas in one carry-save row and a 20-bit
+add. Beside the add it forms ``E``, ``E + 1`` and ``E + 2`` with their compares
+against 62, and the zero test as an OR of the aligned terms. The three terms
+cannot wrap 20 bits, so the sum is zero exactly when every term is, and the
+test does not wait for the carry chain. The top two bits of the sum then pick
+the shift and the exponent, and the code is chosen in this order: invalid
+triplet 0, saturated all ones, zero sum 0, exponent above 62 all ones, else
+``{E', m}``. The code register loads every clock and holds 0 in every clock
+that does not follow a valid triplet.
+
+Windows and largest code
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A triplet is selected by a window when it is valid, its three jets pass
+``ET_MIN`` and its three pairs pass ``DETA_MAX``. The largest pair dEta of a
+triplet is at most the limit exactly when all three are. The selection is
+registered at the pair pulse, so that stage 3 holds only the code compares and
+the count. Stage 3 compares each code with both limits of each window, ANDs
+the selection and counts the 20 hits with ``vy_popcount``. The dEta cut and
+the code limits read the bank of the tag captured at the list. The commit
+rules keep that bank unchanged while the event is in flight.
+
+The largest code is taken over all 20 codes in two levels, each by compares
+in parallel and a one-hot select: six compares in each group of four, then
+ten over the five group maxima. Invalid triplets carry code 0, so the result
+is the maximum over the valid triplets and 0 when none is valid. The group
+maxima load every clock, and the last level loads on its strobe and holds.
+
+The triplet codes and the group maxima carry no reset. The list capture, the
+selection, the sum valid and saturated flags, the window counts, the output
+tag, the largest code and the strobes take the reset. Every check on the
+codes is qualified by a valid pulse.
+
+Timing
+~~~~~~
+
+On paper the longest clock is stage 3. The bank bit of the captured tag
+selects the two 24-bit limits of every window, which fan out to 160 compares,
+and the hits of a window go through a 20-input count into the count register.
+Stage 1 holds a 7-bit subtract, the one-hot and an 18-bit shifter. In the
+designer's synthesis of the unit alone, a build-folder run at goal speed with
+a script of its own, made before the commit and not repeated for these notes,
+the latest path ran in stage 3 from the captured tag to a count register and
+arrived after about 890 ps of the 2,772 ps period.
+
+Proof of the sum
+~~~~~~~~~~~~~~~~
+
+``formal/trijet`` proves ``vy_trijet_sum`` with a 6-bit mantissa and a 4-bit
+exponent (``MANT_W`` and ``EXP_W``, 18 and 6 in the product) by k-induction
+at depth 4, with a cover task at depth 6 (``make formal``). The reference is
+the rule of the specification written in plain integer arithmetic. The three
+codes and the valid bit are free, including mantissas without their top bit
+and exponents up to the top of the field, which no pair gives. The
+designer's run of the proof passed in about 16 seconds.
+
+The proof speaks for the product width because the module has no width of
+its own. The sum is ``MANT_W + 2`` bits, the saturation limit is
+``2^EXP_W - 2``, and the differences, shifts and exponent steps take their
+widths from the two parameters. At 6 and 4 every case of the rule occurs.
+Exponent differences up to 15 shift a 6-bit mantissa out entirely, as
+differences up to 63 do at 18 bits. Sums need each of the three normalizing
+shifts, an exponent step can pass the limit, and a saturated input meets all
+of these. The cover task reaches each of them. A fault that shows only at 18
+and 6 bits, such as a literal of the wrong width, is outside the proof. The
+full-width module is checked in every simulation by ``a_sum_fits``,
+``a_normalized`` and ``a_largest_unshifted``.
+
+MHT direction
+-------------
+
+``vy_energy_sums`` forms ``MHT_PHI`` in its submodule ``vy_mht_direction``
+and the column distance of every listed jet to it in its own output stage.
+The components leave the adder tree of the sums in a register loaded at the
+end of clock ``c+5`` (``c`` the list clock, as in the pipeline of the sums),
+and the direction takes four clocks, so the distances fit the clock of the
+output load and ``LAT_PAIR`` stays 11. There is no divider and no loop, only
+constant multiplies and compares.
+
+=======  ==========================================  ==========================
+clock    work                                        registers
+=======  ==========================================  ==========================
+c+6      quadrant from the signs and zero tests,     zero flag, octant flag,
+         both negations and the octant compare       quadrant, larger and
+         side by side, larger and smaller folded     smaller component
+         component                                   (21 bits each)
+c+7      eight tangent products as sum and carry     upper 21 bits of both
+         rows, low 20 bits of each added             rows, low carry and exact
+                                                     flag per tangent, column
+                                                     base ``18n`` or
+                                                     ``18n + 9``
+c+8      upper bits added                            high part ``H`` of every
+                                                     product
+c+9      eight compares with the smaller             ``MHT_PHI``
+         component, count, column
+c+10     column distance of the 12 list entries      output register of the
+                                                     sums
+=======  ==========================================  ==========================
+
+The octant is taken from the unfolded components, so that its compare runs
+beside the negations. Depending on the quadrant it is ``Y < X``,
+``X + Y > 0``, ``X < Y`` or ``X + Y < 0``. The zero vector falls into the
+last quadrant and its column is forced to 0 in ``c+9``. The direction
+pipeline holds 645 flops, and only its four valid bits take the reset. The
+output register of the sums is reset and loads on the valid pulse, as
+before.
+
+Tangent products and ties
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Below the diagonal the rule tests ``y * 2^20 >= x * T[k]`` with ``x`` the
+larger component, and on or above it ``x * 2^20 <= y * T[k]`` with ``y`` the
+larger. Both sides therefore multiply the larger component by the eight
+tangents, and one set of products serves every octant. Each product is the
+larger component shifted to every set bit of its constant tangent, 7 to 16
+rows (16 for tan 25°), reduced by ``vy_csa_tree``. The tangents come from
+``scripts/gen_trig_tables.py`` as ``MHT_TAN`` in ``vy_trig_tables_pkg``.
+
+With ``H`` the product divided by 2^20 and rounded down (its bits from 2^20
+up, which fit 21 bits), a bin on or above the diagonal counts when the smaller
+component is at most ``H``. This is exact because the component is an integer.
+Below the diagonal the test is ``>=``, and it needs to know whether the
+product is a whole multiple of 2^20. The bin counts when the smaller component
+is above ``H``, or equal to ``H`` with the low 20 bits of the product zero.
+Those bits are added in ``c+7`` for their carry in any case, and a zero test
+of the result gives the exact flag. An exact tie needs a larger component that
+is a multiple of 2^18, because no tangent holds more than two factors of 2.
+
+The column is the count of the bins plus the base, ``18n`` below the
+diagonal and ``18n + 9`` on or above it.
+
+In the designer's synthesis of ``vy_energy_sums`` alone, with a copy of the
+project script in the build folder before the commit and not repeated for
+these notes, the worst endpoint was the exact flag of the tan 25° product in
+``c+7``, with 402 ps of slack.
+
+Jet angles
+~~~~~~~~~~
+
+The list is sampled only at ``list_valid_i``, so the phi of every entry is
+registered in clock ``c`` with the jet selection and carried in plain
+registers for nine more clocks (756 flops) to meet ``MHT_PHI`` in ``c+10``. An
+empty entry is forced to column 0 at the capture, although the sorter already
+gives it all zero. In ``c+10`` each of the 12 entries takes its distance to
+``MHT_PHI`` by a 7-bit compare and subtract, and a distance above 36 is
+replaced by 72 minus it. The result goes into the output register with the
+other sums.
+
+Proof of the direction
+~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/mht_direction`` proves ``vy_mht_direction`` with 12-bit components
+against a reference that applies the rules of the specification to the
+folded vector without the swap, with the full cross-products compared. The
+components and the valid bit are free. It closes by k-induction at depth 6,
+and its cover task reaches the first and last column of every octant, both
+sides of a tangent line within one unit, the zero vector and the most
+negative components. The designer's runs of both tasks passed.
+
+At 12 bits no exact tie can occur, so the proof does not reach the exact
+flag. ``a_product_high`` and ``a_product_exact`` compare the high part and
+the flag of every tangent product with a full multiply in every simulation,
+and the unit tests of the energy sums drive vectors that lie exactly on each
+tangent line (*Veery-L1T unit verification*).
+
+Record fields of the masses and trijets
+---------------------------------------
+
+``vy_jet_out`` writes the masses into the 60-word record. Word 0 carries the
+format number ``REC_FORMAT`` (3) in bits 23:20, so that a reader can tell the
+60-word layout and the 64-row numbering. Words 14 to 46 carry two pairs each,
+pair ``2(w - 14)`` in bits 31:0 and the next in bits 63:32. In each half dEta
+fills bits 30:24 and the code bits 23:0, and bit 31 is zero. Word 11 holds
+the maximum code in bits 23:0, and word 12 the eight 7-bit window counts.
+
+Word 59 holds the largest trijet code in bits 23:0, the count of trijet
+window ``t`` in bits ``8t+28:8t+24`` and ``MHT_PHI`` in bits 62:56. Its other
+bits are zero. The three fields are captured at different clocks:
+
+=====================  =========================  =====
+field                  captured at                phase
+=====================  =========================  =====
+trijet window counts   ``trijets_valid_i``        177
+``MHT_PHI``            ``sums_valid_i``           177
+largest trijet code    ``trijet_max_valid_i``     179
+=====================  =========================  =====
+
+The record keeps neither the triplet codes nor ``DPHI_MHT``, so the capture
+grows by 51 flops. The decision comes four clocks after the largest code.
+``a_trijet_max_before_decision`` of ``vy_jet_out`` checks in simulation that
+no decision arrives while a largest code is due, and the top checks the
+order of the phases at elaboration.
+
+The output buffer still holds two whole records. Each slot is 60 words of 64
+bits (3,840 bits), which is below the 4,096 bits at which the RAM wrapper
+turns to macros, so both slots stay in flops. Word 59 is written with the
+candidate words, 14 clocks after the decision, and the last word of the fill
+moves from 59 to 60 clocks after it. With ``m_tready_i`` held high a slot is
+busy for 122 clocks from the clock that takes it to the handshake of its
+last word (120 with 59 words). The same slot is taken again 162 clocks later,
+two events on, so a sink that is always ready never sees a drop. The drop
+rule is unchanged and compares only the full flags of the slots. The fill
+order and the read side are in *Register block and record output*, section
+*Record output*.
 
 Trigger menu
 ------------
@@ -196,17 +508,53 @@ conditions are evaluated the same way on ``eg_valid_i`` and
 candidate lists of an event come no later than its jet list, and the next
 event's lists come long after this event's masses, so one count register per
 condition is enough. The rest runs from ``masses_valid_i``, which comes in
-the same clock as ``sums_valid_i``.
+the same clock as ``sums_valid_i`` and ``trijets_valid_i``.
 
 =====  ==================================================================
 clock  work
 =====  ==================================================================
-1      item terms from jet, e/γ and tau counts, ``HT_PASS``, ``MHT_PASS``,
-       window counts and the quality flags of ``cond_event_i``, prescale
-       ratios loaded
+1      jet-MHT counts, item terms from jet, e/γ, tau and jet-MHT counts,
+       ``HT_PASS``, ``MHT_PASS``, pair and trijet window counts and the
+       quality flags of ``cond_event_i``, prescale ratios loaded
 2      fractional prescalers (``vy_prescaler``, one per item)
 3      item mask, output register
 =====  ==================================================================
+
+Jet-MHT conditions
+~~~~~~~~~~~~~~~~~~
+
+Each of the four conditions is one ``vy_menu_jet_mht``
+(``g_jet_mht[c].u_cond``). What depends on the list alone is done with the
+list. On ``list_valid_i`` each condition takes its settings from the bank of
+the list tag and registers a 12-bit mask of the entries that are valid, stand
+below ``LEAD`` and pass its ET and row cuts, together with its ``DPHI_LOW``,
+``DPHI_HIGH`` and ``MHT_SEL``. An entry index is at most 11, so ``j < LEAD``
+is the same as ``j < min(LEAD, 12)`` and a ``LEAD`` of 12 to 15 needs no
+clamp.
+
+Only the dPhi cut waits for the sums. In clock 1 each condition compares the
+12 values of ``DPHI_MHT`` with its registered range, ANDs the mask, counts
+the result with ``vy_popcount`` and picks its ``MHT_PASS`` bit. The four
+conditions add 104 flops to the menu.
+
+Trijet and jet-MHT terms
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trijet term compares the count of window ``TRIJET_SEL`` with
+``TRIJET_MIN``. The jet-MHT term selects the count and the pass bit of
+condition ``JET_MHT_SEL``, compares the count with ``JET_MHT_N`` (at least,
+or at most with ``JET_MHT_AT_MOST`` set) and ANDs the pass bit, so the term
+is false in both modes in an event below the MHT threshold of its condition.
+The nine enable bits and the nine terms of each item are packed side by side,
+and the item is true when at least one enable is set and every enabled term
+holds.
+
+The longest path from ``sums_i`` runs through a dPhi compare, the count, the
+item compare and the AND into ``item_true_q``. In the designer's
+synthesis of the menu alone, a build-folder run with a script of its own
+shortly before the commit and not repeated for these notes, it kept 470 ps
+of slack, and the worst path stayed on the jet-condition count behind the
+list port (384 ps).
 
 The prescaler adds 256 to its 24-bit accumulator on every event in which
 its item is true, and passes when the sum reaches the ratio (at least 256).
@@ -300,7 +648,8 @@ assertion                   checks
 ==========================  ====================================================
 ``a_masses_latency``        masses valid exactly 11 clocks after each list
 ``a_masses_from_list``      no masses valid without a list 11 clocks before
-``a_count_bounded``         window counts at most 66
+``a_count_bounded``         window counts at most 66, trijet window counts at
+                            most 20
 ``a_max_covers_pair``       maximum code not below any pair code
 ``a_invalid_pair_empty``    invalid pair has code 0 and dEta 0
 ``a_position_of_row``       captured eta position equals ``eta_position()`` of
@@ -314,6 +663,32 @@ assertion                   checks
 ``a_list_held``             captured list unchanged from capture to the
                             output load
 ``a_sums_with_masses``      sums and masses arrive in the same clock
+``a_trijets_latency``       trijet counts exactly 11 clocks after each list
+``a_trijets_tag``           trijet counts carry the list tag of 11 clocks
+                            before, and the tag of the masses in the menu
+``a_max_latency``           largest trijet code exactly 2 clocks after the
+                            counts
+``a_invalid_triplet_zero``  invalid triplet has code 0
+``a_saturated_pair``        valid triplet with a saturated pair has code all
+                            ones
+``a_max_covers_triplet``    largest trijet code not below any triplet code
+``a_max_is_a_code``         largest trijet code is 0 or one of the codes
+``a_one_largest``           exactly one term of a sum is the largest
+``a_largest_unshifted``     the largest term is not shifted
+``a_sum_fits``              carry-save sum of the aligned terms equals their
+                            plain sum
+``a_normalized``            normalized pair codes give a normalized or
+                            saturated trijet code
+``a_octant_order``          smaller folded component below the larger (at
+                            most equal on or above the diagonal)
+``a_product_high``,         high part and exact flag of every tangent product
+``a_product_exact``         equal a full multiply
+``a_counted_run``           counted bins run from the first tangent below the
+                            diagonal and up to the last one above it
+``a_zero_vector``           zero MHT gives column 0
+``a_trijets_with_masses``   trijet counts arrive with the masses
+``a_jet_mht_needs_mht``     no jet-MHT term holds in an event below its MHT
+                            threshold, read again from the settings port
 ``a_cond_event_tag``        conditioner tag matches the event
 ``a_eg_tag``                e/γ counts held for the event of the masses
 ``a_tau_tag``               tau counts held for the event of the masses
@@ -358,10 +733,11 @@ and a saturated pair at depth 8. The same properties are the assertions
 proof also shows that mutant row 44, which moves that compare to 62 itself,
 cannot change any output.
 
-Every configuration of ``formal/pair_mass``, ``formal/jet_out`` and
-``formal/bucket`` has a ``cover`` task beside its proof, and each task has a
-time limit of 600 seconds. A task that reaches its limit ends as a timeout,
-which SymbiYosys reports with a non-zero exit, so ``make formal`` fails it.
+Every configuration of ``formal/pair_mass``, ``formal/trijet``,
+``formal/mht_direction``, ``formal/jet_out`` and ``formal/bucket`` has a
+``cover`` task beside its proof, and each task has a time limit of 600
+seconds (900 seconds for the proof of the trijet sum). A task that reaches
+its limit ends as a timeout, which SymbiYosys reports with a non-zero exit, so ``make formal`` fails it.
 
 Formal proof of the bucket
 --------------------------
@@ -390,16 +766,21 @@ Checks
 ------
 
 Verilator ``-Wall`` and slang report nothing in these files, alone or in a
-unit-level run.
+unit-level run. For version 1.3 this holds for ``vy_pair_mass``,
+``vy_trijet``, ``vy_energy_sums`` and ``vy_menu`` alone with their file lists
+after ``rtl/vy_common.f``, and in the lint of the whole design with storage in
+flops (``make lint-verilator-flops`` and ``make lint-slang-flops``). The lint
+with the macro wrappers was not run on it.
 
 Each unit was synthesized alone with the project synthesis script run by hand
 with the unit as top (ASAP7 slow corner, RVT, 2,772 ps, ideal clocks), since
 no make target synthesizes a single unit. Synthesis used the spare slack to
 reduce area. The slack column is the worst endpoint. The menu and throttle
 rows predate the operand registers described above, and the menu row also
-predates the e/γ and tau terms. The figures of the current
-RTL are in *Synthesis results* (``make synth``) and *Layout results*
-(``make pnr``).
+predates the e/γ and tau terms. The trijet unit and the menu of version 1.3
+have no row, and the designers' own runs are quoted in their sections. The
+figures of the current RTL are in *Synthesis results* (``make synth``) and
+*Layout results* (``make pnr``).
 
 ===============================  ========  =========  ==========
 unit                             cells     registers  slack (ps)
