@@ -190,7 +190,7 @@ These registers act directly and are not banked.
 ======  ==================  ======  ============  ===============================================
 offset  name                access  reset         fields
 ======  ==================  ======  ============  ===============================================
-0x0000  ``ID``              RO      0x56590102    31:0 block identifier and version
+0x0000  ``ID``              RO      0x56590103    31:0 block identifier and version
 0x0004  ``CONTROL``         RW      0x00000000    0 ``RUN``
 0x0008  ``RESYNC``          W1P     0x00000000    0 write 1 to resynchronize (one-clock pulse)
 0x000C  ``COMMIT``          RW1     0x00000000    0 write 1 to commit, reads 1 while pending
@@ -215,7 +215,7 @@ offset  name                access  reset         fields
 
 ``ID`` holds the block identifier 0x5659 ("VY") in bits 31:16 and the
 version in bits 15:0, the major number in 15:8 and the minor in 7:0. This
-note describes version 1.2, whose rows are numbered as the specification's
+note describes version 1.3, whose rows are numbered as the specification's
 section *Geometry* gives (see *Converting version 1.1 settings* below).
 
 ``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units

@@ -25,7 +25,7 @@
 #define VY_SPY_ADDR                0x0044u
 #define VY_SPY_DATA                0x0048u
 
-#define VY_ID_VALUE                0x56590102u
+#define VY_ID_VALUE                0x56590103u
 
 #define VY_RESYNC_MASK             0x1u
 #define VY_COMMIT_MASK             0x1u

@@ -3,7 +3,7 @@ package vy_reg_pkg;
 
   import vy_pkg::*;
 
-  localparam logic [31:0] ID_VALUE = 32'h5659_0102;  // "VY", version 1.2
+  localparam logic [31:0] ID_VALUE = 32'h5659_0103;  // "VY", version 1.3
 
   // CONTROL AND STATUS
   localparam logic [15:0] REG_ID = 16'h0000;

@@ -1078,14 +1078,14 @@ async def table_windows_mixed(dut):
 
 @cocotb.test()
 async def id_version(dut):
-    """ID reads 0x56590102, block 'VY' and version 1.2, and refuses writes."""
+    """ID reads 0x56590103, block 'VY' and version 1.3, and refuses writes."""
     bench = await setup(dut)
     want = REG_PKG.params["ID_VALUE"]
-    bench.fail.check(want == regs.ID_VALUE == 0x56590102, f"test: ID {want:#010x} in the package, "
+    bench.fail.check(want == regs.ID_VALUE == 0x56590103, f"test: ID {want:#010x} in the package, "
                                                            f"{regs.ID_VALUE:#010x} in the model")
     rdata, err = await bench.apb.read(regs.ID)
     bench.fail.check(err == 0 and rdata == want, f"ID reads {rdata:#010x}, PSLVERR {err}")
-    bench.fail.check((rdata >> 16, (rdata >> 8) & 0xFF, rdata & 0xFF) == (0x5659, 1, 2), "ID fields")
+    bench.fail.check((rdata >> 16, (rdata >> 8) & 0xFF, rdata & 0xFF) == (0x5659, 1, 3), "ID fields")
     err, _ = await bench.apb.write(regs.ID, 0)
     bench.fail.check(err == 1, "write to ID without PSLVERR")
     rdata, err = await bench.apb.read(regs.ID)
