@@ -1,4 +1,3 @@
-import copy
 import math
 
 import cocotb
@@ -7,7 +6,7 @@ from cocotb.triggers import RisingEdge, ReadOnly
 from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_jet_list, pack_tag, unpack_tag,
                     unpack_sums, Settings, pack_unit_banks, Jet, EMPTY, Failures, long_run, ROW_LAST,
                     ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST)
-from vymodel.sums import energy_sums, dphi_mht, mht_phi, COS_TABLE, SIN_TABLE, MHT_TAN
+from vymodel.sums import energy_sums, mht_phi, COS_TABLE, SIN_TABLE, MHT_TAN
 
 LAT_SUMS = 11
 ET_MAX = 0xFFFF
@@ -25,18 +24,6 @@ def random_list(r):
     if r.random() < 0.2:
         # stale fields in empty entries must not count
         out = [j if j.valid else Jet(0, 0, r.randint(0, ROW_LAST), r.randint(0, 71), r.randint(0, ET_MAX)) for j in out]
-    return out
-
-
-def stale_phi_as_zero(ref, got, jets):
-    """The model with DPHI_MHT of an empty entry that carries a stale phi taken either way.
-
-    The sorter leaves empty entries all zero, so the distance of an empty entry with another phi is not
-    specified. The model takes the stale phi, and the unit may take phi 0 as for a real empty entry."""
-    out = copy.deepcopy(ref)
-    for j, jet in enumerate(jets):
-        if not jet.valid and jet.phi and got.dphi_mht[j] == dphi_mht(0, ref.mht_phi):
-            out.dphi_mht[j] = got.dphi_mht[j]
     return out
 
 
@@ -87,7 +74,7 @@ class Bench:
         tag, jets, ref = want
         got = unpack_sums(resolved(dut.sums_o))
         self.fail.check(unpack_tag(resolved(dut.sums_tag_o)) == unpack_tag(tag), f"cycle {cycle}: tag")
-        self.fail.check(got == stale_phi_as_zero(ref, got, jets),
+        self.fail.check(got == ref,
                         f"cycle {cycle}: {got}, model {ref} for {[j for j in jets if j.valid]}")
         self.checked += 1
         self.seen.append((jets, got))
