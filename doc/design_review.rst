@@ -351,7 +351,7 @@ findings below changed the plan before any RTL was written.
    * - DR18
      - Two saturated jets in columns 2 and 38. The cosine and sine tables are
        antisymmetric, so ``MHT_X`` and ``MHT_Y`` are both 0, ``MHT_PHI`` falls
-       to column 0, ``DPHI_MHT`` is 2 and 36, and a minimum-dPhi veto fails.
+       to column 0, ``DPHI_MHT`` is 2 and 34, and a minimum-dPhi veto fails.
        The same event turned by 18 columns passes. Every equal back-to-back
        dijet behaves so, and at-least conditions fire towards a direction
        that does not exist.

@@ -8,8 +8,8 @@ lanes delivered and produces, per event, the lane verdicts, the conditioned
 towers with their em bits, the hot-tower state and the jet candidates. Its
 back half finds the electron, photon and tau candidates on the conditioned
 towers with its own isolation tables, calibrates and sorts the jets, sums,
-forms the pair masses, runs the menu and the throttle and builds the 59-word
-record. The two halves meet in ``vymodel.types.EventFront``, which carries
+forms the pair masses and the trijet masses, runs the menu and the throttle
+and builds the 60-word record. The two halves meet in ``vymodel.types.EventFront``, which carries
 the conditioned towers as well as the jet candidates.
 
 Expected values always come from the model, ``zlib.crc32`` or NumPy, never
@@ -45,19 +45,19 @@ decision seen:
   the clear reached the aligner, and a run cut by ``RESYNC`` or an error is
   followed only by a new lock,
 * the accept bit, crossing ID and fired items,
-* the whole 59-word record, in order, with the records the two-slot buffer
-  must drop (worked out from the observed word-58 handshakes, a record being
+* the whole 60-word record, in order, with the records the two-slot buffer
+  must drop (worked out from the observed word-59 handshakes, a record being
   written in the clock after its decision) missing and the drop bit on the
   next one.
 
-The record check covers the found counts of word 0 and the e/γ and tau
-candidate words 47 to 58. The seed thresholds reset to 0, and with the
+The record check covers the found counts of word 0, the e/γ and tau
+candidate words 47 to 58 and the trijet and MHT direction word 59. The seed thresholds reset to 0, and with the
 default settings every tower that the conditioner keeps has its em bit, so
 every top-level test compares candidates of both kinds, not only the tests
 written for them. A mismatch is printed with the field of the word and, for
 a candidate word, the row, phi, ET field and flags of both entries. With
-``tready`` held high a test can also require every record to leave its 59
-words back to back, no sooner than 62 clocks after its decision.
+``tready`` held high a test can also require every record to leave its 60
+words back to back, no sooner than 63 clocks after its decision.
 
 A test that writes tables or registers after the scenario has scheduled its
 frame clocks, and before the first of those frames, also checks its stimulus.
@@ -438,7 +438,7 @@ clusters ``test_random_full_occupancy``                ci 1      towers above ze
                                                                  codes, fine-grain bits, seed thresholds, em rule, conditions,
                                                                  tables and menus that mix e/γ and tau terms with jet, HT, MHT
                                                                  and mass terms: every decision at L = 118, 81 clocks apart,
-                                                                 every record of 59 words back to back with ``tready`` high, all
+                                                                 every record of 60 words back to back with ``tready`` high, all
                                                                  counters (14 events, 200 long)
 =====================================================  ========  ================================================================
 
@@ -461,26 +461,38 @@ The cover points of the test plan are ``cover property`` lines in coverage
 modules under ``dv/cover``, one module per unit, bound to the unit's module,
 so that the unit testbench and the top-level tests both reach them. They read
 the ports of the unit (the lock search at the ports of ``vy_link_lock``, the
-prescalers at those of ``vy_prescaler``). Some points rebuild state from
-those ports: the throttle module keeps every bucket's level from the credits,
-the cost and the decisions, the menu module forms the seven terms of every
-item (the e/γ and tau condition counts from the lists at their pulses), the
-jet-finder, candidate-unit and calibration modules keep the input rows to
-match them with the output rows, and the candidate-sorter module counts the
-candidates of an event without the saturation of the found count. The
-conditioner module applies the em rule of the event's bank to the raw tower
-words of good lanes. The candidate sorter is placed twice at the top, so its
-points merge the e/γ and the tau instance. The simulator builds the same
-modules, so every run of ``make test`` elaborates them too. ``make
-coverage`` collects the points under Verilator and fails on any point that
-is neither hit nor excluded with a reason (see *Line and branch coverage*,
+prescalers at those of ``vy_prescaler``). Some points rebuild state from those
+ports: the throttle module keeps every bucket's level from the credits, the
+cost and the decisions, the menu module forms the nine terms of every item
+(the e/γ and tau condition counts from the lists at their pulses, and the
+jet-MHT counts again from the jet list, held until the sums bring the jet
+angles), the jet-finder, candidate-unit and calibration modules keep the input
+rows to match them with the output rows, and the candidate-sorter module
+counts the candidates of an event without the saturation of the found count.
+The conditioner module applies the em rule of the event's bank to the raw
+tower words of good lanes. The trijet module sums the pair codes of every
+valid triplet by the trijet rule to see which normalization each takes, the
+energy-sums module carries the valid bits and columns of the list beside the
+sums to find the jet angles that wrap, and the record-output module counts the
+words of a record to find word 59. The candidate sorter is placed twice at the
+top, so its points merge the e/γ and the tau instance. The simulator builds
+the same modules, so every run of ``make test`` elaborates them too. ``make
+coverage`` collects the points under Verilator and fails on any point that is
+neither hit nor excluded with a reason (see *Line and branch coverage*,
 section *Cover points*).
 
 A row with ``NN`` stands for 32 points, one per item bucket (00 to 31), a row
 with ``W`` for 8 points, one per mass window (0 to 7), and a row with ``R``
-for 4 points, one per trigger rule. Lock cases (a) to (d) are those of
-*Veery-L1T design review*. The last column names the tests we expect to hit
-the point.
+for 4 points, one per trigger rule. A row with ``O`` stands for 8 points, one
+per octant of ``MHT_PHI`` (columns 9 x O to 9 x O + 8), and rows with ``T``
+and ``C`` for 4 points each, one per trijet window and one per jet-MHT
+condition (0 to 3). Lock cases (a) to (d) are those of *Veery-L1T design
+review*. The last column names the tests we expect to hit the point.
+
+The 57 points added in version 1.3 were all hit when we ran the ci seed of
+the trijet, energy-sums, menu, record-output and register-block unit tests
+under Verilator. The top-level tests named for them have not been run under
+Verilator yet.
 
 =================================  ==================================================  ================================================
 point                              hit when                                            expected from
@@ -697,6 +709,87 @@ point                              hit when                                     
                                    difference                                          ``test_random_forward_masses``
 ``c_window_counts_wide_deta``      a window with a dEta cut below 95 counts a pair     unit/pair_mass, forward
                                    with dEta above 55                                  ``test_window_deta_cuts``
+``c_octantO``                      a nonzero MHT has its ``MHT_PHI`` in octant O       unit/energy_sums ``mht_phi_boundaries``,
+                                                                                       ``mht_phi_random_directions``
+``c_below_diagonal``               a nonzero MHT whose folded vector lies below the    unit/energy_sums
+                                   diagonal (y < x)
+``c_on_or_above_diagonal``         the same on or above the diagonal                   unit/energy_sums
+``c_positive_x_axis``              an MHT with ``MHT_X`` above 0 and ``MHT_Y`` 0       unit/energy_sums ``mht_phi_axes_and_diagonals``
+``c_positive_y_axis``              the same on the positive y axis                     unit/energy_sums ``mht_phi_axes_and_diagonals``
+``c_negative_x_axis``              the same on the negative x axis                     unit/energy_sums ``mht_phi_axes_and_diagonals``
+``c_negative_y_axis``              the same on the negative y axis                     unit/energy_sums ``mht_phi_axes_and_diagonals``
+``c_diagonal``                     a nonzero MHT with ``MHT_X`` and ``MHT_Y`` of       unit/energy_sums ``mht_phi_axes_and_diagonals``
+                                   equal magnitude
+``c_zero_vector_with_jets``        ``MHT_X`` and ``MHT_Y`` are both 0 in an event      unit/energy_sums ``mht_phi_axes_and_diagonals``,
+                                   with a valid jet                                    topo ``test_topo_dr18_back_to_back``
+``c_dphi_zero``                    a valid jet lies in the ``MHT_PHI`` column          unit/energy_sums ``dphi_mht_wrap``
+``c_dphi_largest``                 a valid jet lies 36 columns from ``MHT_PHI``        unit/energy_sums ``dphi_mht_wrap``, topo
+                                                                                       ``test_topo_dr18_back_to_back``
+``c_jet_wrapped_across_column0``   a valid jet more than 36 columns from ``MHT_PHI``,  unit/energy_sums ``dphi_mht_wrap``, topo
+                                   so its angle wraps                                  ``test_topo_lead_modes_and_wrap``
+``c_trijet_normalize_by_0``        a valid triplet whose aligned sum is below 2^18     unit/trijet, topo ``test_topo_trijet_random``
+                                   keeps the largest exponent
+``c_trijet_normalize_by_1``        the same with a sum of 2^18 to 2^19 - 1, which      unit/trijet, topo ``test_topo_trijet_random``
+                                   adds 1
+``c_trijet_normalize_by_2``        the same with a sum of 2^19 or more, which adds 2   unit/trijet ``test_trijet_saturation``,
+                                                                                       ``test_trijet_random``
+``c_trijet_term_dropped``          a valid triplet has a pair code with set mantissa   unit/trijet ``test_trijet_alignment_shifts``
+                                   bits shifted 18 or more places
+``c_trijet_saturated``             a valid triplet has a pair code of all ones         unit/trijet ``test_trijet_saturation``, topo
+                                                                                       ``test_topo_trijet_forward``
+``c_trijet_exponent_overflow``     a valid triplet's exponent passes 62, so its code   unit/trijet only: ``test_trijet_saturation``,
+                                   is all ones                                         ``test_trijet_largest_code`` (real jets reach 61
+                                                                                       at most)
+``c_trijet_windowT_counts``        trijet window T counts a triplet                    unit/trijet, topo
+                                                                                       ``test_topo_trijet_window_edges``
+``c_trijet_window_counts_all``     a trijet window counts all 20 triplets              unit/trijet ``test_trijet_window_edges``, topo
+                                                                                       ``test_topo_trijet_window_edges``
+``c_trijet_under_three_jets``      a list has one or two valid jets among its first    unit/trijet ``test_trijet_few_jets``, topo
+                                   six                                                 ``test_topo_dr18_back_to_back``
+``c_trijet_max_of_last_jet``       the largest trijet code is above the code of every  unit/trijet ``test_trijet_largest_code``
+                                   triplet without jet 5
+``c_jet_mhtC_counts``              jet-MHT condition C counts a jet                    unit/menu ``jet_mht_lead_and_modes``, topo
+                                                                                       ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_lead_zero``            a jet-MHT condition with ``LEAD`` 0 has a jet       unit/menu ``jet_mht_lead_and_modes``, topo
+                                   inside its other cuts                               ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_lead_above_list``      a jet-MHT condition with ``LEAD`` above 12 has      unit/menu ``jet_mht_lead_and_modes``, topo
+                                   list entry 11 inside its cuts                       ``test_topo_lead_modes_and_wrap``
+``c_trijet_term_passes``           an item's trijet term holds and every other         unit/menu ``trijet_term_minimum``, topo
+                                   enabled term of the item holds                      ``test_topo_trijet_window_edges``
+``c_trijet_term_fails``            an item's trijet term fails and every other         unit/menu ``trijet_term_minimum``, topo
+                                   enabled term of the item holds                      ``test_topo_trijet_window_edges``
+``c_jet_mht_at_least_passes``      the same for a jet-MHT term with                    unit/menu ``jet_mht_lead_and_modes``, topo
+                                   ``JET_MHT_AT_MOST`` clear                           ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_at_least_fails``       the same for a jet-MHT term with                    unit/menu ``jet_mht_lead_and_modes``, topo
+                                   ``JET_MHT_AT_MOST`` clear                           ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_at_most_passes``       the same with ``JET_MHT_AT_MOST`` set               unit/menu ``jet_mht_lead_and_modes``, topo
+                                                                                       ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_at_most_fails``        the same with ``JET_MHT_AT_MOST`` set               unit/menu ``jet_mht_lead_and_modes``, topo
+                                                                                       ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_at_least_below_mht``   an enabled jet-MHT term with ``JET_MHT_AT_MOST``    unit/menu ``jet_mht_needs_mht_threshold``, topo
+                                   clear whose count passes and whose MHT threshold    ``test_topo_dr18_back_to_back``
+                                   fails
+``c_jet_mht_at_most_below_mht``    the same with ``JET_MHT_AT_MOST`` set               unit/menu ``jet_mht_needs_mht_threshold``, topo
+                                                                                       ``test_topo_dr18_back_to_back``
+``c_trijet_windowT_fires``         an item with a trijet term on window T fires        unit/menu ``trijet_term_minimum``, topo
+                                                                                       ``test_topo_trijet_window_edges``
+``c_new_terms_alone_fire``         an item fires whose only enabled terms are trijet   unit/menu, topo ``test_topo_items_terms``
+                                   or jet-MHT terms
+``c_trijet_count_sent``            word 59 is taken with a window count above 0        unit/jet_out, topo
+                                                                                       ``test_topo_latency_and_throughput``
+``c_mht_phi_sent``                 word 59 is taken with ``MHT_PHI`` above 0           unit/jet_out, topo
+                                                                                       ``test_topo_latency_and_throughput``
+``c_item_topo_write``              an ``ITEM_TOPO`` write completes without PSLVERR    unit/ctrl
+                                                                                       ``topology_register_resets_and_masks``, topo
+                                                                                       ``test_topo_items_terms``
+``c_trijet_window_write``          the same for a trijet window register               unit/ctrl
+                                                                                       ``topology_register_resets_and_masks``, topo
+                                                                                       ``test_topo_trijet_window_edges``
+``c_jet_mht_write``                the same for ``JET_MHT_COND`` or ``JET_MHT_RANGE``  unit/ctrl
+                                                                                       ``topology_register_resets_and_masks``, topo
+                                                                                       ``test_topo_dr18_back_to_back``
+``c_stage_top_unmapped``           an access from 0x18E0 to 0x1FFF, past the last      unit/ctrl only: ``topology_unmapped_holes``,
+                                   jet-MHT register, ends with PSLVERR                 ``slave_errors``
 =================================  ==================================================  ================================================
 
 The directed tests in ``dv/tests/top/corners`` reach the points that the
@@ -1119,7 +1212,110 @@ factors and eta bins of their own, ``SEED_ROW_MIN`` and ``SEED_ROW_MAX`` 4
 and 59), writes the LUT entries, runs each case event at least twice, and
 requires the decision, every jet (row plus 4), every pair code and dEta, HT,
 the window counts, the candidates (row plus 4) and the found counts to equal
-the version 1.1 values, and the record format number to be 2. Everything
+the version 1.1 values, and the record format number to be the current one
+(3). Everything
 else is checked against the current model as in every other test. The case
 file must be regenerated with the script, never edited, when the menu or the
 events change.
+
+Trijets and jet-MHT conditions
+------------------------------
+
+The tests in ``dv/tests/top/topo`` take the trijet masses, the MHT
+direction, the jet-MHT conditions and the two new item terms of version 1.3
+through the whole top, with the 60-word record. Every test runs the usual
+check of every decision and record against the model. The directed tests
+place isolated single-tower jets, so that every listed jet keeps the ET of
+its tower, and require the list of every decided event to hold exactly the
+jets placed. Each test then checks, from the model's view of the events
+decided, that its stimulus reached the case it was written for (a count
+pinned by its items, an MHT in the column meant, a window that counts, and
+so on). Cases that depend on the design review are marked with its rows.
+
+Every record kept is also checked without the model's results of its event:
+
+* the format number 3, and zero in every bit of word 59 outside its fields,
+* ``MHT_PHI`` against the column of float64 ``atan2`` of the record's own
+  ``MHT_X`` and ``MHT_Y``, except within 2^-20 rad of a column boundary,
+* the code of every valid triplet of the record's first six jets, formed
+  from the record's own pair codes by the trijet rule of the model, within
+  2^-11 of float64 of the four-vector sum at the row and column centres when
+  none of its jets is saturated,
+* the largest trijet code, equal to the largest of those codes and within
+  2^-11 of the largest float64 value,
+* in the tests that set trijet windows, each window count within the bounds
+  that float64 gives when every value may lie 2^-11 either side.
+
+The modules run in the ci suite on seed 1, split over four directories
+(``topo`` and its ``trijet``, ``items`` and ``record`` subdirectories) so
+that they can run side by side, and all together in the long suite on seeds
+11 and 12 (``dv/tests/top/topo/long``, ``+vy_long``), with more events where
+noted.
+
+===============================================================  ===============================================================
+test                                                             checks
+===============================================================  ===============================================================
+``test_top_topo_jet_mht.test_topo_dr18_back_to_back``            DR18: two saturated jets at columns 2 and 38 give MHT 0,
+                                                                 ``MHT_PHI`` 0 and dPhi 2 and 34, and the pair turned by 18
+                                                                 columns gives dPhi 16 and 20. A minimum-dPhi veto (``LEAD`` 4,
+                                                                 dPhi 0 to 4) on each MHT threshold (0, 1, and at and one above
+                                                                 the MHT2 that a third jet of ET 40 gives), with items at most 0
+                                                                 and at least 1: in the two events without MHT the terms on
+                                                                 threshold 0 follow ``MHT_PHI`` 0 and the others are false in
+                                                                 both modes, and with the third jet at ET 40, 43 and 37 every
+                                                                 term follows its threshold
+``test_top_topo_jet_mht.test_topo_dr20_column_edges``            DR20: the MHT 0.5° and 4.9° into columns 0, 37 and 70, set by
+                                                                 the ET ratio of two recoil jets, and probe jets 4 and 5 columns
+                                                                 away on either side (across phi 0 at columns 0 and 70), each
+                                                                 probe row with a cut of dPhi 0 to 4: the probes 4 columns away
+                                                                 count wherever the MHT lies in its column, those 5 away never
+``test_top_topo_jet_mht.test_topo_lead_modes_and_wrap``          ``LEAD`` 0, 1, 4 and 12, then 15, 12, 13 and 2, with dPhi 0 to
+                                                                 6 on a list of 12 jets on both sides of phi 0 around an MHT
+                                                                 near column 0, each count pinned by items at least k and
+                                                                 k + 1 and at most k and k - 1: ``LEAD`` 13 and 15 count as 12,
+                                                                 and in an event of three jets the empty entries, taken at phi
+                                                                 0 beside the MHT, are never counted
+``test_top_topo_trijet.test_topo_trijet_window_edges``           windows at a triplet's code exactly, above it and below it by
+                                                                 one code, at the ET of the fourth jet and one above it, at the
+                                                                 largest dEta of the triplet and one below it, and at dEta 0, on
+                                                                 six central jets, on their first four (a triplet with an empty
+                                                                 entry never counts) and on six jets of which three share a
+                                                                 row: the counts worked out before the run, pinned by items, and
+                                                                 word 59 as the model
+``test_top_topo_trijet.test_topo_trijet_forward``                six jets in rows 0 to 3 and 60 to 63 (dEta up to 95), and the
+                                                                 same with the jet of row 0 saturated, which takes its ten
+                                                                 triplets to all ones: windows open, below all ones, up to the
+                                                                 second largest dEta and from the largest unsaturated code count
+                                                                 20, 20, by dEta and 1, and with the saturated jet 20, 10, by
+                                                                 dEta and 10
+``test_top_topo_trijet.test_topo_trijet_random``                 random events, half with forward occupancy, at random skews and
+                                                                 20 % backpressure, under windows spread over the codes that the
+                                                                 events will have (one with an ET cut, one with a dEta cut) and
+                                                                 items on each: every window counts in some event, and triplets
+                                                                 with a forward jet are measured (26 events, 240 long)
+``test_top_topo_items.test_topo_items_terms``                    items on the trijet and the jet-MHT term alone, with the jet,
+                                                                 HT, MHT, mass and quality terms and with each other, fields of
+                                                                 the new terms set with the terms off, a prescaled item (ratio
+                                                                 2.5) and a masked one, on 2 to 10 random isolated jets (a
+                                                                 quarter in forward rows) under limits at the medians of the
+                                                                 events: every such item true in some events and false in
+                                                                 others, and the model's ``MHT_PHI``, counts and item results
+                                                                 equal to those the test works out for the jets placed (24
+                                                                 events, 160 long)
+``test_top_topo_items.test_topo_commit_under_traffic``           trijet windows, jet-MHT conditions, item topology fields and
+                                                                 an MHT threshold committed under traffic (10 commits, 20
+                                                                 long): every event matches one whole settings set by the bank
+                                                                 rule, none goes back to an older set, four or more sets used
+``test_top_topo_record.test_topo_latency_and_throughput``        L = 118 on every event, one decision every 81 clocks and one
+                                                                 record of 60 words back to back each, none dropped, with trijet
+                                                                 and jet-MHT items firing, an event with a saturated forward jet
+                                                                 in its triplets and one with every forward tower at 1,022 (24
+                                                                 events, 150 long)
+``test_top_topo_record.test_topo_record_drops``                  75 % backpressure: records dropped whole, the drop bit on
+                                                                 exactly the records kept after a drop, all counters (22
+                                                                 events, 80 long)
+``test_top_topo_record.test_topo_two_records_held``              the record stream stopped for four events just after a
+                                                                 decision: no record up to that decision dropped, the next three
+                                                                 dropped whole, the drop bit on the first record kept after the
+                                                                 stop alone, all counters
+===============================================================  ===============================================================

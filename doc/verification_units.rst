@@ -427,16 +427,16 @@ Not covered:
 Back-half units
 ---------------
 
-We verify the back half of the event path (calibration, sorting, energy
-sums, pair masses, menu, throttle, record output) and the register block
+We verify the back half of the event path (calibration, sorting, energy sums,
+pair masses, trijets, menu, throttle, record output) and the register block
 with one cocotb testbench per unit. Each testbench drives the packed-struct
-ports of its unit directly, in the event timing of the top level, and
-compares every result with the Python transaction model in
-``dv/model/vymodel``. The model and the tests are written from
-*Veery-L1T functional specification* and *Veery-L1T interface*. The RTL
-bodies were not read. Expected values come from the model, and for the pair
-masses also from a float64 NumPy evaluation of the formula at the row
-centres, with dEta taken from the row positions of ``vy_pkg``.
+ports of its unit directly, in the event timing of the top level, and compares
+every result with the Python transaction model in ``dv/model/vymodel``. The
+model and the tests are written from *Veery-L1T functional specification* and
+*Veery-L1T interface*. The RTL bodies were not read. Expected values come from
+the model, and for the pair and trijet masses also from a float64 NumPy
+evaluation at the row centres, with dEta taken from the row positions of
+``vy_pkg``.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -453,14 +453,19 @@ file              content
                   two sets, implemented bits, table window addresses
 ``calib.py``      ET bins and the calibration LUT with clamp and saturation bypass
 ``sort.py``       jets, their 32-bit record form, the event list order
-``sums.py``       cos and sin tables, HT, MHT and the pass bits
+``sums.py``       cos and sin tables, HT, MHT, the pass bits, ``MHT_PHI`` by the
+                  quadrant fold and the eight tangents, and the jet angles
 ``mass.py``       dEta from the row positions, the 96-entry cosh table, the
                   bit-exact m² code, code decoding, float64 references on dEta
                   and on the row centres, pairs, maximum and window counts
-``menu.py``       jet, e/γ and tau conditions, items of seven terms and the
-                  fractional prescalers with state
+``trijet.py``     the 20 triplets, the trijet code from three pair codes, the
+                  trijet windows and largest code, and the float64 four-vector
+                  reference at the row and column centres
+``menu.py``       jet, jet-MHT, e/γ and tau conditions, items of nine terms and
+                  the fractional prescalers with state
 ``throttle.py``   buckets, trigger rules, DAQ busy, eligibility and veto causes
-``record.py``     the 59-word record, found counts and candidate words included
+``record.py``     the 60-word record, found counts, candidate words and word 59
+                  included
 ``clusters.py``   e/γ and tau candidates, isolation tables and lists (section
                   *Electron, photon and tau candidates*)
 ``backend.py``    ``Backend``, holding the LUT, the isolation tables, prescalers and
@@ -482,7 +487,7 @@ field, so no struct layout is written twice.
 
 The packing in ``settings.py`` and the staging layout in ``regs.py`` are
 checked against the RTL by the register block test. It puts both banks
-together from the eight unit settings ports, fails if a bit of
+together from the nine unit settings ports, fails if a bit of
 ``settings_t`` reaches no port or two ports disagree on a bit (``calib_bin``
 goes to two units), and compares them with the model after reset (the
 defaults of the specification) and after commits of random settings written
@@ -578,8 +583,12 @@ unit                rule checked on every event
 ==================  ===============================================================
 ``vy_jet_calib``    row and slots leave exactly 4 clocks after they enter
 ``vy_jet_sort``     list exactly 7 clocks after row 63 enters, and at no other time
-``vy_energy_sums``  sums exactly 11 clocks after the list
-``vy_pair_mass``    masses exactly 11 clocks after the list
+``vy_energy_sums``  sums, ``MHT_PHI`` and the jet angles exactly 11 clocks after the
+                    list
+``vy_pair_mass``    masses exactly 11 clocks after the list, pair codes on ``pairs_o``
+                    exactly 8 clocks after it and unchanged at the masses
+``vy_trijet``       codes and window counts exactly 11 clocks after the list (pair codes
+                    driven 8 clocks after it), the largest code 2 clocks after the counts
 ``vy_menu``         fired items exactly 3 clocks after the masses, each candidate list
                     pulse 0 to 11 clocks before the jet list of its event
 ``vy_throttle``     decision exactly 3 clocks after the menu result
@@ -732,27 +741,28 @@ Energy sums, menu, record output and register block:
   and move each list pulse from 0 to 11 clocks before the jet list, with
   lists that change from event to event so that a menu holding the lists of
   another event fires wrongly.
-* ``vy_jet_out``: records with tready held high (59 words on 59 clocks),
-  random backpressure at several duty cycles, a long stall that drops
-  records, tready released so that word 58 is taken in the clocks around the
-  next write, and a reset in the middle of a record. Drops are replayed from
-  the observed handshakes with the slot rule of the interface, and every
-  record is compared word for word, the drop bit included. Every event
-  carries random candidate lists and found counts. The candidate tests drive
-  found counts of 0, 1, 11, 12 and 1,023 with empty, partly filled and full
-  lists of extreme entries and read word 0 and ``tlast`` on word 58 alone,
-  move each list pulse between phase 155 and the jet list while the record
-  before is still being written, and with tready high require no drop and
-  one slot hold for every record, above 59 and below 162 clocks. One test
-  requires the slot to be held exactly 120 clocks from the decision to the
-  handshake of word 58, and word 0 no earlier than 62 clocks after the
-  decision, as the interface gives. ``format_number_and_wide_deta`` reads
-  the format number 2 in word 0 bits 23:20 of every record and the dEta in
-  bits 30:24 and code in bits 23:0 of both halves of every pair word, with
-  dEta from 64 to 95, 63 and 95 alternating, and random. The event phases
-  (conditioner result, jet list, masses, decision) come from ``vy_pkg``, and
-  random events carry jet and candidate rows up to 63, dEta up to 95 and
-  zero-suppressed counts up to 4,608.
+* ``vy_jet_out``: records with tready held high (60 words on 60 clocks),
+  random backpressure at several duty cycles, a long stall that drops records,
+  tready released so that word 59 is taken in the clocks around the next
+  write, and a reset in the middle of a record. Drops are replayed from the
+  observed handshakes with the slot rule of the interface, and every record is
+  compared word for word, the drop bit included. Every event carries random
+  candidate lists and found counts, and random trijet codes, window counts,
+  largest code and ``MHT_PHI``. The candidate tests drive found counts of 0,
+  1, 11, 12 and 1,023 with empty, partly filled and full lists of extreme
+  entries and read word 0 and ``tlast`` on word 59 alone, move each list pulse
+  between phase 155 and the jet list while the record before is still being
+  written, and with tready high require no drop and one slot hold for every
+  record, above 60 and below 162 clocks. One test requires the slot to be held
+  exactly 122 clocks from the decision to the handshake of word 59, and word 0
+  no earlier than 63 clocks after the decision, as the interface gives.
+  ``format_number_and_wide_deta`` reads the format number of ``vy_pkg`` (3) in
+  word 0 bits 23:20 of every record and the dEta in bits 30:24 and code in
+  bits 23:0 of both halves of every pair word, with dEta from 64 to 95, 63 and
+  95 alternating, and random. The event phases (conditioner result, jet list,
+  masses, decision) come from ``vy_pkg``, and random events carry jet and
+  candidate rows up to 63, dEta up to 95 and zero-suppressed counts up to
+  4,608.
 * ``vy_ctrl``: reset values of every register with an access in the first
   clock after reset, all staging registers with byte strobes, PSLVERR for
   holes, unaligned addresses, read-only registers and table rules with
@@ -793,19 +803,21 @@ Energy sums, menu, record output and register block:
 Results
 ~~~~~~~
 
-In version 1.0 all back-half tests passed in the ci suite on seed 1
-(``make test``) and in the long suite on seeds 2 and 3 (``make test-long``,
-the register block on seed 2), with no assertion message. The times are
-wall-clock times of one seed on a shared machine, from those runs, with the
-number of tests of that version where it has grown since. The menu,
-record output and register block benches gained the candidate tests in
-version 1.1, and the calibration bench gained ``write_between_rows`` with the
-table write ports. Every back-half test passed on the ci seed in the CI run
-of version 1.1 and on the long seeds on the RTL of that release. The long
-seeds of every back-half bench but the jet sorter's also passed on version
-1.1 before the table write ports (see *Veery-L1T verification*, sections
-*Run times* and *CI run*). The ci times of versions 1.1 and 1.2 are not
-recorded here.
+In version 1.0 all back-half tests passed in the ci suite on seed 1 (``make
+test``) and in the long suite on seeds 2 and 3 (``make test-long``, the
+register block on seed 2), with no assertion message. The times are wall-clock
+times of one seed on a shared machine, from those runs, with the number of
+tests of that version where it has grown since. The menu, record output and
+register block benches gained the candidate tests in version 1.1, and the
+calibration bench gained ``write_between_rows`` with the table write ports.
+The energy sums, menu, record output and register block benches gained the
+tests of version 1.3, which are described with their results in section
+*Trijets, MHT direction and jet-MHT conditions* below. Every back-half test
+passed on the ci seed in the CI run of version 1.1 and on the long seeds on
+the RTL of that release. The long seeds of every back-half bench but the jet
+sorter's also passed on version 1.1 before the table write ports (see
+*Veery-L1T verification*, sections *Run times* and *CI run*). The ci times of
+versions 1.1 to 1.3 are not recorded here.
 
 ==================  =====  ================  ================
 unit                tests  ci time (s)       long time (s)
@@ -814,10 +826,10 @@ unit                tests  ci time (s)       long time (s)
 ``vy_jet_sort``     4      19                55
 ``vy_throttle``     9      52 (8 tests)      85 (8 tests)
 ``vy_jet_calib``    8      24 (6 tests)      15 (6 tests)
-``vy_energy_sums``  5      14                10
-``vy_menu``         9      27 (5 tests)      30 (5 tests)
-``vy_jet_out``      10     22 (5 tests)      15 (5 tests)
-``vy_ctrl``         22     36 (13 tests)     45 (13 tests)
+``vy_energy_sums``  9      14 (5 tests)      10 (5 tests)
+``vy_menu``         14     27 (5 tests)      30 (5 tests)
+``vy_jet_out``      12     22 (5 tests)      15 (5 tests)
+``vy_ctrl``         25     36 (13 tests)     45 (13 tests)
 ==================  =====  ================  ================
 
 On version 1.2 every back-half test passed on the ci seed 1 and in the long
@@ -849,7 +861,7 @@ Not covered by these tests:
 * The back half as one chain. The top-level tests run ``Backend`` on the
   events of the front-half model.
 * The earliest start of a record under backpressure. With tready held high
-  one record output test requires word 0 no earlier than 62 clocks after the
+  one record output test requires word 0 no earlier than 63 clocks after the
   decision, as *Veery-L1T interface* gives it, and the other tests check only
   that word 0 comes no earlier than 3 clocks after it.
 * A found count of 1,023 from the candidate sorter itself. The record output
@@ -858,3 +870,240 @@ Not covered by these tests:
   covered*).
 * Line and branch coverage. ``make coverage`` measures it by running these
   tests under Verilator (*Line and branch coverage*).
+
+Trijets, MHT direction and jet-MHT conditions
+---------------------------------------------
+
+We verify the trijet unit ``vy_trijet`` with a testbench of its own, and the
+version 1.3 parts of the energy sums, pair masses, menu, record output and
+register block with new tests in their benches. Expected values come from
+``trijet.py``, ``sums.py`` and ``menu.py`` of the model, written from
+*Veery-L1T functional specification*, sections *MHT direction*, *Trijet
+masses* and *Trigger menu*, and for the trijet masses also from float64.
+
+Trijet testbench
+~~~~~~~~~~~~~~~~
+
+The bench (``dv/tests/unit/trijet``) drives a jet list with its tag and, 8
+clocks later, the valid bits, dEta and codes of its 66 pairs on
+``pairs_i``, as the pair-mass engine gives them. Most events take their pair
+codes from ``mass.py``. The others replace some of them with driven codes, so
+that exponents, mantissas and saturation reach cases that real jets seldom
+or never give. Between events the list port carries stale lists that must be
+ignored. The bench compares the 20 codes, the four window counts and the tag
+exactly 11 clocks after the list, and the largest code 2 clocks after the
+counts, with nothing valid in any other clock.
+
+For every event the bench also works out the codes, counts and largest code
+from the rule of the specification in its own code, and fails when the model
+differs. The accuracy check decodes every valid code below all ones of a list
+whose jets are 5 or more rows or columns apart, and compares it with float64
+of the invariant mass squared of the three jets as massless four-vectors at
+the row and column centres. An error above 2^-11 fails, and the worst is
+printed. The bench stops before its first test when the latencies, triplet
+count or window count of ``vy_pkg``, or the triplet and pair numbering of the
+model, differ from the specification.
+
+The tests run in the ci suite on seed 1 and in the long suite on seeds 2 and
+3 (``dv/tests/unit/trijet/long``, ``+vy_long``), where two take more events.
+
+================================================  ===================  ===============================================================
+test                                              ci seeds             checks
+================================================  ===================  ===============================================================
+trijet ``test_trijet_alignment_shifts``           ci 1                 the largest code at mantissa 2^17 beside codes 0 to 19
+                                                                       binades lower, in each of the three pair positions, at
+                                                                       exponents 20, 60 and 61 - 2 x shift: every code equal to the
+                                                                       exact integer sum normalized by the rule, and the loss of the
+                                                                       dropped bits at most 2^-16 relative (DR19)
+trijet ``test_trijet_saturation``                 ci 1                 a saturated pair code in each position and in all three, sums
+                                                                       of 2^17, 2^18 - 1, 2^18, 3 x 2^17, 2^19 - 1, 2^19 and above at
+                                                                       exponents 62, 61, 60, 17, 2 and 1, so that a carry takes the
+                                                                       exponent past 62 to all ones, sums near 2^18 and 2^19 after
+                                                                       alignment, and zero codes, each in two orders: all ones, 0,
+                                                                       exponent 62 and exponent 1 all met
+trijet ``test_trijet_few_jets``                   ci 1                 0, 1 and 2 valid jets among the first six, with every valid
+                                                                       pair at all ones and jets in entries 6 to 11: codes, counts and
+                                                                       largest code 0 under windows that take every code. Three valid
+                                                                       jets anywhere in the first six give one triplet in each window
+trijet ``test_trijet_seventh_jet``                ci 1                 jets 6 to 11 of ET 65,535 whose pairs with the first six are
+                                                                       all ones or of exponent 62, and an empty entry among the first
+                                                                       six in some events: no code, count or largest code changes
+                                                                       (24 events)
+trijet ``test_trijet_window_edges``               ci 1                 each window on one edge of a chosen triplet (low code, high
+                                                                       code, ET minimum, dEta maximum), at its value, one below or one
+                                                                       above, at times all four in one window, on real lists and on
+                                                                       driven codes with dEta 0, 1, 94 and 95, both banks (120 events,
+                                                                       300 long), then low above high, limits of 0 and all ones, ET
+                                                                       minimum 65,535 and dEta maximum 0 and 94 on jets of 65,535 at
+                                                                       rows 0 and 63, six jets in one row and a saturated jet. Each
+                                                                       window must meet three or more different counts
+trijet ``test_trijet_largest_code``               ci 1                 the largest code in each of the 20 triplet positions alone, one
+                                                                       saturated pair, every pair code 0, every pair code of exponent
+                                                                       62 (all triplets overflow), and lists of 0 to 2 saturated jets
+trijet ``test_trijet_latency``                    ci 1                 random lists 81, 40, 20, 14, 12 and 11 clocks apart: outputs
+                                                                       only in the clocks given, and codes, counts and largest code
+                                                                       held until the next event
+trijet ``test_trijet_banks``                      ci 1                 each event in its own bank with windows on its codes, ETs and
+                                                                       dEta values, the other bank different and rewritten while the
+                                                                       event is in flight, outputs held between events (60 events)
+trijet ``test_trijet_random``                     ci 1                 sorted lists, lists with stale fields in empty entries and
+                                                                       lists with driven codes, 81, 20 or 14 clocks apart, windows
+                                                                       redrawn every seventh event in both banks (500 events, 4,000
+                                                                       long): more than 500 separated triplets within 2^-11 of
+                                                                       float64, and the model's float64 within 1e-9 of the test's
+trijet ``test_trijet_reset_mid_event``            ci 1                 resets 2, 6, 8 and 10 clocks after a list, before and after its
+                                                                       pair codes: no output from the cut events, and 10 events after
+                                                                       the release exact
+================================================  ===================  ===============================================================
+
+Tests of the other benches
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every energy-sums test now compares ``MHT_PHI`` with the column of float64
+``atan2`` for every vector more than 2^-18 rad from a column boundary, and
+the jet angle of every valid entry with the rule applied to the ``MHT_PHI``
+seen, besides the model comparison of all 12 angles. The lists of the
+direction tests are built to give exactly the vector wanted, from two
+columns around the opposite direction, with back-to-back pairs of equal jets
+that cancel in the rest of the list. The menu bench drives random trijet
+codes and counts with the masses of every event, and random ``MHT_PHI`` and
+jet angles with the sums, because the menu takes them as given. It also
+checks the model's jet-MHT counts of every event against its own count by
+the rule. The record output bench drives random trijet codes, counts,
+largest code and ``MHT_PHI`` in every event, the largest code 2 clocks after
+the counts. Every pair-mass test now also checks ``pairs_o`` at
+``pairs_valid_o``, exactly 8 clocks after the list: the valid bit, code and
+dEta of every pair against the model, and the same values still on the port
+with the masses 3 clocks later. ``reset_mid_event`` requires the pair codes
+of a list that the reset cuts after they have left. The register block bench
+takes the trijet settings port with the other eight in every commit check,
+and ``slave_errors`` adds 0x18E0, 0x1900, 0x1FFC and two unaligned
+addresses among the new registers to its holes.
+
+================================================  ===================  ===============================================================
+test                                              ci seeds             checks
+================================================  ===================  ===============================================================
+energy_sums ``mht_phi_boundaries``                ci 1                 the two integer vectors on either side of every column
+                                                                       boundary at lengths 600,000 and 3,000, vectors 2^-17 rad and
+                                                                       0.01 rad from each boundary and one mid-column, and vectors
+                                                                       exactly on a tangent line, in every quadrant, with their four
+                                                                       neighbours one unit off: both sides of all 72 boundaries met
+energy_sums ``mht_phi_axes_and_diagonals``        ci 1                 both axes and both diagonals in every direction at lengths 1 to
+                                                                       700,000 (500,000 on the diagonals), every vector with
+                                                                       components -3 to 3, zero vectors
+                                                                       from equal back-to-back jets (saturated jets at columns 2 and
+                                                                       38 among them), and twelve jets of 65,535 in one column for
+                                                                       every column: zero vectors at ``MHT_PHI`` 0
+energy_sums ``dphi_mht_wrap``                     ci 1                 the MHT at 0.1, 0.5 and 0.9 of columns 0, 1, 35, 36, 70 and 71
+                                                                       with jets at columns 0, 1, 35, 36, 37, 70 and 71: angles that
+                                                                       wrap at 72, and 0, 1, 35 and 36 met
+energy_sums ``mht_phi_random_directions``         ci 1                 vectors of random direction and lengths from 1 to 700,000, with
+                                                                       cancelling pairs in the rest of the list (300, 2,000 long): all
+                                                                       72 columns met
+menu ``jet_mht_lead_and_modes``                   ci 1                 conditions on the edges of a listed jet, or open, with ``LEAD``
+                                                                       0, 1, 4, 12 and 15 on mostly full lists, every item on the
+                                                                       jet-MHT term alone, at-least and at-most on alternate items,
+                                                                       ``JET_MHT_N`` at, one below or one above the count, or 0, 1,
+                                                                       12, 13 and 15: each mode true and false more than 100 times (80
+                                                                       events, 200 long)
+menu ``jet_mht_needs_mht_threshold``              ci 1                 each condition on another MHT threshold and items whose count
+                                                                       alone always passes, under ``MHT_PASS`` of 0, single bits,
+                                                                       0xE, 0xF and random: an item true exactly when the threshold of
+                                                                       its condition passes, in both modes (64 events)
+menu ``jet_mht_condition_edges``                  ci 1                 ET, rows and dPhi of the conditions at, one past and one short
+                                                                       of a listed jet, dPhi ranges that are empty (low above high),
+                                                                       0 to 4 and 5 to 36, random ``LEAD`` and modes: more than 200
+                                                                       items true and 200 false, dPhi edges 0 and 36 used (100 events,
+                                                                       250 long)
+menu ``trijet_term_minimum``                      ci 1                 the trijet term alone with ``TRIJET_MIN`` at the window count,
+                                                                       one below or one above it, or 0, 1, 20, 21 and 31, counts 0 and
+                                                                       20 included, both banks: items true exactly when the count
+                                                                       reaches the minimum (120 events)
+menu ``topology_terms_combined``                  ci 1                 the trijet and jet-MHT terms alone, together and with the jet,
+                                                                       HT, MHT, mass, veto, e/γ and tau terms in random menus with
+                                                                       candidate lists, both banks: items with a new term true and
+                                                                       false more than 100 times each (300 events, 1,500 long)
+jet_out ``topo_word_and_format``                  ci 1                 24 records with format 3 in word 0 and word 59 read field by
+                                                                       field (largest code in bits 23:0, the count of window t in bits
+                                                                       8t+28:8t+24, ``MHT_PHI`` in bits 62:56, every other bit zero),
+                                                                       codes 0, 1, 2^23, all ones and the largest of exponent 62,
+                                                                       counts 0 and 20, ``MHT_PHI`` 0, 1, 36, 70 and 71, ``tlast`` on
+                                                                       word 59
+jet_out ``drop_with_two_records_buffered``        ci 1                 tready low while the records of events 0 and 1 fill both
+                                                                       slots: the records of events 2 and 3 dropped whole with one
+                                                                       ``dropped_o`` pulse each, and of the records kept (0, 1, 4 and
+                                                                       5) only that of event 4 with the drop bit
+ctrl ``topology_register_resets_and_masks``       ci 1                 every ``ITEM_TOPO``, trijet window and jet-MHT register: the
+                                                                       reset value of the interface note (the test's table is also
+                                                                       checked against ``vy_reg_pkg`` and the model), all ones reading
+                                                                       back the implemented bits only, zero, random values under
+                                                                       random byte strobes, and both banks unchanged without a commit
+ctrl ``topology_unmapped_holes``                  ci 1                 the 456 words of 0x1800 to 0x1FFF that the register table does
+                                                                       not list, and 12 unaligned addresses among the new registers:
+                                                                       PSLVERR and nothing changed
+ctrl ``topology_settings_commit``                 ci 1                 random values in every new field, then the largest values, then
+                                                                       the reset values, written in random order and committed six
+                                                                       times: the active bank of the trijet and menu settings ports
+                                                                       equal to the writes field by field, and both ports equal to the
+                                                                       model's banks
+================================================  ===================  ===============================================================
+
+Model checks
+~~~~~~~~~~~~
+
+``dv/model/tests/test_topo_model.py`` checks the version 1.3 parts of the
+model against facts that do not come from it:
+
+* the eight tangents against 200-bit arithmetic, both axes, both diagonals
+  and the zero vector, ``MHT_PHI`` against float64 ``atan2`` on more than
+  250,000 vectors (those within 2^-18 rad of a boundary left out) and on
+  vectors between 2^-20 and 2^-16 rad of every boundary, vectors exactly on a
+  tangent line, one jet in every column, and the jet angle of every pair of
+  columns against the distance of their centres,
+* the jet-MHT counts with ``LEAD`` and every cut, both item modes, the MHT
+  threshold rule, and a minimum-dPhi veto taken through the menu,
+* the triplet numbering, the trijet code against exact rationals on every
+  alignment shift, saturation, overflow and zero, the accuracy on 2,500 lists
+  of jets 5 rows or columns apart, the four-vector reference against the sum
+  of the three pair formulas (within 1e-12) and against a laboratory-frame
+  float64 sum (within 1e-8), saturated and forward extremes, validity,
+  windows, largest code and the trijet item term,
+* record word 59, ``Backend`` with trijet and jet-MHT items in the decision,
+  and the reset values and encoding of the new registers against the
+  interface note.
+
+``test_trijet_accuracy_any_list`` is a known issue and is marked as an
+expected failure, so it fails the run if it ever passes. It takes jets closer
+than 5 rows and 5 columns, which the jet finder never lists, and their pair
+codes carry the rounding of the cos term (1.5e-3 at dEta 0 and dPhi 1), so
+their trijet codes miss 2^-11.
+
+Results
+~~~~~~~
+
+The tests were run on the shared machine under load. In the ci suite on seed
+1 the trijet bench passed 10 of 10 tests, energy sums 9 of 9, the menu 14 of
+14, the record output 12 of 12, the pair masses 6 of 6 and the register
+block 25 of 25, and in the long suite every test of these benches passed on
+seeds 2 and 3 (the register block on seed 2, with its long-only module, 26 of
+26). We ran the same ci seed of the trijet, energy-sums, menu, record-output
+and register-block benches under Verilator to check the cover points of
+version 1.3, and all 70 tests passed there too.
+
+Against float64, the worst relative error of a separated unsaturated triplet
+was 6.4e-5 (0.132 of 2^-11) over 2,915 triplets on the ci seed, and 6.2e-5
+and 6.85e-5 (0.140) over 24,311 and 24,899 triplets on long seeds 2 and 3.
+The alignment loss that ``test_trijet_alignment_shifts`` works out for its
+cases reached exactly 2^-16 (1.5e-5), the bound of DR19. Triplets with jets
+closer than 5 rows and 5 columns have no target, and their worst error was
+1.3e-3 (long seed 2). We ran the model checks on this tree on the same loaded
+machine: 25 passed and the expected failure failed, in 193 s.
+
+Not covered by these tests:
+
+* The exponent overflow of a trijet code from real jets. The largest
+  unsaturated pair code, 0xEFCBD6, has exponent 59, so a triplet reaches 61
+  at most, and only the driven codes of the trijet bench reach the overflow.
+* ``MHT_PHI`` against ``atan2`` within 2^-18 rad of a column boundary in the
+  unit bench. There it is compared bit for bit with the model, whose own
+  checks go down to 2^-20 rad.
