@@ -1,0 +1,34 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+prove: timeout 600
+cover: mode cover
+cover: depth 10
+cover: timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_reg_pkg.sv vy_sat_add.sv vy_ctrl_apb.sv vy_ctrl_stage.sv vy_ctrl_counters.sv vy_ctrl.sv vy_ctrl_stage_read_formal.sv --top vy_ctrl_stage_read_formal
+hierarchy -top vy_ctrl_stage_read_formal
+proc
+flatten
+prep -top vy_ctrl_stage_read_formal
+prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/pkg/vy_reg_pkg.sv
+../../rtl/common/vy_sat_add.sv
+../../rtl/ctrl/vy_ctrl_apb.sv
+../../rtl/ctrl/vy_ctrl_stage.sv
+../../rtl/ctrl/vy_ctrl_counters.sv
+../../rtl/ctrl/vy_ctrl.sv
+vy_ctrl_stage_read_formal.sv

@@ -1,0 +1,31 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+prove: timeout 300
+cover: mode cover
+cover: depth 6
+cover: timeout 300
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_popcount.sv vy_menu_jet_mht.sv vy_menu_jet_mht_formal.sv --top vy_menu_jet_mht_formal
+hierarchy -top vy_menu_jet_mht_formal
+proc
+flatten
+prep -top vy_menu_jet_mht_formal
+prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
+
+[files]
+../../rtl/common/vy_assert.svh
+../../rtl/pkg/vy_pkg.sv
+../../rtl/common/vy_popcount.sv
+../../rtl/trig/vy_menu_jet_mht.sv
+vy_menu_jet_mht_formal.sv
