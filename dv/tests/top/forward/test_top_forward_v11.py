@@ -39,7 +39,9 @@ def fill(target, values):
 def v12_settings(case):
     old = convert.v11_default()
     fill(old, case["settings"])
-    missing = {f.name for f in fields(old)} - set(case["settings"]) - {"seed_row_min", "seed_row_max"}
+    # settings added after version 1.1 keep their reset values, which no item uses
+    missing = (({f.name for f in fields(old)} - set(case["settings"]))
+               - {"seed_row_min", "seed_row_max", "trijet_window", "jet_mht_cond"})
     require(not missing, f"case settings lack {sorted(missing)}")
     return convert.settings_from_v11(old, FORWARD_ETA_SCALE, FORWARD_CALIB_BIN)
 

@@ -12,7 +12,8 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 import vytb  # noqa: F401
 from vymodel import clusters, frames, hotmon, jets, link, regs, towers
 from vymodel.backend import Backend
-from vymodel.record import EG_WORD0, REC_WORDS, TAU_WORD0, describe_word
+from vymodel.record import (EG_WORD0, MHT_PHI_LSB, MHT_PHI_W, REC_WORDS, TAU_WORD0, TOPO_WORD, TRIJET_COUNT_LSB,
+                            TRIJET_COUNT_STRIDE, TRIJET_COUNT_W, describe_word)
 from vymodel.settings import Settings
 from vymodel.sort import calibrated_jets, jet_list
 from vymodel.types import EventFront
@@ -31,7 +32,7 @@ RELEASE_LAST = PHASE_RELEASE + N_ROWS - 1
 PHASE_DECISION = 183
 PHASE_BUSY = PHASE_DECISION - 3   # DAQ busy sampled at the edge that ends this phase
 LATENCY_L = 118
-RECORD_DELAY_MIN = 62     # decision to word 0 of its record, at the earliest
+RECORD_DELAY_MIN = 63     # decision to word 0 of its record, at the earliest
 ALL_LANES = (1 << N_LANES) - 1
 
 
@@ -614,6 +615,12 @@ def candidate_text(word):
     return f"(row {c.row}, phi {c.phi}, ET {c.et}, sat {c.sat}, iso {c.iso})"
 
 
+def topo_text(word):
+    counts = [(word >> (TRIJET_COUNT_LSB + TRIJET_COUNT_STRIDE * t)) & ((1 << TRIJET_COUNT_W) - 1) for t in range(4)]
+    return (f"largest trijet code {word & 0xFFFFFF:#08x}, trijet counts {counts}, "
+            f"MHT_PHI {(word >> MHT_PHI_LSB) & ((1 << MHT_PHI_W) - 1)}")
+
+
 def compare_record(got, exp_words):
     diffs = []
     for index, (g, e) in enumerate(zip(got, exp_words)):
@@ -623,7 +630,9 @@ def compare_record(got, exp_words):
         if index == 0 and (g ^ e) & 0xFFFFF:
             text += (f", found e/gamma {g >> 10 & 0x3FF} tau {g & 0x3FF}, expected e/gamma {e >> 10 & 0x3FF} "
                      f"tau {e & 0x3FF}")
-        if index >= EG_WORD0:
+        if index == TOPO_WORD:
+            text += f"; found {topo_text(g)}, expected {topo_text(e)}"
+        elif index >= EG_WORD0:
             for half in range(2):
                 gw, ew = (g >> (32 * half)) & 0xFFFFFFFF, (e >> (32 * half)) & 0xFFFFFFFF
                 if gw != ew:
@@ -666,7 +675,7 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
     gives the settings sets that event e may use (default: the last committed
     set). slot, enable and orbit give the link.Register of each that the run
     writes, for the searches (default: the bench's value throughout).
-    With record_timing, every record must leave its 59 words back to back, no
+    With record_timing, every record must leave its REC_WORDS words back to back, no
     sooner than RECORD_DELAY_MIN clocks after its decision (tready held high).
     """
     errors = model_geometry_errors() + list(bench.decisions.errors)
