@@ -9,7 +9,15 @@ it.
 Failing tests
 -------------
 
-None at present.
+- The model check ``test_trijet_accuracy_any_list`` fails, and is marked as an
+  expected failure so that it runs without failing ``make test``. It draws
+  lists of six jets at any distance and finds a trijet mass 1.5e-3 off the
+  float64 four-vector mass (3.1 times 2^-11), where two jets lie in one row
+  one column apart. The pair code of such a pair carries the rounding of the
+  2.16 cos term. The jet finder never lists two jets closer than 5 rows or 5
+  columns, and on such lists the same check passes with a worst of 7.2e-5
+  (``test_trijet_accuracy_finder_lists``), so the accuracy rule of the
+  specification holds for every list the chip forms.
 
 Targets
 -------
@@ -138,6 +146,21 @@ Weaknesses
   candidate unit. The directed tests that reach them (*Veery-L1T
   verification*, section *Electron, photon and tau candidates*) check their
   stimulus themselves.
+- No mutant row lies on word 59 of the record. The draw on the lines of
+  version 1.3 found no candidate line among the record output's changes, which
+  are a loop and field assignments whose text repeats.
+- The proof of the MHT direction runs at a component width of 12 bits, where
+  no vector lies exactly on a tangent line, so the exact-tie flag is checked
+  only by the assertions in simulation and by the unit tests, which drive
+  vectors exactly on each tangent line. The top-level tests never meet an
+  exact tie, axis or diagonal.
+- Row 94 of the mutant table is proved equivalent with the trijet unit behind
+  the pair-mass engine, as it sits in the top. Driven alone, the unit shows
+  the mutant when pair codes arrive after a reset that cut their list, which
+  the pair-mass engine never sends.
+- The trijet window edges of the top-level tests are placed at codes taken
+  from the model before the run, so a fault shared by the model and the RTL
+  there is caught only by the float64 and pair-sum checks of every record.
 - No mutant row lies on the ``em`` bit, the found count or the candidate
   words of the record. The candidate sorter's data path has two rows, one
   proved equivalent and one caught by a test.

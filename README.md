@@ -7,14 +7,17 @@ towers (56 central eta rows and 4 forward rows of non-uniform width on each
 side, by 72 phi) arrives every 81 clocks over 36 AXI4-Stream lanes. For every
 event it finds 9x9 jets with pile-up subtraction, keeps the 12 hardest,
 evaluates all 66 pair masses with the cosh term taken by the eta positions of
-the two jets, finds electron, photon and tau candidates and keeps the 12
-hardest of each kind, forms 32 trigger items and throttles accepts with
-byte-based leaky buckets, at one fixed latency whatever the input.
+the two jets and the 20 trijet masses of the six hardest, finds the MHT
+direction and every listed jet's angle to it, finds electron, photon and tau
+candidates and keeps the 12 hardest of each kind, forms 32 trigger items and
+throttles accepts with byte-based leaky buckets, at one fixed latency
+whatever the input.
 
-The `ID` register reads 0x56590102 ("VY", version 1.2). Version 1.2 numbers
-the rows 0 to 63, so settings written for version 1.1 must be converted as
-*Veery-L1T interface*, section *Converting version 1.1 settings*, gives, and
-word 0 of every record carries the format number 2.
+The `ID` register reads 0x56590103 ("VY", version 1.3). The rows are numbered
+0 to 63 since version 1.2, so settings written for version 1.1 must be
+converted as *Veery-L1T interface*, section *Converting version 1.1
+settings*, gives. Word 0 of every record carries the format number 3 of the
+60-word record.
 
 ## Block diagram
 
@@ -46,8 +49,13 @@ word 0 of every record carries the format number 2.
                                   |                  v            v                  |
                                   |    +----------------+ +----------------+         |
                                   |    | vy_energy_sums | | vy_pair_mass   |         |
-                                  |    | HT, MHT        | | 66 pairs       |         |
-                                  |    +-------+--------+ +-------+--------+         |
+                                  |    | HT, MHT, MHT   | | 66 pairs       |         |
+                                  |    | direction      | +-------+--------+         |
+                                  |    +-------+--------+         v                  |
+                                  |            |          +----------------+         |
+                                  |            |          | vy_trijet      |         |
+                                  |            |          | 20 triplets    |         |
+                                  |            |          +-------+--------+         |
                                   |            +---------+--------+                  |
                                   |                      v                           |
                                   |              +---------------+                   |
@@ -94,10 +102,16 @@ word 0 of every record carries the format number 2.
 - All 66 pair masses in parallel as a 24-bit floating code, with dEta taken
   from the row positions of the two jets (0 to 95 units) and a 96-entry cosh
   table, the maximum and 8 mass windows with dEta cuts.
+- Trijet masses of every triplet of the six hardest jets as the sum of their
+  three pair codes, with four windows on the mass, the smallest jet ET and the
+  largest pair dEta, and the largest trijet mass in the record.
+- The MHT direction as a 5° column from eight constant tangents, without a
+  divider, and four jet-MHT conditions on the angle of the leading jets to it,
+  each tied to an MHT threshold so that a vanishing MHT never decides.
 - 32 trigger items with fractional prescalers and masks, each combining jet,
-  HT, MHT, mass-window, e/gamma, tau and quality terms, 33 byte-based leaky
-  buckets, 4 sliding-window trigger rules and DAQ busy.
-- A 59-word record per event with the jets, sums, masses, decision and both
+  HT, MHT, mass-window, e/gamma, tau, trijet, jet-MHT and quality terms, 33
+  byte-based leaky buckets, 4 sliding-window trigger rules and DAQ busy.
+- A 60-word record per event with the jets, sums, masses, decision and both
   candidate lists.
 - APB4 register block with two settings banks committed at event
   boundaries, each unit fed with its own settings of both banks, error and
@@ -117,7 +131,7 @@ named beside it.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks (decision at phase 183 after the trailer at 65) on every event, clean, corrupt, saturated, full of candidates and full of forward towers | `make test` (top/e2e, top/clusters, top/forward) |
-| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 59-word record present, records back to back with `tready` high | `make test` (top/e2e, top/clusters, top/forward) |
+| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 60-word record present, records back to back with `tready` high | `make test` (top/e2e, top/clusters, top/forward) |
 | m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.135 of 2^-11) over the random lists of the pair-mass test, 3.1e-5 over every pair of rows, and 1.85e-5 over the forward-occupancy events of the top, each against float64 from the row centres | `make test` (unit/pair_mass, top/forward) |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
