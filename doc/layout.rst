@@ -5,16 +5,18 @@ We lay out Veery-L1T unit by unit in the ASAP7 PDK with the stock
 OpenROAD-flow-scripts, from one configuration and one SDC for every unit.
 ``make pnr`` synthesizes each unit at the slow corner, then places, builds
 the clock tree, routes and extracts it, and prints the table below. ``make
-pnr UNIT=name`` runs one unit. The whole top (1,025,739 cells and 42 macros
+pnr UNIT=name`` runs one unit. The whole top (1,066,750 cells and 42 macros
 after synthesis, ``make synth``) is not laid out in one piece, and we did not
-try it. The largest unit, ``vy_pair_mass``, took 15.4 minutes on three cores
-with other runs sharing the machine. The top, three times its size, would not have fitted the time or the
-memory that the shared build machine has to spare.
+try it. The largest unit, ``vy_pair_mass``, took 46.3 minutes on four cores
+with other runs sharing the machine (load average about 24 on 8 cores). The
+top, three times its size, would not have fitted the time or the memory that
+the shared build machine has to spare.
 
 Each unit is one top-level instance of ``vy_l1t_top``. The 36 lane receivers
 are one ``vy_link_rx`` (lane 0) laid out once, and the two candidate sorters
-one ``vy_cand_sort``. No unit has a size parameter,
-so every unit is laid out at full size, also those past 40,000 cells.
+one ``vy_cand_sort``, so the top has 16 units to lay out. No unit has a size
+parameter, so every unit is laid out at full size, also those past 40,000
+cells.
 
 Flow
 ----
@@ -28,7 +30,7 @@ Flow
   setup and the fast corner (BC, FF libraries at 0.77 V and 0 C) for hold.
 * Pins take every track of M4 to M7. Each unit takes only its own settings
   of both banks, so the largest pin counts are those of the register block
-  (14,401), which drives every unit's settings, and of the menu (10,264).
+  (16,361), which drives every unit's settings, and of the menu (12,265).
   Every unit is placed at 40% core utilization.
 * After placement the constraints are read again in their placed form (see
   below). After the clock tree, hold is repaired a second time without the
@@ -81,12 +83,21 @@ Results
 Every unit meets every target at 2,772 ps: all nets are routed, the detailed
 router leaves no DRC violation, setup slack at the slow corner and hold slack
 at the fast corner are positive, with the minimum and maximum port delays
-above. The figures come from the unit runs and the table of ``make pnr``
-(``scripts/layout_report.py`` over all 15 summaries). We started the unit
-runs by hand, in two streams of units side by side on three and two cores,
-where the target runs them one after the other. ``vy_jet_out`` and
-``vy_tower_cond`` were run again alone with a larger hold repair margin (see
-*History*).
+above.
+
+Six units were laid out for version 1.3, one ``make pnr UNIT=name`` each:
+the new ``vy_trijet`` and the five units whose RTL changed (``vy_menu``,
+``vy_pair_mass``, ``vy_energy_sums``, ``vy_jet_out`` and ``vy_ctrl``). At
+most two ran side by side, on three or four cores each (``PNR_THREADS``),
+and each was run on a copy of the committed tree, because other RTL was
+still being changed in the work tree. The other ten units were not laid out
+again. Their own RTL files have not changed since version 1.2, and they use
+no type or constant of the two packages that changed, so their rows are the
+version 1.2 runs (*History*). ``scripts/layout_report.py``, which fails on a
+missing figure or a missed target, printed the table of each run and passed
+once more over the six summaries together. It has not been run over all 16,
+because the ten older summaries are not kept in the build folder of this
+version.
 
 Cells are counted after layout without fillers and taps, so they include the
 clock tree, the port buffers and the hold buffers. Area is that of those
@@ -95,35 +106,62 @@ and two for the supplies. Minutes are wall time, synthesis included, with
 other runs (simulations, proofs and the equivalence checks) sharing the
 machine.
 
-Every unit was synthesized from the RTL of this version, by the checksums of
-its own RTL files kept beside the netlist.
+The six netlists were synthesized from committed RTL at three points of the
+version, as the units were committed. By the checksums kept
+beside each netlist, the unit's own files and the packages it reads are the
+same as in commit 1873e6f, the last RTL of version 1.3. The trijet unit, the
+menu and the pair-mass engine were run before the trigger file list named
+the trijet unit, so their copy of the tree had that one line added. The
+column "version" gives the version whose run the row comes from.
 
-==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
-unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes
-==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
-``vy_link_rx``      4,107    109     0       533         +1,024.6       +8.9          0    0         1.2
-``vy_aligner``      35,713   3,933   10      20,008      +1,019.9       +2.8          0    0         3.1
-``vy_tower_cond``   84,229   3,854   6       19,703      +882.2         +10.6         0    0         5.9
-``vy_spy``          10,713   1,429   5       8,749       +931.5         +4.6          0    0         4.2
-``vy_jet_out``      74,893   3,649   0       9,329       +1,149.8       +10.4         0    0         6.3
-``vy_menu``         38,993   10,264  0       4,470       +495.1         +9.3          0    0         4.2
-``vy_throttle``     28,057   3,093   0       3,637       +906.1         +8.9          0    0         3.2
-``vy_ctrl``         144,431  14,401  0       20,204      +1,056.6       +7.8          0    0         13.1
-``vy_jet_finder``   200,915  2,718   16      50,784      +913.7         +2.9          0    0         12.4
-``vy_jet_calib``    40,307   1,592   5       13,104      +863.7         +8.4          0    0         7.0
-``vy_jet_sort``     45,413   894     0       5,866       +1,188.5       +8.3          0    0         5.1
-``vy_energy_sums``  34,171   1,091   0       4,333       +509.9         +5.2          0    0         2.5
-``vy_pair_mass``    345,664  3,554   0       43,417      +667.9         +10.3         0    0         15.4
-``vy_cluster``      151,945  4,567   0       20,323      +964.9         +6.5          0    0         9.2
-``vy_cand_sort``    73,262   1,306   0       9,284       +1,233.0       +7.8          0    0         9.5
-==================  =======  ======  ======  ==========  =============  ============  ===  ========  =====
+==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
+unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes  version
+==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
+``vy_link_rx``      4,107    109     0       533         +1,024.6       +8.9          0    0         1.2      1.2
+``vy_aligner``      35,713   3,933   10      20,008      +1,019.9       +2.8          0    0         3.1      1.2
+``vy_tower_cond``   84,229   3,854   6       19,703      +882.2         +10.6         0    0         5.9      1.2
+``vy_spy``          10,713   1,429   5       8,749       +931.5         +4.6          0    0         4.2      1.2
+``vy_jet_out``      78,590   4,254   0       9,549       +1,214.0       +10.3         0    0         13.8     1.3
+``vy_menu``         46,902   12,265  0       5,317       +553.1         +8.8          0    0         7.9      1.3
+``vy_throttle``     28,057   3,093   0       3,637       +906.1         +8.9          0    0         3.2      1.2
+``vy_ctrl``         159,355  16,361  0       22,416      +1,170.2       +5.3          0    0         6.8      1.3
+``vy_jet_finder``   200,915  2,718   16      50,784      +913.7         +2.9          0    0         12.4     1.2
+``vy_jet_calib``    40,307   1,592   5       13,104      +863.7         +8.4          0    0         7.0      1.2
+``vy_jet_sort``     45,413   894     0       5,866       +1,188.5       +8.3          0    0         5.1      1.2
+``vy_energy_sums``  42,701   1,170   0       5,509       +503.6         +7.5          0    0         13.1     1.3
+``vy_pair_mass``    351,242  5,667   0       43,748      +566.4         +20.9         0    0         46.3     1.3
+``vy_trijet``       24,729   3,642   0       3,164       +274.1         +9.2          0    0         5.9      1.3
+``vy_cluster``      151,945  4,567   0       20,323      +964.9         +6.5          0    0         9.2      1.2
+``vy_cand_sort``    73,262   1,306   0       9,284       +1,233.0       +7.8          0    0         9.5      1.2
+==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
 
-The other two corners are met as well: setup at the fast corner by at least
-1,171 ps and hold at the slow corner by at least 24.2 ps.
+The minutes of the six new runs split into synthesis and layout as follows.
+The machine was shared throughout, with load averages from 4 to 28 on its
+8 cores, so the same unit can take several times as long from one run to
+the next (``vy_ctrl`` took 27.2 minutes in its first run, see *History*).
 
-The tightest figures are the hold slacks at the fast corner of
-``vy_aligner`` (+2.8 ps), ``vy_jet_finder`` (+2.9 ps), ``vy_spy``
-(+4.6 ps) and ``vy_energy_sums`` (+5.2 ps). The flow repairs hold to a 10 ps
+==================  =====  ===============  ==============
+unit                cores  synthesis (s)    layout (s)
+==================  =====  ===============  ==============
+``vy_trijet``       3      10               345
+``vy_menu``         3      15               457
+``vy_pair_mass``    4      251              2,523
+``vy_jet_out``      3      35               794
+``vy_energy_sums``  3      84               699
+``vy_ctrl``         4      20               383
+==================  =====  ===============  ==============
+
+The other two corners are met as well. In the six new runs setup at the fast
+corner is met by at least 1,040.2 ps (``vy_trijet``) and hold at the slow
+corner by at least 40.2 ps (``vy_ctrl``). The version 1.2 runs met them by at
+least 1,171 ps and 24.2 ps.
+
+The tightest setup figure is that of the trijet unit (+274.1 ps). Its worst
+path starts at a window setting port, after the 924 ps input delay, and runs
+through the bank select and a window's 24-bit code compare into the window
+count. The tightest figures are otherwise the hold slacks at the fast corner
+of ``vy_aligner`` (+2.8 ps), ``vy_jet_finder`` (+2.9 ps), ``vy_spy``
+(+4.6 ps) and ``vy_ctrl`` (+5.3 ps). The flow repairs hold to a 10 ps
 margin on the estimated wires, and the extracted wires take part of that
 margin back. ``vy_jet_finder``, ``vy_spy``, ``vy_jet_out`` and
 ``vy_tower_cond`` are repaired to a 20 ps margin, because their input
@@ -184,4 +222,14 @@ table.
 * For version 1.2 every unit was laid out again at 64 rows. With the 10 ps
   repair margin ``vy_jet_out`` missed hold at the fast corner by 3.7 ps and
   ``vy_tower_cond`` by 0.6 ps. Both met it with the margin raised to 20 ps,
-  at +10.4 ps and +10.6 ps. The table gives those runs.
+  at +10.4 ps and +10.6 ps. The table gives those runs for the ten units not
+  laid out again since.
+* For version 1.3 the trijet unit is new, and the menu, the pair-mass
+  engine, the sums, the record output and the register block were laid out
+  again. Every one met every target in its first run with the existing
+  configuration: the pair-mass engine kept its 30 ps hold repair margin
+  (+20.9 ps) and the record output its 20 ps (+10.3 ps), and no unit needed
+  a new setting. ``vy_ctrl`` was laid out twice. The first run, from the RTL
+  before the ``ID`` register took the version 1.3 value, gave 157,595 cells,
+  +1,140.6 ps of setup and +5.7 ps of hold slack in 27.2 minutes. The table
+  gives the second run, from the final RTL.

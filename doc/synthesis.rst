@@ -21,16 +21,19 @@ Totals
 =============================================  ===================
 figure                                         value
 =============================================  ===================
-cells                                          1,025,739
-registers                                      191,045
-area                                           218,670 um²
+cells                                          1,066,750
+registers                                      198,189
+area                                           224,904 um²
 macros (``fakeram7_64x256``)                   42
-setup slack, estimate of the layout            +6 ps
-worst setup slack, ideal clocks                +37.1 ps
+setup slack, estimate of the layout            +10 ps
+worst setup slack, ideal clocks                +45.1 ps
 total negative setup slack, ideal clocks       0
 worst hold slack, fast corner, ideal clocks    -43.7 ps
-total negative hold slack, fast corner         -1,683,448 ps
+total negative hold slack, fast corner         -1,732,954 ps
 =============================================  ===================
+
+The run took 261 s of wall time (349 s of CPU time, 3,588 MB at its peak)
+on the RTL of commit 1873e6f.
 
 Hold is timed under ideal clocks and without wires, before any hold repair,
 so nearly every short path misses by part of the 50 ps clock uncertainty
@@ -66,42 +69,53 @@ before hold repair.
 ==================  ==============  =========  =============  ================
 instance            setup WC (ps)   endpoints  hold BC (ps)   hold failing
 ==================  ==============  =========  =============  ================
-``u_menu``          37              1,818      -13.8          998
-``g_lane`` (x36)    113             26,028     -30.7          22,891
-``u_energy_sums``   337             2,384      -28.3          1,349
-``u_pair_mass``     388             32,137     -28.3          12,591
-``u_jet_sort``      407             4,344      -28.3          2,145
-``u_jet_finder``    449             36,079     -38.8          26,772
-``u_tau_sort``      474             5,905      -28.3          3,142
-``u_eg_sort``       521             5,905      -28.3          3,059
-``u_aligner``       529             6,263      -39.0          3,596
-``u_tower_cond``    650             11,315     -40.5          9,422
-``u_throttle``      660             3,237      -19.2          1,641
-``u_cluster``       754             23,044     -28.3          13,709
-``u_ctrl``          792             25,295     -28.5          12,296
-``u_jet_out``       882             11,406     -17.6          11,162
-``u_jet_calib``     971             4,172      -28.3          1,419
-``u_spy``           1,300           1,386      -43.7          1,308
+``u_menu``          45              1,922      -14.9          1,100
+``u_aligner``       181             6,263      -39.2          3,661
+``g_lane`` (x36)    213             26,028     -27.7          22,194
+``u_energy_sums``   252             3,795      -28.3          2,300
+``u_pair_mass``     390             32,137     -28.3          12,805
+``u_tower_cond``    472             11,315     -40.5          9,439
+``u_jet_finder``    480             36,079     -38.8          27,119
+``u_trijet``        507             2,480      -19.2          305
+``u_jet_sort``      573             4,344      -28.3          2,169
+``u_throttle``      680             3,237      -19.2          1,654
+``u_jet_out``       713             11,585     -17.5          11,224
+``u_ctrl``          753             28,265     -28.5          14,446
+``u_cluster``       781             23,044     -28.3          13,772
+``u_tau_sort``      835             5,905      -28.3          3,211
+``u_eg_sort``       892             5,905      -28.3          3,170
+``u_jet_calib``     973             4,172      -28.3          1,444
+``u_spy``           1,157           1,386      -43.7          1,313
 ==================  ==============  =========  =============  ================
 
 The output ports meet hold without repair (at least +9.4 ps), and the reset
 synchronizer misses by 19.2 ps like the other short register paths.
 
-The menu stays under a tenth of the period in this run (+37.1 ps), although
-it has +566 ps at the slow corner once laid out (``make pnr``, *Layout
+The menu stays under a tenth of the period in this run (+45.1 ps), although
+it has +553.1 ps at the slow corner once laid out (``make pnr``, *Layout
 results*). Where a path has room, synthesis picks smaller and slower cells,
 so such a path can come out close to the clock. We take the routed figure as
 the one that counts. The estimate of the layout has its worst path in the tower
-conditioner (the eta scale product), at +6 ps. Version 1.1 gave +35.4 ps under
+conditioner (the eta scale product), at +10 ps. Version 1.2 gave +37.1 ps
+under ideal clocks and +6 ps by the estimate, and version 1.1 +35.4 ps under
 ideal clocks and +13 ps by the estimate. The run before the settings
 split, the registered unit outputs and the table write ports gave +43.7 ps
 under ideal clocks and +11 ps by the estimate. Version 1.0 gave +49.6 ps
 under ideal clocks and +13 ps by the estimate, and the RTL before it +99 ps
 and +53 ps, so these figures move by some tens of picoseconds from one run
 of synthesis to the next. Version 1.1 added about 233,000 cells, most of them
-in the candidate unit and the two candidate sorters, and version 1.2 adds
+in the candidate unit and the two candidate sorters, and version 1.2 added
 about 14,000, most of them in the pair-mass engine, the wider tower arrays and
-the rows of the frame store and spy buffer.
+the rows of the frame store and spy buffer. Version 1.3 adds about 41,000,
+of which the new trijet unit takes about 21,000 by its own synthesis in
+``make pnr``. The rest are spread over the sums, the menu, the record output
+and the register block, whose RTL changed.
+
+The run of ``make synth`` on the RTL just before the ``ID`` register took its
+version 1.3 value gave 1,066,310 cells, +77.4 ps under ideal clocks (again in
+the menu) and +21 ps by the estimate. The two runs differ in that one
+constant of the register block alone, and the menu's figure moved by 32 ps
+between them, which shows the spread from one run of synthesis to the next.
 
 History
 -------

@@ -28,7 +28,7 @@ async def test_netlist_events(dut):
     await sc.run_at(0, 40)
 
     # The drain waits an event and a decision phase after the RUN clear, and
-    # 200 clocks more for the last records of 59 words at 30% backpressure.
+    # 200 clocks more for the last records of 60 words at 30% backpressure.
     await sc.tb.drain(extra=200)
     result = check_run(sc.tb)
     assert_clean(dut, result)
