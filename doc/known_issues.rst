@@ -27,24 +27,32 @@ README). Every unit meets setup at the slow corner and hold at the fast
 corner after layout (``make pnr``, see *Layout results*).
 
 - The whole top is not laid out in one piece, and we have not tried it. At
-  about 1,026,000 cells it is three times the largest unit laid out here, so
+  about 1,067,000 cells it is three times the largest unit laid out here, so
   every unit is laid out alone at full size. Paths between units are timed only through the port
   budgets of the SDC (a third of the period on each side), not through real
   wires.
 - The hold margin at the fast corner is thin in several routed units:
   ``vy_aligner`` (+2.8 ps), ``vy_jet_finder`` (+2.9 ps), ``vy_spy``
-  (+4.6 ps) and ``vy_energy_sums`` (+5.2 ps). The jet finder, the spy
+  (+4.6 ps) and ``vy_ctrl`` (+5.3 ps). The jet finder, the spy
   buffer, the record output and the tower conditioner reach it only with a
   repair margin of 20 ps instead of 10 ps, and the pair-mass engine with
   30 ps (``syn/config.mk``). With 10 ps the record output missed by 3.7 ps
-  and the tower conditioner by 0.6 ps in the layouts of this version.
+  and the tower conditioner by 0.6 ps in the layouts of version 1.2.
 - Synthesis of the whole top reports hold at the fast corner before any
   repair, with ideal clocks and no wires (worst -43.7 ps, ``make synth``).
   The repair is made in layout, which the top has not had.
-- Synthesis of the whole top meets the clock by only +6 ps by its estimate of
-  the layout, and by +37.1 ps under ideal clocks (``make synth``). The margin
-  moves by tens of picoseconds from one synthesis run to the next, and every
-  unit has at least +495 ps after its own layout.
+- Synthesis of the whole top meets the clock by only +10 ps by its estimate of
+  the layout, and by +45.1 ps under ideal clocks (``make synth``). The margin
+  moves by tens of picoseconds from one synthesis run to the next (an earlier
+  run on the RTL of version 1.3 gave +21 ps and +77.4 ps), and every unit
+  has at least +274 ps after its own layout.
+- The trijet unit has the least setup margin of the laid-out units
+  (+274.1 ps at the slow corner), on a path from a window limit of the
+  settings port, through the bank select and a 24-bit code compare, into a
+  window count. The path starts after the input delay of the SDC.
+- The six units changed or added in version 1.3 were laid out and proved
+  again. The ten others keep their layouts of version 1.2, because their own
+  files and the package fields they read did not change.
 - Every output of every laid-out unit comes from a register, a macro or a
   constant, by a trace of each output bit of the elaborated RTL of each unit
   back through buffers and inverters, made once with Yosys and not kept as a
@@ -52,7 +60,10 @@ corner after layout (``make pnr``, see *Layout results*).
   chip pins ``pready_o`` and ``pslverr_o`` of the register block and
   ``jet_tvalid_o`` of the record output, which are driven by logic and
   covered by the output delay of the SDC. The trace was run on the RTL of
-  this version, not on the synthesized or routed unit netlists.
+  version 1.2, not on the synthesized or routed unit netlists, and was not
+  repeated for version 1.3. The new outputs of version 1.3 (the pair codes of
+  the pair-mass engine, the trijet results and the new sums fields) leave
+  registers by the RTL.
 - The bank copy strobe and the active bank bit drive the load enables of
   about 10,800 bank flops, and the counter clear about 5,300 counter flops,
   with no register tree. Both stay inside the register block, which meets

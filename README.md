@@ -141,10 +141,10 @@ named beside it.
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 13 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 7 rows for any lane input, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, and the pair compares of the candidate sorter | `make formal` |
 | mutants | 30 one-line faults, each caught or proved equivalent | 78 rows (39 control, 39 data): 63 caught, 13 proved equivalent (seven by eqy, six by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
 | long random suite | every seed passes | not met whole on this version: one invocation with `JOBS=6` while the CI run and other simulations shared the machine (109 minutes) ran 61 of 62 runs clean, 588 tests passed, 0 failed; the aligner's event-number wrap reached its 5,400 s wall limit at 40,960 of the 65,536 events and counts as failed. That run was on the RTL before two assertion-only lines; the long directories of the changed units and tests (unit/cluster, unit/cand_sort, unit/pair_mass, top/control) were run again on the final tree (*Known issues*) | `make test-long` |
-| synthesis of the whole top | 2,772 ps at the slow corner | met: +37.1 ps under ideal clocks, +6 ps by the layout estimate; 1,025,739 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
-| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 15 units: worst setup +495.1 ps (slow), worst hold +2.8 ps (fast) (*Layout results*) | `make pnr` |
-| equivalence of the routed units | each proved equal to its RTL | 15 of 15 proved (*Sign-off runs*) | `make equiv` |
-| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 59-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
+| synthesis of the whole top | 2,772 ps at the slow corner | met: +45.1 ps under ideal clocks, +10 ps by the layout estimate; 1,066,750 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
+| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 16 units: worst setup +274.1 ps (slow, trijet unit), worst hold +2.8 ps (fast, aligner); the six units changed or added in version 1.3 laid out again, the ten unchanged units as laid out for version 1.2 (*Layout results*) | `make pnr` |
+| equivalence of the routed units | each proved equal to its RTL | 16 of 16 proved, the six units of version 1.3 in runs of this version (*Sign-off runs*) | `make equiv` |
+| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
 | CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | passed on 8 cores in 3,443 s (lint and elaboration 153 s, tests 976 s with the proofs beside them, coverage 2,241 s, mutants 3,443 s), with the long suite and other simulations sharing the machine (load average about 16), so not an idle figure; 259 tests and 148 model checks passed. Not measured on an idle machine or on 2 CPUs for this version; version 1.1 took 1,069 s idle on 8 cores and 3,489 s on 2 CPUs (*CI run*) | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
@@ -156,22 +156,23 @@ DRC violations and 0 unrouted nets in each):
 | `vy_aligner` | 35,713 | 3,933 | +1,019.9 ps | +2.8 ps | proved |
 | `vy_tower_cond` | 84,229 | 3,854 | +882.2 ps | +10.6 ps | proved |
 | `vy_spy` | 10,713 | 1,429 | +931.5 ps | +4.6 ps | proved |
-| `vy_jet_out` | 74,893 | 3,649 | +1,149.8 ps | +10.4 ps | proved |
-| `vy_menu` | 38,993 | 10,264 | +495.1 ps | +9.3 ps | proved |
+| `vy_jet_out` | 78,590 | 4,254 | +1,214.0 ps | +10.3 ps | proved |
+| `vy_menu` | 46,902 | 12,265 | +553.1 ps | +8.8 ps | proved |
 | `vy_throttle` | 28,057 | 3,093 | +906.1 ps | +8.9 ps | proved |
-| `vy_ctrl` | 144,431 | 14,401 | +1,056.6 ps | +7.8 ps | proved |
+| `vy_ctrl` | 159,355 | 16,361 | +1,170.2 ps | +5.3 ps | proved |
 | `vy_jet_finder` | 200,915 | 2,718 | +913.7 ps | +2.9 ps | proved |
 | `vy_jet_calib` | 40,307 | 1,592 | +863.7 ps | +8.4 ps | proved |
 | `vy_jet_sort` | 45,413 | 894 | +1,188.5 ps | +8.3 ps | proved |
-| `vy_energy_sums` | 34,171 | 1,091 | +509.9 ps | +5.2 ps | proved |
-| `vy_pair_mass` | 345,664 | 3,554 | +667.9 ps | +10.3 ps | proved |
+| `vy_energy_sums` | 42,701 | 1,170 | +503.6 ps | +7.5 ps | proved |
+| `vy_pair_mass` | 351,242 | 5,667 | +566.4 ps | +20.9 ps | proved |
+| `vy_trijet` | 24,729 | 3,642 | +274.1 ps | +9.2 ps | proved |
 | `vy_cluster` | 151,945 | 4,567 | +964.9 ps | +6.5 ps | proved |
 | `vy_cand_sort` (one of two) | 73,262 | 1,306 | +1,233.0 ps | +7.8 ps | proved |
 
 The pin counts include the two supply pins of each unit. The whole top is not
-laid out in one piece, and we have not tried it: at about 1,026,000 cells it
+laid out in one piece, and we have not tried it: at about 1,067,000 cells it
 is three times the largest unit laid out here (the pair-mass engine), so each
-of the 15 units of the top (one lane receiver for the 36, one candidate
+of the 16 units of the top (one lane receiver for the 36, one candidate
 sorter for the two) is laid out alone at full size from the same
 configuration and constraints (`syn/`).
 
