@@ -119,15 +119,15 @@ tested there.
 Results
 -------
 
-The ci suite ran 34 seed runs in 29 test directories under Verilator 5.052
-(``make coverage`` in the CI run of version 1.2 on a clean clone, 8 cores,
+The ci suite ran 39 seed runs in 34 test directories under Verilator 5.052
+(``make coverage`` in the CI run of version 1.3 on a clean clone, 8 cores,
 with the long suite sharing the machine), and every test passed.
 
 ==========  =================  =================
 total       covered            points
 ==========  =================  =================
-lines       93.8%              709 of 756
-branches    97.3%              761 of 782
+lines       93.6%              811 of 866
+branches    97.5%              811 of 832
 ==========  =================  =================
 
 Files below 90% in lines or branches:
@@ -146,14 +146,16 @@ file                              lines            branches         points not r
                                                                     same limits in the reference counts of the
                                                                     assertions. The limits are proved at reduced
                                                                     widths (``make formal``)
-``rtl/pkg/vy_pkg.sv``             65.6% (21/32)    83.3% (5/6)      the row-position functions ``eta_position`` and
+``rtl/ctrl/vy_ctrl_stage.sv``     88.2% (15/17)    100% (16/16)     the function ``group_mapped``, which only decides
+                                                                    which read groups are built
+``rtl/pkg/vy_pkg.sv``             68.6% (24/35)    83.3% (5/6)      the row-position functions ``eta_position`` and
                                                                     ``eta_position_table``, which only set a local
                                                                     parameter, and one arm, not traced further
-``rtl/pkg/vy_reg_pkg.sv``         51.7% (15/29)    50.0% (4/8)      functions of the register map that no logic calls
+``rtl/pkg/vy_reg_pkg.sv``         51.4% (18/35)    50.0% (4/8)      functions of the register map that no logic calls
                                                                     during the tests, ``stage_from_settings`` among
                                                                     them
 ``rtl/top/vy_l1t_top.sv``         88.9% (8/9)      100% (8/8)       body of the property ``p_decision_at_latency``
-``rtl/trig/vy_energy_sums.sv``    87.5% (35/40)    87.5% (14/16)    the bodies of functions that only set local
+``rtl/trig/vy_energy_sums.sv``    88.6% (39/44)    90.9% (20/22)    the bodies of functions that only set local
                                                                     parameters, and of ``biased``, which Verilator
                                                                     reports unreached although the unit test sends
                                                                     every phi. We have not traced the second further
@@ -161,7 +163,7 @@ file                              lines            branches         points not r
 ``rtl/trig/vy_trigger_rule.sv``   100% (6/6)       83.3% (5/6)      an age already at its maximum
 ================================  ===============  ===============  =================================================
 
-Of the 252 cover points, 251 were hit and one is excluded:
+Of the 309 cover points, 308 were hit and one is excluded:
 
 =======================================  ============================================================
 point                                    reason for the exclusion

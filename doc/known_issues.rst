@@ -84,20 +84,12 @@ Not built or not run
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
-- ``make test-long`` did not pass whole on this version. In one invocation
-  (``JOBS=6``, 109 minutes, with the CI run and other simulations sharing
-  the machine) 61 of 62 runs were clean and 588 tests passed. The aligner's
-  event-number wrap reached its 5,400 s wall limit after 40,960 of the
-  65,536 events, so that run counts as failed and the wrap of version 1.2
-  is not shown. It took 2,641 s on an idle machine in version 1.1. The run
-  was on the RTL before two assertion-only lines of the pair-mass engine and
-  the candidate unit, and before the short-event test of the candidate
-  sorter and the commit test of the control directory. The long directories
-  of those units and tests were run again on the final tree: unit/cluster
-  (4 seeds), top/control (4 seeds), unit/cand_sort (3 of its 4 seeds) and
-  unit/pair_mass (both seeds, 442 s each) passed. Seed 2 of unit/pair_mass
-  first reached its 1,800 s wall limit with the CI run sharing the machine,
-  and passed when run again alone.
+- ``make test-long`` passed whole on the RTL of version 1.3 (66 of 66 runs,
+  663 tests), in one invocation while the CI run and other work shared the
+  machine. The run of version 1.2 earlier in the same session, under a load
+  of about 25 on 8 cores, ran 60 of 62 runs clean and 538 tests passed; seeds
+  13 and 14 of ``top/long`` reached the 3,600 s wall limit of a run there,
+  and passed in the run of version 1.3 (1,290 s and 1,335 s).
 - The CI run of this version was timed only with the long suite sharing the
   machine (3,443 s, load about 16). Its time on an idle machine and on two
   CPUs is not measured.
@@ -123,8 +115,9 @@ Weaknesses
   that starts in the first clock after the reset (the interface states both
   outcomes). A master on the same reset never does this.
 - The wrap of the 16-bit event number runs in the long suite only, in the
-  aligner unit testbench. It took 2,641 s in the ``make test-long`` of this
-  release, the longest run of that suite.
+  aligner unit testbench. It took 3,874 s in the ``make test-long`` of this
+  release on the shared machine (2,641 s on an idle machine in version 1.1),
+  the longest run of that suite, against its wall limit of 5,400 s.
 - An ``ORBIT`` write cannot complete at exactly ``q`` = 0 of a search that
   ``RUN`` starts from idle, since the earliest write after the ``RUN`` write
   completes after that search has started. ``ORBIT`` at the start of a

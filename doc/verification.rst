@@ -818,45 +818,51 @@ corners ``test_hot_tower_goes_quiet``                           ci 1      a towe
 Run times
 ---------
 
-The figures are from the ``make test`` of the CI run of version 1.2 on a
+The figures are from the ``make test`` of the CI run of version 1.3 on a
 clean clone (see *CI run*), eight runs at a time, with the proofs of ``make
 formal`` beside them on two of the cores. The long suite and other
 simulations shared the 8-core machine during that run (load average about
-16), so every figure is about twice what an idle machine gives. The ci suite
-took 823 s there and passed 34 of 34 runs, 259 tests.
+24), so every figure is about twice what an idle machine gives. ``make
+test`` took 915 s there: 173 model checks passed with one expected failure
+(*Known issues*), and the ci suite passed 39 of 39 runs, 294 tests.
 
 =====================  ===========================
 run                    wall time of one seed
 =====================  ===========================
-top/run_changes        566 s
-top/clears             461 s
-top/spy                396 s
-top/e2e                371 s
+top/run_changes        580 s
+top/clears             485 s
+top/spy                405 s
 top/tables             363 s
-top/link               359 s
-top/clusters           356 s
-top/control            334 s
-unit/aligner           315 s to 323 s
-top/hardening          231 s
-top/forward/readout    212 s
-top/run_control        209 s
-unit/ctrl              165 s
-top/forward            162 s
-top/corners            145 s
-unit/cluster           99 s to 109 s
-top/forward/towers     77 s
-unit/pair_mass         75 s
+top/e2e                362 s
+top/link               361 s
+top/clusters           355 s
+unit/aligner           321 s to 338 s
+top/control            330 s
+top/forward/readout    219 s
+top/hardening          198 s
+top/run_control        189 s
+top/forward            184 s
+unit/ctrl              181 s
+top/corners            164 s
+unit/cluster           113 s to 125 s
+top/topo/trijet        116 s
+unit/pair_mass         97 s
+top/topo/record        92 s
+top/forward/towers     90 s
+unit/cand_sort         63 s to 92 s
+unit/menu              80 s
+top/topo               76 s
 unit/throttle          73 s
-unit/cand_sort         70 s to 72 s
-unit/jet_finder        60 s to 64 s
-unit/tower_cond        54 s to 61 s
-top/forward/mass       59 s
-unit/jet_calib         53 s
-unit/menu              53 s
-top/forward/v11        52 s
-unit/jet_out           37 s
+top/forward/mass       73 s
+top/topo/items         69 s
+unit/tower_cond        60 s to 66 s
+unit/jet_finder        61 s to 64 s
+unit/jet_calib         43 s
+top/forward/v11        43 s
+unit/trijet            39 s
+unit/jet_out           31 s
 unit/jet_sort          29 s
-unit/energy_sums       15 s
+unit/energy_sums       24 s
 =====================  ===========================
 
 In the ``make test-long`` of version 1.0, six runs at a time on the same
@@ -947,6 +953,18 @@ unit/jet_calib/long      2-3      pass          29 s to 34 s
 unit/jet_out/long        2-3      pass          26 s to 33 s
 unit/energy_sums/long    2-3      pass          13 s to 16 s
 =======================  =======  ============  =======================
+
+Version 1.3 adds the long directories ``top/topo/long`` (seeds 11 and 12)
+and ``unit/trijet/long`` (seeds 2 and 3). On the RTL of version 1.3 we ran
+``make test-long`` whole in one invocation with ``JOBS=6``, while the CI run
+and other simulations shared the 8-core machine: all 66 runs were clean and
+all 663 tests passed, in 84 minutes. The wall times of the longest runs
+were 3,874 s for the event-number wrap of the aligner, 1,290 s to 1,335 s
+for the four seeds of ``top/long``, 870 s and 879 s for ``unit/pair_mass/long``,
+374 s and 408 s for ``top/topo/long`` and 117 s and 127 s for
+``unit/trijet/long``. An earlier run of version 1.2 in the same session, at
+a load average of about 25, ran 60 of 62 runs clean and passed 538 tests;
+seeds 13 and 14 of ``top/long`` reached the 3,600 s wall limit there.
 
 CI run
 ------

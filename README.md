@@ -130,17 +130,18 @@ named beside it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks (decision at phase 183 after the trailer at 65) on every event, clean, corrupt, saturated, full of candidates and full of forward towers | `make test` (top/e2e, top/clusters, top/forward) |
-| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 60-word record present, records back to back with `tready` high | `make test` (top/e2e, top/clusters, top/forward) |
+| latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks (decision at phase 183 after the trailer at 65) on every event, clean, corrupt, saturated, full of candidates and full of forward towers, and with trijet and jet-MHT items firing | `make test` (top/e2e, top/clusters, top/forward, top/topo) |
+| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 60-word record present, records back to back with `tready` high | `make test` (top/e2e, top/clusters, top/forward, top/topo) |
 | m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.135 of 2^-11) over the random lists of the pair-mass test, 3.1e-5 over every pair of rows, and 1.85e-5 over the forward-occupancy events of the top, each against float64 from the row centres | `make test` (unit/pair_mass, top/forward) |
+| trijet m² accuracy | within 2^-11 relative of a float64 four-vector sum of the three jets | worst 6.4e-5 relative over 2,915 triplets of the trijet unit's random lists, and 1.8e-5 over 156 triplets of the random top-level events, 99 of them with a forward jet (`make test`); worst 6.85e-5 (0.140 of 2^-11) over about 49,000 triplets of the unit's long seeds and 2.8e-5 over the top-level long seeds (`make test-long`) | `make test` (unit/trijet, top/topo), `make test-long` |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
 | broken lanes | only the broken lane zeroed, L unchanged, recovery at the next clean frame | met for stuck valid, back-to-back, over-long, doubled and unterminated frames | `make test` (top/hardening) |
-| line and branch coverage of the RTL | 90% each | 93.8% of lines (709/756), 97.3% of branches (761/782) over the ci suite (*Line and branch coverage*) | `make coverage` |
-| cover points of the test plan | every point hit | 251 of 252 hit, the overflow verdict excluded because it is proved unreachable; all 23 cover properties inside the RTL reached | `make coverage` |
-| formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 13 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 7 rows for any lane input, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, and the pair compares of the candidate sorter | `make formal` |
-| mutants | 30 one-line faults, each caught or proved equivalent | 78 rows (39 control, 39 data): 63 caught, 13 proved equivalent (seven by eqy, six by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | not met whole on this version: one invocation with `JOBS=6` while the CI run and other simulations shared the machine (109 minutes) ran 61 of 62 runs clean, 588 tests passed, 0 failed; the aligner's event-number wrap reached its 5,400 s wall limit at 40,960 of the 65,536 events and counts as failed. That run was on the RTL before two assertion-only lines; the long directories of the changed units and tests (unit/cluster, unit/cand_sort, unit/pair_mass, top/control) were run again on the final tree (*Known issues*) | `make test-long` |
+| line and branch coverage of the RTL | 90% each | 93.6% of lines (811/866), 97.5% of branches (811/832) over the ci suite (*Line and branch coverage*) | `make coverage` |
+| cover points of the test plan | every point hit | 308 of 309 hit, the overflow verdict excluded because it is proved unreachable; all 23 cover properties inside the RTL reached | `make coverage` |
+| formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 18 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 7 rows for any lane input, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, the pair compares of the candidate sorter, the trijet sum at a reduced width against the specified rule, the MHT direction at a 12-bit component width, and the reset values of the trijet valids, the jet-MHT dPhi bound and the staging read register never reaching an output | `make formal` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 93 rows (47 control, 46 data): 74 caught, 17 proved equivalent (seven by eqy, ten by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
+| long random suite | every seed passes | met: one invocation with `JOBS=6` on the final RTL, while the CI run and other work shared the machine, ran 66 of 66 runs clean and 663 tests passed in 84 minutes, the aligner's event-number wrap among them (3,874 s) | `make test-long` |
 | synthesis of the whole top | 2,772 ps at the slow corner | met: +45.1 ps under ideal clocks, +10 ps by the layout estimate; 1,066,750 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 16 units: worst setup +274.1 ps (slow, trijet unit), worst hold +2.8 ps (fast, aligner); the six units changed or added in version 1.3 laid out again, the ten unchanged units as laid out for version 1.2 (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 16 of 16 proved, the six units of version 1.3 in runs of this version (*Sign-off runs*) | `make equiv` |
