@@ -90,9 +90,16 @@ Not built or not run
   of about 25 on 8 cores, ran 60 of 62 runs clean and 538 tests passed; seeds
   13 and 14 of ``top/long`` reached the 3,600 s wall limit of a run there,
   and passed in the run of version 1.3 (1,290 s and 1,335 s).
-- The CI run of this version was timed only with the long suite sharing the
-  machine (3,443 s, load about 16). Its time on an idle machine and on two
-  CPUs is not measured.
+- CI does not meet its target of about half an hour on 8 cores. A clean run
+  of the version 1.2 tree on an idle 8-core machine took 2,404 s (tests done
+  at 627 s, then coverage 820 s and mutants 957 s). Version 1.3 adds tests,
+  five proof configurations and 15 mutant rows. Its CI run was timed only
+  with the long suite and other simulations sharing the machine (load average
+  about 24): lint and elaboration 140 s, tests 1,055 s, proofs collected at
+  1,232 s, coverage 2,378 s, mutants about 3,770 s. Its time on an idle
+  machine and on two CPUs is not measured. Work to share the cores between
+  the stages and to end a mutant run at its first failing test is under way
+  and not part of this release.
 - The gate-level test ran while layouts and simulations shared the machine,
   so its wall time is not a measure of the netlist alone.
 - The unit-alone synthesis figures in the design notes were run by hand
