@@ -94,10 +94,10 @@ Not built or not run
   of the version 1.2 tree on an idle 8-core machine took 2,404 s (tests done
   at 627 s, then coverage 820 s and mutants 957 s). Version 1.3 adds tests,
   five proof configurations and 15 mutant rows. Its CI run was timed only
-  with the long suite and other simulations sharing the machine (load average
-  about 24): lint and elaboration 140 s, tests 1,055 s, proofs collected at
-  1,232 s, coverage 2,378 s, mutants about 3,770 s. Its time on an idle
-  machine and on two CPUs is not measured. Work to share the cores between
+  with other simulations sharing the machine. The run that passed took
+  2,393 s at a load average of about 20 (lint and elaboration 90 s, tests
+  634 s, proofs collected at 807 s, coverage 1,405 s, mutants 2,393 s). Its
+  time on an idle machine and on two CPUs is not measured. Work to share the cores between
   the stages and to end a mutant run at its first failing test is under way
   and not part of this release.
 - The gate-level test ran while layouts and simulations shared the machine,

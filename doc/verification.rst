@@ -1025,6 +1025,19 @@ top-level model build  47 of 157 C++ files compiled      all 137 files compiled 
 A run of four rows of the mutant table (``--ids 21 22 31 32``, ``JOBS=2``)
 with the new order gave the outcomes of the table's last report in 510 s.
 
+For version 1.3 we ran the whole CI twice on clean clones with an empty
+``HOME`` on the 8-core machine while other simulations shared it. The first
+run, with the long suite beside it (load average about 24), passed lint,
+elaboration, tests (1,055 s), the 18 proof configurations and coverage
+(2,378 s), and failed in ``make mutants`` at about 3,770 s on rows 67 and 68,
+whose lines the menu had lost. Those rows left the table (*Mutants*) and the
+second run, at a load average of about 20, passed every target in 2,393 s:
+lint and elaboration at 90 s, tests at 634 s (39 of 39 runs, 294 tests, 173
+model checks and one expected failure), proofs collected at 807 s, coverage
+at 1,405 s and the mutants at 2,393 s (93 rows: 74 caught, 17 proved
+equivalent, 2 waived). The idle time and the time on two CPUs are not known
+for this version.
+
 For version 1.2 we ran the whole CI once on a clean clone with an empty
 ``HOME`` on the 8-core machine, while ``make test-long`` and other
 simulations shared it (load average about 16). It passed: lint and

@@ -146,7 +146,7 @@ named beside it.
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 16 units: worst setup +274.1 ps (slow, trijet unit), worst hold +2.8 ps (fast, aligner); the six units changed or added in version 1.3 laid out again, the ten unchanged units as laid out for version 1.2 (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 16 of 16 proved, the six units of version 1.3 in runs of this version (*Sign-off runs*) | `make equiv` |
 | gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | passed on 8 cores in 3,443 s (lint and elaboration 153 s, tests 976 s with the proofs beside them, coverage 2,241 s, mutants 3,443 s), with the long suite and other simulations sharing the machine (load average about 16), so not an idle figure; 259 tests and 148 model checks passed. Not measured on an idle machine or on 2 CPUs for this version; version 1.1 took 1,069 s idle on 8 cores and 3,489 s on 2 CPUs (*CI run*) | `.ci/run` |
+| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | not met: passed on 8 cores in 2,393 s (lint and elaboration 90 s, tests 634 s with the proofs collected at 807 s, coverage 1,405 s, mutants 2,393 s) with other simulations sharing the machine (load average about 20), so not an idle figure; 294 tests, 173 model checks and one expected failure, 18 proof configurations. Version 1.2 took 2,404 s on an idle machine. Not measured on 2 CPUs for this version (*CI run*, *Known issues*) | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
