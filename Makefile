@@ -38,8 +38,14 @@ lint-slang-macros:
 	slang --quiet -Werror -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) -F $(TOP_F) --top $(TOP)
 
 # TESTS
+# JOB_POOL names a pipe of job slots that the test, coverage and mutant
+# runners share when CI runs them side by side (see .ci/run). Each still
+# keeps to JOBS.
+JOB_POOL ?=
+POOL_ARG = $(if $(JOB_POOL),--pool $(JOB_POOL))
+
 test: model-check
-	python3 dv/sim/run_suite.py --suite ci --jobs $(JOBS) --build $(BUILD)/sim
+	python3 dv/sim/run_suite.py --suite ci --jobs $(JOBS) --build $(BUILD)/sim $(POOL_ARG)
 
 test-long:
 	python3 dv/sim/run_suite.py --suite long --jobs $(JOBS) --build $(BUILD)/sim-long
@@ -54,7 +60,7 @@ model-check:
 # cover points of the test plan; fails on a failed test or build, below the
 # 90% targets and on any cover point not hit and not excluded.
 coverage:
-	python3 dv/sim/coverage.py --suite ci --jobs $(JOBS) --build $(BUILD)/coverage
+	python3 dv/sim/coverage.py --suite ci --jobs $(JOBS) --build $(BUILD)/coverage $(POOL_ARG)
 
 # FORMAL
 # Every proof and cover task of every configuration; a failed or undecided
@@ -87,9 +93,14 @@ formal-config-%:
 # MUTANTS
 # Every row of the table, each on a copy of the tree against its own test.
 # The times of make test in the same BUILD, when there, put the longest
-# tests first.
+# tests first. MUTANT_BASELINES names the build folder of a make test of
+# the same tree (CI sets it): a test whose runs all passed there on an
+# identical tree is not run again as a baseline.
+MUTANT_BASELINES ?=
+
 mutants:
-	python3 scripts/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --times $(BUILD)/sim
+	python3 scripts/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --times $(BUILD)/sim \
+	  $(POOL_ARG) $(if $(MUTANT_BASELINES),--baselines $(MUTANT_BASELINES))
 
 # SIGN-OFF (outside CI)
 # equiv proves each routed unit netlist equal to the RTL (EQUIV_NETLISTS,

@@ -12,6 +12,24 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ASSERT_PATTERN = re.compile(r"assertion \S+ failed|^ERROR: .*\.sv:\d+", re.MULTILINE)
+INIT_PATTERN = re.compile(r"initial check \S+ failed")
+
+
+def failure_seen(folder):
+    """Whether the run in folder failed or errored a test, or logged a failed
+    assertion or initial check."""
+    results = Path(folder) / "results.xml"
+    if results.is_file():
+        try:
+            root = ET.parse(results).getroot()
+        except ET.ParseError:
+            root = None
+        if root is not None and any(case.find("failure") is not None or case.find("error") is not None
+                                    for case in root.iter("testcase")):
+            return True
+    log = Path(folder) / "sim.log"
+    text = log.read_text(errors="replace") if log.is_file() else ""
+    return bool(ASSERT_PATTERN.search(text) or INIT_PATTERN.search(text))
 
 
 def load_known(path):

@@ -11,8 +11,10 @@ fails, or when no coverage data appears.
 All models are built side by side and every run starts as soon as its model
 is there, in one pool of --jobs slots. Each model is verilated in one slot,
 and its C++ is then compiled file by file, one slot per file, the largest
-files of all models first, and linked. A failed build fails every run of
-its model. Results are printed in suite order once everything has ended.
+files of all models first, and linked. The objects of the Verilator runtime
+are compiled once and linked into every model. A failed build fails every
+run of its model. Results are printed in suite order once everything has
+ended.
 
 Coverage is counted in Verilator's coverage points: a line point stands for
 a block of statements, a branch point for one arm of an if or case. Points
@@ -29,6 +31,7 @@ import argparse
 import collections
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -36,13 +39,16 @@ import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from run_suite import ROOT, jobs_for, job_env  # noqa: E402
+from run_suite import ROOT, jobs_for, job_env, run_measured  # noqa: E402
+from slots import JobPool  # noqa: E402
 
 RUNNER = ROOT / "dv" / "sim" / "run_verilator.sh"
 COVER_DIR = ROOT / "dv" / "cover"
 EXCLUSIONS = COVER_DIR / "exclusions.txt"
 COVER_INSTANCE = "u_cover"
 KEY_FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
+# Model code at -O1, as run_verilator.sh builds it
+MAKE_SETTINGS = ["OPT_FAST=-O1"]
 KINDS = ("line", "branch")
 
 
@@ -53,10 +59,10 @@ def run_job(name, seed, cfg, build, model):
     env.pop("VERILATOR_BUILD_ONLY", None)
     args = cfg.get("args", "").split()
     start = time.time()
-    proc = subprocess.run(
+    rc, out, cpu, _ = run_measured(
         [str(RUNNER), str(build), cfg["toplevel"], cfg["module"], cfg["filelist"], *args],
-        cwd=ROOT, env=env, capture_output=True, text=True)
-    return proc.returncode, proc.stdout + proc.stderr, time.time() - start
+        cwd=ROOT, env=env)
+    return rc, out, time.time() - start, cpu
 
 
 def verilate(cfg, folder):
@@ -64,39 +70,42 @@ def verilate(cfg, folder):
     env = dict(os.environ, VERILATOR_BUILD_ONLY="verilate")
     env.pop("VERILATOR_MODEL", None)
     start = time.time()
-    proc = subprocess.run(
+    rc, out, cpu, _ = run_measured(
         [str(RUNNER), str(folder), cfg["toplevel"], cfg["module"], cfg["filelist"]],
-        cwd=ROOT, env=env, capture_output=True, text=True)
-    return proc.returncode == 0, proc.stdout + proc.stderr, time.time() - start
+        cwd=ROOT, env=env)
+    return rc == 0, out, time.time() - start, cpu
 
 
 def make_model(folder, *targets):
     """Make targets of the Verilator makefile in folder/obj, one job."""
     start = time.time()
-    proc = subprocess.run(
+    rc, out, cpu, _ = run_measured(
         ["make", "-s", "--no-print-directory", "-j", "1", "-C", str(folder / "obj"),
-         "-f", "Vtop.mk", *targets],
-        capture_output=True, text=True)
-    return proc.returncode == 0, proc.stdout + proc.stderr, time.time() - start
+         "-f", "Vtop.mk", *MAKE_SETTINGS, *targets])
+    return rc == 0, out, time.time() - start, cpu
 
 
 # The makefile of a model knows its objects only once it is read, so a goal
 # of our own prints them.
 LIST_OBJECTS = ("vy-objects: ; @echo $(VM_PARALLEL_BUILDS) $(VK_PCH_H)"
-                " $(VK_OBJS) $(VK_GLOBAL_OBJS) $(VK_USER_OBJS)")
+                " $(VK_OBJS) $(VK_USER_OBJS) / $(VK_GLOBAL_OBJS)")
 
 
 def model_objects(folder):
     """The precompiled headers and the objects of a verilated model, each
-    object with the size of its source for the order of the compiles."""
+    object with the size of its source for the order of the compiles, and
+    the names of the objects of the Verilator runtime."""
     proc = subprocess.run(
         ["make", "-s", "--no-print-directory", "-C", str(folder / "obj"), "-f", "Vtop.mk",
          f"--eval={LIST_OBJECTS}", "vy-objects"],
         capture_output=True, text=True)
     words = proc.stdout.split()
-    if proc.returncode != 0 or len(words) < 3:
+    if proc.returncode != 0 or len(words) < 3 or "/" not in words:
         raise RuntimeError(f"no object list from {folder / 'obj'}: {proc.stdout}{proc.stderr}")
-    parallel, header, objects = words[0], words[1], list(dict.fromkeys(words[2:]))
+    split = words.index("/")
+    runtime = list(dict.fromkeys(words[split + 1:]))
+    parallel, header = words[0], words[1]
+    objects = list(dict.fromkeys(words[2:split] + runtime))
     headers = [f"{header}.fast.gch", f"{header}.slow.gch"] if parallel == "1" else []
     sizes = {}
     for name in objects:
@@ -107,7 +116,28 @@ def model_objects(folder):
             sizes[name] = sum(path.stat().st_size for path in (folder / "obj").glob("*.cpp"))
         else:
             sizes[name] = 0
-    return headers, sizes
+    return headers, sizes, runtime
+
+
+def compile_command(folder, name):
+    """The command that the makefile in folder/obj gives for one object."""
+    proc = subprocess.run(
+        ["make", "-n", "-s", "--no-print-directory", "-C", str(folder / "obj"), "-f", "Vtop.mk",
+         *MAKE_SETTINGS, name],
+        capture_output=True, text=True)
+    return proc.stdout.strip() if proc.returncode == 0 else None
+
+
+def share_object(source, target):
+    """Put an object of another model, with its dependency file, in target."""
+    for path in (source, source.with_suffix(".d")):
+        if path.is_file():
+            destination = target / path.name
+            destination.unlink(missing_ok=True)
+            try:
+                os.link(path, destination)
+            except OSError:
+                shutil.copy2(path, destination)
 
 
 class Task:
@@ -127,22 +157,31 @@ class Task:
         self.result = None
 
 
-def schedule(tasks, slots):
+def schedule(tasks, slots, pool=None):
     """Run every task once the tasks it waits for have ended, lowest rank
-    first, never holding more than the given slots at a time."""
+    first, never holding more than the given slots at a time, nor more than
+    the shared job pool gives."""
     lock = threading.Condition()
     pending = list(tasks)
     finished = set()
     free = slots
     running = 0
+    pool = pool or JobPool()
 
-    def worker(task):
+    def ready_first():
+        ready = [t for t in pending if all(id(a) in finished for a in t.after)]
+        ready.sort(key=lambda task: task.rank)
+        return ready[0] if ready else None
+
+    def worker(task, tokens):
         nonlocal free, running
         try:
             task.result = task.work()
         except Exception as exc:  # noqa: BLE001
-            task.result = (task.failed, f"FAIL: {exc!r}", 0.0)
+            task.result = (task.failed, f"FAIL: {exc!r}", 0.0, 0.0)
         finally:
+            for token in tokens:
+                pool.give(token)
             with lock:
                 # The new tasks join before this one counts as ended, so
                 # that nothing waiting for them starts early.
@@ -155,18 +194,28 @@ def schedule(tasks, slots):
 
     with lock:
         while pending or running:
-            ready = [t for t in pending if all(id(a) in finished for a in t.after)]
-            ready.sort(key=lambda task: task.rank)
             # Strictly in rank order, so that a wide compile is not starved by
             # narrow tasks. A task wider than the pool runs alone.
-            start = ready[0] if ready else None
+            start = ready_first()
             if start is None or (start.slots > free and running > 0):
                 lock.wait()
+                continue
+            # The wait for the shared pool leaves the lock free, and the task
+            # that ranks first once a slot is there is the one started.
+            lock.release()
+            try:
+                tokens = [pool.take() for _ in range(min(start.slots, slots))]
+            finally:
+                lock.acquire()
+            start = ready_first()
+            if start.slots > free and running > 0:
+                for token in tokens:
+                    pool.give(token)
                 continue
             pending.remove(start)
             free -= start.slots
             running += 1
-            threading.Thread(target=worker, args=(start,), daemon=True).start()
+            threading.Thread(target=worker, args=(start, tokens), daemon=True).start()
 
 
 def point_lines(path):
@@ -444,6 +493,7 @@ def main():
                         help="lowest total branch coverage that passes, in percent")
     parser.add_argument("--report-only", action="store_true",
                         help="report the coverage files of an earlier run in --build")
+    parser.add_argument("--pool", help="named pipe of job slots shared with other runners")
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
 
@@ -483,62 +533,99 @@ def main():
     # top-level model, whose verilation ends last, takes each slot that
     # frees up until it is built, and the small models and their runs fill
     # the pool meanwhile. The objects of the Verilator runtime, whose source
-    # lies outside the model, go with the rest of their model, so that no
-    # link waits for the runtime objects of every other model. Runs go last,
-    # in group order, the largest group first.
+    # lies outside the model, are compiled once, ahead of every model object,
+    # because every link waits for them. Runs go last, in group order, the
+    # largest group first.
     order = sorted(groups, key=lambda key: -len(groups[key]))
     steps = []
     builds = {}
     runs = []
+    # The first model verilated compiles the runtime objects, and the others
+    # link its copy of each object whose compile command is the same as
+    # theirs. That saves about 35 s of CPU time a model.
+    runtime = {}
 
     def expand_model(task):
         """The compile tasks of a verilated model, each one slot."""
         link = task.link
         if not task.result[0]:
             return []
-        try:
-            headers, sizes = model_objects(task.folder)
-        except Exception as exc:  # noqa: BLE001
-            link.error = f"FAIL: {exc}"
+        if task.listing is None:
+            link.error = task.list_error
             return []
+        headers, sizes, commands = task.listing
+        for name, command in commands.items():
+            owner = runtime.get(name)
+            if owner and command and owner[0] == command:
+                link.shared.append((name, owner[1], owner[2]))
+                link.after.append(owner[2])
+                del sizes[name]
         total = sum(sizes.values())
         first = []
         if headers:
             first = [Task((1, 0, -total), 1, lambda: make_model(task.folder, *headers), False)]
-        objects = [Task((1, 1, -total, -size, name), 1,
-                        lambda name=name: make_model(task.folder, name), False, after=first)
-                   for name, size in sizes.items()]
-        link.parts = first + objects
+        objects = {name: Task((1, 1, -total, -size, name), 1,
+                              lambda name=name: make_model(task.folder, name), False, after=first)
+                   for name, size in sizes.items()}
+        for name, command in commands.items():
+            if command and name in objects and name not in runtime:
+                # Every link waits for these, so they go ahead of the model's
+                # own objects, and they need no precompiled header.
+                objects[name].rank = (1, 0, 0, name)
+                objects[name].after = []
+                runtime[name] = (command, task.folder, objects[name])
+        link.parts = first + list(objects.values())
         link.after.extend(link.parts)
         return link.parts
 
     def link_work(link):
-        verilated, out, secs = link.verilate.result
+        verilated, out, secs, cpu = link.verilate.result
         if not verilated:
-            return False, out, secs
+            return False, out, secs, cpu
         if link.error:
-            return False, out + link.error, secs
+            return False, out + link.error, secs, cpu
         failed = [part for part in link.parts if not part.result[0]]
-        cpu = secs + sum(part.result[2] for part in link.parts)
+        failed += [task for _, _, task in link.shared if not task.result[0]]
+        secs += sum(part.result[2] for part in link.parts)
+        cpu += sum(part.result[3] for part in link.parts)
         if failed:
-            return False, out + "".join(part.result[1] for part in failed), cpu
-        built, more, more_secs = make_model(link.folder)
+            return False, out + "".join(part.result[1] for part in failed), secs, cpu
+        for name, folder, _ in link.shared:
+            share_object(folder / "obj" / name, link.folder / "obj")
+        built, more, more_secs, more_cpu = make_model(link.folder)
         built = built and (link.folder / "obj" / "Vtop").is_file()
-        return built, out + more, cpu + more_secs
+        return built, out + more, secs + more_secs, cpu + more_cpu
+
+    def verilate_and_list(step, cfg):
+        """Verilate a model, then read its objects and the compile commands
+        of its runtime objects, outside the lock of the pool."""
+        result = verilate(cfg, step.folder)
+        step.listing, step.list_error = None, None
+        if result[0]:
+            try:
+                headers, sizes, runtime_objects = model_objects(step.folder)
+                step.listing = (headers, sizes, {name: compile_command(step.folder, name)
+                                                 for name in runtime_objects})
+            except Exception as exc:  # noqa: BLE001
+                step.list_error = f"FAIL: {exc}"
+        return result
 
     for position, key in enumerate(order):
         toplevel, filelist = key
         members = groups[key]
         folder = build_root / "model" / (toplevel + "." + filelist.replace("/", "_"))
         cfg = members[0][2]
-        step = Task((0, position), 1, lambda cfg=cfg, folder=folder: verilate(cfg, folder), False,
-                    expand=expand_model)
+        step = Task((0, position), 1, None, False, expand=expand_model)
+        step.work = lambda step=step, cfg=cfg: verilate_and_list(step, cfg)
         step.folder = folder
+        step.listing = None
+        step.list_error = "FAIL: model not verilated"
         build = Task((1, -1), 1, None, False, after=[step])
         build.work = lambda build=build: link_work(build)
         build.verilate = step
         build.folder = folder
         build.parts = []
+        build.shared = []
         build.error = None
         step.link = build
         builds[key] = build
@@ -547,7 +634,7 @@ def main():
 
             def work(name=name, seed=seed, cfg=cfg, run_dir=run_dir, build=build, toplevel=toplevel):
                 if not build.result[0]:
-                    return 1, f"FAIL: model of {toplevel} did not build, see {build.folder}", 0.0
+                    return 1, f"FAIL: model of {toplevel} did not build, see {build.folder}", 0.0, 0.0
                 return run_job(name, seed, cfg, run_dir, build.folder / "obj")
 
             task = Task((2, position, index), 1, work, 1, after=[build])
@@ -555,22 +642,25 @@ def main():
             task.group = key
             runs.append(task)
         steps.append(step)
-    schedule(steps + list(builds.values()) + runs, max(1, args.jobs))
+    schedule(steps + list(builds.values()) + runs, max(1, args.jobs), JobPool(args.pool))
 
     # RESULTS IN SUITE ORDER
+    total_cpu = 0.0
     for key, members in groups.items():
         build = builds[key]
-        built, out, secs = build.result
+        built, out, secs, cpu = build.result
         print(f"== model {key[0]} ({key[1]}): {'built' if built else 'FAILED'} "
-              f"({secs:.0f} s of build jobs)")
+              f"({secs:.0f} s of build jobs, {cpu:.0f} s of CPU)")
+        total_cpu += cpu
         if not built:
             for line in out.splitlines():
                 print(f"   {line}")
         for task in (t for t in runs if t.group == key):
             name, seed = task.key
-            rc, out, secs = task.result
+            rc, out, secs, cpu = task.result
+            total_cpu += cpu
             status = "ok" if rc == 0 else "FAILED"
-            print(f"== {name} seed {seed}: {status} ({secs:.0f} s)")
+            print(f"== {name} seed {seed}: {status} ({secs:.0f} s, {cpu:.0f} s of CPU)")
             for line in out.splitlines():
                 if line.startswith(("PASS", "FAIL", "KNOWN-FAIL")):
                     print(f"   {line}")
@@ -598,7 +688,8 @@ def main():
     total, faults = result
     runs = sum(len(m) for m in groups.values())
     print(f"suite {args.suite}: {runs - failures} of {runs} runs clean, "
-          f"{len(skipped)} test directories not run under Verilator")
+          f"{len(skipped)} test directories not run under Verilator, {total_cpu:.0f} s of CPU "
+          f"in builds and runs")
     if faults:
         failures += 1
     if not meets_minimum(total, args):

@@ -5,16 +5,30 @@ Each test directory under dv/tests holds a test.cfg of key=value lines:
 toplevel, filelist (from the repository root), module, suites (comma list,
 for example ci,long) and optional seeds (comma list), args and timeout (wall
 seconds of one run, 1,800 unless given).
+
+Every clean run leaves passed.txt in its folder with a digest of the tree it
+ran on, written once the suite has ended on an unchanged tree, so that the
+mutant runner can take it as the baseline of that run.
 """
 import argparse
 import concurrent.futures
+import hashlib
 import os
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from check_results import ASSERT_PATTERN, INIT_PATTERN, failure_seen  # noqa: E402
+from slots import JobPool  # noqa: E402
+
 ROOT = Path(__file__).resolve().parents[2]
+# Folders that a run reads, and that a mutant copy of the tree holds
+TREE_DIRS = ("rtl", "dv", "tools", "scripts")
+PASSED = "passed.txt"
 DEFAULT_TIMEOUT = 1800
 KEYS = {"toplevel", "filelist", "module", "suites", "seeds", "args", "timeout",
         "verilator", "verilator_reason"}
@@ -60,15 +74,138 @@ def job_env(name, seed, cfg):
     return env
 
 
-def run_job(name, seed, cfg, build_root):
-    build = build_root / name.replace("/", "_") / f"seed{seed}"
+def tree_digest(root=ROOT):
+    """SHA-256 of the name and content of every file in the folders a run
+    reads, caches aside."""
+    digest = hashlib.sha256()
+    for folder in TREE_DIRS:
+        for path in sorted((root / folder).rglob("*")):
+            if "__pycache__" in path.parts or path.suffix == ".pyc" or not path.is_file():
+                continue
+            data = path.read_bytes()
+            digest.update(f"{path.relative_to(root).as_posix()}\0{len(data)}\0".encode())
+            digest.update(data)
+    return digest.hexdigest()
+
+
+def run_dir(build_root, name, seed):
+    return Path(build_root) / name.replace("/", "_") / f"seed{seed}"
+
+
+def read_passed(folder):
+    """(tree digest, wall seconds) of a clean run in folder, or None."""
+    path = Path(folder) / PASSED
+    if not path.is_file():
+        return None
+    fields = dict(line.split(" ", 1) for line in path.read_text().splitlines() if " " in line)
+    try:
+        return fields["tree"].strip(), float(fields["seconds"])
+    except (KeyError, ValueError):
+        return None
+
+
+def descendants(root):
+    """Process ids below root in the process tree, each with whether it has
+    children of its own. GNU timeout moves the simulator into a process
+    group of its own, so a signal to the group of the run would miss it."""
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        children.setdefault(int(fields[1]), []).append(int(entry.name))
+    found = []
+    stack = [root]
+    while stack:
+        for child in children.get(stack.pop(), []):
+            found.append((child, child in children))
+            stack.append(child)
+    return found
+
+
+def signal_tree(root, number, leaves_only=False):
+    """Send a signal to every process below root and to root, or only to
+    the processes below root that have no children (the simulator), so that
+    every parent goes on to reap its child."""
+    targets = [pid for pid, parent in descendants(root) if not (leaves_only and parent)]
+    for pid in targets + ([] if leaves_only else [root]):
+        try:
+            os.kill(pid, number)
+        except OSError:
+            pass
+
+
+class LogWatch:
+    """Reads the lines added to a log since the last look, and tells whether
+    any shows a failed assertion or initial check."""
+
+    def __init__(self, path):
+        self.path = Path(path)
+        self.offset = 0
+
+    def failed(self):
+        try:
+            with open(self.path, "rb") as handle:
+                handle.seek(self.offset)
+                data = handle.read()
+        except OSError:
+            return False
+        end = data.rfind(b"\n") + 1
+        self.offset += end
+        text = data[:end].decode(errors="replace")
+        return bool(ASSERT_PATTERN.search(text) or INIT_PATTERN.search(text))
+
+
+def run_measured(command, watch=None, **kwargs):
+    """Run a command to its end; return (exit code, output, CPU seconds of it
+    and every process it waited for, whether it was stopped).
+
+    With watch, the path of the simulator log, the command is stopped at the
+    first failed assertion that the log shows. SIGTERM goes to the simulator
+    alone, so that the run ends as after a simulator error and its CPU time
+    is counted, and past 30 s every process of the run is killed."""
+    proc = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            **kwargs)
+    output = []
+    reader = threading.Thread(target=lambda: output.append(proc.stdout.read()), daemon=True)
+    reader.start()
+    log = LogWatch(watch) if watch else None
+    stopped_at = None
+    while True:
+        pid, status, usage = os.wait4(proc.pid, 0 if log is None else os.WNOHANG)
+        if pid:
+            break
+        if stopped_at is None and log.failed():
+            stopped_at = time.time()
+            signal_tree(proc.pid, signal.SIGTERM, leaves_only=True)
+        elif stopped_at is not None and time.time() > stopped_at + 30:
+            signal_tree(proc.pid, signal.SIGKILL)
+        time.sleep(0.5)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    reader.join()
+    proc.stdout.close()
+    return proc.returncode, "".join(output), usage.ru_utime + usage.ru_stime, stopped_at is not None
+
+
+def run_job(name, seed, cfg, build_root, first_failure=False):
+    build = run_dir(build_root, name, seed)
+    (build / PASSED).unlink(missing_ok=True)
     env = job_env(name, seed, cfg)
+    if first_failure:
+        # The tests after a failure are recorded as failed without running.
+        env["COCOTB_MAX_FAILURES"] = "1"
+        (build / "sim.log").unlink(missing_ok=True)
     args = cfg.get("args", "").split()
     start = time.time()
-    proc = subprocess.run(
+    rc, out, cpu, stopped = run_measured(
         [str(ROOT / "tools" / "run_cocotb.sh"), str(build), cfg["toplevel"], cfg["module"], cfg["filelist"], *args],
-        cwd=ROOT, env=env, capture_output=True, text=True)
-    return name, seed, proc.returncode, proc.stdout + proc.stderr, time.time() - start
+        watch=build / "sim.log" if first_failure else None, cwd=ROOT, env=env)
+    if stopped:
+        out += "FAIL: stopped at the first failed assertion in sim.log\n"
+    return name, seed, rc, out, time.time() - start, cpu
 
 
 def cfg_dir(name):
@@ -80,6 +217,10 @@ def main():
     parser.add_argument("--suite", default="ci")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", default=str(ROOT / "build" / "sim"))
+    parser.add_argument("--first-failure", action="store_true",
+                        help="end each run at its first failed test and start no run after a "
+                             "run that failed a test or an assertion (for mutants)")
+    parser.add_argument("--pool", help="named pipe of job slots shared with other runners")
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
 
@@ -91,14 +232,34 @@ def main():
     # and the pool does not end on one of them alone.
     jobs.sort(key=lambda job: -int(job[2].get("timeout", DEFAULT_TIMEOUT)))
     build_root = Path(args.build)
+    tree = tree_digest()
     failures = 0
     total_pass = total_fail = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_job, n, s, c, build_root) for n, s, c in jobs]
+    total_cpu = 0.0
+    clean = []
+    stop = threading.Event()
+    slots = JobPool(args.pool)
+
+    def job(name, seed, cfg):
+        with slots.slot():
+            if stop.is_set():
+                return name, seed, None, "", 0.0, 0.0
+            result = run_job(name, seed, cfg, build_root, args.first_failure)
+        if args.first_failure and result[2] != 0 and failure_seen(run_dir(build_root, name, seed)):
+            stop.set()
+        return result
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as executor:
+        futures = [executor.submit(job, n, s, c) for n, s, c in jobs]
         for fut in concurrent.futures.as_completed(futures):
-            name, seed, rc, out, secs = fut.result()
+            name, seed, rc, out, secs, cpu = fut.result()
+            if rc is None:
+                print(f"== {name} seed {seed}: not run, a run before it failed")
+                failures += 1
+                continue
+            total_cpu += cpu
             status = "ok" if rc == 0 else "FAILED"
-            print(f"== {name} seed {seed}: {status} ({secs:.0f} s)")
+            print(f"== {name} seed {seed}: {status} ({secs:.0f} s, {cpu:.0f} s of CPU)")
             for line in out.splitlines():
                 if line.startswith(("PASS", "FAIL", "KNOWN-FAIL")):
                     print(f"   {line}")
@@ -108,7 +269,18 @@ def main():
                         total_fail += 1
             if rc != 0:
                 failures += 1
-    print(f"suite {args.suite}: {len(jobs) - failures} of {len(jobs)} runs clean")
+            else:
+                clean.append((name, seed, secs, cpu))
+
+    # A run is marked clean only when the tree did not change under the suite.
+    if tree_digest() == tree:
+        for name, seed, secs, cpu in clean:
+            (run_dir(build_root, name, seed) / PASSED).write_text(
+                f"tree {tree}\nseconds {secs:.1f}\ncpu {cpu:.1f}\n")
+    else:
+        print("the tree changed during the suite, so no run is marked clean")
+    print(f"suite {args.suite}: {len(jobs) - failures} of {len(jobs)} runs clean, "
+          f"{total_cpu:.0f} s of CPU")
     print(f"{total_pass} passed, {total_fail} failed")
     return 1 if failures else 0
 

@@ -72,7 +72,10 @@ if [ -z "${VERILATOR_MODEL:-}" ]; then
         -F "$root/$flist" "$main_cpp"
     fi &&
       if [ "$step" != verilate ]; then
-        make -s -C obj -j "${VERILATOR_JOBS:-2}" -f Vtop.mk
+        # -O1 compiles the top-level model in about half the CPU time of
+        # Verilator's default -Os, and its runs are no slower (coverage.py
+        # builds with the same setting).
+        make -s -C obj -j "${VERILATOR_JOBS:-2}" -f Vtop.mk OPT_FAST=-O1
       fi
   ) >"$log" 2>&1 || rc=$?
   if [ "$rc" -ne 0 ]; then

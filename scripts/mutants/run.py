@@ -10,6 +10,10 @@ synthesis view of its unit, or by a SymbiYosys proof that the line it
 changes never decides, and runs its test only when the proof does not hold.
 At most two survivors may be waived.
 
+A mutant run ends at its first failed test or assertion, because one
+failure kills the mutant: each seed ends its tests there, and later seeds
+do not start. Every test still runs in the baselines.
+
 Baselines and mutants share one pool of --jobs workers. Each mutant starts
 once the baseline of its own test has passed. The pool always starts the
 waiting run with the longest path to the end of the run: a baseline counts
@@ -19,11 +23,14 @@ proof the time-out on top. Times come from an earlier suite run given by
 --times. So the baselines of the unit tests with proof rows start first,
 and the mutants of a test start as soon as its baseline has passed, beside
 baselines still running. A failed baseline stops every run not yet started.
+
+With --baselines, a test whose every run passed in that suite build folder
+on a tree identical to this one takes that result as its baseline and is not
+run again.
 """
 import argparse
 import csv
 import os
-import re
 import shutil
 import signal
 import subprocess
@@ -34,10 +41,11 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-COPY_DIRS = ["rtl", "dv", "tools", "scripts"]
 sys.path.insert(0, str(ROOT / "dv" / "sim"))
-from check_results import ASSERT_PATTERN  # noqa: E402
-INIT_PATTERN = re.compile(r"initial check \S+ failed")
+from check_results import ASSERT_PATTERN, INIT_PATTERN  # noqa: E402
+from run_suite import TREE_DIRS as COPY_DIRS  # noqa: E402
+from run_suite import jobs_for, read_passed, run_dir, signal_tree, tree_digest  # noqa: E402
+from slots import JobPool  # noqa: E402
 
 
 def prepare(row, work):
@@ -71,12 +79,13 @@ def prove(row, work, spec, jobs, timeout):
         finished = run_limited(["sby", "-f", "--prefix", str(work / "proof"), config.name],
                                config.parent, timeout)
         (work / "equivalence.log").write_text(finished[1] if finished else "time-out\n")
-        return "proved-equivalent" if finished and finished[0] == 0 else "survived"
+        return ("proved-equivalent" if finished and finished[0] == 0 else "survived",
+                finished[2] if finished else 0.0)
     if row["file"] not in spec["files"].split():
         # Without the changed file both sides would be the design itself.
-        return f"error: {row['file']} is not among the files of its proof"
+        return f"error: {row['file']} is not among the files of its proof", 0.0
     if spec.get("partition") not in ("net", "bit"):
-        return f"error: partition of row {row['id']} is neither net nor bit"
+        return f"error: partition of row {row['id']} is neither net nor bit", 0.0
     files_gold = " ".join(str(ROOT / f) for f in spec["files"].split())
     files_gate = " ".join(str(work / f) for f in spec["files"].split())
     include = ROOT / "rtl" / "common"
@@ -102,31 +111,52 @@ def prove(row, work, spec, jobs, timeout):
         + "[strategy simple]\nuse sat\n")
     finished = run_limited(["eqy", "-f", "-j", str(jobs), str(config)], work, timeout)
     (work / "equivalence.log").write_text(finished[1] if finished else "time-out\n")
-    return "proved-equivalent" if finished and finished[0] == 0 else "survived"
+    return ("proved-equivalent" if finished and finished[0] == 0 else "survived",
+            finished[2] if finished else 0.0)
 
 
 def run_limited(command, cwd, timeout):
-    """Run a command in a process group of its own. Past the time-out the
-    whole group is killed, simulator and solvers included, and None is
-    returned instead of (exit code, output)."""
+    """Run a command in a session of its own. Past the time-out the command
+    and every process below it are killed, simulator and solvers included,
+    and None is returned instead of (exit code, output, CPU seconds)."""
     proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, start_new_session=True)
-    try:
-        output, _ = proc.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
-        proc.communicate()
-        return None
-    return proc.returncode, output
+    output = []
+    reader = threading.Thread(target=lambda: output.append(proc.stdout.read()), daemon=True)
+    reader.start()
+    # wait4 gives the CPU time of the command and all it waited for, which
+    # the waits of subprocess do not keep.
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.time() > deadline:
+            signal_tree(proc.pid, signal.SIGKILL)
+            os.wait4(proc.pid, 0)
+            proc.returncode = -signal.SIGKILL
+            reader.join()
+            return None
+        time.sleep(0.2)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    reader.join()
+    proc.stdout.close()
+    return proc.returncode, "".join(output), usage.ru_utime + usage.ru_stime
 
 
-def classify(work, test, timeout):
+def classify(work, test, timeout, first_failure=False):
+    """Outcome of the test on the tree in work, and its CPU seconds."""
     build = work / "build" / "sim"
     finished = run_limited(["python3", "dv/sim/run_suite.py", "--suite", "ci", "--jobs", "1",
-                            "--build", str(build), test], work, timeout)
+                            "--build", str(build), *(["--first-failure"] if first_failure else []),
+                            test], work, timeout)
     if finished is None:
-        return "timeout"
-    if finished[0] == 0:
+        return "timeout", 0.0
+    return verdict(build, finished[0]), finished[2]
+
+
+def verdict(build, code):
+    if code == 0:
         return "survived"
     failed = False
     found = False
@@ -162,33 +192,40 @@ def earlier_times(folder):
     return times
 
 
-def run_pool(jobs, baselines, after_baseline):
+def run_pool(jobs, baselines, after_baseline, ready=(), pool=None):
     """Run the baseline tasks and whatever each passing one releases, the
-    longest first, on at most jobs workers at a time.
+    longest first, on at most jobs workers at a time and no more than the
+    shared job pool gives.
 
-    baselines holds (estimate, key, work). after_baseline(key, outcome, secs)
-    returns the (estimate, key, work) tasks released by a finished baseline,
-    or None to stop everything not yet started. Every outcome and its
-    seconds are returned by key.
+    baselines holds (estimate, key, work); work returns (outcome, CPU
+    seconds). after_baseline(key, outcome, secs) returns the (estimate, key,
+    work) tasks released by a finished baseline, or None to stop everything
+    not yet started. ready holds tasks released from the start. Every
+    outcome, its seconds and its CPU seconds are returned by key.
     """
     lock = threading.Condition()
     queue = [(estimate, 0, key, work) for estimate, key, work in baselines]
+    queue += [(estimate, 1, key, work) for estimate, key, work in ready]
     results = {}
     elapsed = {}
+    cpu = {}
     running = 0
     stopped = False
+    pool = pool or JobPool()
 
-    def worker(stage, key, work):
+    def worker(stage, key, work, token):
         nonlocal running, stopped
         start = time.time()
         try:
-            outcome = work()
+            outcome, seconds = work()
         except Exception as exc:  # noqa: BLE001
-            outcome = f"error: {exc!r}"
+            outcome, seconds = f"error: {exc!r}", 0.0
         secs = time.time() - start
+        pool.give(token)
         with lock:
             results[key] = outcome
             elapsed[key] = secs
+            cpu[key] = seconds
             try:
                 if stage == 0:
                     released = after_baseline(key, outcome, secs)
@@ -208,12 +245,22 @@ def run_pool(jobs, baselines, after_baseline):
             if stopped or not queue or running >= jobs:
                 lock.wait()
                 continue
+            # The wait for the shared pool leaves the lock free, so a run
+            # released meanwhile can still go first.
+            lock.release()
+            try:
+                token = pool.take()
+            finally:
+                lock.acquire()
+            if stopped:
+                pool.give(token)
+                continue
             # Longest path first; baselines first among equals, then table order.
             queue.sort(key=lambda item: (-item[0], item[1]))
             _, stage, key, work = queue.pop(0)
             running += 1
-            threading.Thread(target=worker, args=(stage, key, work), daemon=True).start()
-    return results, elapsed
+            threading.Thread(target=worker, args=(stage, key, work, token), daemon=True).start()
+    return results, elapsed, cpu
 
 
 def main():
@@ -229,6 +276,10 @@ def main():
     parser.add_argument("--proof-jobs", type=int,
                         help="workers of each equivalence proof (default: --jobs)")
     parser.add_argument("--times", help="build folder of an earlier suite run, to start the longest tests first")
+    parser.add_argument("--baselines",
+                        help="build folder of a suite run of this tree, whose clean runs are taken "
+                             "as baselines")
+    parser.add_argument("--pool", help="named pipe of job slots shared with other runners")
     parser.add_argument("--report")
     parser.add_argument("--waivers", default=str(ROOT / "dv" / "mutants" / "waivers.csv"))
     parser.add_argument("--equivalence", default=str(ROOT / "dv" / "mutants" / "equivalence.csv"))
@@ -262,6 +313,17 @@ def main():
             shutil.copytree(ROOT / name, work / name, ignore=shutil.ignore_patterns("__pycache__"))
         return classify(work, test, args.timeout)
 
+    # Clean runs of the suite on this very tree stand for the baseline of
+    # their test when every run of that test is among them.
+    tree = tree_digest() if args.baselines else None
+
+    def earlier_pass(test):
+        runs = [read_passed(run_dir(args.baselines, name, seed))
+                for name, seed, _ in jobs_for("ci", [test])]
+        if not runs or any(run is None or run[0] != tree for run in runs):
+            return None
+        return sum(run[1] for run in runs)
+
     # A row listed for a proof is proved first, because a mutant proved
     # equal to the design cannot fail its test. Its test runs only when the
     # proof does not hold.
@@ -269,13 +331,15 @@ def main():
         work = build_root / f"m{int(row['id']):03d}"
         outcome = prepare(row, work)
         if outcome:
-            return outcome
+            return outcome, 0.0
+        proof_cpu = 0.0
         if row["id"] in proofs:
-            outcome = prove(row, work, proofs[row["id"]], args.proof_jobs or args.jobs,
-                            args.proof_timeout)
+            outcome, proof_cpu = prove(row, work, proofs[row["id"]], args.proof_jobs or args.jobs,
+                                       args.proof_timeout)
             if outcome != "survived":
-                return outcome
-        return classify(work, row["test"], args.timeout)
+                return outcome, proof_cpu
+        outcome, test_cpu = classify(work, row["test"], args.timeout, first_failure=True)
+        return outcome, proof_cpu + test_cpu
 
     tests = sorted({row["test"] for row in rows})
     known = earlier_times(args.times)
@@ -296,16 +360,28 @@ def main():
         own = known.get(test.replace("/", "_"), 0.0)
         return 2 * own + len(mutants_of[test]) / 1000.0 + (args.timeout if proof else 0)
 
+    reused = {test: secs for test in tests
+              if args.baselines and (secs := earlier_pass(test)) is not None}
     starts = [(baseline_estimate(test), ("baseline", test), lambda test=test: baseline(test))
-              for test in tests]
-    outcomes, elapsed = run_pool(max(1, args.jobs), starts, released)
+              for test in tests if test not in reused]
+    ready = [task for test, secs in reused.items()
+             for task in released(("baseline", test), "survived", secs)]
+    outcomes, elapsed, cpu = run_pool(max(1, args.jobs), starts, released, ready, JobPool(args.pool))
+    for test, secs in reused.items():
+        outcomes[("baseline", test)] = "survived"
+        elapsed[("baseline", test)] = secs
+        cpu[("baseline", test)] = 0.0
 
     bases = {test: outcomes.get(("baseline", test), "not run") for test in tests}
     broken = [test for test, outcome in bases.items() if outcome != "survived"]
     for test in tests:
         secs = elapsed.get(("baseline", test), 0.0)
+        if test in reused:
+            print(f"baseline {test:<18} passes (the suite run of this tree in {args.baselines}, "
+                  f"{secs:.0f} s)")
+            continue
         print(f"baseline {test:<18} {'passes' if test not in broken else 'FAILS: ' + bases[test]}"
-              f" ({secs:.0f} s)")
+              f" ({secs:.0f} s, {cpu.get(('baseline', test), 0.0):.0f} s of CPU)")
     if broken:
         print("FAIL: mutants need tests that pass on the design: " + ", ".join(broken))
         return 1
@@ -315,8 +391,8 @@ def main():
         outcome = outcomes.get(("mutant", row["id"]), "not run")
         results.append((row, outcome))
         secs = elapsed.get(("mutant", row["id"]), 0.0)
-        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome:<17} ({secs:.0f} s)",
-              flush=True)
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome:<17} ({secs:.0f} s, "
+              f"{cpu.get(('mutant', row['id']), 0.0):.0f} s of CPU)", flush=True)
     crashed = [row["id"] for row, outcome in results if outcome == "not run" or outcome.startswith("error")]
     if crashed:
         print("FAIL: mutants not run to an outcome: " + ", ".join(crashed))
@@ -344,6 +420,10 @@ def main():
     waived_count = sum(1 for r, o in results if o not in done and r["id"] in waived)
     print(f"mutants: {killed - proved} killed, {proved} proved equivalent, "
           f"{waived_count} waived, {len(bad)} open")
+    base_cpu = sum(seconds for key, seconds in cpu.items() if key[0] == "baseline")
+    mutant_cpu = sum(seconds for key, seconds in cpu.items() if key[0] == "mutant")
+    print(f"CPU time: {base_cpu:.0f} s in {len(tests) - len(reused)} baselines run "
+          f"({len(reused)} taken from the suite), {mutant_cpu:.0f} s in mutants")
     if bad:
         print("not killed and not waived: " + ", ".join(bad))
     return 0 if not bad else 1
