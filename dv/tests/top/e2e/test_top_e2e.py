@@ -8,7 +8,8 @@ from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
 from vytb.top import (EVENT_CLKS, FRAME_WORDS, JITTER_MAX, LATENCY_L, N_LANES, N_PHI, N_ROWS, PHASE_BUSY,
                       PHASE_DECISION, PHASE_TRAILER, RELEASE_ROW0, SKEW_MAX, LaneFrame, assert_clean,
-                      check_counter_clear, check_counters, check_run, commit_bank_options)
+                      check_counter_clear, check_counters, check_run, commit_bank_options,
+                      commit_under_traffic)
 
 LAST_ROW = N_ROWS - 1
 KINDS = ["crc", "marker", "lane", "slot", "short", "long", "notlast", "missing", "bcid"]
@@ -321,21 +322,13 @@ async def test_commit_storm(dut):
     sc.send(n, lambda k, lane: LaneFrame(skew=skews[lane]))
     await sc.run_at(0, 30)
     tb = sc.tb
-    commits = [(0, tb.settings.copy())]
-    while not tb.decisions.seen:
-        await RisingEdge(dut.clk_i)
-    for step in range(12):
-        new = tb.settings.copy()
+
+    def change(new):
         new.seed_threshold = int(rng.integers(1, 60))
         new.ht_threshold[0] = int(rng.integers(100, 20000))
         new.jet_cond[0].et = int(rng.integers(20, 300))
         new.zs_threshold = int(rng.integers(0, 100))
-        for addr, value in regs.settings_writes(new, tb.settings):
-            await tb.write(addr, value)
-        done = await tb.write(regs.COMMIT, 1)
-        tb.settings = new.copy()
-        commits.append((done, new.copy()))
-        await ClockCycles(dut.clk_i, int(rng.integers(0, 60)))
+    commits = await commit_under_traffic(tb, rng, 12, change, 60)
     await tb.drain()
     phase0s = [dec.cycle - PHASE_DECISION for dec in tb.decisions.seen]
     options, copies = commit_bank_options(commits, phase0s)

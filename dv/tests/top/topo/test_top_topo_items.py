@@ -1,14 +1,12 @@
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, RisingEdge
 
 from forward.forward_bench import Sessions, by_sender, require
 from topo.topo_bench import (ALONE, COMBINED, Design, RecordChecks, jet_mht_counts_of, jet_towers, random_jets,
                              topo_settings, trijets_of)
-from vymodel import regs
 from vymodel.geometry import DETA_MAX
 from vytb.scenario import LONG, seed, spread_skews
-from vytb.top import PHASE_DECISION, LaneFrame, assert_clean, check_run, commit_bank_options
+from vytb.top import PHASE_DECISION, LaneFrame, assert_clean, check_run, commit_bank_options, commit_under_traffic
 
 LEAD_IN = 8
 @cocotb.test()
@@ -69,11 +67,8 @@ async def test_topo_commit_under_traffic(dut):
     skews = spread_skews(rng)
     sc.send(n, lambda k, lane: LaneFrame(skew=skews[lane]), towers_of=lambda k: words[k])
     await sc.run_at(0, 30)
-    commits = [(0, tb.settings.copy())]
-    while not tb.decisions.seen:
-        await RisingEdge(dut.clk_i)
-    for step in range(10 if not LONG else 20):
-        new = tb.settings.copy()
+
+    def change(new):
         t = int(rng.integers(0, 4))
         win = new.trijet_window[t]
         win.et_min = int(rng.integers(0, 400))
@@ -88,12 +83,7 @@ async def test_topo_commit_under_traffic(dut):
         item.jet_mht_count = int(rng.integers(0, 5))
         item.jet_mht_at_most = int(rng.integers(0, 2))
         new.mht2_threshold[1] = int(rng.integers(0, 1 << 22))
-        for addr, value in regs.settings_writes(new, tb.settings):
-            await tb.write(addr, value)
-        done = await tb.write(regs.COMMIT, 1)
-        tb.settings = new.copy()
-        commits.append((done, new.copy()))
-        await ClockCycles(dut.clk_i, int(rng.integers(0, 90)))
+    commits = await commit_under_traffic(tb, rng, 10 if not LONG else 20, change, 90)
     await tb.drain()
     phase0s = [dec.cycle - PHASE_DECISION for dec in tb.decisions.seen]
     options, copies = commit_bank_options(commits, phase0s)

@@ -535,6 +535,27 @@ async def wait_decisions(tb, count, budget=20000):
     raise AssertionError(f"fewer than {count} decisions within {budget} clocks")
 
 
+async def commit_under_traffic(tb, rng, steps, change, wait_max):
+    """Commit steps new settings sets while events run, starting once the first decision is out.
+
+    Each set is the one in use changed by change(settings), followed by a wait of
+    rng.integers(0, wait_max) clocks. Returns the commits list of commit_bank_options.
+    """
+    commits = [(0, tb.settings.copy())]
+    while not tb.decisions.seen:
+        await RisingEdge(tb.dut.clk_i)
+    for _ in range(steps):
+        new = tb.settings.copy()
+        change(new)
+        for addr, value in regs.settings_writes(new, tb.settings):
+            await tb.write(addr, value)
+        done = await tb.write(regs.COMMIT, 1)
+        tb.settings = new.copy()
+        commits.append((done, new.copy()))
+        await ClockCycles(tb.dut.clk_i, int(rng.integers(0, wait_max)))
+    return commits
+
+
 def last_started(phase0, stop_done):
     """Phase-0 clocks that the last started event may have when a stop that completed at
     stop_done reaches the aligner in the next clock. A stop that arrives within a clock of a
