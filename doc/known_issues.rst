@@ -55,15 +55,14 @@ corner after layout (``make pnr``, see *Layout results*).
   files and the package fields they read did not change.
 - Every output of every laid-out unit comes from a register, a macro or a
   constant, by a trace of each output bit of the elaborated RTL of each unit
-  back through buffers and inverters, made once with Yosys and not kept as a
-  make target. The exceptions are the
-  chip pins ``pready_o`` and ``pslverr_o`` of the register block and
-  ``jet_tvalid_o`` of the record output, which are driven by logic and
-  covered by the output delay of the SDC. The trace was run on the RTL of
-  version 1.2, not on the synthesized or routed unit netlists, and was not
-  repeated for version 1.3. The new outputs of version 1.3 (the pair codes of
-  the pair-mass engine, the trijet results and the new sums fields) leave
-  registers by the RTL.
+  back through buffers and inverters, made with Yosys and not kept as a make
+  target. The exceptions are the chip pins ``pready_o`` and ``pslverr_o`` of
+  the register block and ``jet_tvalid_o`` of the record output, which are
+  driven by logic and covered by the output delay of the SDC. The trace was
+  run on the RTL of version 1.2 for every unit, and again on the RTL of
+  version 1.3 for the six units that version changed or added, with the same
+  three exceptions and no other. It was not run on the synthesized or routed
+  unit netlists, nor on the glue of the top.
 - The bank copy strobe and the active bank bit drive the load enables of
   about 10,800 bank flops, and the counter clear about 5,300 counter flops,
   with no register tree. Both stay inside the register block, which meets
