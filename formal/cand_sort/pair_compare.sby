@@ -9,6 +9,9 @@ prove: timeout 300
 cover: mode cover
 cover: depth 3
 cover: timeout 300
+# Traces come from a simulation of each witness, because the dump of the
+# solver takes longer on the larger designs.
+vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla
@@ -20,7 +23,19 @@ hierarchy -top vy_cand_sort_formal
 proc
 flatten
 opt_clean
-prep -top vy_cand_sort_formal
+# The passes of prep without its two check passes, because the model
+# step runs check on the same netlist.
+hierarchy -check -top vy_cand_sort_formal
+proc
+future
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+wreduce -keepdc
+opt_clean
+memory_collect
+opt -noff -keepdc -fast
+sort
 prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
 cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 

@@ -9,16 +9,33 @@ prove: timeout 300
 cover: mode cover
 cover: depth 90
 cover: timeout 1200
+# Traces come from a simulation of each witness, because the dump of the
+# solver takes longer on the larger designs.
+vcd_sim on
 
 [engines]
-smtbmc yices
+# boolector reaches the deep cover in about two thirds of the time of yices
+prove: smtbmc yices
+cover: smtbmc boolector
 
 [script]
 read_slang -DVY_NO_ASSERT vy_pkg.sv vy_reg_pkg.sv vy_ctrl_stage.sv vy_ctrl_stage_formal.sv --top vy_ctrl_stage_formal
 hierarchy -top vy_ctrl_stage_formal
 proc
 flatten
-prep -top vy_ctrl_stage_formal
+# The passes of prep without its two check passes, because the model
+# step runs check on the same netlist.
+hierarchy -check -top vy_ctrl_stage_formal
+proc
+future
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+wreduce -keepdc
+opt_clean
+memory_collect
+opt -noff -keepdc -fast
+sort
 prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
 cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 

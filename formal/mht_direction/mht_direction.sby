@@ -9,9 +9,14 @@ prove: timeout 600
 cover: mode cover
 cover: depth 6
 cover: timeout 600
+# Traces come from a simulation of each witness, because the dump of the
+# solver takes longer on the larger designs.
+vcd_sim on
 
 [engines]
-prove: smtbmc bitwuzla
+# Without the lazy abstraction of the wide products the proof takes about
+# a tenth less time.
+prove: smtbmc bitwuzla --no-abstraction
 cover: smtbmc bitwuzla
 
 [script]
@@ -19,7 +24,19 @@ read_slang -DVY_NO_ASSERT vy_pkg.sv vy_trig_tables_pkg.sv vy_popcount.sv vy_csa_
 hierarchy -top vy_mht_direction_formal
 proc
 flatten
-prep -top vy_mht_direction_formal
+# The passes of prep without its two check passes, because the model
+# step runs check on the same netlist.
+hierarchy -check -top vy_mht_direction_formal
+proc
+future
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+wreduce -keepdc
+opt_clean
+memory_collect
+opt -noff -keepdc -fast
+sort
 prove: select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
 cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 
