@@ -9,6 +9,15 @@ MACRO_MODELS := rtl/common/macro_models/fakeram7_64x256.sv \
 
 include tools/flow.mk
 
+# JOB POOL
+# JOB_POOL names a folder of job slots (dv/sim/slots.py) that every target
+# draws on when CI runs them side by side (see .ci/run). The runners take a
+# slot for each job and still keep to JOBS. SLOT runs one command in a slot,
+# or runs it directly without a pool.
+JOB_POOL ?=
+POOL_ARG = $(if $(JOB_POOL),--pool $(JOB_POOL))
+SLOT = $(if $(JOB_POOL),python3 $(CURDIR)/dv/sim/slots.py run $(abspath $(JOB_POOL)) --)
+
 .PHONY: all lint lint-verilator lint-slang lint-verilator-flops lint-verilator-macros \
         lint-slang-flops lint-slang-macros test test-long model-check elab formal coverage mutants synth clean
 
@@ -25,25 +34,19 @@ lint-verilator: lint-verilator-flops lint-verilator-macros
 lint-slang: lint-slang-flops lint-slang-macros
 
 lint-verilator-flops:
-	verilator --lint-only -Wall -Irtl/common -F $(TOP_F) --top-module $(TOP)
+	$(SLOT) verilator --lint-only -Wall -Irtl/common -F $(TOP_F) --top-module $(TOP)
 
 lint-verilator-macros:
-	verilator --lint-only -Wall -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) \
+	$(SLOT) verilator --lint-only -Wall -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) \
 	  -F $(TOP_F) --top-module $(TOP)
 
 lint-slang-flops:
-	slang --quiet -Werror -Irtl/common -F $(TOP_F) --top $(TOP)
+	$(SLOT) slang --quiet -Werror -Irtl/common -F $(TOP_F) --top $(TOP)
 
 lint-slang-macros:
-	slang --quiet -Werror -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) -F $(TOP_F) --top $(TOP)
+	$(SLOT) slang --quiet -Werror -Irtl/common -DVY_ASAP7_MACROS $(MACRO_MODELS) -F $(TOP_F) --top $(TOP)
 
 # TESTS
-# JOB_POOL names a pipe of job slots that the test, coverage and mutant
-# runners share when CI runs them side by side (see .ci/run). Each still
-# keeps to JOBS.
-JOB_POOL ?=
-POOL_ARG = $(if $(JOB_POOL),--pool $(JOB_POOL))
-
 test: model-check
 	python3 dv/sim/run_suite.py --suite ci --jobs $(JOBS) --build $(BUILD)/sim $(POOL_ARG)
 
@@ -53,7 +56,7 @@ test-long:
 # The register map check reads another tree when VY_REGMAP_ROOT is set, so
 # the variable is cleared here and the check always reads this one.
 model-check:
-	unset VY_REGMAP_ROOT; python3 -m pytest -q dv/model
+	unset VY_REGMAP_ROOT; $(SLOT) python3 -m pytest -q dv/model
 
 # COVERAGE
 # The ci suite again under Verilator for line and branch coverage and the
@@ -63,31 +66,77 @@ coverage:
 	python3 dv/sim/coverage.py --suite ci --jobs $(JOBS) --build $(BUILD)/coverage $(POOL_ARG)
 
 # FORMAL
-# Every proof and cover task of every configuration; a failed or undecided
-# task fails the target. The configurations run side by side under one job
-# limit, and each prints its log when it ends and leaves its verdict in
-# $(BUILD)/formal/NAME.result for the summary.
+# Every task of every configuration, each one SymbiYosys run of one process
+# at a time, so that a task holds exactly one job slot. The make jobserver
+# is hidden from it for the same reason. The tasks that took longest in the
+# last run in the same BUILD start first, and new ones ahead of them. Each
+# task prints its log when it ends and leaves its verdict in
+# $(BUILD)/formal/NAME_TASK.result, and a failed or undecided task fails the
+# target.
 FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_SBY)))
+FORMAL_DIR = $(abspath $(BUILD))/formal
+
+# NAME.TASK for every task in the [tasks] section of every configuration
+FORMAL_TASKS = $(shell awk 'FNR == 1 { name = FILENAME; sub(/.*\//, "", name); sub(/\.sby$$/, "", name) } \
+  /^\[/ { listing = ($$0 == "[tasks]"); next } \
+  listing && NF { task = $$1; sub(/:$$/, "", task); print name "." task }' $(FORMAL_SBY))
+
+# The tasks, longest first by the time in the status file of the last run
+formal_order = $(shell for task in $(1); do \
+  seconds=$$(cut -d' ' -f3 $(FORMAL_DIR)/$$(echo $$task | tr . _)/status 2>/dev/null); \
+  case "$$seconds" in (''|*[!0-9]*) seconds=1000000 ;; esac; \
+  echo "$$seconds $$task"; done | sort -s -k1,1nr | cut -d' ' -f2)
+
+# Verdict of every configuration in $(1) from the results of its tasks
+define formal_summary
+failed=; for name in $(1); do \
+  result=; count=0; \
+  for task in $$(echo "$(FORMAL_TASKS)" | tr ' ' '\n' | grep "^$$name\." ); do \
+    count=$$((count + 1)); \
+    verdict=$$(cat $(BUILD)/formal/$$(echo $$task | tr . _).result 2>/dev/null || echo "FAIL (no result)"); \
+    test "$$verdict" = PASS || result="$$result$${result:+, }$${task#$$name.} $$verdict"; \
+  done; \
+  test "$$count" -gt 0 || result="FAIL (no task)"; \
+  echo "formal $$name: $${result:-PASS}"; \
+  test -z "$$result" || failed="$$failed $$name"; \
+done; \
+test -z "$$failed" || { echo "FAIL: formal configurations failed:$$failed"; exit 1; }
+endef
 
 formal:
 	@test -n "$(FORMAL_SBY)" || { echo "no formal configuration"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@rm -f $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
-	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix formal-config-,$(FORMAL_NAMES)) || true
-	@failed=; for name in $(FORMAL_NAMES); do \
-	  result=$$(cat $(BUILD)/formal/$$name.result 2>/dev/null || echo "FAIL (no result)"); \
-	  echo "formal $$name: $$result"; \
-	  test "$$result" = PASS || failed="$$failed $$name"; \
-	done; \
-	test -z "$$failed" || { echo "FAIL: formal configurations failed:$$failed"; exit 1; }
+	@rm -f $(patsubst %,$(BUILD)/formal/%.result,$(subst .,_,$(FORMAL_TASKS)))
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O \
+	  $(addprefix formal-task-,$(call formal_order,$(FORMAL_TASKS))) || true
+	@$(call formal_summary,$(FORMAL_NAMES))
 
 formal-config-%:
-	@config=$(filter %/$*.sby,$(FORMAL_SBY)); \
-	if (cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby); then \
-	  echo PASS > $(BUILD)/formal/$*.result; \
+	@test -n "$(filter %/$*.sby,$(FORMAL_SBY))" || { echo "no formal configuration $*"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@rm -f $(patsubst %,$(BUILD)/formal/%.result,$(subst .,_,$(filter $*.%,$(FORMAL_TASKS))))
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O \
+	  $(addprefix formal-task-,$(call formal_order,$(filter $*.%,$(FORMAL_TASKS)))) || true
+	@$(call formal_summary,$*)
+
+formal_config = $(filter %/$(basename $(1)).sby,$(FORMAL_SBY))
+
+formal-task-%:
+	@mkdir -p $(BUILD)/formal
+	@result=$(BUILD)/formal/$(subst .,_,$*).result; \
+	rm -f $$result; \
+	test -n "$(call formal_config,$*)" || { echo "FAIL (no configuration)" > $$result; exit 1; }; \
+	if (cd $(dir $(call formal_config,$*)) && $(SLOT) env -u MAKEFLAGS -u MFLAGS \
+	      sby -f -j 1 --prefix $(FORMAL_DIR)/$(basename $*) $(notdir $(call formal_config,$*)) \
+	      $(patsubst .%,%,$(suffix $*))); then \
+	  if grep -q '^PASS' $(FORMAL_DIR)/$(subst .,_,$*)/status 2>/dev/null; then \
+	    echo PASS > $$result; \
+	  else \
+	    echo "FAIL (no PASS status)" > $$result; exit 1; \
+	  fi; \
 	else \
-	  echo "FAIL (exit $$?)" > $(BUILD)/formal/$*.result; exit 1; \
+	  echo "FAIL (exit $$?)" > $$result; exit 1; \
 	fi
 
 # MUTANTS
@@ -110,9 +159,14 @@ include tools/equiv.mk
 include tools/gls.mk
 
 # ELABORATION CHECK
+# With a pool, the check runs whole in one slot.
 elab:
+ifneq ($(JOB_POOL),)
+	@$(SLOT) $(MAKE) --no-print-directory elab JOB_POOL=
+else
 	@mkdir -p $(BUILD)/elab
 	$(call elab_cmd,$(TOP),$(TOP_F))
+endif
 
 # SYNTHESIS (outside CI)
 synth:

@@ -59,7 +59,12 @@ def main():
         print(f"see {args.log}")
         return 1
 
-    root = ET.parse(results).getroot()
+    try:
+        root = ET.parse(results).getroot()
+    except ET.ParseError as exc:
+        print(f"FAIL: results file {results} not readable: {exc} (simulator exit {args.sim_exit})")
+        print(f"see {args.log}")
+        return 1
     passed, failed, known_failed, skipped = [], [], [], []
     for case in root.iter("testcase"):
         name = f"{case.get('classname')}.{case.get('name')}"

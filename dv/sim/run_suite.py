@@ -22,13 +22,14 @@ import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from check_results import ASSERT_PATTERN, INIT_PATTERN, failure_seen  # noqa: E402
+from check_results import ASSERT_PATTERN, INIT_PATTERN, failure_seen, load_known  # noqa: E402
 from slots import JobPool  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 # Folders that a run reads, and that a mutant copy of the tree holds
 TREE_DIRS = ("rtl", "dv", "tools", "scripts")
 PASSED = "passed.txt"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DEFAULT_TIMEOUT = 1800
 KEYS = {"toplevel", "filelist", "module", "suites", "seeds", "args", "timeout",
         "verilator", "verilator_reason"}
@@ -196,7 +197,12 @@ def run_job(name, seed, cfg, build_root, first_failure=False):
     env = job_env(name, seed, cfg)
     if first_failure:
         # The tests after a failure are recorded as failed without running.
-        env["COCOTB_MAX_FAILURES"] = "1"
+        # A module with a listed known failure runs whole, because its known
+        # failure would end the run and count as a failure of the mutant.
+        modules = {m.strip() for m in cfg["module"].split(",")}
+        known = {entry.rsplit(".", 1)[0] for entry in load_known(KNOWN_FAILURES)}
+        if not modules & known:
+            env["COCOTB_MAX_FAILURES"] = "1"
         (build / "sim.log").unlink(missing_ok=True)
     args = cfg.get("args", "").split()
     start = time.time()
@@ -220,7 +226,7 @@ def main():
     parser.add_argument("--first-failure", action="store_true",
                         help="end each run at its first failed test and start no run after a "
                              "run that failed a test or an assertion (for mutants)")
-    parser.add_argument("--pool", help="named pipe of job slots shared with other runners")
+    parser.add_argument("--pool", help="folder of job slots shared with other runners")
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
 
@@ -241,10 +247,13 @@ def main():
     slots = JobPool(args.pool)
 
     def job(name, seed, cfg):
-        with slots.slot():
-            if stop.is_set():
-                return name, seed, None, "", 0.0, 0.0
-            result = run_job(name, seed, cfg, build_root, args.first_failure)
+        try:
+            with slots.slot():
+                if stop.is_set():
+                    return name, seed, None, "", 0.0, 0.0
+                result = run_job(name, seed, cfg, build_root, args.first_failure)
+        except Exception as exc:  # noqa: BLE001
+            return name, seed, 1, f"FAIL: the run ended in an error: {exc!r}\n", 0.0, 0.0
         if args.first_failure and result[2] != 0 and failure_seen(run_dir(build_root, name, seed)):
             stop.set()
         return result
@@ -258,6 +267,11 @@ def main():
                 failures += 1
                 continue
             total_cpu += cpu
+            # A run that exits cleanly but reports no test is a failure too.
+            ran = [line for line in out.splitlines() if line.startswith(("PASS ", "KNOWN-FAIL "))]
+            if rc == 0 and not ran:
+                rc = 1
+                out += "FAIL: the run reported no test\n"
             status = "ok" if rc == 0 else "FAILED"
             print(f"== {name} seed {seed}: {status} ({secs:.0f} s, {cpu:.0f} s of CPU)")
             for line in out.splitlines():
@@ -282,6 +296,9 @@ def main():
     print(f"suite {args.suite}: {len(jobs) - failures} of {len(jobs)} runs clean, "
           f"{total_cpu:.0f} s of CPU")
     print(f"{total_pass} passed, {total_fail} failed")
+    if total_pass + total_fail == 0:
+        print("FAIL: no test ran")
+        return 1
     return 1 if failures else 0
 
 
