@@ -62,8 +62,12 @@ if [ -z "${VERILATOR_MODEL:-}" ]; then
         done
       } >public_top.vlt
 
+      # Generated functions are cut at 2,000 statements. The alias analysis
+      # of the C++ compiler grows faster than the length of a function, and
+      # the top-level model otherwise has functions of up to 18,000 lines.
       verilator -cc --exe -Mdir obj --top-module "$top" --prefix Vtop -o Vtop \
         --vpi --timescale 1ns/1ps \
+        --output-split-cfuncs 2000 \
         --assert --coverage-line --coverage-user \
         --x-assign unique --x-initial unique \
         -Wno-fatal -Wno-lint -Wno-style \
