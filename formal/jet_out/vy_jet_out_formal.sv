@@ -1,4 +1,4 @@
-// Proof harness for the record word index of the event record writer.
+// Proof harness for the record word index and tag of the event record writer.
 module vy_jet_out_formal
   import vy_pkg::*;
 (
@@ -25,6 +25,8 @@ module vy_jet_out_formal
     input logic       [CLUS_FOUND_W-1:0] tau_found_i,
     input logic                          m_tready_i
 );
+
+  localparam int unsigned N_SLOTS = 2;
 
   logic             tvalid;
   logic [REC_W-1:0] tdata;
@@ -71,6 +73,17 @@ module vy_jet_out_formal
     assume (rst_ni == !first_q);
   end
 
+  // TAG LOAD SINCE RESET
+  logic tag_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_loaded_q <= 1'b0;
+    end else if (decision_i.valid) begin
+      tag_loaded_q <= 1'b1;
+    end
+  end
+
   // PROPERTIES
   // The fill index stays inside the record, so every RAM write selects a
   // record word and never one of the padding words of the write view.
@@ -83,17 +96,38 @@ module vy_jet_out_formal
     end
   end
 
+  // Tag loaded before any record write
+  always_comb begin
+    if (!first_q) begin
+      if (u_out.write_q || u_out.filling_q) begin
+        assert (tag_loaded_q);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < N_SLOTS; s++) begin : g_slot
+    always_comb begin
+      if (!first_q && u_out.g_slot[s].write_en) begin
+        assert (tag_loaded_q);
+      end
+    end
+  end
+
   // COVERS
-  // A record is taken with the format number in its header word, and its
-  // fill wraps from the last word to word 1.
+  // A record is taken with the format number in its header word, its fill
+  // wraps from the last word to word 1, and a record taken after the tag load
+  // carries a nonzero event number in its header.
   localparam int unsigned LAST_WORD = REC_WORDS - 1;
   localparam int unsigned HDR_FORMAT_LSB = 20;
+  localparam int unsigned HDR_EVENT_LSB = 28;
 
   always_comb begin
     if (!first_q) begin
       cover (u_out.accept_record &&
              u_out.record_view[0][HDR_FORMAT_LSB+:REC_FORMAT_W] == REC_FORMAT);
       cover (u_out.filling_q && 32'(u_out.fill_word_q) == LAST_WORD);
+      cover (u_out.accept_record && tag_loaded_q &&
+             u_out.record_view[0][HDR_EVENT_LSB+:EVNUM_W] != '0);
     end
   end
 
