@@ -47,18 +47,25 @@ came after the files of every other model and held up every link. Each run
 starts as soon as its model exists. A failed build fails every run of its
 model. The results are printed in suite order once every run has ended,
 with one line per model build and the seconds that its build tasks took
-together. The models are built at Verilator's default C++ optimisation.
-Built at ``-O1`` or ``-O2``, the pair-mass model took as long or longer to
-build and run, and at ``-O0`` its run was more than three times slower.
+together. The runtime objects of Verilator are compiled once, by the first
+model, and linked into the others whose compile command is the same.
+
+The models are built at ``-O1`` instead of Verilator's default ``-Os``,
+which took about twice the CPU time to compile the top-level model with no
+faster runs, and Verilator cuts its generated functions at 2,000
+statements (``--output-split-cfuncs``). Without the cut, the top-level model
+has functions of up to 18,000 lines, and the alias analysis of the C++
+compiler, which grows faster than the length of a function, took most of
+their compile time. The cut saves 14% to 26% of the top-level model's
+compile and lowers its largest compile from 1.7 GB to 0.6 GB, and the
+coverage files of the runs are identical with and without it. The model then
+has about 219 files and 139 MB of C++.
 
 Earlier, every model was built with ``--public-flat-rw``, which made every
 signal public. On the same shared machine, the top-level model
 then had 214 MB of C++ in 157 files with precompiled headers of 124 MB,
 and its compile had finished 47 of its files after 40 minutes on two make
-jobs. With only the signals above public it has 125 MB in 137 files, and
-the whole compile took 24 minutes on four make jobs (23 minutes of CPU
-time, at a load of 11 to 25 on 8 cores). Verilation took 205 s (90 s of
-CPU time).
+jobs. With only the signals above public it had 125 MB in 137 files.
 
 How points are counted
 ----------------------
