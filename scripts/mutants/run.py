@@ -5,24 +5,23 @@ These are deliberate test bugs, applied only to copies under the build folder.
 A mutant is killed when its test fails (a failed check, an assertion or the
 testbench's cycle watchdog). A build error, a wall-clock time-out or a run
 that fails with every test passed and no assertion message is not a kill. A
-mutant listed in equivalence.csv is proved equivalent with eqy on the
-synthesis view of its unit, or by a SymbiYosys proof that the line it
-changes never decides, and runs its test only when the proof does not hold.
-At most two survivors may be waived.
+mutant listed in equivalence.csv is proved equal to the design on the
+synthesis view of its unit (a miter of both, reduced by signal
+correspondence in ABC and finished by its sequential prover), or by a
+SymbiYosys proof that the line it changes never decides, and runs its test
+only when the proof does not hold. At most two survivors may be waived.
 
 A mutant run ends at its first failed test or assertion, because one
 failure kills the mutant: each seed ends its tests there, and later seeds
 do not start. Every test still runs in the baselines.
 
-Baselines and mutants share one pool of --jobs workers. Each mutant starts
-once the baseline of its own test has passed. The pool always starts the
-waiting run with the longest path to the end of the run: a baseline counts
-twice its own time and the test time-out on top when one of its mutants is
-listed for a proof, a mutant its baseline's time, and a mutant listed for a
-proof the time-out on top. Times come from an earlier suite run given by
---times. So the baselines of the unit tests with proof rows start first,
-and the mutants of a test start as soon as its baseline has passed, beside
-baselines still running. A failed baseline stops every run not yet started.
+Proofs, baselines and mutants share one pool of --jobs workers, and each
+takes one worker. The proofs need no baseline, so they start at once, ahead
+of everything else and the longest first. A baseline starts by its earlier
+time (--times) and releases the mutants of its test, and the test of a row
+whose proof did not hold waits for the same baseline. The pool always starts
+the waiting run with the longest path to the end of the run, and a failed
+baseline stops every run not yet started.
 
 With --baselines, a test whose every run passed in that suite build folder
 on a tree identical to this one takes that result as its baseline and is not
@@ -31,6 +30,7 @@ run again.
 import argparse
 import csv
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -42,7 +42,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "sim"))
-from check_results import ASSERT_PATTERN, INIT_PATTERN  # noqa: E402
+from check_results import ASSERT_PATTERN, INIT_PATTERN, load_known  # noqa: E402
 from run_suite import TREE_DIRS as COPY_DIRS  # noqa: E402
 from run_suite import jobs_for, read_passed, run_dir, signal_tree, tree_digest  # noqa: E402
 from slots import JobPool  # noqa: E402
@@ -70,49 +70,166 @@ def prepare(row, work):
     return None
 
 
-def prove(row, work, spec, jobs, timeout):
-    """Prove a mutant equivalent to the design with eqy, or, for a
-    row whose top is 'sby', by the named SymbiYosys proof that the line it
-    changes never decides. A proof past the time-out proves nothing."""
+def prove(row, work, spec, timeout):
+    """Prove a mutant equal to the design on the unit named in its row, or,
+    for a row whose top is 'sby', by the named SymbiYosys proof that the line
+    it changes never decides. A proof past the time-out proves nothing."""
     if spec["top"] == "sby":
         config = ROOT / spec["files"]
-        finished = run_limited(["sby", "-f", "--prefix", str(work / "proof"), config.name],
-                               config.parent, timeout)
+        finished = run_limited(["sby", "-f", "-j", "1", "--prefix", str(work / "proof"),
+                                config.name], config.parent, timeout)
         (work / "equivalence.log").write_text(finished[1] if finished else "time-out\n")
         return ("proved-equivalent" if finished and finished[0] == 0 else "survived",
                 finished[2] if finished else 0.0)
     if row["file"] not in spec["files"].split():
         # Without the changed file both sides would be the design itself.
         return f"error: {row['file']} is not among the files of its proof", 0.0
-    if spec.get("partition") not in ("net", "bit"):
-        return f"error: partition of row {row['id']} is neither net nor bit", 0.0
-    files_gold = " ".join(str(ROOT / f) for f in spec["files"].split())
-    files_gate = " ".join(str(work / f) for f in spec["files"].split())
+    folder = work / "equivalence"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
     include = ROOT / "rtl" / "common"
-    # Nets named in the unmatched column are not paired, so the wide adder
-    # trees they belong to fall into a few larger partitions instead of
-    # thousands of one-net ones. A row whose partition column is "net" puts
-    # every bit of a paired net into one partition with the other bits of
-    # that net, since one proof per bit spends most of its time starting the
-    # solver. A row left at "bit" needs the bits apart to close its
-    # induction.
-    unmatched = "".join(f"gold-nomatch {pattern}\n"
-                        for pattern in (spec.get("unmatched") or "").split())
-    config = work / "equivalence.eqy"
-    config.write_text(
-        "[gold]\n"
-        f"read_slang -D SYNTHESIS -I {include} {files_gold} --top {spec['top']}\n"
-        f"prep -top {spec['top']}\n\n"
-        "[gate]\n"
-        f"read_slang -D SYNTHESIS -I {include} {files_gate} --top {spec['top']}\n"
-        f"prep -top {spec['top']}\n\n"
-        + (f"[match *]\n{unmatched}\n" if unmatched else "")
-        + ("[partition *]\nmerge * \\1\n\n" if spec.get("partition") == "net" else "")
-        + "[strategy simple]\nuse sat\n")
-    finished = run_limited(["eqy", "-f", "-j", str(jobs), str(config)], work, timeout)
-    (work / "equivalence.log").write_text(finished[1] if finished else "time-out\n")
-    return ("proved-equivalent" if finished and finished[0] == 0 else "survived",
-            finished[2] if finished else 0.0)
+
+    def read(side, tree):
+        files = " ".join(str(tree / name) for name in spec["files"].split())
+        return (f"read_slang -D SYNTHESIS -I {include} {files} --top {spec['top']}\n"
+                f"prep -top {spec['top']}\n"
+                "flatten\n"
+                f"rename {spec['top']} {side}\n"
+                f"hierarchy -top {side}\n")
+
+    # MITER OF DESIGN AND MUTANT
+    (folder / "miter.ys").write_text(
+        read("gold", ROOT) + "design -stash gold\n"
+        + read("gate", work) + "design -copy-from gold -as gold gold\n"
+        "miter -equiv -flatten gold gate miter\n"
+        "hierarchy -top miter\n"
+        "async2sync\n"
+        "dffunmap\n"
+        "opt_clean\n"
+        "write_rtlil miter_split.il\n")
+    # The miter leaves the two copies of a register with unrelated initial
+    # values. Each register pair takes one shared free value in the first
+    # clock instead, so a register without reset starts equal on both sides.
+    (folder / "aig.ys").write_text(
+        "read_rtlil miter.il\n"
+        "hierarchy -top miter\n"
+        "check -assert\n"
+        "setundef -undriven -anyseq\n"
+        "dffunmap\n"
+        "aigmap\n"
+        "techmap\n"
+        "simplemap\n"
+        "aigmap\n"
+        "write_aiger -zinit -map miter.aim miter.aig\n")
+    # Signal correspondence merges the register pairs and nodes that are
+    # equal in every reachable state, and the sequential prover decides what
+    # is left. A row that is not equivalent can keep the prover busy for a
+    # long time, so a bounded check of a few clocks goes first.
+    steps = [["yosys", "-q", "-l", "miter.log", "miter.ys"],
+             "share",
+             ["yosys", "-q", "-l", "aig.log", "aig.ys"],
+             ["yosys-abc", "-c", "read_aiger miter.aig; print_stats; &get -n; &scorr; &put; "
+                                 "print_stats; write_aiger reduced.aig"],
+             ["yosys-abc", "-c", f"read_aiger reduced.aig; bmc3 -F {BMC_FRAMES} -T {BMC_SECONDS}"],
+             ["yosys-abc", "-c", "read_aiger reduced.aig; dprove"]]
+    deadline = time.time() + timeout
+    cpu = 0.0
+    log = []
+    verdict = "FAIL\n"
+    for step in steps:
+        if step == "share":
+            text, pairs, alone = share_initial_state((folder / "miter_split.il").read_text())
+            (folder / "miter.il").write_text(text)
+            log.append(f"{pairs} register pairs share their initial value, {alone} registers alone\n")
+            continue
+        finished = run_limited(step, folder, max(1.0, deadline - time.time()))
+        if finished is None:
+            verdict = "time-out\n"
+            break
+        cpu += finished[2]
+        log.append(finished[1])
+        if finished[0] != 0 or COUNTER_EXAMPLE.search(finished[1]):
+            break
+        if step[0] == "yosys-abc" and proof_holds(finished[1]):
+            verdict = "PASS\n"
+    log.append(verdict)
+    (work / "equivalence.log").write_text("".join(log))
+    return ("proved-equivalent" if log[-1] == "PASS\n" else "survived"), cpu
+
+
+
+BMC_FRAMES = 3
+BMC_SECONDS = 120
+COUNTER_EXAMPLE = re.compile(r"^Output \d+ of miter .* was asserted in frame", re.M)
+
+# ABC's verdicts on the miter: the sequential prover's, and the one of its
+# combinational check when no register is left.
+PROOF_VERDICTS = (re.compile(r"^Networks are equivalent\.", re.M),
+                  re.compile(r"^The network has no latches\. Running CEC\.\n"
+                             r"UNSATISFIABLE\b", re.M))
+
+
+def proof_holds(output):
+    return any(pattern.search(output) for pattern in PROOF_VERDICTS)
+
+
+FLOP_CELL = re.compile(r"^  cell (\$dff|\$ff) (\S+)\n(.*?)^  end\n", re.S | re.M)
+
+
+def share_initial_state(text):
+    """Give each register of the design and its namesake in the mutant one
+    shared free value in the first clock. The registers themselves start at
+    zero, which that clock hides. Returns the miter, the number of pairs and
+    the number of registers left without a partner."""
+    flops = {}
+    for match in FLOP_CELL.finditer(text):
+        body = match.group(3)
+        output = re.search(r"^    connect \\Q (.+)$", body, re.M).group(1)
+        width = int(re.search(r"^    parameter \\WIDTH (\d+)$", body, re.M).group(1))
+        flops[match.group(2)] = (match.start(), match.end(), output, width)
+    pairs = []
+    for name, (_, _, _, width) in flops.items():
+        if name.startswith("$flatten\\gold."):
+            other = "$flatten\\gate." + name[len("$flatten\\gold."):]
+            if other in flops and flops[other][3] == width:
+                pairs.append((name, other, width))
+
+    clock = "\\in_clk_i"
+    wires = ["  attribute \\init 1'1\n  wire $shared$first\n"]
+    cells = ["  cell $dff $shared$first_flop\n    parameter \\WIDTH 1\n"
+             f"    parameter \\CLK_POLARITY 1\n    connect \\CLK {clock}\n"
+             "    connect \\D 1'0\n    connect \\Q $shared$first\n  end\n"]
+    edits = {}
+    for index, (gold, gate, width) in enumerate(pairs):
+        value = f"$shared$value{index}"
+        wires.append(f"  wire width {width} {value}\n")
+        cells.append(f"  cell $anyseq $shared$any{index}\n    parameter \\WIDTH {width}\n"
+                     f"    connect \\Y {value}\n  end\n")
+        for side, name in (("gold", gold), ("gate", gate)):
+            start, end, output, _ = flops[name]
+            state = f"$shared${side}{index}"
+            wires.append(f"  attribute \\init {width}'{'0' * width}\n  wire width {width} {state}\n")
+            cells.append(f"  cell $mux $shared$select_{side}{index}\n    parameter \\WIDTH {width}\n"
+                         f"    connect \\A {state}\n    connect \\B {value}\n"
+                         f"    connect \\S $shared$first\n    connect \\Y {output}\n  end\n")
+            body = text[start:end].replace(f"    connect \\Q {output}\n", f"    connect \\Q {state}\n")
+            edits[start] = (end, body)
+
+    pieces = []
+    last = 0
+    for start in sorted(edits):
+        end, body = edits[start]
+        pieces += [text[last:start], body]
+        last = end
+    pieces.append(text[last:])
+    text = "".join(pieces)
+    if clock not in text:
+        raise ValueError("the miter has no clock input in_clk_i")
+    head = text.index("module \\miter\n") + len("module \\miter\n")
+    tail = text.index("\nend\n", head) + 1
+    return (text[:head] + "".join(wires) + text[head:tail] + "".join(cells) + text[tail:],
+            len(pairs), len(flops) - 2 * len(pairs))
 
 
 def run_limited(command, cwd, timeout):
@@ -158,18 +275,23 @@ def classify(work, test, timeout, first_failure=False):
 def verdict(build, code):
     if code == 0:
         return "survived"
+    known = load_known(ROOT / "dv" / "known_failures.txt")
     failed = False
     found = False
     for results in build.rglob("results.xml"):
         found = True
         for case in ET.parse(results).getroot().iter("testcase"):
+            if f"{case.get('classname')}.{case.get('name')}" in known:
+                continue
             if case.find("failure") is not None or case.find("error") is not None:
                 failed = True
     logs = "".join(p.read_text(errors="replace") for p in build.rglob("sim.log"))
     if failed or ASSERT_PATTERN.search(logs) or INIT_PATTERN.search(logs):
         return "killed"
+    # No results at all: a build error, a crash or the time-out of the test
+    # directory, none of which is a kill.
     if not found:
-        return "no-build"
+        return "no-result"
     # A run that failed with every test passed and no assertion message (a
     # simulator error exit, say) is no kill.
     return "no-verdict"
@@ -192,20 +314,19 @@ def earlier_times(folder):
     return times
 
 
-def run_pool(jobs, baselines, after_baseline, ready=(), pool=None):
-    """Run the baseline tasks and whatever each passing one releases, the
-    longest first, on at most jobs workers at a time and no more than the
-    shared job pool gives.
+def run_pool(jobs, tasks, finished, pool=None):
+    """Run the tasks and whatever each finished one releases, the longest
+    first, on at most jobs workers at a time and no more than the shared job
+    pool gives.
 
-    baselines holds (estimate, key, work); work returns (outcome, CPU
-    seconds). after_baseline(key, outcome, secs) returns the (estimate, key,
-    work) tasks released by a finished baseline, or None to stop everything
-    not yet started. ready holds tasks released from the start. Every
-    outcome, its seconds and its CPU seconds are returned by key.
+    tasks holds (estimate, rank, key, work); work returns (outcome, CPU
+    seconds), and a lower rank goes first among equal estimates.
+    finished(key, outcome, secs) returns the tasks that a finished task
+    releases, or None to stop everything not yet started. Every outcome, its
+    seconds and its CPU seconds are returned by key.
     """
     lock = threading.Condition()
-    queue = [(estimate, 0, key, work) for estimate, key, work in baselines]
-    queue += [(estimate, 1, key, work) for estimate, key, work in ready]
+    queue = list(tasks)
     results = {}
     elapsed = {}
     cpu = {}
@@ -213,7 +334,7 @@ def run_pool(jobs, baselines, after_baseline, ready=(), pool=None):
     stopped = False
     pool = pool or JobPool()
 
-    def worker(stage, key, work, token):
+    def worker(key, work, token):
         nonlocal running, stopped
         start = time.time()
         try:
@@ -227,12 +348,11 @@ def run_pool(jobs, baselines, after_baseline, ready=(), pool=None):
             elapsed[key] = secs
             cpu[key] = seconds
             try:
-                if stage == 0:
-                    released = after_baseline(key, outcome, secs)
-                    if released is None:
-                        stopped = True
-                    else:
-                        queue.extend((estimate, 1, k, w) for estimate, k, w in released)
+                released = finished(key, outcome, secs)
+                if released is None:
+                    stopped = True
+                else:
+                    queue.extend(released)
             except Exception as exc:  # noqa: BLE001
                 results[key] = f"error: {exc!r}"
                 stopped = True
@@ -252,14 +372,14 @@ def run_pool(jobs, baselines, after_baseline, ready=(), pool=None):
                 token = pool.take()
             finally:
                 lock.acquire()
-            if stopped:
+            if stopped or not queue:
                 pool.give(token)
                 continue
-            # Longest path first; baselines first among equals, then table order.
+            # Longest first, then by rank and table order.
             queue.sort(key=lambda item: (-item[0], item[1]))
-            _, stage, key, work = queue.pop(0)
+            _, _, key, work = queue.pop(0)
             running += 1
-            threading.Thread(target=worker, args=(stage, key, work, token), daemon=True).start()
+            threading.Thread(target=worker, args=(key, work, token), daemon=True).start()
     return results, elapsed, cpu
 
 
@@ -273,13 +393,11 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=3600,
                         help="wall seconds of one equivalence proof")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--proof-jobs", type=int,
-                        help="workers of each equivalence proof (default: --jobs)")
     parser.add_argument("--times", help="build folder of an earlier suite run, to start the longest tests first")
     parser.add_argument("--baselines",
                         help="build folder of a suite run of this tree, whose clean runs are taken "
                              "as baselines")
-    parser.add_argument("--pool", help="named pipe of job slots shared with other runners")
+    parser.add_argument("--pool", help="folder of job slots shared with other runners")
     parser.add_argument("--report")
     parser.add_argument("--waivers", default=str(ROOT / "dv" / "mutants" / "waivers.csv"))
     parser.add_argument("--equivalence", default=str(ROOT / "dv" / "mutants" / "equivalence.csv"))
@@ -287,6 +405,8 @@ def main():
     build_root = Path(args.build).resolve()
     report = Path(args.report) if args.report else build_root / "report.csv"
 
+    if args.ids:
+        args.ids = [name for item in args.ids for name in item.split(",") if name]
     with open(args.table) as handle:
         rows = [r for r in csv.DictReader(handle)
                 if (not args.units or r["unit"] in args.units)
@@ -324,58 +444,106 @@ def main():
             return None
         return sum(run[1] for run in runs)
 
+    def work_folder(row):
+        return build_root / f"m{int(row['id']):03d}"
+
     # A row listed for a proof is proved first, because a mutant proved
-    # equal to the design cannot fail its test. Its test runs only when the
-    # proof does not hold.
-    def one(row):
-        work = build_root / f"m{int(row['id']):03d}"
-        outcome = prepare(row, work)
+    # equal to the design cannot fail its test. The proof needs no baseline,
+    # so it starts at once, and the test of the row runs only when the proof
+    # does not hold.
+    def proof(row):
+        outcome = prepare(row, work_folder(row))
         if outcome:
             return outcome, 0.0
-        proof_cpu = 0.0
-        if row["id"] in proofs:
-            outcome, proof_cpu = prove(row, work, proofs[row["id"]], args.proof_jobs or args.jobs,
-                                       args.proof_timeout)
-            if outcome != "survived":
-                return outcome, proof_cpu
-        outcome, test_cpu = classify(work, row["test"], args.timeout, first_failure=True)
-        return outcome, proof_cpu + test_cpu
+        return prove(row, work_folder(row), proofs[row["id"]], args.proof_timeout)
+
+    def mutant(row, prepared=False):
+        if not prepared:
+            outcome = prepare(row, work_folder(row))
+            if outcome:
+                return outcome, 0.0
+        return classify(work_folder(row), row["test"], args.timeout, first_failure=True)
 
     tests = sorted({row["test"] for row in rows})
     known = earlier_times(args.times)
     mutants_of = {test: [row for row in rows if row["test"] == test] for test in tests}
+    by_id = {row["id"]: row for row in rows}
+    passed = set()
+    waiting = {test: [] for test in tests}
 
-    # A mutant listed for a proof goes first, because the proof takes longer
-    # than any test.
-    def released(key, outcome, secs):
-        if outcome != "survived":
-            return None
-        return [(secs + (args.timeout if row["id"] in proofs else 0), ("mutant", row["id"]),
-                 lambda row=row: one(row)) for row in mutants_of[key[1]]]
+    # A mutant runs about as long as its baseline.
+    def test_task(row, prepared=False):
+        own = known.get(row["test"].replace("/", "_"), 0.0)
+        return (own, 2, ("mutant", row["id"]), lambda: mutant(row, prepared))
+
+    def finished(key, outcome, secs):
+        if key[0] == "baseline":
+            if outcome != "survived":
+                return None
+            passed.add(key[1])
+            released = [test_task(row) for row in mutants_of[key[1]] if row["id"] not in proofs]
+            released += [test_task(row, prepared=True) for row in waiting[key[1]]]
+            waiting[key[1]] = []
+            return released
+        if key[0] == "proof" and outcome == "survived":
+            row = by_id[key[1]]
+            if row["test"] in passed:
+                return [test_task(row, prepared=True)]
+            waiting[row["test"]].append(row)
+            if row["test"] not in started:
+                return [baseline_task(row["test"])]
+        return []
 
     # A baseline is followed by its mutants, each about as long as the
     # baseline. Without earlier times the tests with more mutants go first.
     def baseline_estimate(test):
-        proof = any(row["id"] in proofs for row in mutants_of[test])
         own = known.get(test.replace("/", "_"), 0.0)
-        return 2 * own + len(mutants_of[test]) / 1000.0 + (args.timeout if proof else 0)
+        return 2 * own + len(mutants_of[test]) / 1000.0
+
+    # The proofs are the longest jobs, so they start ahead of every test,
+    # the longest first by the seconds given in their rows.
+    def proof_estimate(row):
+        return 2 * args.timeout + float(proofs[row["id"]].get("seconds") or 0)
+
+    # A test whose every row is listed for a proof needs its baseline only
+    # once one of those proofs does not hold.
+    started = set()
+
+    def baseline_task(test):
+        started.add(test)
+        return (baseline_estimate(test), 1, ("baseline", test), lambda: baseline(test))
 
     reused = {test: secs for test in tests
               if args.baselines and (secs := earlier_pass(test)) is not None}
-    starts = [(baseline_estimate(test), ("baseline", test), lambda test=test: baseline(test))
-              for test in tests if test not in reused]
-    ready = [task for test, secs in reused.items()
-             for task in released(("baseline", test), "survived", secs)]
-    outcomes, elapsed, cpu = run_pool(max(1, args.jobs), starts, released, ready, JobPool(args.pool))
+    passed.update(reused)
+    tasks = [(proof_estimate(row), 0, ("proof", row["id"]), lambda row=row: proof(row))
+             for row in rows if row["id"] in proofs]
+    tasks += [baseline_task(test) for test in tests if test not in reused
+              and any(row["id"] not in proofs for row in mutants_of[test])]
+    tasks += [test_task(row) for test in reused for row in mutants_of[test]
+              if row["id"] not in proofs]
+    outcomes, elapsed, cpu = run_pool(max(1, args.jobs), tasks, finished, JobPool(args.pool))
     for test, secs in reused.items():
         outcomes[("baseline", test)] = "survived"
         elapsed[("baseline", test)] = secs
         cpu[("baseline", test)] = 0.0
+    # A proof that holds, or fails to run, is the outcome of its row.
+    for row in rows:
+        key = ("proof", row["id"])
+        if key in outcomes and outcomes[key] != "survived":
+            outcomes[("mutant", row["id"])] = outcomes[key]
+        if key in outcomes:
+            elapsed[("mutant", row["id"])] = elapsed.get(("mutant", row["id"]), 0.0) + elapsed[key]
+            cpu[("mutant", row["id"])] = cpu.get(("mutant", row["id"]), 0.0) + cpu[key]
 
-    bases = {test: outcomes.get(("baseline", test), "not run") for test in tests}
+    bases = {test: outcomes.get(("baseline", test), "not run") for test in tests
+             if test in started or test in reused}
     broken = [test for test, outcome in bases.items() if outcome != "survived"]
     for test in tests:
         secs = elapsed.get(("baseline", test), 0.0)
+        if test not in bases:
+            print(f"baseline {test:<18} not needed (every row of the test proved equivalent)")
+            continue
         if test in reused:
             print(f"baseline {test:<18} passes (the suite run of this tree in {args.baselines}, "
                   f"{secs:.0f} s)")
@@ -422,7 +590,7 @@ def main():
           f"{waived_count} waived, {len(bad)} open")
     base_cpu = sum(seconds for key, seconds in cpu.items() if key[0] == "baseline")
     mutant_cpu = sum(seconds for key, seconds in cpu.items() if key[0] == "mutant")
-    print(f"CPU time: {base_cpu:.0f} s in {len(tests) - len(reused)} baselines run "
+    print(f"CPU time: {base_cpu:.0f} s in {len(started)} baselines run "
           f"({len(reused)} taken from the suite), {mutant_cpu:.0f} s in mutants")
     if bad:
         print("not killed and not waived: " + ", ".join(bad))
