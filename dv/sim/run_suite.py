@@ -23,7 +23,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from check_results import ASSERT_PATTERN, INIT_PATTERN, failure_seen, load_known  # noqa: E402
-from slots import JobPool  # noqa: E402
+from slots import JobPool, descendants  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 # Folders that a run reads, and that a mutant copy of the tree holds
@@ -103,28 +103,6 @@ def read_passed(folder):
         return fields["tree"].strip(), float(fields["seconds"])
     except (KeyError, ValueError):
         return None
-
-
-def descendants(root):
-    """Process ids below root in the process tree, each with whether it has
-    children of its own. GNU timeout moves the simulator into a process
-    group of its own, so a signal to the group of the run would miss it."""
-    children = {}
-    for entry in Path("/proc").iterdir():
-        if not entry.name.isdigit():
-            continue
-        try:
-            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
-        except (OSError, IndexError):
-            continue
-        children.setdefault(int(fields[1]), []).append(int(entry.name))
-    found = []
-    stack = [root]
-    while stack:
-        for child in children.get(stack.pop(), []):
-            found.append((child, child in children))
-            stack.append(child)
-    return found
 
 
 def signal_tree(root, number, leaves_only=False):

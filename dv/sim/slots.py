@@ -135,9 +135,12 @@ def run_in_slot(path, command):
 
 
 # STAGES
-def descendants():
-    """Every process below this one. As the subreaper of the stage, this
-    process also adopts the orphans of the stage, whatever their session."""
+def descendants(root=None):
+    """Process ids below root (this process by default) in the process tree,
+    each with whether it has children of its own. As the subreaper of a
+    stage, this process also adopts the orphans of the stage, whatever their
+    session, and GNU timeout moves the simulator into a process group of its
+    own, so the tree is walked instead of signalling a group."""
     children = {}
     for entry in Path("/proc").iterdir():
         if not entry.name.isdigit():
@@ -148,16 +151,16 @@ def descendants():
             continue
         children.setdefault(int(fields[1]), []).append(int(entry.name))
     found = []
-    stack = [os.getpid()]
+    stack = [os.getpid() if root is None else root]
     while stack:
         for child in children.get(stack.pop(), []):
-            found.append(child)
+            found.append((child, child in children))
             stack.append(child)
     return found
 
 
 def signal_all(number):
-    pids = descendants()
+    pids = [pid for pid, _ in descendants()]
     for pid in pids:
         with contextlib.suppress(OSError):
             os.kill(pid, number)
