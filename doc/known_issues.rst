@@ -88,17 +88,11 @@ Not built or not run
   machine. The run of version 1.2 earlier in the same session, under a load
   of about 25 on 8 cores, ran 60 of 62 runs clean and 538 tests passed; seeds
   13 and 14 of ``top/long`` reached the 3,600 s wall limit of a run there,
-  and passed in the run of version 1.3 (1,290 s and 1,335 s).
-- CI does not meet its target of about half an hour on 8 cores. A clean run
-  of the version 1.2 tree on an idle 8-core machine took 2,404 s (tests done
-  at 627 s, then coverage 820 s and mutants 957 s). Version 1.3 adds tests,
-  five proof configurations and 15 mutant rows. Its CI run was timed only
-  with other simulations sharing the machine. The run that passed took
-  2,393 s at a load average of about 20 (lint and elaboration 90 s, tests
-  634 s, proofs collected at 807 s, coverage 1,405 s, mutants 2,393 s). Its
-  time on an idle machine and on two CPUs is not measured. Work to share the cores between
-  the stages and to end a mutant run at its first failing test is under way
-  and not part of this release.
+  and passed in the run of version 1.3 (1,290 s and 1,335 s). The
+  top-level testbench then gained one shared step for settings committed
+  under traffic, and only the two long directories that use it were run
+  again (``top/long`` and ``top/topo/long``, 6 of 6 runs, 138 tests), not
+  the whole long suite.
 - The gate-level test ran while layouts and simulations shared the machine,
   so its wall time is not a measure of the netlist alone.
 - The unit-alone synthesis figures in the design notes were run by hand
@@ -177,6 +171,21 @@ Weaknesses
 - The mutant rows proved by SymbiYosys (*Mutants*) prove on the design
   that the value the mutant changes never reaches an output. The proof does
   not read the mutated copy.
+- The requirements name eqy or mcy for the mutant equivalence proofs. The
+  six rows proved on a miter (*Mutants*) use Yosys and ABC directly instead.
+  With the Yosys of this machine, eqy's ``sat`` strategy passes every
+  partition that holds a register whatever its logic, because it asks for an
+  undefined start state together with defined ``$anyinit`` values. Its
+  ``sby`` strategy is sound on small cases, but of rows 8, 48, 57 and 81 it
+  proved only row 48 (178 s against 39 s) and reached no verdict on the
+  others within 10 to 15 minutes each. mcy was not tried.
+- The eqy proofs of earlier releases (rows 8, 40, 48, 49, 57, 58 and 81)
+  therefore showed nothing for their registers. The miter proves rows 8, 48,
+  49, 57, 58 and 81 again. Row 40 is not equal to the design at the outputs
+  of ``vy_cluster_find`` and is now one of the two waived rows, with the
+  reason that ``vy_cluster`` clears every field of a slot whose flags are
+  clear. The miter on ``vy_cluster`` was not decided in 40 minutes. Row 32,
+  waived before, is now proved by the record output proof.
 - The equivalence of the routed units (``make equiv``, outside CI) reports
   only the finding kinds that decide the proof.
 - A lock taken while every enabled lane arrives 2 clocks early (the jitter

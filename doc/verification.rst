@@ -818,9 +818,9 @@ corners ``test_hot_tower_goes_quiet``                           ci 1      a towe
 Run times
 ---------
 
-The figures are from the ``make test`` of the CI run of version 1.3 on a
-clean clone (see *CI run*), eight runs at a time, with the proofs of ``make
-formal`` beside them on two of the cores. The long suite and other
+The figures are from the ``make test`` of a CI run of version 1.3 on a
+clean clone before the shared job pool (see *CI run*), eight runs at a
+time, with the proofs of ``make formal`` beside them on two of the cores. The long suite and other
 simulations shared the 8-core machine during that run (load average about
 24), so every figure is about twice what an idle machine gives. ``make
 test`` took 915 s there: 173 model checks passed with one expected failure
@@ -969,63 +969,74 @@ seeds 13 and 14 of ``top/long`` reached the 3,600 s wall limit there.
 CI run
 ------
 
-``.ci/run`` installs what it uses and runs the six targets with ``JOBS`` set
-to the number of cores. The order puts single-threaded work beside work
-that fills the cores:
+``.ci/run`` installs what it uses and runs the six targets side by side on
+one pool of job slots, one slot for each core that ``nproc`` reports. A slot
+is an exclusive lock on one file of ``build/jobs.pool``, and the kernel
+drops the lock when its holder ends, so a stage that dies gives its slots
+back. Every job of every target holds one slot while it runs: a lint or
+elaboration run, the model checks, a test run, a compile step or a run of
+the coverage target, a proof task, and a proof, baseline or run of the
+mutant target. The machine therefore never runs more jobs than it has
+cores, and the cores that one target leaves idle in its tail run the
+others.
 
-* ``make formal`` starts first, in the background, on a quarter of the cores
-  (at least one), because every task is one solver process. The run waits
-  for it after ``make test``, prints its log, and stops there if a task
-  failed or was undecided.
-* The four lint runs (Verilator and slang, each on the flop build and on the
-  macro build) and ``make elab`` run side by side (``make -k -j -O lint
-  elab``). ``make lint`` alone still runs the four one after another unless
-  it is given ``-j``.
-* ``make test``, ``make coverage`` and ``make mutants`` then each spread over
-  all cores. *Line and branch coverage* describes how the coverage builds
-  share them.
-* ``make mutants`` keeps baselines and mutants in one queue and always
-  starts the waiting run with the longest path to the end of the target. A
-  baseline counts twice its time in the ``make test`` of the same run,
-  because its mutants follow it, plus the time-out (900 s) when one of its
-  mutants is listed for a proof. A mutant counts its baseline's time, plus
-  the time-out if it is listed for a proof. The baselines of the unit tests
-  with such rows (jet finder, candidate unit, pair masses, record output and
-  register block) therefore start first, and the mutants of a unit test
-  start as soon as their baseline has passed, beside baselines that are
-  still running. Before, every baseline started ahead of every mutant.
-* A mutant listed for a proof is proved first and runs its test only when
-  the proof does not hold, and the eqy proofs of the rows marked ``net`` in
-  ``equivalence.csv`` keep the bits of each net in one partition. That takes
-  the proof of the jet finder's local maximum from 5,847 solver runs to 723.
-  On one core of the shared machine, row 57 took 351 s with a partition per
-  bit and 160 s with one per net, and row 48 (already with its adder trees
-  unpaired) 115 s. Before the change, row 8 took about 14 minutes on two
-  CPUs beside another proof.
+* Lint with elaboration, the proofs, coverage and the tests start
+  together. The mutants start once ``make test`` has passed, and a test
+  whose runs all passed there on an identical tree (``passed.txt`` with a
+  digest of the tree) is taken as a mutant baseline without running again.
+* Each proof task (prove or cover) is one SymbiYosys run of one process.
+  The tasks that took longest in the last run in the same build folder
+  start first, and tasks never run before ahead of them. The proofs read
+  the design with the passes of ``prep`` but without its two ``check``
+  runs, which the model step repeats, and the cover traces come from a
+  simulation of each witness instead of the solver's own dump. The solver
+  of each task is the fastest one we measured on it. Together this took the
+  proofs from about 1,560 s to about 910 s of CPU time, in two runs at
+  different loads, with the same properties, depths and netlists.
+* A mutant run ends at its first failing test or assertion, and the
+  equivalence proofs of the mutant table start at once (*Mutants*).
+* The coverage models are built at ``-O1`` with the generated functions
+  cut at 2,000 statements (*Line and branch coverage*).
+* Every stage runs under a supervisor that ends every process of the stage
+  when the stage ends or is stopped. Its log goes to ``build/ci-NAME.log``
+  and is printed when the stage ends, with the time. A failed or killed
+  stage fails the run, and so does a test stage that passed no test.
 
-We measured each change on the shared 8-core build machine while other
-jobs ran, so the load is given beside each figure. Times taken at different
-loads compare only roughly. The two ``make formal`` runs ran side by side.
-In the run before the change the skew FIFO cover task alone took 1,325 s.
+We ran the whole CI of this version on a clean clone with an empty
+``HOME`` on the idle 8-core machine, and once held to two CPUs with
+``taskset -c 6,7 bash .ci/run``, where ``nproc`` reports 2 and the pool has
+two slots. The run prints the time at which each stage ends.
 
-=====================  ================================  ================================
-target                 before                            after
-=====================  ================================  ================================
-lint and elab          536 s, one after another          298 s, side by side
-                       (load 14 to 18)                   (load 18)
-formal, ``JOBS=2``     2,318 s, 769 s of CPU time        379 s, 433 s of CPU time
-                       (load 18 to 26)                   (load 18 to 26)
-skew FIFO cover task   765 s, 322 s of CPU time          41 s, 13 s of CPU time
-                       (load 5 to 15)                    (load 24)
-top-level model build  47 of 157 C++ files compiled      all 137 files compiled in
-                       after 40 minutes on two make      24 minutes on four make jobs
-                       jobs (load 5 to 25)               (load 11 to 25)
-=====================  ================================  ================================
+=====================================  ==============  ==============
+end of                                 8 cores         2 CPUs
+=====================================  ==============  ==============
+lint and elaboration                   78 s            69 s
+tests                                  485 s           1,488 s
+proofs                                 510 s           2,804 s
+mutants (started after the tests)      746 s           2,545 s
+coverage, whole run                    1,048 s         4,127 s
+=====================================  ==============  ==============
 
-A run of four rows of the mutant table (``--ids 21 22 31 32``, ``JOBS=2``)
-with the new order gave the outcomes of the table's last report in 510 s.
+The 8-core run used 8,019 s of CPU time, 7.6 cores on average: 2,585 s in
+the test runs, 2,704 s in the coverage builds and runs (584 s of them for
+the top-level model), 890 s in the 36 proof tasks and 1,580 s in the
+mutants. No mutant baseline ran, because the 15 tests named in the table
+had all passed in ``make test`` on the same tree. Both runs passed 294
+tests, 173 model checks and one expected failure, every proof, coverage of
+93.6% of lines and 97.5% of branches with 308 of 309 cover points, and the
+93 mutant rows (74 caught, 17 proved equivalent, 2 waived). Coverage, which
+builds the largest model, now ends the run. The two-CPU run used 8,160 s of
+CPU time. It was not alone on the machine: another CI run held the other
+six cores for its first 24 minutes, and the long top-level suites for its
+last 25. The 8-core run was made before one last change of the scripts,
+which makes the suite runner use the process-tree walk of the stage
+supervisor. The tree with that change passed the whole CI again, held to
+six cores (``taskset -c 0-5``) beside the two-CPU run, in 1,461 s with the
+same results.
 
-For version 1.3 we ran the whole CI twice on clean clones with an empty
+Before the shared pool, the targets ran one after another, each over all
+cores, with the proofs on a quarter of them in the background. In that form
+we ran the whole CI of version 1.3 twice on clean clones with an empty
 ``HOME`` on the 8-core machine while other simulations shared it. The first
 run, with the long suite beside it (load average about 24), passed lint,
 elaboration, tests (1,055 s), the 18 proof configurations and coverage
@@ -1035,8 +1046,7 @@ second run, at a load average of about 20, passed every target in 2,393 s:
 lint and elaboration at 90 s, tests at 634 s (39 of 39 runs, 294 tests, 173
 model checks and one expected failure), proofs collected at 807 s, coverage
 at 1,405 s and the mutants at 2,393 s (93 rows: 74 caught, 17 proved
-equivalent, 2 waived). The idle time and the time on two CPUs are not known
-for this version.
+equivalent, 2 waived).
 
 For version 1.2 we ran the whole CI once on a clean clone with an empty
 ``HOME`` on the 8-core machine, while ``make test-long`` and other

@@ -140,13 +140,13 @@ named beside it.
 | line and branch coverage of the RTL | 90% each | 93.6% of lines (811/866), 97.5% of branches (811/832) over the ci suite (*Line and branch coverage*) | `make coverage` |
 | cover points of the test plan | every point hit | 308 of 309 hit, the overflow verdict excluded because it is proved unreachable; all 23 cover properties inside the RTL reached | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 18 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 7 rows for any lane input, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, the pair compares of the candidate sorter, the trijet sum at a reduced width against the specified rule, the MHT direction at a 12-bit component width, and the reset values of the trijet valids, the jet-MHT dPhi bound and the staging read register never reaching an output | `make formal` |
-| mutants | 30 one-line faults, each caught or proved equivalent | 93 rows (47 control, 46 data): 74 caught, 17 proved equivalent (seven by eqy, ten by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 93 rows (47 control, 46 data): 74 caught, 17 proved equivalent (six on a miter of design and mutant, eleven by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
 | long random suite | every seed passes | met: one invocation with `JOBS=6` on the final RTL, while the CI run and other work shared the machine, ran 66 of 66 runs clean and 663 tests passed in 84 minutes, the aligner's event-number wrap among them (3,874 s) | `make test-long` |
 | synthesis of the whole top | 2,772 ps at the slow corner | met: +45.1 ps under ideal clocks, +10 ps by the layout estimate; 1,066,750 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 16 units: worst setup +274.1 ps (slow, trijet unit), worst hold +2.8 ps (fast, aligner); the six units changed or added in version 1.3 laid out again, the ten unchanged units as laid out for version 1.2 (*Layout results*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 16 of 16 proved, the six units of version 1.3 in runs of this version (*Sign-off runs*) | `make equiv` |
 | gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | not met: passed on 8 cores in 2,393 s (lint and elaboration 90 s, tests 634 s with the proofs collected at 807 s, coverage 1,405 s, mutants 2,393 s) with other simulations sharing the machine (load average about 20), so not an idle figure; 294 tests, 173 model checks and one expected failure, 18 proof configurations. Version 1.2 took 2,404 s on an idle machine. Not measured on 2 CPUs for this version (*CI run*, *Known issues*) | `.ci/run` |
+| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | met: 1,048 s on the idle 8-core machine (lint and elaboration 78 s, tests 485 s, proofs 510 s, mutants 746 s, coverage 1,048 s), 8,019 s of CPU time; 4,127 s held to 2 CPUs with other runs on the other cores; 294 tests, 173 model checks and one expected failure, 18 proof configurations (*CI run*) | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
@@ -207,8 +207,10 @@ make test-long  # the long random suite (outside CI)
 ```
 
 CI runs `.ci/run`, which installs the Python packages of `dv/requirements.txt`
-and runs lint, test, elab, formal, coverage and mutants. Each target spreads
-its runs over `JOBS` processes, by default one per core. The longer random
+and runs lint, test, elab, formal, coverage and mutants side by side on one
+pool of job slots, one per core, so that no more jobs run than there are
+cores. Run alone, each target spreads its runs over `JOBS` processes, by
+default one per core. The longer random
 suites run with `make test-long`. The commands of the simulator, synthesis,
 the router and the equivalence checker are kept in `tools/` (see
 *Tool flow* in `tools/`).
