@@ -138,26 +138,35 @@ class LogWatch:
         return bool(ASSERT_PATTERN.search(text) or INIT_PATTERN.search(text))
 
 
-def run_measured(command, watch=None, **kwargs):
+def run_measured(command, watch=None, timeout=None, **kwargs):
     """Run a command to its end; return (exit code, output, CPU seconds of it
     and every process it waited for, whether it was stopped).
 
     With watch, the path of the simulator log, the command is stopped at the
     first failed assertion that the log shows. SIGTERM goes to the simulator
     alone, so that the run ends as after a simulator error and its CPU time
-    is counted, and past 30 s every process of the run is killed."""
+    is counted, and past 30 s every process of the run is killed. Past the
+    timeout in seconds, every process of the run is killed and
+    subprocess.TimeoutExpired is raised."""
     proc = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             **kwargs)
     output = []
     reader = threading.Thread(target=lambda: output.append(proc.stdout.read()), daemon=True)
     reader.start()
     log = LogWatch(watch) if watch else None
+    deadline = None if timeout is None else time.time() + timeout
     stopped_at = None
     while True:
-        pid, status, usage = os.wait4(proc.pid, 0 if log is None else os.WNOHANG)
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG if log or deadline else 0)
         if pid:
             break
-        if stopped_at is None and log.failed():
+        if deadline is not None and time.time() > deadline:
+            signal_tree(proc.pid, signal.SIGKILL)
+            os.wait4(proc.pid, 0)
+            reader.join()
+            proc.stdout.close()
+            raise subprocess.TimeoutExpired(command, timeout)
+        if log is not None and stopped_at is None and log.failed():
             stopped_at = time.time()
             signal_tree(proc.pid, signal.SIGTERM, leaves_only=True)
         elif stopped_at is not None and time.time() > stopped_at + 30:

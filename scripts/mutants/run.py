@@ -29,10 +29,8 @@ run again.
 """
 import argparse
 import csv
-import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import threading
@@ -44,7 +42,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "sim"))
 from check_results import ASSERT_PATTERN, INIT_PATTERN, load_known  # noqa: E402
 from run_suite import TREE_DIRS as COPY_DIRS  # noqa: E402
-from run_suite import jobs_for, read_passed, run_dir, signal_tree, tree_digest  # noqa: E402
+from run_suite import jobs_for, read_passed, run_dir, run_measured, tree_digest  # noqa: E402
 from slots import JobPool  # noqa: E402
 
 
@@ -236,29 +234,11 @@ def run_limited(command, cwd, timeout):
     """Run a command in a session of its own. Past the time-out the command
     and every process below it are killed, simulator and solvers included,
     and None is returned instead of (exit code, output, CPU seconds)."""
-    proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, start_new_session=True)
-    output = []
-    reader = threading.Thread(target=lambda: output.append(proc.stdout.read()), daemon=True)
-    reader.start()
-    # wait4 gives the CPU time of the command and all it waited for, which
-    # the waits of subprocess do not keep.
-    deadline = time.time() + timeout
-    while True:
-        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
-        if pid:
-            break
-        if time.time() > deadline:
-            signal_tree(proc.pid, signal.SIGKILL)
-            os.wait4(proc.pid, 0)
-            proc.returncode = -signal.SIGKILL
-            reader.join()
-            return None
-        time.sleep(0.2)
-    proc.returncode = os.waitstatus_to_exitcode(status)
-    reader.join()
-    proc.stdout.close()
-    return proc.returncode, "".join(output), usage.ru_utime + usage.ru_stime
+    try:
+        code, output, cpu, _ = run_measured(command, timeout=timeout, cwd=cwd, start_new_session=True)
+    except subprocess.TimeoutExpired:
+        return None
+    return code, output, cpu
 
 
 def classify(work, test, timeout, first_failure=False):
