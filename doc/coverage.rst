@@ -8,9 +8,10 @@ suite, with all its seeds, through ``dv/sim/run_verilator.sh``, merges the
 coverage files and prints the figures of every file under ``rtl/`` and the
 totals, then the cover points of the test plan. The run fails when a model
 does not build, a test fails, no coverage data appears, the total line or
-branch coverage is below 90% (``--min-line`` and ``--min-branch``), or a
-cover point fails as described below. ``--report-only`` reports the coverage
-files of an earlier run again.
+branch coverage is below 90%, or a cover point fails as described below.
+Test directories named on the command line (``dv/sim/coverage.py
+unit/menu``) run alone, as a quick check of their models. Such a run fails
+on the totals and the cover points, which need the whole suite.
 
 Test directories with the same toplevel and file list share one Verilator
 model. A ``test.cfg`` may hold ``verilator = no`` with a reason in

@@ -1002,6 +1002,15 @@ others.
   and is printed when the stage ends, with the time. A failed or killed
   stage fails the run, and so does a test stage that passed no test.
 
+The suite, coverage and mutant runners start their jobs through one
+scheduler (``schedule()`` in ``dv/sim/slots.py``). It starts the ready job
+that ranks first once a slot is free, and a job waits for the jobs it
+depends on. A job that ends can release further jobs, such as the compiles
+of a verilated model or the mutants of a passed baseline, or stop every job
+not yet started. The scheduler keeps the wall and CPU seconds of each job.
+A job that ends in an error, or never starts because what it waits for
+never ends, takes a failed result, so the run fails.
+
 We ran the whole CI of this version on a clean clone with an empty
 ``HOME`` on the idle 8-core machine, and once held to two CPUs with
 ``taskset -c 6,7 bash .ci/run``, where ``nproc`` reports 2 and the pool has

@@ -34,13 +34,12 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
-import time
+import types
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from run_suite import ROOT, jobs_for, job_env, run_measured  # noqa: E402
-from slots import JobPool  # noqa: E402
+from run_suite import ROOT, jobs_for, job_env, run_dir, run_measured  # noqa: E402
+from slots import JobPool, Task, schedule  # noqa: E402
 
 RUNNER = ROOT / "dv" / "sim" / "run_verilator.sh"
 COVER_DIR = ROOT / "dv" / "cover"
@@ -50,6 +49,11 @@ KEY_FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
 # Model code at -O1, as run_verilator.sh builds it
 MAKE_SETTINGS = ["OPT_FAST=-O1"]
 KINDS = ("line", "branch")
+# Lowest total coverage that passes, in percent
+MINIMUM = {"line": 90.0, "branch": 90.0}
+# Results of a step or run that ended in an error or never started
+BUILD_FAILED = (False, "FAIL: the build step ended in an error or never started\n")
+RUN_FAILED = (1, "FAIL: the run ended in an error or never started\n")
 
 
 def run_job(name, seed, cfg, build, model):
@@ -58,31 +62,28 @@ def run_job(name, seed, cfg, build, model):
     # Left set from the calling shell, it would end every run before its tests.
     env.pop("VERILATOR_BUILD_ONLY", None)
     args = cfg.get("args", "").split()
-    start = time.time()
     rc, out, cpu, _ = run_measured(
         [str(RUNNER), str(build), cfg["toplevel"], cfg["module"], cfg["filelist"], *args],
         cwd=ROOT, env=env)
-    return rc, out, time.time() - start, cpu
+    return (rc, out), cpu
 
 
 def verilate(cfg, folder):
     """Verilate the model of a toplevel and filelist into folder/obj."""
     env = dict(os.environ, VERILATOR_BUILD_ONLY="verilate")
     env.pop("VERILATOR_MODEL", None)
-    start = time.time()
     rc, out, cpu, _ = run_measured(
         [str(RUNNER), str(folder), cfg["toplevel"], cfg["module"], cfg["filelist"]],
         cwd=ROOT, env=env)
-    return rc == 0, out, time.time() - start, cpu
+    return (rc == 0, out), cpu
 
 
 def make_model(folder, *targets):
     """Make targets of the Verilator makefile in folder/obj, one job."""
-    start = time.time()
     rc, out, cpu, _ = run_measured(
         ["make", "-s", "--no-print-directory", "-j", "1", "-C", str(folder / "obj"),
          "-f", "Vtop.mk", *MAKE_SETTINGS, *targets])
-    return rc == 0, out, time.time() - start, cpu
+    return (rc == 0, out), cpu
 
 
 # The makefile of a model knows its objects only once it is read, so a goal
@@ -138,84 +139,6 @@ def share_object(source, target):
                 os.link(path, destination)
             except OSError:
                 shutil.copy2(path, destination)
-
-
-class Task:
-    """One build step or run, with the slots it holds and what it waits for.
-
-    A task with an expand hook returns, once it has ended, further tasks for
-    the pool, and may add them to what other tasks wait for.
-    """
-
-    def __init__(self, rank, slots, work, failed, after=(), expand=None):
-        self.rank = rank
-        self.slots = slots
-        self.work = work
-        self.failed = failed
-        self.after = list(after)
-        self.expand = expand
-        self.result = None
-
-
-def schedule(tasks, slots, pool=None):
-    """Run every task once the tasks it waits for have ended, lowest rank
-    first, never holding more than the given slots at a time, nor more than
-    the shared job pool gives."""
-    lock = threading.Condition()
-    pending = list(tasks)
-    finished = set()
-    free = slots
-    running = 0
-    pool = pool or JobPool()
-
-    def ready_first():
-        ready = [t for t in pending if all(id(a) in finished for a in t.after)]
-        ready.sort(key=lambda task: task.rank)
-        return ready[0] if ready else None
-
-    def worker(task, tokens):
-        nonlocal free, running
-        try:
-            task.result = task.work()
-        except Exception as exc:  # noqa: BLE001
-            task.result = (task.failed, f"FAIL: {exc!r}", 0.0, 0.0)
-        finally:
-            for token in tokens:
-                pool.give(token)
-            with lock:
-                # The new tasks join before this one counts as ended, so
-                # that nothing waiting for them starts early.
-                if task.expand:
-                    pending.extend(task.expand(task))
-                free += task.slots
-                running -= 1
-                finished.add(id(task))
-                lock.notify()
-
-    with lock:
-        while pending or running:
-            # Strictly in rank order, so that a wide compile is not starved by
-            # narrow tasks. A task wider than the pool runs alone.
-            start = ready_first()
-            if start is None or (start.slots > free and running > 0):
-                lock.wait()
-                continue
-            # The wait for the shared pool leaves the lock free, and the task
-            # that ranks first once a slot is there is the one started.
-            lock.release()
-            try:
-                tokens = [pool.take() for _ in range(min(start.slots, slots))]
-            finally:
-                lock.acquire()
-            start = ready_first()
-            if start.slots > free and running > 0:
-                for token in tokens:
-                    pool.give(token)
-                continue
-            pending.remove(start)
-            free -= start.slots
-            running += 1
-            threading.Thread(target=worker, args=(start, tokens), daemon=True).start()
 
 
 def point_lines(path):
@@ -470,10 +393,10 @@ def check_design_files(seen):
     return faults
 
 
-def meets_minimum(total, args):
+def meets_minimum(total):
     """Print the totals against the minimums and tell whether both hold."""
     ok = True
-    for kind, minimum in (("line", args.min_line), ("branch", args.min_branch)):
+    for kind, minimum in MINIMUM.items():
         covered, points = total[kind]
         value = 100.0 * covered / points if points else 0.0
         verdict = "ok" if value >= minimum else "FAIL"
@@ -487,25 +410,9 @@ def main():
     parser.add_argument("--suite", default="ci")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
-    parser.add_argument("--min-line", type=float, default=90.0,
-                        help="lowest total line coverage that passes, in percent")
-    parser.add_argument("--min-branch", type=float, default=90.0,
-                        help="lowest total branch coverage that passes, in percent")
-    parser.add_argument("--report-only", action="store_true",
-                        help="report the coverage files of an earlier run in --build")
-    parser.add_argument("--pool", help="named pipe of job slots shared with other runners")
+    parser.add_argument("--pool", help="folder of job slots shared with other runners")
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
-
-    if args.report_only:
-        dat_files = sorted(Path(args.build).resolve().glob("*/seed*/coverage.dat"))
-        result = report(dat_files) if dat_files else None
-        if result is None:
-            print(f"FAIL: no coverage data of any RTL file in {args.build}")
-            return 1
-        total, faults = result
-        faults += report_points(dat_files, Path(args.build) / "cover_points.txt")
-        return 0 if meets_minimum(total, args) and not faults else 1
 
     jobs = jobs_for(args.suite, args.only)
     if not jobs:
@@ -537,35 +444,44 @@ def main():
     # because every link waits for them. Runs go last, in group order, the
     # largest group first.
     order = sorted(groups, key=lambda key: -len(groups[key]))
-    steps = []
-    builds = {}
+    models = {}
     runs = []
     # The first model verilated compiles the runtime objects, and the others
     # link its copy of each object whose compile command is the same as
     # theirs. That saves about 35 s of CPU time a model.
     runtime = {}
 
-    def expand_model(task):
+    def verilate_and_list(model):
+        """Verilate a model, then read its objects and the compile commands
+        of its runtime objects, outside the lock of the schedule."""
+        (verilated, out), cpu = verilate(model.cfg, model.folder)
+        if verilated:
+            try:
+                headers, sizes, runtime_objects = model_objects(model.folder)
+                model.listing = (headers, sizes, {name: compile_command(model.folder, name)
+                                                  for name in runtime_objects})
+            except Exception as exc:  # noqa: BLE001
+                out += f"FAIL: {exc}\n"
+        return (verilated, out), cpu
+
+    def expand_model(model):
         """The compile tasks of a verilated model, each one slot."""
-        link = task.link
-        if not task.result[0]:
+        if model.listing is None:
             return []
-        if task.listing is None:
-            link.error = task.list_error
-            return []
-        headers, sizes, commands = task.listing
+        headers, sizes, commands = model.listing
         for name, command in commands.items():
             owner = runtime.get(name)
             if owner and command and owner[0] == command:
-                link.shared.append((name, owner[1], owner[2]))
-                link.after.append(owner[2])
+                model.shared.append((name, owner[1], owner[2]))
+                model.link.after.append(owner[2])
                 del sizes[name]
         total = sum(sizes.values())
         first = []
         if headers:
-            first = [Task((1, 0, -total), 1, lambda: make_model(task.folder, *headers), False)]
-        objects = {name: Task((1, 1, -total, -size, name), 1,
-                              lambda name=name: make_model(task.folder, name), False, after=first)
+            first = [Task(lambda: make_model(model.folder, *headers), (1, 0, -total),
+                          failed=BUILD_FAILED)]
+        objects = {name: Task(lambda name=name: make_model(model.folder, name),
+                              (1, 1, -total, -size, name), after=first, failed=BUILD_FAILED)
                    for name, size in sizes.items()}
         for name, command in commands.items():
             if command and name in objects and name not in runtime:
@@ -573,100 +489,74 @@ def main():
                 # own objects, and they need no precompiled header.
                 objects[name].rank = (1, 0, 0, name)
                 objects[name].after = []
-                runtime[name] = (command, task.folder, objects[name])
-        link.parts = first + list(objects.values())
-        link.after.extend(link.parts)
-        return link.parts
+                runtime[name] = (command, model.folder, objects[name])
+        model.parts = first + list(objects.values())
+        model.link.after.extend(model.parts)
+        return model.parts
 
-    def link_work(link):
-        verilated, out, secs, cpu = link.verilate.result
-        if not verilated:
-            return False, out, secs, cpu
-        if link.error:
-            return False, out + link.error, secs, cpu
-        failed = [part for part in link.parts if not part.result[0]]
-        failed += [task for _, _, task in link.shared if not task.result[0]]
-        secs += sum(part.result[2] for part in link.parts)
-        cpu += sum(part.result[3] for part in link.parts)
-        if failed:
-            return False, out + "".join(part.result[1] for part in failed), secs, cpu
-        for name, folder, _ in link.shared:
-            share_object(folder / "obj" / name, link.folder / "obj")
-        built, more, more_secs, more_cpu = make_model(link.folder)
-        built = built and (link.folder / "obj" / "Vtop").is_file()
-        return built, out + more, secs + more_secs, cpu + more_cpu
+    def link(model):
+        built, out = model.verilate.result
+        failed = [task for task in model.parts + [task for _, _, task in model.shared]
+                  if not task.result[0]]
+        if not built or model.listing is None or failed:
+            return (False, out + "".join(task.result[1] for task in failed)), 0.0
+        for name, folder, _ in model.shared:
+            share_object(folder / "obj" / name, model.folder / "obj")
+        (built, more), cpu = make_model(model.folder)
+        return (built and (model.folder / "obj" / "Vtop").is_file(), out + more), cpu
 
-    def verilate_and_list(step, cfg):
-        """Verilate a model, then read its objects and the compile commands
-        of its runtime objects, outside the lock of the pool."""
-        result = verilate(cfg, step.folder)
-        step.listing, step.list_error = None, None
-        if result[0]:
-            try:
-                headers, sizes, runtime_objects = model_objects(step.folder)
-                step.listing = (headers, sizes, {name: compile_command(step.folder, name)
-                                                 for name in runtime_objects})
-            except Exception as exc:  # noqa: BLE001
-                step.list_error = f"FAIL: {exc}"
-        return result
+    def run(name, seed, cfg, model):
+        if not model.link.result[0]:
+            return (1, f"FAIL: model of {cfg['toplevel']} did not build, see {model.folder}"), 0.0
+        return run_job(name, seed, cfg, run_dir(build_root, name, seed), model.folder / "obj")
 
     for position, key in enumerate(order):
-        toplevel, filelist = key
         members = groups[key]
-        folder = build_root / "model" / (toplevel + "." + filelist.replace("/", "_"))
-        cfg = members[0][2]
-        step = Task((0, position), 1, None, False, expand=expand_model)
-        step.work = lambda step=step, cfg=cfg: verilate_and_list(step, cfg)
-        step.folder = folder
-        step.listing = None
-        step.list_error = "FAIL: model not verilated"
-        build = Task((1, -1), 1, None, False, after=[step])
-        build.work = lambda build=build: link_work(build)
-        build.verilate = step
-        build.folder = folder
-        build.parts = []
-        build.shared = []
-        build.error = None
-        step.link = build
-        builds[key] = build
+        model = types.SimpleNamespace(
+            cfg=members[0][2], folder=build_root / "model" / (key[0] + "." + key[1].replace("/", "_")),
+            listing=None, parts=[], shared=[])
+        model.verilate = Task(lambda model=model: verilate_and_list(model), (0, position),
+                              then=lambda _, model=model: expand_model(model), failed=BUILD_FAILED)
+        model.link = Task(lambda model=model: link(model), (1, -1), after=[model.verilate],
+                          failed=BUILD_FAILED)
+        models[key] = model
         for index, (name, seed, cfg) in enumerate(members):
-            run_dir = build_root / name.replace("/", "_") / f"seed{seed}"
-
-            def work(name=name, seed=seed, cfg=cfg, run_dir=run_dir, build=build, toplevel=toplevel):
-                if not build.result[0]:
-                    return 1, f"FAIL: model of {toplevel} did not build, see {build.folder}", 0.0, 0.0
-                return run_job(name, seed, cfg, run_dir, build.folder / "obj")
-
-            task = Task((2, position, index), 1, work, 1, after=[build])
+            task = Task(lambda name=name, seed=seed, cfg=cfg, model=model: run(name, seed, cfg, model),
+                        (2, position, index), after=[model.link], failed=RUN_FAILED)
             task.key = (name, seed)
             task.group = key
             runs.append(task)
-        steps.append(step)
-    schedule(steps + list(builds.values()) + runs, max(1, args.jobs), JobPool(args.pool))
+    tasks = [model.verilate for model in models.values()] + [model.link for model in models.values()]
+    left = schedule(tasks + runs, max(1, args.jobs), JobPool(args.pool))
+    if left:
+        print(f"FAIL: {len(left)} build steps and runs never started")
+        failures += 1
 
     # RESULTS IN SUITE ORDER
     total_cpu = 0.0
     for key, members in groups.items():
-        build = builds[key]
-        built, out, secs, cpu = build.result
+        model = models[key]
+        built, out = model.link.result
+        steps = [model.verilate, *model.parts, model.link]
+        cpu = sum(step.cpu for step in steps)
         print(f"== model {key[0]} ({key[1]}): {'built' if built else 'FAILED'} "
-              f"({secs:.0f} s of build jobs, {cpu:.0f} s of CPU)")
+              f"({sum(step.seconds for step in steps):.0f} s of build jobs, {cpu:.0f} s of CPU)")
         total_cpu += cpu
         if not built:
             for line in out.splitlines():
                 print(f"   {line}")
         for task in (t for t in runs if t.group == key):
             name, seed = task.key
-            rc, out, secs, cpu = task.result
-            total_cpu += cpu
+            rc, out = task.result
+            total_cpu += task.cpu
             status = "ok" if rc == 0 else "FAILED"
-            print(f"== {name} seed {seed}: {status} ({secs:.0f} s, {cpu:.0f} s of CPU)")
+            print(f"== {name} seed {seed}: {status} ({task.seconds:.0f} s, {task.cpu:.0f} s of CPU)")
             for line in out.splitlines():
                 if line.startswith(("PASS", "FAIL", "KNOWN-FAIL")):
                     print(f"   {line}")
             if rc != 0:
                 failures += 1
-            dat = build_root / name.replace("/", "_") / f"seed{seed}" / "coverage.dat"
+            dat = run_dir(build_root, name, seed) / "coverage.dat"
             if dat.is_file() and dat.stat().st_size > 0:
                 dat_files.append(dat)
 
@@ -686,13 +576,13 @@ def main():
         print("FAIL: no coverage data of any RTL file")
         return 1
     total, faults = result
-    runs = sum(len(m) for m in groups.values())
-    print(f"suite {args.suite}: {runs - failures} of {runs} runs clean, "
+    clean = sum(1 for task in runs if task.result[0] == 0)
+    print(f"suite {args.suite}: {clean} of {len(runs)} runs clean, "
           f"{len(skipped)} test directories not run under Verilator, {total_cpu:.0f} s of CPU "
           f"in builds and runs")
     if faults:
         failures += 1
-    if not meets_minimum(total, args):
+    if not meets_minimum(total):
         failures += 1
     if report_points(dat_files, build_root / "cover_points.txt"):
         failures += 1

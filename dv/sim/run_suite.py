@@ -11,7 +11,6 @@ ran on, written once the suite has ended on an unchanged tree, so that the
 mutant runner can take it as the baseline of that run.
 """
 import argparse
-import concurrent.futures
 import hashlib
 import os
 import signal
@@ -23,7 +22,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from check_results import ASSERT_PATTERN, INIT_PATTERN, failure_seen, load_known  # noqa: E402
-from slots import JobPool, descendants  # noqa: E402
+from slots import JobPool, Task, descendants, schedule  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 # Folders that a run reads, and that a mutant copy of the tree holds
@@ -71,7 +70,7 @@ def job_env(name, seed, cfg):
     env.pop("TESTCASE", None)  # a suite always runs whole modules
     if "timeout" in cfg:
         env["SIM_TIMEOUT"] = cfg["timeout"]
-    env["PYTHONPATH"] = str(cfg_dir(name)) + (":" + env["PYTHONPATH"] if env.get("PYTHONPATH") else "")
+    env["PYTHONPATH"] = ":".join(filter(None, [str(ROOT / "dv" / "tests" / name), env.get("PYTHONPATH")]))
     return env
 
 
@@ -192,17 +191,12 @@ def run_job(name, seed, cfg, build_root, first_failure=False):
             env["COCOTB_MAX_FAILURES"] = "1"
         (build / "sim.log").unlink(missing_ok=True)
     args = cfg.get("args", "").split()
-    start = time.time()
     rc, out, cpu, stopped = run_measured(
         [str(ROOT / "tools" / "run_cocotb.sh"), str(build), cfg["toplevel"], cfg["module"], cfg["filelist"], *args],
         watch=build / "sim.log" if first_failure else None, cwd=ROOT, env=env)
     if stopped:
         out += "FAIL: stopped at the first failed assertion in sim.log\n"
-    return name, seed, rc, out, time.time() - start, cpu
-
-
-def cfg_dir(name):
-    return ROOT / "dv" / "tests" / name
+    return (rc, out), cpu
 
 
 def main():
@@ -221,57 +215,56 @@ def main():
     if not jobs:
         print(f"FAIL: no test directory in suite '{args.suite}'")
         return 1
-    # Runs given a longer time-out are the longer ones, so they start first
-    # and the pool does not end on one of them alone.
-    jobs.sort(key=lambda job: -int(job[2].get("timeout", DEFAULT_TIMEOUT)))
     build_root = Path(args.build)
     tree = tree_digest()
     failures = 0
     total_pass = total_fail = 0
     total_cpu = 0.0
     clean = []
-    stop = threading.Event()
-    slots = JobPool(args.pool)
 
-    def job(name, seed, cfg):
-        try:
-            with slots.slot():
-                if stop.is_set():
-                    return name, seed, None, "", 0.0, 0.0
-                result = run_job(name, seed, cfg, build_root, args.first_failure)
-        except Exception as exc:  # noqa: BLE001
-            return name, seed, 1, f"FAIL: the run ended in an error: {exc!r}\n", 0.0, 0.0
-        if args.first_failure and result[2] != 0 and failure_seen(run_dir(build_root, name, seed)):
-            stop.set()
-        return result
+    def ended(task, name, seed):
+        nonlocal failures, total_pass, total_fail, total_cpu
+        rc, out = task.result
+        total_cpu += task.cpu
+        # A run that exits cleanly but reports no test is a failure too.
+        ran = [line for line in out.splitlines() if line.startswith(("PASS ", "KNOWN-FAIL "))]
+        if rc == 0 and not ran:
+            rc = 1
+            out += "FAIL: the run reported no test\n"
+        status = "ok" if rc == 0 else "FAILED"
+        print(f"== {name} seed {seed}: {status} ({task.seconds:.0f} s, {task.cpu:.0f} s of CPU)",
+              flush=True)
+        for line in out.splitlines():
+            if line.startswith(("PASS", "FAIL", "KNOWN-FAIL")):
+                print(f"   {line}")
+                if line.startswith("PASS "):
+                    total_pass += 1
+                elif line.startswith(("FAIL ", "KNOWN-FAIL ")):
+                    total_fail += 1
+        if rc != 0:
+            failures += 1
+            if args.first_failure and failure_seen(run_dir(build_root, name, seed)):
+                return None
+        else:
+            clean.append((name, seed, task.seconds, task.cpu))
+        return []
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as executor:
-        futures = [executor.submit(job, n, s, c) for n, s, c in jobs]
-        for fut in concurrent.futures.as_completed(futures):
-            name, seed, rc, out, secs, cpu = fut.result()
-            if rc is None:
-                print(f"== {name} seed {seed}: not run, a run before it failed")
-                failures += 1
-                continue
-            total_cpu += cpu
-            # A run that exits cleanly but reports no test is a failure too.
-            ran = [line for line in out.splitlines() if line.startswith(("PASS ", "KNOWN-FAIL "))]
-            if rc == 0 and not ran:
-                rc = 1
-                out += "FAIL: the run reported no test\n"
-            status = "ok" if rc == 0 else "FAILED"
-            print(f"== {name} seed {seed}: {status} ({secs:.0f} s, {cpu:.0f} s of CPU)")
-            for line in out.splitlines():
-                if line.startswith(("PASS", "FAIL", "KNOWN-FAIL")):
-                    print(f"   {line}")
-                    if line.startswith("PASS "):
-                        total_pass += 1
-                    elif line.startswith(("FAIL ", "KNOWN-FAIL ")):
-                        total_fail += 1
-            if rc != 0:
-                failures += 1
-            else:
-                clean.append((name, seed, secs, cpu))
+    # Runs given a longer time-out are the longer ones, so they start first
+    # and the pool does not end on one of them alone.
+    tasks = []
+    for index, (name, seed, cfg) in enumerate(jobs):
+        task = Task(lambda name=name, seed=seed, cfg=cfg: run_job(name, seed, cfg, build_root,
+                                                                  args.first_failure),
+                    (-int(cfg.get("timeout", DEFAULT_TIMEOUT)), index),
+                    then=lambda done, name=name, seed=seed: ended(done, name, seed),
+                    failed=(1, "FAIL: the run ended in an error\n"))
+        task.key = (name, seed)
+        tasks.append(task)
+    left = schedule(tasks, max(1, args.jobs), JobPool(args.pool))
+    reason = "a run before it failed" if failures else "it never started"
+    for task in left:
+        print(f"== {task.key[0]} seed {task.key[1]}: not run, {reason}")
+        failures += 1
 
     # A run is marked clean only when the tree did not change under the suite.
     if tree_digest() == tree:

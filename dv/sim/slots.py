@@ -6,7 +6,9 @@ exclusive flock on one of them while it runs, so the runners never run more
 jobs between them than the pool has slots. The kernel drops the lock when
 the last process holding it ends, so a runner that dies gives its slots
 back. Each runner still keeps to its own --jobs. Without a pool, taking a
-slot never waits.
+slot never waits. The suite, coverage and mutant runners start their jobs
+through schedule(), which takes the slots, orders the jobs and keeps their
+dependencies.
 
 As a command it creates a pool, runs one command in a slot, or runs a CI
 stage so that no process of the stage outlives it:
@@ -23,7 +25,9 @@ import random
 import shutil
 import signal
 import sys
+import threading
 import time
+import traceback
 from pathlib import Path
 
 SLOT_PREFIX = "slot."
@@ -98,16 +102,132 @@ class JobPool:
         finally:
             os.close(fd)
 
+    def take_many(self, count):
+        """Wait for count free slots, or every slot of a smaller pool, and
+        return them. No slot is held while waiting for the others, so that
+        two runners never hold part of what each needs."""
+        if self.files is None:
+            return [Slot() for _ in range(count)]
+        while True:
+            slots = [self.take()]
+            while len(slots) < min(count, len(self.files)):
+                slot = self.try_take()
+                if slot is None:
+                    break
+                slots.append(slot)
+            if len(slots) == min(count, len(self.files)):
+                return slots
+            for slot in slots:
+                slot.release()
+            time.sleep(POLL_SECONDS)
+
     def give(self, slot):
         slot.release()
 
-    @contextlib.contextmanager
-    def slot(self):
-        taken = self.take()
+
+# SCHEDULE
+class Task:
+    """One job of a schedule. work() returns (result, CPU seconds), and the
+    task keeps both with its wall seconds. A task whose work raises, or that
+    never starts, has failed as its result. then(task), when given, returns
+    the tasks that the ended task releases, or None to stop every task not
+    yet started. An error in then stops them too, and schedule() raises it
+    once the running tasks have ended."""
+
+    def __init__(self, work, rank=(), slots=1, after=(), then=None, failed=None):
+        self.work = work
+        self.rank = rank
+        self.slots = slots
+        self.after = list(after)
+        self.then = then
+        self.failed = failed
+        self.result = failed
+        self.cpu = 0.0
+        self.seconds = 0.0
+        self.ended = False
+
+
+def schedule(tasks, slots, pool=None):
+    """Run each task once every task in its after list has ended, the lowest
+    rank first, on at most slots slots at a time and no more than the shared
+    job pool gives. Returns the tasks that never started, whether a stop left
+    them or they wait for a task that never ends."""
+    lock = threading.Condition()
+    pending = list(tasks)
+    free = slots
+    running = 0
+    stopped = False
+    errors = []
+    pool = pool or JobPool()
+
+    def first_ready():
+        if stopped:
+            return None
+        ready = (task for task in pending if all(before.ended for before in task.after))
+        return min(ready, key=lambda task: task.rank, default=None)
+
+    def worker(task, tokens):
+        nonlocal free, running, stopped
+        start = time.time()
+        # A SystemExit in a thread would end the thread alone and leave the
+        # schedule waiting, so every exception counts as a failed task.
         try:
-            yield taken
-        finally:
-            taken.release()
+            task.result, task.cpu = task.work()
+        except BaseException:  # noqa: BLE001
+            traceback.print_exc()
+            task.result = task.failed
+        task.seconds = time.time() - start
+        for token in tokens:
+            pool.give(token)
+        with lock:
+            # Released tasks join before this one counts as ended, so that
+            # nothing waiting for them starts early.
+            try:
+                released = task.then(task) if task.then else []
+            except BaseException as exc:  # noqa: BLE001
+                traceback.print_exc()
+                errors.append(exc)
+                released = None
+            if released is None:
+                stopped = True
+            else:
+                pending.extend(released)
+            task.ended = True
+            free += task.slots
+            running -= 1
+            lock.notify()
+
+    with lock:
+        while running or (pending and not stopped):
+            # Strictly in rank order, so that a wide task is not starved by
+            # narrow ones. A task wider than the pool runs alone.
+            task = first_ready()
+            if task is None and not running:
+                break
+            if task is None or (task.slots > free and running):
+                lock.wait()
+                continue
+
+            # The wait for the shared pool leaves the lock free, and the task
+            # that ranks first once the slots are there is the one started.
+            width = min(task.slots, slots)
+            lock.release()
+            try:
+                tokens = pool.take_many(width)
+            finally:
+                lock.acquire()
+            task = first_ready()
+            if task is None or (task.slots > free and running) or min(task.slots, slots) != width:
+                for token in tokens:
+                    pool.give(token)
+                continue
+            pending.remove(task)
+            free -= task.slots
+            running += 1
+            threading.Thread(target=worker, args=(task, tokens), daemon=True).start()
+    if errors:
+        raise RuntimeError("a task ended in an error of its then hook") from errors[0]
+    return pending
 
 
 def create(path, count):

@@ -33,7 +33,6 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -43,15 +42,24 @@ sys.path.insert(0, str(ROOT / "dv" / "sim"))
 from check_results import ASSERT_PATTERN, INIT_PATTERN, load_known  # noqa: E402
 from run_suite import TREE_DIRS as COPY_DIRS  # noqa: E402
 from run_suite import jobs_for, read_passed, run_dir, run_measured, tree_digest  # noqa: E402
-from slots import JobPool  # noqa: E402
+from slots import JobPool, Task, schedule  # noqa: E402
+
+TABLES = ROOT / "dv" / "mutants"
+# Wall seconds of a test run and of an equivalence proof
+TIMEOUT = 900
+PROOF_TIMEOUT = 3600
 
 
-def prepare(row, work):
+def copy_tree(work):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     for name in COPY_DIRS:
         shutil.copytree(ROOT / name, work / name, ignore=shutil.ignore_patterns("__pycache__"))
+
+
+def prepare(row, work):
+    copy_tree(work)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -294,103 +302,23 @@ def earlier_times(folder):
     return times
 
 
-def run_pool(jobs, tasks, finished, pool=None):
-    """Run the tasks and whatever each finished one releases, the longest
-    first, on at most jobs workers at a time and no more than the shared job
-    pool gives.
-
-    tasks holds (estimate, rank, key, work); work returns (outcome, CPU
-    seconds), and a lower rank goes first among equal estimates.
-    finished(key, outcome, secs) returns the tasks that a finished task
-    releases, or None to stop everything not yet started. Every outcome, its
-    seconds and its CPU seconds are returned by key.
-    """
-    lock = threading.Condition()
-    queue = list(tasks)
-    results = {}
-    elapsed = {}
-    cpu = {}
-    running = 0
-    stopped = False
-    pool = pool or JobPool()
-
-    def worker(key, work, token):
-        nonlocal running, stopped
-        start = time.time()
-        try:
-            outcome, seconds = work()
-        except Exception as exc:  # noqa: BLE001
-            outcome, seconds = f"error: {exc!r}", 0.0
-        secs = time.time() - start
-        pool.give(token)
-        with lock:
-            results[key] = outcome
-            elapsed[key] = secs
-            cpu[key] = seconds
-            try:
-                released = finished(key, outcome, secs)
-                if released is None:
-                    stopped = True
-                else:
-                    queue.extend(released)
-            except Exception as exc:  # noqa: BLE001
-                results[key] = f"error: {exc!r}"
-                stopped = True
-            finally:
-                running -= 1
-                lock.notify()
-
-    with lock:
-        while running or (queue and not stopped):
-            if stopped or not queue or running >= jobs:
-                lock.wait()
-                continue
-            # The wait for the shared pool leaves the lock free, so a run
-            # released meanwhile can still go first.
-            lock.release()
-            try:
-                token = pool.take()
-            finally:
-                lock.acquire()
-            if stopped or not queue:
-                pool.give(token)
-                continue
-            # Longest first, then by rank and table order.
-            queue.sort(key=lambda item: (-item[0], item[1]))
-            _, _, key, work = queue.pop(0)
-            running += 1
-            threading.Thread(target=worker, args=(key, work, token), daemon=True).start()
-    return results, elapsed, cpu
-
-
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.csv"))
-    parser.add_argument("--units", nargs="*")
     parser.add_argument("--ids", nargs="*", help="run only these rows of the table")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--proof-timeout", type=int, default=3600,
-                        help="wall seconds of one equivalence proof")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--times", help="build folder of an earlier suite run, to start the longest tests first")
     parser.add_argument("--baselines",
                         help="build folder of a suite run of this tree, whose clean runs are taken "
                              "as baselines")
     parser.add_argument("--pool", help="folder of job slots shared with other runners")
-    parser.add_argument("--report")
-    parser.add_argument("--waivers", default=str(ROOT / "dv" / "mutants" / "waivers.csv"))
-    parser.add_argument("--equivalence", default=str(ROOT / "dv" / "mutants" / "equivalence.csv"))
     args = parser.parse_args()
     build_root = Path(args.build).resolve()
-    report = Path(args.report) if args.report else build_root / "report.csv"
 
     if args.ids:
         args.ids = [name for item in args.ids for name in item.split(",") if name]
-    with open(args.table) as handle:
-        rows = [r for r in csv.DictReader(handle)
-                if (not args.units or r["unit"] in args.units)
-                and (not args.ids or r["id"] in args.ids)]
+    with open(TABLES / "mutants.csv") as handle:
+        rows = [r for r in csv.DictReader(handle) if not args.ids or r["id"] in args.ids]
     if args.ids and len(rows) != len(set(args.ids)):
         print("FAIL: ids not in the table: "
               + ", ".join(sorted(set(args.ids) - {r["id"] for r in rows})))
@@ -399,19 +327,15 @@ def main():
         print("FAIL: no mutant selected")
         return 1
     proofs = {}
-    if Path(args.equivalence).exists():
-        with open(args.equivalence) as handle:
+    if (TABLES / "equivalence.csv").exists():
+        with open(TABLES / "equivalence.csv") as handle:
             proofs = {row["id"]: row for row in csv.DictReader(handle)}
 
     # A mutant can only be killed by a test that passes on the design itself.
     def baseline(test):
         work = build_root / ("base_" + test.replace("/", "_"))
-        if work.exists():
-            shutil.rmtree(work)
-        work.mkdir(parents=True)
-        for name in COPY_DIRS:
-            shutil.copytree(ROOT / name, work / name, ignore=shutil.ignore_patterns("__pycache__"))
-        return classify(work, test, args.timeout)
+        copy_tree(work)
+        return classify(work, test, TIMEOUT)
 
     # Clean runs of the suite on this very tree stand for the baseline of
     # their test when every run of that test is among them.
@@ -435,116 +359,115 @@ def main():
         outcome = prepare(row, work_folder(row))
         if outcome:
             return outcome, 0.0
-        return prove(row, work_folder(row), proofs[row["id"]], args.proof_timeout)
+        return prove(row, work_folder(row), proofs[row["id"]], PROOF_TIMEOUT)
 
     def mutant(row, prepared=False):
         if not prepared:
             outcome = prepare(row, work_folder(row))
             if outcome:
                 return outcome, 0.0
-        return classify(work_folder(row), row["test"], args.timeout, first_failure=True)
+        return classify(work_folder(row), row["test"], TIMEOUT, first_failure=True)
 
     tests = sorted({row["test"] for row in rows})
     known = earlier_times(args.times)
     mutants_of = {test: [row for row in rows if row["test"] == test] for test in tests}
-    by_id = {row["id"]: row for row in rows}
+    proved = {}
+    baselines = {}
+    runs = {}
     passed = set()
     waiting = {test: [] for test in tests}
+
+    # The pool starts the longest task first, by the seconds it is expected
+    # to take, then proofs, baselines and mutants in that order.
+    def task(seconds, order, work, then=None):
+        return Task(work, (-seconds, order), then=then, failed="not run")
 
     # A mutant runs about as long as its baseline.
     def test_task(row, prepared=False):
         own = known.get(row["test"].replace("/", "_"), 0.0)
-        return (own, 2, ("mutant", row["id"]), lambda: mutant(row, prepared))
+        runs[row["id"]] = task(own, 2, lambda: mutant(row, prepared))
+        return runs[row["id"]]
 
-    def finished(key, outcome, secs):
-        if key[0] == "baseline":
-            if outcome != "survived":
-                return None
-            passed.add(key[1])
-            released = [test_task(row) for row in mutants_of[key[1]] if row["id"] not in proofs]
-            released += [test_task(row, prepared=True) for row in waiting[key[1]]]
-            waiting[key[1]] = []
-            return released
-        if key[0] == "proof" and outcome == "survived":
-            row = by_id[key[1]]
-            if row["test"] in passed:
-                return [test_task(row, prepared=True)]
-            waiting[row["test"]].append(row)
-            if row["test"] not in started:
-                return [baseline_task(row["test"])]
+    # A failed baseline stops every run not yet started.
+    def baseline_ended(test, ended):
+        if ended.result != "survived":
+            return None
+        passed.add(test)
+        released = [test_task(row) for row in mutants_of[test] if row["id"] not in proofs]
+        released += [test_task(row, prepared=True) for row in waiting[test]]
+        waiting[test] = []
+        return released
+
+    def proof_ended(row, ended):
+        if ended.result != "survived":
+            return []
+        if row["test"] in passed:
+            return [test_task(row, prepared=True)]
+        waiting[row["test"]].append(row)
+        if row["test"] not in baselines:
+            return [baseline_task(row["test"])]
         return []
 
     # A baseline is followed by its mutants, each about as long as the
     # baseline. Without earlier times the tests with more mutants go first.
-    def baseline_estimate(test):
+    # A test whose every row is listed for a proof needs its baseline only
+    # once one of those proofs does not hold.
+    def baseline_task(test):
         own = known.get(test.replace("/", "_"), 0.0)
-        return 2 * own + len(mutants_of[test]) / 1000.0
+        baselines[test] = task(2 * own + len(mutants_of[test]) / 1000.0, 1, lambda: baseline(test),
+                               lambda ended: baseline_ended(test, ended))
+        return baselines[test]
 
     # The proofs are the longest jobs, so they start ahead of every test,
     # the longest first by the seconds given in their rows.
-    def proof_estimate(row):
-        return 2 * args.timeout + float(proofs[row["id"]].get("seconds") or 0)
-
-    # A test whose every row is listed for a proof needs its baseline only
-    # once one of those proofs does not hold.
-    started = set()
-
-    def baseline_task(test):
-        started.add(test)
-        return (baseline_estimate(test), 1, ("baseline", test), lambda: baseline(test))
+    def proof_task(row):
+        seconds = 2 * TIMEOUT + float(proofs[row["id"]].get("seconds") or 0)
+        proved[row["id"]] = task(seconds, 0, lambda: proof(row), lambda ended: proof_ended(row, ended))
+        return proved[row["id"]]
 
     reused = {test: secs for test in tests
               if args.baselines and (secs := earlier_pass(test)) is not None}
     passed.update(reused)
-    tasks = [(proof_estimate(row), 0, ("proof", row["id"]), lambda row=row: proof(row))
-             for row in rows if row["id"] in proofs]
+    tasks = [proof_task(row) for row in rows if row["id"] in proofs]
     tasks += [baseline_task(test) for test in tests if test not in reused
               and any(row["id"] not in proofs for row in mutants_of[test])]
     tasks += [test_task(row) for test in reused for row in mutants_of[test]
               if row["id"] not in proofs]
-    outcomes, elapsed, cpu = run_pool(max(1, args.jobs), tasks, finished, JobPool(args.pool))
-    for test, secs in reused.items():
-        outcomes[("baseline", test)] = "survived"
-        elapsed[("baseline", test)] = secs
-        cpu[("baseline", test)] = 0.0
-    # A proof that holds, or fails to run, is the outcome of its row.
-    for row in rows:
-        key = ("proof", row["id"])
-        if key in outcomes and outcomes[key] != "survived":
-            outcomes[("mutant", row["id"])] = outcomes[key]
-        if key in outcomes:
-            elapsed[("mutant", row["id"])] = elapsed.get(("mutant", row["id"]), 0.0) + elapsed[key]
-            cpu[("mutant", row["id"])] = cpu.get(("mutant", row["id"]), 0.0) + cpu[key]
+    schedule(tasks, max(1, args.jobs), JobPool(args.pool))
 
-    bases = {test: outcomes.get(("baseline", test), "not run") for test in tests
-             if test in started or test in reused}
-    broken = [test for test, outcome in bases.items() if outcome != "survived"]
     for test in tests:
-        secs = elapsed.get(("baseline", test), 0.0)
-        if test not in bases:
-            print(f"baseline {test:<18} not needed (every row of the test proved equivalent)")
-            continue
         if test in reused:
             print(f"baseline {test:<18} passes (the suite run of this tree in {args.baselines}, "
-                  f"{secs:.0f} s)")
-            continue
-        print(f"baseline {test:<18} {'passes' if test not in broken else 'FAILS: ' + bases[test]}"
-              f" ({secs:.0f} s, {cpu.get(('baseline', test), 0.0):.0f} s of CPU)")
+                  f"{reused[test]:.0f} s)")
+        elif test not in baselines:
+            print(f"baseline {test:<18} not needed (every row of the test proved equivalent)")
+        else:
+            ended = baselines[test]
+            state = "passes" if ended.result == "survived" else "FAILS: " + ended.result
+            print(f"baseline {test:<18} {state} ({ended.seconds:.0f} s, {ended.cpu:.0f} s of CPU)")
+    broken = [test for test, ended in baselines.items() if ended.result != "survived"]
     if broken:
         print("FAIL: mutants need tests that pass on the design: " + ", ".join(broken))
         return 1
 
+    # A proof that holds, or fails to run, is the outcome of its row.
     results = []
+    mutant_cpu = 0.0
     for row in rows:
-        outcome = outcomes.get(("mutant", row["id"]), "not run")
+        steps = [ended for ended in (proved.get(row["id"]), runs.get(row["id"])) if ended]
+        outcome = runs[row["id"]].result if row["id"] in runs else "not run"
+        if row["id"] in proved and proved[row["id"]].result != "survived":
+            outcome = proved[row["id"]].result
         results.append((row, outcome))
-        secs = elapsed.get(("mutant", row["id"]), 0.0)
-        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome:<17} ({secs:.0f} s, "
-              f"{cpu.get(('mutant', row['id']), 0.0):.0f} s of CPU)", flush=True)
+        cpu = sum(ended.cpu for ended in steps)
+        mutant_cpu += cpu
+        print(f"mutant {row['id']:>3} {row['unit']:<12} {row['operator']:<15} {outcome:<17} "
+              f"({sum(ended.seconds for ended in steps):.0f} s, {cpu:.0f} s of CPU)", flush=True)
     crashed = [row["id"] for row, outcome in results if outcome == "not run" or outcome.startswith("error")]
     if crashed:
         print("FAIL: mutants not run to an outcome: " + ", ".join(crashed))
         return 1
+    report = build_root / "report.csv"
     report.parent.mkdir(parents=True, exist_ok=True)
     with open(report, "w", newline="") as handle:
         writer = csv.writer(handle)
@@ -552,8 +475,8 @@ def main():
         for row, outcome in results:
             writer.writerow([row["id"], row["unit"], outcome])
     waived = {}
-    if Path(args.waivers).exists():
-        with open(args.waivers) as handle:
+    if (TABLES / "waivers.csv").exists():
+        with open(TABLES / "waivers.csv") as handle:
             waived = {row["id"]: row["reason"] for row in csv.DictReader(handle)}
     if len(waived) > 2:
         print(f"FAIL: {len(waived)} waivers, at most two are allowed")
@@ -564,13 +487,12 @@ def main():
     for row, outcome in results:
         if outcome not in done and row["id"] in waived:
             print(f"mutant {row['id']:>3} waived ({outcome}): {waived[row['id']]}")
-    proved = sum(1 for _, o in results if o == "proved-equivalent")
+    equal = sum(1 for _, o in results if o == "proved-equivalent")
     waived_count = sum(1 for r, o in results if o not in done and r["id"] in waived)
-    print(f"mutants: {killed - proved} killed, {proved} proved equivalent, "
+    print(f"mutants: {killed - equal} killed, {equal} proved equivalent, "
           f"{waived_count} waived, {len(bad)} open")
-    base_cpu = sum(seconds for key, seconds in cpu.items() if key[0] == "baseline")
-    mutant_cpu = sum(seconds for key, seconds in cpu.items() if key[0] == "mutant")
-    print(f"CPU time: {base_cpu:.0f} s in {len(started)} baselines run "
+    base_cpu = sum(ended.cpu for ended in baselines.values())
+    print(f"CPU time: {base_cpu:.0f} s in {len(baselines)} baselines run "
           f"({len(reused)} taken from the suite), {mutant_cpu:.0f} s in mutants")
     if bad:
         print("not killed and not waived: " + ", ".join(bad))
