@@ -190,7 +190,7 @@ These registers act directly and are not banked.
 ======  ==================  ======  ============  ===============================================
 offset  name                access  reset         fields
 ======  ==================  ======  ============  ===============================================
-0x0000  ``ID``              RO      0x56590103    31:0 block identifier and version
+0x0000  ``ID``              RO      0x56590104    31:0 block identifier and version
 0x0004  ``CONTROL``         RW      0x00000000    0 ``RUN``
 0x0008  ``RESYNC``          W1P     0x00000000    0 write 1 to resynchronize (one-clock pulse)
 0x000C  ``COMMIT``          RW1     0x00000000    0 write 1 to commit, reads 1 while pending
@@ -215,7 +215,7 @@ offset  name                access  reset         fields
 
 ``ID`` holds the block identifier 0x5659 ("VY") in bits 31:16 and the
 version in bits 15:0, the major number in 15:8 and the minor in 7:0. This
-note describes version 1.3, whose rows are numbered as the specification's
+note describes version 1.4, whose rows are numbered as the specification's
 section *Geometry* gives (see *Converting version 1.1 settings* below).
 
 ``STATUS`` reads ``INIT_DONE``, ``LOCKED`` and ``SEARCHING`` from the units
@@ -360,6 +360,8 @@ offset                                   name                         reset     
 0x1284                                   ``EG_FG_VETO``               0x00000000    0
 0x1288                                   ``SEED_ROW_MIN``             0x00000000    5:0 lowest jet row
 0x128C                                   ``SEED_ROW_MAX``             0x0000003F    5:0 highest jet row
+0x1290                                   ``RHO_CAP``                  0x00000000    3:0 largest tower ET in ``RHO``
+0x1294                                   ``PU_MODE``                  0x00000000    0 jet pile-up by ``RHO``
 0x1300 + 0x10 * w                        ``WIN_M2_LOW[w]``            0x00000000    23:0 m² code
 0x1304 + 0x10 * w                        ``WIN_M2_HIGH[w]``           0x00FFFFFF    23:0 m² code
 0x1308 + 0x10 * w                        ``WIN_DETA_LOW[w]``          0x00000000    6:0
@@ -383,6 +385,9 @@ offset                                   name                         reset     
 0x188C + 0x10 * t                        ``TRIJET_DETA_MAX[t]``       0x0000005F    6:0
 0x18C0 + 8 * c                           ``JET_MHT_COND[c]``          0x000C0000    see below
 0x18C4 + 8 * c                           ``JET_MHT_RANGE[c]``         0x24003F00    see below
+0x1900 + 4 * row                         ``RHO_JET_AREA[row]``        0x00000000    15:0 area, 10.6 fixed point
+0x1A00 + 4 * row                         ``RHO_EG_AREA[row]``         0x00000000    15:0 area, 10.6 fixed point
+0x1B00 + 4 * row                         ``RHO_TAU_AREA[row]``        0x00000000    15:0 area, 10.6 fixed point
 =======================================  ===========================  ============  ============================
 
 Row is 0 to 63, ``n`` and ``t`` 0 to 3, ``w`` and ``c`` 0 to 7, ``i`` 0 to 31
@@ -477,6 +482,19 @@ uses a trijet or jet-MHT term, so a settings set written for version 1.2 gives
 the same items. These registers are staged, banked and committed like every
 other setting, and *Settings banks* and *Concurrent requests* apply to them
 unchanged.
+
+``RHO_CAP``, ``PU_MODE`` and the three area tables act as the
+specification's section *Event-level pile-up density* describes. ``RHO_CAP``
+selects the towers that measure ``RHO`` of an event, ``PU_MODE`` 1 replaces
+the chunky donut of every jet by ``floor(RHO * RHO_JET_AREA[c])`` for its
+centre row ``c``, and ``RHO_EG_AREA`` and ``RHO_TAU_AREA`` raise the isolation
+limit of the candidates of each row. At their reset values ``RHO`` is 0, every
+term is 0 and the jets use the chunky donut, so every jet, candidate, sum,
+mass, item and decision is that of version 1.3. The record carries ``RHO``
+and ``G`` of its own event in word 9 whatever these settings are. ``RHO`` is 0
+with ``RHO_CAP`` at 0, and ``G`` is the number of good lanes whatever the cap. They are staged, banked and committed like every other
+setting, so the cap, the mode and the areas of one event always come from one
+bank, although the towers are counted before the bank of the event is known.
 
 ``EG_COND[c]`` and ``TAU_COND[c]`` fields:
 
@@ -574,7 +592,8 @@ Version 1.2 adds four forward rows on each side, so every row index moves.
 Central row ``k`` of version 1.1 (0 to 55) is row ``k + 4``, rows 0 to 3 and
 60 to 63 are the new forward rows, and the record carries a format number
 (word 0, bits 23:20) so that a reader sees the numbering. It is 2 in version
-1.2 and 3 from version 1.3, which adds word 59. A setting written for
+1.2, 3 in version 1.3, which adds word 59, and 4 from version 1.4, which
+adds ``RHO`` and ``G`` to word 9. A setting written for
 version 1.1 converts as follows:
 
 ===================================================  ==========================================================
@@ -671,6 +690,10 @@ staging write and commit copy                  cannot meet: the write waits whil
                                                effect otherwise
 event release start and commit copy            an event whose release starts in the copy clock or in the clock
                                                after it keeps the old bank (see *Settings banks*)
+commit and the ``RHO`` of an event in flight   the cap, the mode and the three areas of an event come from the
+                                               bank in its tag. Its towers are counted before that bank is known,
+                                               in a form that serves every cap, so a commit that lands while its
+                                               rows arrive changes only which bank it takes.
 decision freeing a bank and commit copy        the copy is made 2 clocks after the decision pulse of the last
                                                event that names the target bank, or in the clock after the
                                                ``COMMIT`` write completes when that is later

@@ -62,6 +62,7 @@ latest on-time trailer      69           ``SKEW_MAX`` = 4
 row ``r`` due               7 + r        ``1 + r + SKEW_MAX + 2``
 lane verdicts final         72
 release of row ``r``        73 + r       rows 0 to 63 at 73 to 136
+``RHO`` of the event        80           section *Event-level pile-up density*
 pair masses and sums        177          with ``MHT_PHI``, ``DPHI_MHT`` and the
                                          trijet window counts
 largest trijet code         179
@@ -372,6 +373,98 @@ next. The clearing event writes zero even with ``HOT_ENABLE`` clear, while
 it is still conditioned with the old mask bits. Mask bits cleared so count as
 released.
 
+Event-level pile-up density
+---------------------------
+
+Every event has a pile-up density ``RHO``, the mean ET per central tower of
+the good lanes, with the hard towers left out. It is measured on the raw
+tower words of the event and used in the same event, by the jets in
+``PU_MODE`` 1 and by the isolation of every candidate.
+
+Towers counted
+~~~~~~~~~~~~~~
+
+The counted towers of a lane are its 112 towers of the central rows 4 to 59.
+Forward towers are corrected with ``RHO`` but do not measure it, because their
+pile-up per tower is of another scale. The ET ``e`` of a counted tower is
+taken from its raw word:
+
+* a word with odd parity has ``e`` = 0;
+* a word with the saturation bit set has ``e`` = 1,023;
+* otherwise ``e`` is the ET field.
+
+``ETA_SCALE``, the manual mask and the auto-mask are not applied. A lane that
+sends no word for a row has ``e`` = 0 in that row, as the aligner writes zero
+there.
+
+Statistic
+~~~~~~~~~
+
+``G`` is the number of lanes whose verdict is good (0 to 36). With the cap
+``RHO_CAP`` of the event's settings bank (0 to 15),
+
+    RHO_SUM = sum of ``e`` over the counted towers of the good lanes with ``e <= RHO_CAP``
+
+    RHO = floor(4096 * RHO_SUM / (112 * G)) / 4096, and 0 when ``G`` = 0.
+
+Towers above the cap add nothing to the sum and still count in ``112 * G``,
+so jet cores, saturated towers and hot towers do not raise ``RHO``. A cap of
+0 gives ``RHO`` = 0. ``RHO_SUM`` is at most 60,480 and ``RHO`` at most 15.
+
+``RHO`` is an unsigned 16-bit value with 12 fraction bits. It is formed
+without a divider: for every ``G`` of 1 to 36 a constant reciprocal
+
+    R(G) = ceil(2^36 / (112 * G))
+
+of 30 bits is taken, with R(0) = 0, and ``RHO * 4096`` is
+``floor(RHO_SUM * R(G) / 2^24)``. R(1) is 613,566,757 and R(36) is
+17,043,522. For every ``RHO_SUM`` of 0 to 60,480 and every ``G`` this equals
+``floor(4096 * RHO_SUM / (112 * G))`` exactly, so ``RHO`` is below the exact
+mean by less than 2^-12 (0.000244), and never above it.
+
+Per-lane counts
+~~~~~~~~~~~~~~~
+
+The cap and the verdicts are known only at the release, after the rows have
+arrived, so the estimator keeps for every lane and every threshold ``t`` of 1
+to 16 the number ``c_t`` of its counted towers with ``e >= t`` (0 to 112).
+The counts start from zero with row 0 of every event. At the release the
+counts of lanes that are not good are dropped and the rest are added per
+threshold into ``C_t``, and
+
+    RHO_SUM = (C_1 + ... + C_cap) - cap * C_(cap+1)
+
+which is the sum above for every cap, since a tower of ``e`` at most the cap
+is counted ``e`` times in the first sum and a tower above it ``cap`` times in
+each part.
+
+Timing
+~~~~~~
+
+Row ``r`` is read as the aligner writes it into its frame store at phase
+``7 + r``, before any row is released. ``RHO`` and ``G`` of an event are
+ready at phase 80 (``PHASE_RHO``), with the event tag of its release. They
+travel with the event to the record (section *Outputs*), where word 9 holds
+them.
+
+Corrections
+~~~~~~~~~~~
+
+Each consumer of ``RHO`` scales it by an area per row, taken from the event's
+bank: ``RHO_JET_AREA``, ``RHO_EG_AREA`` and ``RHO_TAU_AREA``, each 64 entries
+of 16 bits with 6 fraction bits (0 to 1,023.984 central tower areas). The
+term of row ``c`` is
+
+    term(c) = floor(RHO * AREA[c])
+
+in whole ET counts (0 to 15,359), taken from the exact product of the two
+fixed-point values. An area folds in the ``ETA_SCALE`` of the rows that it
+covers, because ``RHO`` is measured on raw towers. The areas are indexed by
+row and not by the calibration eta bin, because a window centred on rows 4 to
+7 reaches 29, 21, 15 and 11 eta units into the forward rows and no one value
+per bin fits them. A 9x9 jet in the central rows 8 to 55 has a nominal area
+of 81 (0x1440). The areas reset to zero, so every term is zero after reset.
+
 Jet finding
 -----------
 
@@ -407,13 +500,19 @@ apart, so a row holds at most one in any 4 adjacent phi positions.
 Pile-up and seed
 ~~~~~~~~~~~~~~~~
 
-The pile-up estimate is the sum of the three lowest strips, the four strips
-minus the largest. A jet candidate exists at ``(c, p)`` when:
+The pile-up estimate ``PU`` depends on ``PU_MODE`` of the event's bank:
+
+* ``PU_MODE`` 0 (reset): the chunky donut, the sum of the three lowest
+  strips, that is the four strips minus the largest;
+* ``PU_MODE`` 1: the row term ``floor(RHO * RHO_JET_AREA[c])`` of section
+  *Event-level pile-up density*, the same for every centre of row ``c``.
+
+A jet candidate exists at ``(c, p)`` when:
 
 * the centre is a local maximum,
 * ``E`` is at least ``SEED_THRESHOLD``,
 * ``c`` is within ``SEED_ROW_MIN`` to ``SEED_ROW_MAX`` inclusive, and
-* ``S`` minus pile-up is above zero.
+* ``S`` minus ``PU`` is above zero.
 
 The seed-row range resets to 0 and 63, so every row can hold a jet. With
 ``SEED_ROW_MIN`` above ``SEED_ROW_MAX`` no jet is found. Rows outside the
@@ -422,8 +521,8 @@ strip. The range bounds the jets before calibration and sorting, so that
 forward jets under pile-up cannot push central jets out of the list, and a
 range of 4 to 59 gives the central jets alone.
 
-Its raw ET is ``S`` minus pile-up (17 bits, at most 82,863), and its
-saturation flag is the window's.
+Its raw ET is ``S`` minus ``PU`` (17 bits, at most 82,863), and its
+saturation flag is the window's, in either mode.
 
 Each row is compacted into 18 slots, slot ``s`` holding the candidate of phi
 ``4s`` to ``4s+3`` if there is one.
@@ -682,11 +781,21 @@ Isolation
 ~~~~~~~~~
 
 Each kind has an isolation table of 16 eta bins by 16 ET bins, with a 16-bit
-threshold per entry. A candidate is isolated when its isolation sum, taken as
-65,535 where it is larger, is at most the threshold at its eta bin and ET
-bin. A threshold of 65,535 therefore passes every sum, and 65,534 fails the
-tau sums of 65,535 and more. Both tables are 65,535 in every entry after reset, so
-every candidate is isolated until software writes them. Isolation is a flag of
+threshold per entry. With ``T`` the threshold at the candidate's eta bin and
+ET bin, and ``term`` the row term ``floor(RHO * RHO_EG_AREA[c])`` for an e/γ
+candidate or ``floor(RHO * RHO_TAU_AREA[c])`` for a tau candidate of row
+``c`` (section *Event-level pile-up density*), the candidate is isolated
+when:
+
+* ``T`` is 65,535, whatever the sum and the term, or
+* its isolation sum is at most ``T + term``, compared as whole numbers.
+
+The term raises the limit of the row instead of lowering each sum. Every sum
+and limit fits in 17 bits, also when the tau ET is added to the limit
+instead of taken from the sum (at most 90,100). With the areas at their reset value of zero, a
+threshold of 65,534 fails the tau sums of 65,535 and more, as in version 1.3.
+Both tables are 65,535 in every entry after reset, so every candidate is
+isolated until software writes them. Isolation is a flag of
 the candidate and removes nothing. Software writes the tables through their
 table windows (section *Settings* below, and *Veery-L1T interface*, section
 *Table windows*).
@@ -827,7 +936,7 @@ word      bits        field
 0         43:28       event number
 0         27          a record was dropped since the previous record
 0         26          accept
-0         23:20       record format, 3 for this layout and the 64-row numbering
+0         23:20       record format, 4 for this layout and the 64-row numbering
 0         19:10       e/γ found count
 0         9:0         tau found count
 1         63:48       quality flags
@@ -837,6 +946,8 @@ word      bits        field
 8         19:0        HT
 8         52:32       MHT_X
 9         20:0        MHT_Y
+9         47:32       RHO, 4.12 fixed point
+9         53:48       G, good lanes in RHO
 10        40:0        MHT2
 11        23:0        maximum m² code
 11        27:24       HT_PASS

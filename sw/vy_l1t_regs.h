@@ -25,7 +25,7 @@
 #define VY_SPY_ADDR                0x0044u
 #define VY_SPY_DATA                0x0048u
 
-#define VY_ID_VALUE                0x56590103u
+#define VY_ID_VALUE                0x56590104u
 
 #define VY_RESYNC_MASK             0x1u
 #define VY_COMMIT_MASK             0x1u
@@ -129,6 +129,8 @@
 #define VY_EG_FG_VETO              0x1284u
 #define VY_SEED_ROW_MIN            0x1288u
 #define VY_SEED_ROW_MAX            0x128Cu
+#define VY_RHO_CAP                 0x1290u
+#define VY_PU_MODE                 0x1294u
 #define VY_WIN_M2_LOW(w)           (0x1300u + 0x10u * (w))
 #define VY_WIN_M2_HIGH(w)          (0x1304u + 0x10u * (w))
 #define VY_WIN_DETA_LOW(w)         (0x1308u + 0x10u * (w))
@@ -152,6 +154,9 @@
 #define VY_TRIJET_DETA_MAX(t)      (0x188Cu + 0x10u * (t))
 #define VY_JET_MHT_COND(c)         (0x18C0u + 8u * (c))
 #define VY_JET_MHT_RANGE(c)        (0x18C4u + 8u * (c))
+#define VY_RHO_JET_AREA(row)       (0x1900u + 4u * (row))
+#define VY_RHO_EG_AREA(row)        (0x1A00u + 4u * (row))
+#define VY_RHO_TAU_AREA(row)       (0x1B00u + 4u * (row))
 
 #define VY_GLOBAL_BUCKET           32u
 
@@ -192,6 +197,8 @@
 #define VY_SEED_ROW_MIN_MASK       0x3Fu
 #define VY_SEED_ROW_MAX_MASK       0x3Fu
 #define VY_SEED_ROW_MAX_RESET      0x3Fu
+#define VY_RHO_CAP_MASK            0xFu
+#define VY_PU_MODE_MASK            0x1u
 #define VY_WIN_M2_LOW_MASK         0xFFFFFFu
 #define VY_WIN_M2_HIGH_MASK        0xFFFFFFu
 #define VY_WIN_M2_HIGH_RESET       0xFFFFFFu
@@ -218,6 +225,9 @@
 #define VY_TRIJET_DETA_MAX_RESET   0x5Fu
 #define VY_JET_MHT_COND_RESET      0x000C0000u
 #define VY_JET_MHT_RANGE_RESET     0x24003F00u
+#define VY_RHO_JET_AREA_MASK       0xFFFFu
+#define VY_RHO_EG_AREA_MASK        0xFFFFu
+#define VY_RHO_TAU_AREA_MASK       0xFFFFu
 
 /* ITEM_TERMS fields */
 #define VY_TERMS_USE_JET           (1u << 0)

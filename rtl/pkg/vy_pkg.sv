@@ -143,6 +143,13 @@ package vy_pkg;
   typedef tower_t [N_PHI-1:0] tower_row_t;
   typedef ctower_t [N_PHI-1:0] ctower_row_t;
 
+  // Registered copy of a frame-store write of the aligner
+  typedef struct packed {
+    logic valid;
+    row_t row;
+    tower_row_t towers;
+  } store_write_t;
+
   // LANE VERDICTS AND QUALITY
   localparam int unsigned VERDICT_CODE_W = 3;
 
@@ -332,6 +339,55 @@ package vy_pkg;
   localparam int unsigned JET_MHT_SEL_W = $clog2(N_JET_MHT_CONDS);
   localparam int unsigned LEAD_W = 4;  // above 12 acts as 12
 
+  // EVENT-LEVEL PILE-UP DENSITY
+  // RHO is the mean ET of the central towers of the good lanes, leaving out
+  // towers above RHO_CAP, in 4.12 fixed point. The mean is a multiply by
+  // ceil(2^36 / (112 * G)) and a shift by 24, which gives floor(4096 * mean)
+  // exactly for every sum and G.
+  localparam int unsigned RHO_THRESHOLDS = 16;  // c_t for t = 1 to 16
+  localparam int unsigned RHO_CAP_W = 4;  // 0 to 15, 0 gives RHO = 0
+  localparam int unsigned RHO_TOWERS_PER_LANE =
+      TOWERS_PER_LANE * (ROW_CENTRAL_LAST - ROW_CENTRAL_FIRST + 1);  // 112
+  localparam int unsigned RHO_COUNT_W = 7;  // towers of one lane, at most 112
+  localparam int unsigned RHO_SUM_W = 16;  // at most 60,480
+  localparam int unsigned RHO_W = 16;  // at most 15.0
+  localparam int unsigned RHO_FRAC_W = 12;
+  localparam int unsigned RHO_GOOD_W = 6;  // good lanes, 0 to 36
+  localparam int unsigned RHO_RECIP_W = 30;
+  localparam int unsigned RHO_RECIP_SHIFT = 24;
+  localparam int unsigned RHO_AREA_W = 16;  // 10.6 fixed point
+  localparam int unsigned RHO_AREA_FRAC_W = 6;
+  localparam int unsigned RHO_TERM_W = 14;  // floor(RHO * area), at most 15,359
+  localparam int unsigned ISO_LIMIT_W = 17;  // isolation compares
+  localparam int unsigned PHASE_RHO = 80;  // RHO valid pulse
+
+  typedef logic [RHO_W-1:0] rho_value_t;
+  typedef logic [RHO_AREA_W-1:0] rho_area_t;
+  typedef logic [RHO_TERM_W-1:0] rho_term_t;
+
+  // Reciprocal table, entry 0 for no good lane
+  function automatic logic [RHO_RECIP_W-1:0] rho_recip(input int unsigned good);
+    longint unsigned divisor;
+    if (good == 0) return '0;
+    divisor = longint'(RHO_TOWERS_PER_LANE) * longint'(good);
+    return RHO_RECIP_W'(((64'd1 << (RHO_FRAC_W + RHO_RECIP_SHIFT)) + divisor - 1) / divisor);
+  endfunction
+
+  // Row term floor(RHO * area), both unsigned fixed point
+  function automatic rho_term_t rho_term(input rho_value_t rho, input rho_area_t area);
+    logic [RHO_W+RHO_AREA_W-1:0] product;
+    product = (RHO_W + RHO_AREA_W)'(rho) * (RHO_W + RHO_AREA_W)'(area);
+    return rho_term_t'(product >> (RHO_FRAC_W + RHO_AREA_FRAC_W));
+  endfunction
+
+  // Result of the estimator for one event
+  typedef struct packed {
+    logic valid;  // one clock at PHASE_RHO
+    event_tag_t tag;
+    rho_value_t rho;
+    logic [RHO_GOOD_W-1:0] good;
+  } rho_t;
+
   typedef struct packed {
     logic [HT_W-1:0] ht;
     logic signed [MHT_W-1:0] mht_x;
@@ -407,7 +463,10 @@ package vy_pkg;
   localparam int unsigned REC_TRIJET_COUNT_STRIDE = 8;
   localparam int unsigned REC_MHT_PHI_LSB = 56;  // 62:56
   localparam int unsigned REC_FORMAT_W = 4;
-  localparam logic [REC_FORMAT_W-1:0] REC_FORMAT = 4'd3;  // word 0 bits 23:20, 60-word record
+  localparam logic [REC_FORMAT_W-1:0] REC_FORMAT = 4'd4;  // word 0 bits 23:20, RHO in word 9
+  localparam int unsigned REC_RHO_WORD = 9;
+  localparam int unsigned REC_RHO_LSB = 32;  // 47:32
+  localparam int unsigned REC_RHO_GOOD_LSB = 48;  // 53:48
 
   // SETTINGS (one bank; the control unit holds the staging copy and two banks)
   typedef struct packed {
@@ -502,6 +561,12 @@ package vy_pkg;
     row_t seed_row_min;
     row_t seed_row_max;
     logic [N_ROWS-1:0][CALIB_BIN_W-1:0] calib_bin;
+    // event-level pile-up
+    logic [RHO_CAP_W-1:0] rho_cap;
+    logic pu_mode;  // pile-up of jets by RHO, else by the strips
+    rho_area_t [N_ROWS-1:0] rho_jet_area;
+    rho_area_t [N_ROWS-1:0] rho_eg_area;
+    rho_area_t [N_ROWS-1:0] rho_tau_area;
     // electron, photon and tau candidates
     logic [HAD_FRAC_W-1:0] eg_had_frac_max;
     logic eg_fg_veto;
@@ -553,7 +618,13 @@ package vy_pkg;
     tower_et_t seed_threshold;
     row_t seed_row_min;
     row_t seed_row_max;
+    logic pu_mode;
+    rho_area_t [N_ROWS-1:0] rho_jet_area;
   } finder_settings_t;
+
+  typedef struct packed {
+    logic [RHO_CAP_W-1:0] rho_cap;
+  } rho_settings_t;
 
   typedef struct packed {
     logic [N_ROWS-1:0][CALIB_BIN_W-1:0] calib_bin;
@@ -563,6 +634,8 @@ package vy_pkg;
     tower_et_t eg_seed_threshold;
     tower_et_t tau_seed_threshold;
     logic [N_ROWS-1:0][CALIB_BIN_W-1:0] calib_bin;
+    rho_area_t [N_ROWS-1:0] rho_eg_area;
+    rho_area_t [N_ROWS-1:0] rho_tau_area;
   } cluster_settings_t;
 
   typedef struct packed {
@@ -643,7 +716,7 @@ package vy_pkg;
   // DEFAULTS
   function automatic settings_t settings_default();
     settings_t s;
-    s = '0;
+    s = settings_t'(0);
     for (int r = 0; r < N_ROWS; r++) begin
       s.eta_scale[r] = SCALE_W'(256);
       s.calib_bin[r] = 4'((r * N_ETA_BINS) / N_ROWS);
@@ -708,6 +781,14 @@ package vy_pkg;
     u.seed_threshold = s.seed_threshold;
     u.seed_row_min = s.seed_row_min;
     u.seed_row_max = s.seed_row_max;
+    u.pu_mode = s.pu_mode;
+    u.rho_jet_area = s.rho_jet_area;
+    return u;
+  endfunction
+
+  function automatic rho_settings_t rho_settings(input settings_t s);
+    rho_settings_t u;
+    u.rho_cap = s.rho_cap;
     return u;
   endfunction
 
@@ -722,6 +803,8 @@ package vy_pkg;
     u.eg_seed_threshold = s.eg_seed_threshold;
     u.tau_seed_threshold = s.tau_seed_threshold;
     u.calib_bin = s.calib_bin;
+    u.rho_eg_area = s.rho_eg_area;
+    u.rho_tau_area = s.rho_tau_area;
     return u;
   endfunction
 

@@ -3,7 +3,7 @@ package vy_reg_pkg;
 
   import vy_pkg::*;
 
-  localparam logic [31:0] ID_VALUE = 32'h5659_0103;  // "VY", version 1.3
+  localparam logic [31:0] ID_VALUE = 32'h5659_0104;  // "VY", version 1.4
 
   // CONTROL AND STATUS
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -83,6 +83,8 @@ package vy_reg_pkg;
   localparam logic [15:0] REG_EG_FG_VETO = 16'h1284;
   localparam logic [15:0] REG_SEED_ROW_MIN = 16'h1288;
   localparam logic [15:0] REG_SEED_ROW_MAX = 16'h128C;
+  localparam logic [15:0] REG_RHO_CAP = 16'h1290;
+  localparam logic [15:0] REG_PU_MODE = 16'h1294;
   localparam logic [15:0] REG_WINDOW_BASE = 16'h1300;  // + 0x10 * window
   localparam logic [15:0] REG_JET_COND_BASE = 16'h1380;  // + 0x10 * condition
   localparam logic [15:0] REG_ITEM_BASE = 16'h1400;  // + 0x10 * item
@@ -93,6 +95,9 @@ package vy_reg_pkg;
   localparam logic [15:0] REG_ITEM_TOPO_BASE = 16'h1800;  // + 4 * item
   localparam logic [15:0] REG_TRIJET_WINDOW_BASE = 16'h1880;  // + 0x10 * window
   localparam logic [15:0] REG_JET_MHT_BASE = 16'h18C0;  // + 8 * condition
+  localparam logic [15:0] REG_RHO_JET_AREA_BASE = 16'h1900;  // + 4 * row
+  localparam logic [15:0] REG_RHO_EG_AREA_BASE = 16'h1A00;  // + 4 * row
+  localparam logic [15:0] REG_RHO_TAU_AREA_BASE = 16'h1B00;  // + 4 * row
 
   localparam int unsigned MHT2_STRIDE = 8;
   localparam int unsigned MHT2_LO = 0;
@@ -358,6 +363,9 @@ package vy_reg_pkg;
     for (int r = 0; r < N_ROWS; r++) begin
       w[stage_index(REG_ETA_SCALE_BASE)+r] = 32'(s.eta_scale[r]);
       w[stage_index(REG_CALIB_BIN_BASE)+r] = 32'(s.calib_bin[r]);
+      w[stage_index(REG_RHO_JET_AREA_BASE)+r] = 32'(s.rho_jet_area[r]);
+      w[stage_index(REG_RHO_EG_AREA_BASE)+r] = 32'(s.rho_eg_area[r]);
+      w[stage_index(REG_RHO_TAU_AREA_BASE)+r] = 32'(s.rho_tau_area[r]);
     end
     w[stage_index(REG_ZS_THRESHOLD)] = 32'(s.zs_threshold);
     w[stage_index(REG_HOT_ENABLE)] = 32'(s.hot_enable);
@@ -369,6 +377,8 @@ package vy_reg_pkg;
     w[stage_index(REG_SEED_THRESHOLD)] = 32'(s.seed_threshold);
     w[stage_index(REG_SEED_ROW_MIN)] = 32'(s.seed_row_min);
     w[stage_index(REG_SEED_ROW_MAX)] = 32'(s.seed_row_max);
+    w[stage_index(REG_RHO_CAP)] = 32'(s.rho_cap);
+    w[stage_index(REG_PU_MODE)] = 32'(s.pu_mode);
     w[stage_index(REG_HT_JET_THRESHOLD)] = 32'(s.ht_jet_threshold);
     w[stage_index(REG_HT_ETA_MIN)] = 32'(s.ht_eta_min);
     w[stage_index(REG_HT_ETA_MAX)] = 32'(s.ht_eta_max);
@@ -443,10 +453,13 @@ package vy_reg_pkg;
 
   function automatic settings_t settings_from_stage(input stage_words_t w);
     settings_t s;
-    s = '0;
+    s = settings_t'(0);
     for (int r = 0; r < N_ROWS; r++) begin
       s.eta_scale[r] = w[stage_index(REG_ETA_SCALE_BASE)+r][SCALE_W-1:0];
       s.calib_bin[r] = w[stage_index(REG_CALIB_BIN_BASE)+r][CALIB_BIN_W-1:0];
+      s.rho_jet_area[r] = w[stage_index(REG_RHO_JET_AREA_BASE)+r][RHO_AREA_W-1:0];
+      s.rho_eg_area[r] = w[stage_index(REG_RHO_EG_AREA_BASE)+r][RHO_AREA_W-1:0];
+      s.rho_tau_area[r] = w[stage_index(REG_RHO_TAU_AREA_BASE)+r][RHO_AREA_W-1:0];
     end
     s.zs_threshold = w[stage_index(REG_ZS_THRESHOLD)][TOWER_ET_W-1:0];
     s.hot_enable = w[stage_index(REG_HOT_ENABLE)][0];
@@ -458,6 +471,8 @@ package vy_reg_pkg;
     s.seed_threshold = w[stage_index(REG_SEED_THRESHOLD)][TOWER_ET_W-1:0];
     s.seed_row_min = w[stage_index(REG_SEED_ROW_MIN)][ROW_W-1:0];
     s.seed_row_max = w[stage_index(REG_SEED_ROW_MAX)][ROW_W-1:0];
+    s.rho_cap = w[stage_index(REG_RHO_CAP)][RHO_CAP_W-1:0];
+    s.pu_mode = w[stage_index(REG_PU_MODE)][0];
     s.ht_jet_threshold = w[stage_index(REG_HT_JET_THRESHOLD)][JET_ET_W-1:0];
     s.ht_eta_min = w[stage_index(REG_HT_ETA_MIN)][ROW_W-1:0];
     s.ht_eta_max = w[stage_index(REG_HT_ETA_MAX)][ROW_W-1:0];
@@ -568,6 +583,6 @@ package vy_reg_pkg;
   // Reset values and implemented bits of every staging word. A word with no
   // implemented bit is unmapped.
   localparam stage_words_t STAGE_RESET = stage_from_settings(settings_default());
-  localparam stage_words_t STAGE_IMPL = stage_from_settings(settings_t'('1));
+  localparam stage_words_t STAGE_IMPL = stage_from_settings(~settings_t'(0));
 
 endpackage

@@ -22,7 +22,7 @@ CTRL = ROOT / "rtl" / "ctrl" / "vy_ctrl.sv"
 GCC_FLAGS = ["-std=c99", "-Wall", "-Wextra", "-Werror", "-fsyntax-only"]
 
 ID_BLOCK = 0x5659  # "VY"
-ID_VERSION = (1, 3)
+ID_VERSION = (1, 4)
 
 
 class ParseError(Exception):
