@@ -24,7 +24,8 @@ module vy_aligner
     output row_ctl_t                   row_ctl_o,
     output tower_row_t                 row_towers_o,
     output quality_t                   quality_o,
-    output link_stats_t                link_stats_o
+    output link_stats_t                link_stats_o,
+    output store_write_t               store_write_o
 );
 
   localparam row_t LAST_ROW = row_t'(N_ROWS - 1);
@@ -350,6 +351,41 @@ module vy_aligner
       .rd_data_o(store_rdata)
   );
 
+  // STORE WRITE COPY
+  // A lane whose due row is not at its FIFO head has no word for the row, and
+  // the copy carries zero for it instead of the stale head word in the store.
+  logic store_write_valid_q;
+  row_t store_write_row_q;
+  tower_row_t store_write_towers_q;
+  logic [N_LANES-1:0] word_due;
+  logic [N_LANES-1:0][WORD_W-1:0] write_words;
+
+  always_comb begin
+    for (int l = 0; l < N_LANES; l++) begin
+      word_due[l] = head_valid[l] && rx_i[l].head_row == due_row_q;
+      write_words[l] = word_due[l] ? head_data[l] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_write_valid_q <= 1'b0;
+    end else begin
+      store_write_valid_q <= due_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (due_q) begin
+      store_write_row_q <= due_row_q;
+      store_write_towers_q <= tower_row_t'(write_words);
+    end
+  end
+
+  assign store_write_o.valid = store_write_valid_q;
+  assign store_write_o.row = store_write_row_q;
+  assign store_write_o.towers = store_write_towers_q;
+
   // VERDICT SUMMARY
   logic [N_LANES-1:0][WORD_W-1:0] good_mask;
   quality_t quality_d;
@@ -502,6 +538,10 @@ module vy_aligner
   `VY_ASSERT(a_rows_consecutive, row_ctl_o.valid && !row_ctl_o.last |=> row_ctl_o.valid)
   `VY_ASSERT(a_rows_in_order, out_valid_q && out_row_q != '0 |-> $past(out_row_q) == row_before)
   `VY_ASSERT(a_one_stats_per_event, link_stats_o.valid == row_ctl_o.first)
+  `VY_ASSERT(a_store_write_after_due, store_write_o.valid == $past(due_q))
+  `VY_ASSERT(a_store_write_row, store_write_o.valid |-> store_write_o.row == $past(due_row_q))
+  `VY_ASSERT(a_store_write_words, store_write_o.valid |-> store_write_o.towers == $past
+                                  (tower_row_t'(write_words)))
   `VY_ASSERT(a_quality_stable, row_ctl_o.valid && !row_ctl_o.first |-> $stable(quality_o))
   `VY_ASSERT(a_locked_until_stop, locked_o && !(phase_zero_q && stop_request) |=> locked_o)
   `VY_ASSERT(a_fifos_empty_at_period_start, phase_zero_q && !cancel_q |-> head_valid == '0)

@@ -1,0 +1,2 @@
+vy_rho_sum.sv
+vy_rho.sv
