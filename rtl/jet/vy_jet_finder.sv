@@ -12,6 +12,7 @@ module vy_jet_finder
     /* verilator lint_on SYNCASYNCNET */
 
     input finder_settings_t [1:0] settings_i,
+    input rho_t                   rho_i,
 
     input row_ctl_t    row_ctl_i,
     input ctower_row_t row_towers_i,
@@ -30,12 +31,16 @@ module vy_jet_finder
   tower_et_t [1:0] seed_threshold;
   row_t [1:0] seed_row_min;
   row_t [1:0] seed_row_max;
+  logic [1:0] pu_mode;
+  rho_area_t [1:0][N_ROWS-1:0] jet_area;
   tower_et_t [N_PHI-1:0] row_et;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     assign seed_threshold[bank] = settings_i[bank].seed_threshold;
     assign seed_row_min[bank]   = settings_i[bank].seed_row_min;
     assign seed_row_max[bank]   = settings_i[bank].seed_row_max;
+    assign pu_mode[bank]        = settings_i[bank].pu_mode;
+    assign jet_area[bank]       = settings_i[bank].rho_jet_area;
   end
 
   for (genvar p = 0; p < N_PHI; p++) begin : g_et
@@ -57,6 +62,24 @@ module vy_jet_finder
       .wsum_o      (wsum_o)
   );
 
+  // RHO TERM
+  // Ready for the row at the first stage of the local maximum after the window.
+  logic rho_mode;
+  rho_term_t row_term;
+
+  vy_jet_rho_term #(
+      .LATENCY(WINDOW_LAT + 1)
+  ) u_rho_term (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .pu_mode_i (pu_mode),
+      .area_i    (jet_area),
+      .rho_i     (rho_i),
+      .row_ctl_i (row_ctl_i),
+      .rho_mode_o(rho_mode),
+      .term_o    (row_term)
+  );
+
   // LOCAL MAXIMUM AND PILE-UP
   vy_local_max #(
       .WINDOW_LAT(WINDOW_LAT)
@@ -70,6 +93,8 @@ module vy_jet_finder
       .row_et_i        (row_et),
       .win_ctl_i       (win_ctl),
       .window_i        (window),
+      .rho_mode_i      (rho_mode),
+      .rho_term_i      (row_term),
       .row_ctl_o       (row_ctl_o),
       .cands_o         (cands_o)
   );

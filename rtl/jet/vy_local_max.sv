@@ -25,6 +25,10 @@ module vy_local_max
     input row_ctl_t    win_ctl_i,
     input window_row_t window_i,
 
+    // RHO pile-up of the centre row one clock after its window row
+    input logic      rho_mode_i,
+    input rho_term_t rho_term_i,
+
     output row_ctl_t  row_ctl_o,
     output cand_row_t cands_o
 );
@@ -136,8 +140,12 @@ module vy_local_max
   logic [N_PHI-1:0] peak2_q;
 
   for (genvar p = 0; p < N_PHI; p++) begin : g_pileup
+    logic [PILEUP_W-1:0] donut;
+
+    assign donut = strips1_q[p] - PILEUP_W'(largest1_q[p]);
+
     always_ff @(posedge clk_i) begin
-      pileup2_q[p] <= strips1_q[p] - PILEUP_W'(largest1_q[p]);
+      pileup2_q[p] <= rho_mode_i ? PILEUP_W'(rho_term_i) : donut;
     end
   end
 
@@ -268,5 +276,30 @@ module vy_local_max
   `VY_ASSERT(a_candidates_in_seed_rows, (slot_valid != '0) |-> out_in_seed_rows)
 `endif
   `VY_ASSERT_KNOWN(a_cands_known, cands_q)
+
+  // RHO MODE COVERS
+`ifdef VY_ASSERTIONS_ON
+  logic rho2_q;
+  logic rho3_q;
+  logic [N_PHI-1:0] term_above_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rho2_q <= 1'b0;
+      rho3_q <= 1'b0;
+    end else begin
+      rho2_q <= rho_mode_i;
+      rho3_q <= rho2_q;
+    end
+  end
+
+  for (genvar p = 0; p < N_PHI; p++) begin : g_term_above_sum
+    assign term_above_sum[p] = peak2_q[p] && (sum2_q[p] < pileup2_q[p]);
+  end
+
+  `VY_ASSERT(a_rho_mode_on_rows, rho_mode_i |-> ctl_q[1].valid)
+  `VY_COVER(c_rho_jet, rho3_q && (keep3_q != '0))
+  `VY_COVER(c_rho_term_above_sum, rho2_q && ctl_q[2].valid && (term_above_sum != '0))
+`endif
 
 endmodule
