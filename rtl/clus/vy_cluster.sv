@@ -13,6 +13,7 @@ module vy_cluster
     /* verilator lint_on SYNCASYNCNET */
 
     input cluster_settings_t [1:0] settings_i,
+    input rho_t                    rho_i,
 
     input row_ctl_t    row_ctl_i,
     input ctower_row_t row_towers_i,
@@ -36,6 +37,9 @@ module vy_cluster
   // sums of their row
   localparam int unsigned HOLD = (LAT_WSUM > TAU_READY) ? LAT_WSUM - TAU_READY : 0;
   localparam int unsigned BIN_STAGE = HOLD + LINE_LAT - 2;  // eta bin from this row control
+  localparam int unsigned COMPARE_STAGE = HOLD + LINE_LAT;  // thresholds, terms and slots meet
+  localparam int unsigned TERM_LAT = 3;  // area select and two multiply stages
+  localparam int unsigned AREA_STAGE = COMPARE_STAGE - TERM_LAT;  // row areas from this control
 
   typedef struct packed {
     logic eg_sat;
@@ -43,7 +47,7 @@ module vy_cluster
     logic eg_iso;
     logic [EG_ET_W-1:0] eg_et;
     logic [TAU_ET_W-1:0] tau_et;
-    logic [TAU_LIMIT_W-1:0] tau_limit;  // tau isolated when the 9x9 sum is at most this
+    logic [ISO_LIMIT_W-1:0] tau_limit;  // tau isolated when the 9x9 sum is at most this
   } ready_slot_t;
 
   // ROW CONTROL
@@ -127,38 +131,92 @@ module vy_cluster
       .iso_rsp_o (iso_rsp_o)
   );
 
+  // PILE-UP TERMS
+  rho_area_t [1:0][N_ROWS-1:0] eg_area;
+  rho_area_t [1:0][N_ROWS-1:0] tau_area;
+  rho_term_t eg_term;
+  rho_term_t tau_term;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_area
+    assign eg_area[bank]  = settings_i[bank].rho_eg_area;
+    assign tau_area[bank] = settings_i[bank].rho_tau_area;
+  end
+
+  vy_cluster_rho u_rho (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .eg_area_i (eg_area),
+      .tau_area_i(tau_area),
+      .rho_i     (rho_i),
+      .row_ctl_i (ctl_q[AREA_STAGE]),
+      .eg_term_o (eg_term),
+      .tau_term_o(tau_term)
+  );
+
   // THRESHOLDS, E/GAMMA ISOLATION AND TAU LIMIT
-  // The tau test S - ET <= T is made as S <= T + ET, so the add is done
-  // before the 9x9 sums arrive and only the compare waits for them. A
-  // threshold of 65,535 passes every sum, also the tau sums above it, so it
-  // gives the largest limit.
+  // The term raises the limit of the row. The tau test S - ET <= T + term is
+  // made as S <= T + ET + term, so the add is done before the 9x9 sums
+  // arrive and only the compare waits for them. A threshold of 65,535 passes
+  // every sum, also the tau sums above it, whatever the term, so it gives the
+  // largest limit. No limit wraps, see a_limits_fit.
   seed_flags_t [N_CLUS_SLOTS-1:0] ready_flags_q;
   ready_slot_t [N_CLUS_SLOTS-1:0] ready_q;
+
+`ifdef VY_ASSERTIONS_ON
+  logic [N_CLUS_SLOTS-1:0] eg_by_term;
+  logic [N_CLUS_SLOTS-1:0] eg_full_large_term;
+  logic [N_CLUS_SLOTS-1:0] tau_full_large_term;
+  logic [N_CLUS_SLOTS-1:0][ISO_LIMIT_W-1:0] tau_base_q;  // tau limit without the term
+  logic [N_CLUS_SLOTS-1:0] tau_by_term;
+`endif
 
   for (genvar s = 0; s < N_CLUS_SLOTS; s++) begin : g_threshold
     seed_sums_t sums;
     logic [ISO_THR_W-1:0] eg_threshold;
     logic [ISO_THR_W-1:0] tau_threshold;
     logic [EG_ISO_W-1:0] eg_iso_sum;
-    logic [TAU_LIMIT_W-1:0] tau_limit;
+    logic [ISO_LIMIT_W-1:0] eg_limit;
+    logic eg_iso;
+    logic [ISO_LIMIT_W-1:0] tau_limit;
 
     assign sums = seeds[s].sums;
     assign eg_threshold = eg_line[sums.eg_bin];
     assign tau_threshold = tau_line[sums.tau_bin];
     assign eg_iso_sum = EG_ISO_W'(sums.box - BOX_W'(sums.eg_et));
+    assign eg_limit = ISO_LIMIT_W'(eg_threshold) + ISO_LIMIT_W'(eg_term);
+    assign eg_iso = (eg_threshold == '1) || (ISO_LIMIT_W'(eg_iso_sum) <= eg_limit);
     assign tau_limit = (tau_threshold == '1) ? '1 :
-        TAU_LIMIT_W'(tau_threshold) + TAU_LIMIT_W'(sums.tau_et);
+        ISO_LIMIT_W'(tau_threshold) + ISO_LIMIT_W'(sums.tau_et) + ISO_LIMIT_W'(tau_term);
 
     always_ff @(posedge clk_i) begin
       ready_q[s].eg_sat    <= sums.eg_sat;
       ready_q[s].tau_sat   <= sums.tau_sat;
-      ready_q[s].eg_iso    <= (ISO_THR_W'(eg_iso_sum) <= eg_threshold);
+      ready_q[s].eg_iso    <= eg_iso;
       ready_q[s].eg_et     <= sums.eg_et;
       ready_q[s].tau_et    <= sums.tau_et;
       ready_q[s].tau_limit <= tau_limit;
     end
 
     `VY_ASSERT(a_eg_iso_sum_not_negative, seeds[s].flags.eg |-> (BOX_W'(sums.eg_et) <= sums.box))
+
+`ifdef VY_ASSERTIONS_ON
+    // Candidates whose flag the term decides, and full thresholds with a
+    // term of 8,192 or more
+    logic [ISO_LIMIT_W-1:0] tau_base;
+
+    assign eg_by_term[s] = seeds[s].flags.eg && (eg_threshold != '1) &&
+        (ISO_LIMIT_W'(eg_iso_sum) > ISO_LIMIT_W'(eg_threshold)) && eg_iso;
+    assign eg_full_large_term[s] = seeds[s].flags.eg && (eg_threshold == '1) &&
+        eg_term[RHO_TERM_W-1];
+    assign tau_full_large_term[s] = seeds[s].flags.tau && (tau_threshold == '1) &&
+        tau_term[RHO_TERM_W-1];
+    assign tau_base = (tau_threshold == '1) ? '1 :
+        ISO_LIMIT_W'(tau_threshold) + ISO_LIMIT_W'(sums.tau_et);
+
+    always_ff @(posedge clk_i) begin
+      tau_base_q[s] <= tau_base;
+    end
+`endif
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,7 +244,7 @@ module vy_cluster
 
     assign phi = phi_t'(EVEN) + phi_t'(ready_flags_q[s].odd);
     assign window_sum = ready_flags_q[s].odd ? wsum_i[EVEN+1] : wsum_i[EVEN];
-    assign tau_iso = (TAU_LIMIT_W'(window_sum) <= ready_q[s].tau_limit);
+    assign tau_iso = (ISO_LIMIT_W'(window_sum) <= ready_q[s].tau_limit);
 
     always_comb begin
       eg_slots_d[s] = '0;
@@ -212,6 +270,11 @@ module vy_cluster
 
     `VY_ASSERT(a_tau_iso_sum_not_negative,
                ready_flags_q[s].tau |-> (WIN_SUM_W'(ready_q[s].tau_et) <= window_sum))
+
+`ifdef VY_ASSERTIONS_ON
+    assign tau_by_term[s] = ready_flags_q[s].tau &&
+        (ISO_LIMIT_W'(window_sum) > tau_base_q[s]) && tau_iso;
+`endif
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,9 +292,20 @@ module vy_cluster
   assign tau_slots_o = tau_slots_q;
 
   // ASSERTIONS
+`ifdef VY_ASSERTIONS_ON
+  localparam int unsigned RHO_AFTER_ROW0 = PHASE_RHO - PHASE_COND_ROW0;
+
+  // Largest tau limit for any operand values, 98,301
+  localparam int unsigned LIMIT_MAX = (2 ** ISO_THR_W - 1) + (2 ** TAU_ET_W - 1) +
+      (2 ** RHO_TERM_W - 1);
+`endif
+
   `VY_ASSERT_INIT(a_latency_budget, LAT_CLUSTER == LAT_WSUM + 1)
   `VY_ASSERT_INIT(a_sums_after_slots, LAT_WSUM >= TAU_READY)
   `VY_ASSERT_INIT(a_lines_with_slots, LINE_LAT == FIND_LAT)
+  `VY_ASSERT_INIT(a_term_after_rho, (AREA_STAGE >= RHO_AFTER_ROW0) && (AREA_STAGE >= 1))
+  `VY_ASSERT_INIT(a_sums_in_compares, (ISO_LIMIT_W >= EG_ISO_W) && (ISO_LIMIT_W >= WIN_SUM_W))
+  `VY_ASSERT_INIT(a_limits_fit, LIMIT_MAX < 2 ** ISO_LIMIT_W)
   `VY_ASSERT_KNOWN(a_row_valid_known, row_ctl_i.valid)
   `VY_ASSERT(a_row_latency_fwd, row_ctl_i.valid |-> ##LAT_CLUSTER row_ctl_o == $past(row_ctl_i,
                                                                                      LAT_CLUSTER))
@@ -253,5 +327,10 @@ module vy_cluster
                (row_ctl_o.row >= row_t'(ROW_CENTRAL_FIRST)) &&
                (row_ctl_o.row <= row_t'(ROW_CENTRAL_LAST)))
   end
+
+  `VY_COVER(c_eg_iso_by_term, eg_by_term != '0)
+  `VY_COVER(c_tau_iso_by_term, tau_by_term != '0)
+  `VY_COVER(c_eg_iso_full_large_term, eg_full_large_term != '0)
+  `VY_COVER(c_tau_iso_full_large_term, tau_full_large_term != '0)
 
 endmodule
