@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 2
 prove: timeout 600
 cover: mode cover
-cover: depth 16
+cover: depth 28
 cover: timeout 600
 # Traces come from a simulation of each witness, because the dump of the
 # solver takes longer on the larger designs.
@@ -18,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DVY_NO_ASSERT vy_pkg.sv vy_ram_1p.sv vy_jet_out.sv vy_jet_out_formal.sv --top vy_jet_out_formal
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_ram_1p.sv vy_jet_out_rho.sv vy_jet_out.sv vy_jet_out_formal.sv --top vy_jet_out_formal
 hierarchy -top vy_jet_out_formal
 proc
 flatten
@@ -42,5 +42,6 @@ cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 ../../rtl/common/vy_assert.svh
 ../../rtl/pkg/vy_pkg.sv
 ../../rtl/common/vy_ram_1p.sv
+../../rtl/trig/vy_jet_out_rho.sv
 ../../rtl/trig/vy_jet_out.sv
 vy_jet_out_formal.sv

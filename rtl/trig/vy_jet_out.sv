@@ -23,6 +23,7 @@ module vy_jet_out
     input logic        trijet_max_valid_i,
     input m2_code_t    trijet_max_i,
     input cond_event_t cond_event_i,
+    input rho_t        rho_i,
     input decision_t   decision_i,
 
     // Candidate lists and found counts
@@ -206,6 +207,20 @@ module vy_jet_out
     end
   end
 
+  // RHO of the decided event
+  rho_value_t rho_read;
+  logic [RHO_GOOD_W-1:0] good_read;
+
+  vy_jet_out_rho u_rho (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rho_i     (rho_i),
+      .read_i    (decision_i.valid),
+      .read_tag_i(decision_i.tag),
+      .rho_o     (rho_read),
+      .good_o    (good_read)
+  );
+
   logic cond_match;
   logic write_q;
   event_tag_t tag_q;
@@ -214,6 +229,8 @@ module vy_jet_out
   logic [N_ITEMS-1:0] eligible_q;
   logic [N_VETO_CAUSES-1:0] veto_q;
   quality_t quality_q;
+  rho_value_t rho_q;
+  logic [RHO_GOOD_W-1:0] good_q;
 
   // The zero-suppressed count, the jet angles to the MHT and the triplet
   // codes are not part of the record.
@@ -237,6 +254,8 @@ module vy_jet_out
       eligible_q <= '0;
       veto_q <= '0;
       quality_q <= '0;
+      rho_q <= '0;
+      good_q <= '0;
     end else begin
       write_q <= decision_i.valid;
       if (decision_i.valid) begin
@@ -246,6 +265,8 @@ module vy_jet_out
         eligible_q <= decision_i.eligible;
         veto_q <= decision_i.veto;
         quality_q <= cond_match ? cond_quality_q : '0;
+        rho_q <= rho_read;
+        good_q <= good_read;
       end
     end
   end
@@ -276,6 +297,8 @@ module vy_jet_out
     record[REC_HT_WORD][HT_W-1:0] = sums_q.ht;
     record[REC_HT_WORD][MHT_X_LSB+:MHT_W] = sums_q.mht_x;
     record[REC_MHT_Y_WORD][MHT_W-1:0] = sums_q.mht_y;
+    record[REC_RHO_WORD][REC_RHO_LSB+:RHO_W] = rho_q;
+    record[REC_RHO_WORD][REC_RHO_GOOD_LSB+:RHO_GOOD_W] = good_q;
     record[REC_MHT2_WORD][MHT2_W-1:0] = sums_q.mht2;
 
     record[REC_MASS_WORD][M2_W-1:0] = masses_q.max_code;
