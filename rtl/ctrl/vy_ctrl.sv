@@ -29,6 +29,7 @@ module vy_ctrl
     // Settings of each unit, both banks
     output cond_settings_t     [1:0] cond_settings_o,
     output finder_settings_t   [1:0] finder_settings_o,
+    output rho_settings_t      [1:0] rho_settings_o,
     output calib_settings_t    [1:0] calib_settings_o,
     output cluster_settings_t  [1:0] cluster_settings_o,
     output sums_settings_t     [1:0] sums_settings_o,
@@ -335,6 +336,7 @@ module vy_ctrl
       .active_bank_o      (active_bank),
       .cond_settings_o    (cond_settings_o),
       .finder_settings_o  (finder_settings_o),
+      .rho_settings_o     (rho_settings_o),
       .calib_settings_o   (calib_settings_o),
       .cluster_settings_o (cluster_settings_o),
       .sums_settings_o    (sums_settings_o),

@@ -22,6 +22,7 @@ module vy_ctrl_stage
     output logic                               active_bank_o,
     output cond_settings_t     [          1:0] cond_settings_o,
     output finder_settings_t   [          1:0] finder_settings_o,
+    output rho_settings_t      [          1:0] rho_settings_o,
     output calib_settings_t    [          1:0] calib_settings_o,
     output cluster_settings_t  [          1:0] cluster_settings_o,
     output sums_settings_t     [          1:0] sums_settings_o,
@@ -183,6 +184,7 @@ module vy_ctrl_stage
   for (genvar b = 0; b < 2; b++) begin : g_unit_settings
     assign cond_settings_o[b]     = cond_settings(bank_q[b]);
     assign finder_settings_o[b]   = finder_settings(bank_q[b]);
+    assign rho_settings_o[b]      = rho_settings(bank_q[b]);
     assign calib_settings_o[b]    = calib_settings(bank_q[b]);
     assign cluster_settings_o[b]  = cluster_settings(bank_q[b]);
     assign sums_settings_o[b]     = sums_settings(bank_q[b]);

@@ -51,6 +51,7 @@ module vy_l1t_top
   // CONTROL
   cond_settings_t [1:0] settings_cond;
   finder_settings_t [1:0] settings_finder;
+  rho_settings_t [1:0] settings_rho;
   calib_settings_t [1:0] settings_calib;
   cluster_settings_t [1:0] settings_cluster;
   sums_settings_t [1:0] settings_sums;
@@ -96,6 +97,7 @@ module vy_l1t_top
   row_ctl_t aligned_ctl;
   tower_row_t aligned_towers;
   quality_t link_quality;
+  store_write_t store_write;
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     vy_link_rx #(
@@ -129,7 +131,21 @@ module vy_l1t_top
       .row_ctl_o    (aligned_ctl),
       .row_towers_o (aligned_towers),
       .quality_o    (link_quality),
-      .link_stats_o (link_stats)
+      .link_stats_o (link_stats),
+      .store_write_o(store_write)
+  );
+
+  // EVENT-LEVEL PILE-UP DENSITY
+  rho_t rho;
+
+  vy_rho u_rho (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .settings_i   (settings_rho),
+      .store_write_i(store_write),
+      .row_ctl_i    (aligned_ctl),
+      .link_stats_i (link_stats),
+      .rho_o        (rho)
   );
 
   // TOWER CONDITIONER
@@ -183,6 +199,7 @@ module vy_l1t_top
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .settings_i  (settings_finder),
+      .rho_i       (rho),
       .row_ctl_i   (cond_ctl),
       .row_towers_i(cond_towers),
       .row_ctl_o   (cand_ctl),
@@ -200,6 +217,7 @@ module vy_l1t_top
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .settings_i  (settings_cluster),
+      .rho_i       (rho),
       .row_ctl_i   (cond_ctl),
       .row_towers_i(cond_towers),
       .wsum_ctl_i  (wsum_ctl),
@@ -399,6 +417,7 @@ module vy_l1t_top
       .tau_valid_i       (tau_valid),
       .tau_list_i        (tau_list),
       .tau_found_i       (tau_found),
+      .rho_i             (rho),
       .decision_i        (decision),
       .m_tvalid_o        (jet_tvalid_o),
       .m_tready_i        (jet_tready_i),
@@ -428,6 +447,7 @@ module vy_l1t_top
       .pslverr_o          (pslverr_o),
       .cond_settings_o    (settings_cond),
       .finder_settings_o  (settings_finder),
+      .rho_settings_o     (settings_rho),
       .calib_settings_o   (settings_calib),
       .cluster_settings_o (settings_cluster),
       .sums_settings_o    (settings_sums),
@@ -493,6 +513,20 @@ module vy_l1t_top
       in_flight_q <= in_flight_q + 2'(release_start) - 2'(decision.valid);
     end
   end
+
+  // RHO of every released event at its fixed phase, with its tag
+  localparam int unsigned RELEASE_TO_RHO = PHASE_RHO - PHASE_RELEASE;
+
+  property p_rho_at_phase;
+    event_tag_t tag;
+    (release_start,
+    tag = aligned_ctl.tag
+    ) |-> ##RELEASE_TO_RHO(rho.valid && rho.tag == tag);
+  endproperty
+
+  a_rho_at_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_n) p_rho_at_phase)
+  else $error("%m: assertion a_rho_at_phase failed");
 
   property p_decision_at_latency;
     event_tag_t tag;
