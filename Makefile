@@ -68,7 +68,10 @@ coverage:
 # FORMAL
 # Every task of every configuration, each one SymbiYosys run of one process
 # at a time, so that a task holds exactly one job slot. The make jobserver
-# is hidden from it for the same reason. The tasks that took longest in the
+# is hidden from it for the same reason. Each task runs in a folder under
+# one named for its task (prove/NAME_prove), because two tasks of one
+# configuration in one folder share a status database, whose creation can
+# fail when both start in the same moment. The tasks that took longest in the
 # last run in the same BUILD start first, and new ones ahead of them. Each
 # task prints its log when it ends and leaves its verdict in
 # $(BUILD)/formal/NAME_TASK.result, and a failed or undecided task fails the
@@ -84,7 +87,7 @@ FORMAL_TASKS = $(shell awk 'FNR == 1 { name = FILENAME; sub(/.*\//, "", name); s
 
 # The tasks, longest first by the time in the status file of the last run
 formal_order = $(shell for task in $(1); do \
-  seconds=$$(cut -d' ' -f3 $(FORMAL_DIR)/$$(echo $$task | tr . _)/status 2>/dev/null); \
+  seconds=$$(cut -d' ' -f3 $(FORMAL_DIR)/$${task##*.}/$$(echo $$task | tr . _)/status 2>/dev/null); \
   case "$$seconds" in (''|*[!0-9]*) seconds=1000000 ;; esac; \
   echo "$$seconds $$task"; done | sort -s -k1,1nr | cut -d' ' -f2)
 
@@ -128,9 +131,9 @@ formal-task-%:
 	rm -f $$result; \
 	test -n "$(call formal_config,$*)" || { echo "FAIL (no configuration)" > $$result; exit 1; }; \
 	if (cd $(dir $(call formal_config,$*)) && $(SLOT) env -u MAKEFLAGS -u MFLAGS \
-	      sby -f -j 1 --prefix $(FORMAL_DIR)/$(basename $*) $(notdir $(call formal_config,$*)) \
+	      sby -f -j 1 --prefix $(FORMAL_DIR)/$(patsubst .%,%,$(suffix $*))/$(basename $*) $(notdir $(call formal_config,$*)) \
 	      $(patsubst .%,%,$(suffix $*))); then \
-	  if grep -q '^PASS' $(FORMAL_DIR)/$(subst .,_,$*)/status 2>/dev/null; then \
+	  if grep -q '^PASS' $(FORMAL_DIR)/$(patsubst .%,%,$(suffix $*))/$(subst .,_,$*)/status 2>/dev/null; then \
 	    echo PASS > $$result; \
 	  else \
 	    echo "FAIL (no PASS status)" > $$result; exit 1; \
