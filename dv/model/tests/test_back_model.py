@@ -16,7 +16,7 @@ from vymodel.clusters import Candidate
 
 # SETTINGS
 def test_settings_width_and_round_trip():
-    assert SETTINGS_W == 7471
+    assert SETTINGS_W == 10548
     rng = random.Random(3)
     s = Settings()
     assert Settings.unpack(s.pack()) == s
@@ -260,7 +260,7 @@ def test_record_layout():
     m.win_count = list(range(8))
     w = record.record_words(0xABC, 0x1234, True, True, 0x8001, (1 << 35) | 1, jets, z, m, 0xF, 0x3, 0b1010)
     assert len(w) == 60
-    assert w[0] == 0xA5ABC1234C000000 | (3 << 20)
+    assert w[0] == 0xA5ABC1234C000000 | (4 << 20)
     assert w[47:] == [0] * 13
     assert w[2] & 0xFFFFFFFF == (1 << 31) | (3 << 24) | (71 << 16) | 1234
     assert (w[8] >> 32) == (1 << 21) - 1
@@ -270,7 +270,7 @@ def test_record_layout():
     eg = [Candidate(55, 71, 16383, 1, 1), Candidate(0, 1, 2, 0, 0)] + [None] * 10
     tau = [None] * 11 + [Candidate(7, 9, 9207, 0, 1)]
     w = record.record_words(0xABC, 0x1234, False, False, 0, 0, jets, z, m, 0, 0, 0, eg, tau, 1023, 5)
-    assert w[0] == 0xA5ABC12340000000 | (3 << 20) | (1023 << 10) | 5
+    assert w[0] == 0xA5ABC12340000000 | (4 << 20) | (1023 << 10) | 5
     assert w[47] == 0xF7C73FFF | (0x80010002 << 32)
     assert w[48:53] == [0] * 5
     assert w[53:58] == [0] * 5
@@ -287,8 +287,9 @@ def test_staging_round_trip_and_masks():
         assert regs.settings_from_staging(words) == s
         masks = regs.staging_masks()
         assert all(value & ~masks[addr] == 0 for addr, value in words.items())
-    # 8 more rows of ETA_SCALE and CALIB_BIN, SEED_ROW_MIN and SEED_ROW_MAX, and the topology registers
-    assert len(regs.staging_masks()) == 360 + 2 * 8 + 2 + 2 + 2 + 32 + 16 + 32 + 16 + 8
+    # 8 more rows of ETA_SCALE and CALIB_BIN, SEED_ROW_MIN and SEED_ROW_MAX, the topology registers,
+    # RHO_CAP, PU_MODE and the three area tables
+    assert len(regs.staging_masks()) == 360 + 2 * 8 + 2 + 2 + 2 + 32 + 16 + 32 + 16 + 8 + 2 + 3 * 64
     assert regs.region(0x138C) is None and regs.region(0x140C) == "staging"
     assert regs.region(regs.lut_addr(15, 31, 1)) == "lut"
     assert regs.lut_table_addr(15, 31, 1) == (regs.lut_addr(15, 31, 1) - 0x4000) >> 2
@@ -318,7 +319,7 @@ def test_backend_event_and_record():
     words = out.record(drop=True)
     assert len(words) == 60 and (words[0] >> 27) & 1 and (words[13] >> 32) & 1
     assert words[0] & 0xFFFFF == 0 and words[47:59] == [0] * 12
-    assert (words[0] >> 20) & 0xF == 3
+    assert (words[0] >> 20) & 0xF == 4
     assert words[1] >> 48 == 0x80
     busy = back.event(front, s, busy=True)
     assert not busy.accept and busy.veto == 1

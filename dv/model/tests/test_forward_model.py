@@ -383,7 +383,7 @@ def test_record_format_and_pair_deta_field():
     back = Backend()
     front = EventFront(bcid=1, event_num=2, quality_flags=0, quality_lanes=0, zs_count=0)
     words = back.decide(front, jets_, s, busy=False).record()
-    assert (words[0] >> 20) & 0xF == 3
+    assert (words[0] >> 20) & 0xF == 4
     assert (words[14] >> 24) & 0x7F == 95 and (words[14] >> 31) & 1 == 0
     assert words[14] & 0xFFFFFF == mass.m2_code(500, 400, 95, 36)
     assert words[2] & 0xFFFFFFFF == (1 << 31) | (0 << 24) | 500

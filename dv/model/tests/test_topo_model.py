@@ -505,7 +505,7 @@ def test_record_word_59():
     counts = trijet.Trijets()
     counts.max_code, counts.win_count = 0xABCDEF, [20, 5, 0, 19]
     w = record.record_words(1, 2, False, True, 0, 0, jets, z, mass.Masses(), 0, 0, 0, trijets=counts)
-    assert len(w) == 60 and (w[0] >> 20) & 0xF == 3
+    assert len(w) == 60 and (w[0] >> 20) & 0xF == 4
     assert w[59] == 0xABCDEF | (20 << 24) | (5 << 32) | (0 << 40) | (19 << 48) | (71 << 56)
     assert w[59] & 0x80E0E0E0E0000000 == 0 and w[59] >> 63 == 0
     for t in range(4):

@@ -1,7 +1,7 @@
 from dataclasses import dataclass
 
 from .calib import CalibLut
-from .clusters import ClusterEvent, IsoTables, find_candidates
+from .clusters import ClusterEvent, IsoTables, find_candidates_settings
 from .sort import jet_list, calibrated_jets
 from .sums import energy_sums, Sums
 from .mass import pair_masses, Masses
@@ -32,13 +32,15 @@ class BackendResult:
     tau_counts: list = None
     trijets: Trijets = None
     jet_mht_counts: list = None
+    rho: int = 0
+    good: int = 0
 
     def record(self, drop=False):
         clusters = self.clusters if self.clusters is not None else ClusterEvent.empty()
         return record_words(self.bcid, self.event_num, drop, self.accept, self.quality_flags,
                             self.quality_lanes, self.jets, self.sums, self.masses, self.fired,
                             self.eligible, self.veto, clusters.eg_list, clusters.tau_list,
-                            clusters.eg_found, clusters.tau_found, self.trijets)
+                            clusters.eg_found, clusters.tau_found, self.trijets, self.rho, self.good)
 
 
 class Backend:
@@ -61,8 +63,8 @@ class Backend:
         cond = getattr(front, "cond", None)
         if cond is None:
             return ClusterEvent.empty()
-        return find_candidates(cond.et, cond.sat, cond.em, settings.calib_bin, settings.eg_seed_threshold,
-                               settings.tau_seed_threshold, self.iso.eg, self.iso.tau)
+        return find_candidates_settings(cond.et, cond.sat, cond.em, settings, self.iso.eg, self.iso.tau,
+                                        getattr(front, "rho", 0))
 
     def event(self, front, settings, busy):
         return self.decide(front, jet_list(calibrated_jets(front.candidates, settings, self.lut)),
@@ -85,4 +87,5 @@ class Backend:
         return BackendResult(front.bcid, front.event_num, front.quality_flags, front.quality_lanes,
                              jets, sums, masses, menu.counts, menu.true, menu.fired,
                              decision.eligible, decision.accept, decision.veto, decision.cost,
-                             clusters, menu.eg_counts, menu.tau_counts, triplets, menu.jet_mht_counts)
+                             clusters, menu.eg_counts, menu.tau_counts, triplets, menu.jet_mht_counts,
+                             getattr(front, "rho", 0), getattr(front, "good", 0))

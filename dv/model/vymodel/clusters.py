@@ -3,6 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from vymodel.geometry import N_PHI, N_ROWS, central_rows
+from vymodel.rho import rho_term
 
 N_SLOTS = 36
 SLOT_SPAN = 2
@@ -123,15 +124,21 @@ def full_table():
 
 
 # CANDIDATES
+def isolated(iso_sum, threshold, term=0):
+    """Isolation flag: a threshold of 65,535 passes, else the sum is at most T + term."""
+    return threshold == THRESHOLD_MAX or iso_sum <= threshold + term
+
+
 def find_candidates(et, sat, em, calib_bin, eg_seed_threshold, tau_seed_threshold, eg_table, tau_table,
-                    wsum=None):
+                    wsum=None, rho=0, eg_area=None, tau_area=None):
     """e/gamma and tau candidates of an event from its conditioned towers.
 
     et, sat and em are (64, 72), calib_bin gives the eta bin of every row,
     the tables are indexed [eta bin][isolation ET bin] and wsum holds the 9x9
     window sum of every centre (computed from et when not given). A seed in a
     forward row is no candidate, though its towers count as neighbours and in
-    every sum. An array of the central rows alone has no forward row.
+    every sum. An array of the central rows alone has no forward row. RHO
+    (4.12) and the areas per row (10.6) raise the isolation limit of each row.
     """
     et = np.asarray(et, dtype=np.int64)
     sat = np.asarray(sat, dtype=bool)
@@ -161,23 +168,26 @@ def find_candidates(et, sat, em, calib_bin, eg_seed_threshold, tau_seed_threshol
     tau_sat = box_sum(sat.astype(np.int64), 1) > 0
     tau_iso = wsum - tau_raw
 
+    areas = [[0] * n_rows if a is None else list(a) for a in (eg_area, tau_area)]
+    assert all(len(a) == n_rows for a in areas)
     kinds = (
-        (is_eg, eg_raw, eg_sat, eg_iso, eg_table),
-        (is_tau, tau_raw, tau_sat, tau_iso, tau_table),
+        (is_eg, eg_raw, eg_sat, eg_iso, eg_table, areas[EG]),
+        (is_tau, tau_raw, tau_sat, tau_iso, tau_table, areas[TAU]),
     )
     out = {}
-    for name, (chosen, raw, saturated, iso_sum, table) in zip(KINDS, kinds):
+    for name, (chosen, raw, saturated, iso_sum, table, area) in zip(KINDS, kinds):
         slots = [[None] * N_SLOTS for _ in range(n_rows)]
         found = []
         for row in range(n_rows):
+            term = rho_term(rho, int(area[row]))
             for phi in np.flatnonzero(chosen[row]):
                 phi = int(phi)
                 flag = bool(saturated[row, phi])
                 value = ET_FULL if flag else int(raw[row, phi])
                 limit = int(table[calib_bin[row]][iso_et_bin(value)])
                 total = int(iso_sum[row, phi])
-                isolated = min(total, THRESHOLD_MAX) <= limit     # 65,535 passes tau sums past 16 bits
-                cand = Candidate(row, phi, value, int(flag), int(isolated), total, int(raw[row, phi]))
+                iso = isolated(total, limit, term)
+                cand = Candidate(row, phi, value, int(flag), int(iso), total, int(raw[row, phi]))
                 slot = phi // SLOT_SPAN
                 if slots[row][slot] is not None:
                     raise AssertionError(f"two {name} candidates in slot {slot} of row {row}")
@@ -187,6 +197,12 @@ def find_candidates(et, sat, em, calib_bin, eg_seed_threshold, tau_seed_threshol
     return ClusterEvent(eg_slots=out["eg"][0], tau_slots=out["tau"][0], eg_list=out["eg"][1],
                         tau_list=out["tau"][1], eg_found=out["eg"][2], tau_found=out["tau"][2],
                         eg_candidates=out["eg"][3], tau_candidates=out["tau"][3])
+
+
+def find_candidates_settings(et, sat, em, settings, eg_table, tau_table, rho=0, wsum=None):
+    """find_candidates() with the settings of one bank and the event's RHO."""
+    return find_candidates(et, sat, em, settings.calib_bin, settings.eg_seed_threshold, settings.tau_seed_threshold,
+                           eg_table, tau_table, wsum, rho, settings.rho_eg_area, settings.rho_tau_area)
 
 
 def candidate_list(candidates):

@@ -3,6 +3,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from vymodel.geometry import N_PHI
+from vymodel.rho import rho_term
 from vymodel.types import Candidate
 
 N_SLOTS = 18
@@ -60,7 +61,8 @@ class JetRows:
     right: np.ndarray
     sat: np.ndarray
     local_max: np.ndarray
-    raw_et: np.ndarray        # S minus pile-up
+    pileup: np.ndarray        # PU of every centre
+    raw_et: np.ndarray        # S minus PU
     in_range: np.ndarray      # (rows, 1) centre rows within SEED_ROW_MIN to SEED_ROW_MAX
     is_cand: np.ndarray
     slots: list               # [row][slot] -> None or (phi, et, sat)
@@ -73,8 +75,17 @@ def seed_rows(n_rows, seed_row_min, seed_row_max):
     return (rows >= seed_row_min) & (rows <= seed_row_max)
 
 
-def find_jets(et, sat, seed_threshold, seed_row_min=0, seed_row_max=None):
-    """Jet candidates of an event. The seed-row range defaults to every row, its reset value."""
+def row_terms(rho, areas):
+    """(rows, 1) term floor(RHO * AREA[c]) of every centre row."""
+    return np.array([rho_term(rho, int(a)) for a in areas], dtype=np.int64).reshape(len(areas), 1)
+
+
+def find_jets(et, sat, seed_threshold, seed_row_min=0, seed_row_max=None, pu_mode=0, rho=0, jet_area=None):
+    """Jet candidates of an event. The seed-row range defaults to every row, its reset value.
+
+    With pu_mode 1 the pile-up of every centre of row c is the term of RHO
+    (4.12) and jet_area[c] (10.6) instead of the chunky donut.
+    """
     et = np.asarray(et, dtype=np.int64)
     n_rows = et.shape[0]
     if seed_row_max is None:
@@ -89,7 +100,11 @@ def find_jets(et, sat, seed_threshold, seed_row_min=0, seed_row_max=None):
     window_sat = _box(_padded(np.asarray(sat, dtype=np.int64)), window, window) > 0
 
     strips = np.stack([top, bottom, left, right])
-    pileup = strips.sum(axis=0) - strips.max(axis=0)
+    if pu_mode:
+        jet_area = [0] * n_rows if jet_area is None else jet_area
+        pileup = np.broadcast_to(row_terms(rho, jet_area), total.shape).copy()
+    else:
+        pileup = strips.sum(axis=0) - strips.max(axis=0)
     raw_et = total - pileup
     lmax = local_maximum(et)
     in_range = seed_rows(n_rows, seed_row_min, seed_row_max)
@@ -108,10 +123,11 @@ def find_jets(et, sat, seed_threshold, seed_row_min=0, seed_row_max=None):
                                         sat=bool(window_sat[row, phi])))
         slots.append(row_slots)
     return JetRows(sum=total, top=top, bottom=bottom, left=left, right=right, sat=window_sat,
-                   local_max=lmax, raw_et=raw_et, in_range=in_range, is_cand=is_cand, slots=slots,
-                   candidates=candidates)
+                   local_max=lmax, pileup=pileup, raw_et=raw_et, in_range=in_range, is_cand=is_cand,
+                   slots=slots, candidates=candidates)
 
 
-def find_jets_settings(et, sat, settings):
-    """find_jets() with the seed threshold and seed-row range of one settings bank."""
-    return find_jets(et, sat, settings.seed_threshold, settings.seed_row_min, settings.seed_row_max)
+def find_jets_settings(et, sat, settings, rho=0):
+    """find_jets() with the settings of one bank and the event's RHO."""
+    return find_jets(et, sat, settings.seed_threshold, settings.seed_row_min, settings.seed_row_max,
+                     settings.pu_mode, rho, settings.rho_jet_area)

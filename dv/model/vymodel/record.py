@@ -3,7 +3,7 @@ from .geometry import DETA_MAX
 
 REC_WORDS = 60
 REC_MARKER = 0xA5
-REC_FORMAT = 3           # 64-row numbering, trijet word
+REC_FORMAT = 4           # 64-row numbering, trijet word, RHO in word 9
 FORMAT_LSB = 20
 DETA_LSB = 24
 JET_WORD0 = 2
@@ -16,6 +16,11 @@ TRIJET_COUNT_STRIDE = 8
 TRIJET_COUNT_W = 5
 MHT_PHI_LSB = 56
 MHT_PHI_W = 7
+RHO_WORD = 9
+RHO_LSB = 32
+RHO_W = 16
+RHO_GOOD_LSB = 48
+RHO_GOOD_W = 6
 CODE_W = 24
 FOUND_W = 10
 MASK64 = (1 << 64) - 1
@@ -26,9 +31,11 @@ def _u(value, width):
 
 
 def record_words(bcid, event_num, drop, accept, quality_flags, quality_lanes, jets, sums, masses,
-                 fired, eligible, veto, eg_list=None, tau_list=None, eg_found=0, tau_found=0, trijets=None):
-    """The 60 words of an event's record; candidate lists hold Candidate or None entries, and
-    trijets the largest trijet code and window counts (None for an event without triplets)."""
+                 fired, eligible, veto, eg_list=None, tau_list=None, eg_found=0, tau_found=0, trijets=None,
+                 rho=0, good=0):
+    """The 60 words of an event's record; candidate lists hold Candidate or None entries,
+    trijets the largest trijet code and window counts (None for an event without triplets),
+    and rho and good the RHO (4.12) and G of the event."""
     eg_list = list(eg_list) if eg_list is not None else [None] * N_LIST
     tau_list = list(tau_list) if tau_list is not None else [None] * N_LIST
     assert len(eg_list) == len(tau_list) == N_LIST
@@ -41,7 +48,8 @@ def record_words(bcid, event_num, drop, accept, quality_flags, quality_lanes, je
     for k in range(6):
         w[JET_WORD0 + k] = jets[2 * k].word() | (jets[2 * k + 1].word() << 32)
     w[8] = sums.ht | (_u(sums.mht_x, 21) << 32)
-    w[9] = _u(sums.mht_y, 21)
+    assert 0 <= rho < (1 << RHO_W) and 0 <= good < (1 << RHO_GOOD_W)
+    w[RHO_WORD] = _u(sums.mht_y, 21) | (rho << RHO_LSB) | (good << RHO_GOOD_LSB)
     w[10] = sums.mht2
     w[11] = masses.max_code | (sums.ht_pass << 24) | (sums.mht_pass << 28) | (fired << 32)
     w[12] = sum(c << (7 * n) for n, c in enumerate(masses.win_count))
@@ -80,7 +88,7 @@ def describe_word(index):
     if JET_WORD0 <= index < JET_WORD0 + 6:
         return f"jets {2 * (index - 2)},{2 * (index - 2) + 1}"
     if index < PAIR_WORD0:
-        return ["ht/mht_x", "mht_y", "mht2", "max/pass/fired", "windows", "decision"][index - 8]
+        return ["ht/mht_x", "mht_y/rho/g", "mht2", "max/pass/fired", "windows", "decision"][index - 8]
     if index < EG_WORD0:
         return f"pairs {2 * (index - 14)},{2 * (index - 14) + 1}"
     if index < TAU_WORD0:

@@ -30,7 +30,7 @@ SPY_CONTROL_MODE = 1 << 1
 SPY_ADDR_W = 13
 SPY_WORDS = 1 << SPY_ADDR_W
 
-ID_VALUE = 0x56590103  # "VY", version 1.3
+ID_VALUE = 0x56590104  # "VY", version 1.4
 STATUS_INIT_DONE = 1 << 0
 STATUS_LOCKED = 1 << 1
 STATUS_SEARCHING = 1 << 2
@@ -93,6 +93,20 @@ EG_HAD_FRAC_MAX = 0x1280
 EG_FG_VETO = 0x1284
 SEED_ROW_MIN = 0x1288
 SEED_ROW_MAX = 0x128C
+RHO_CAP = 0x1290
+PU_MODE = 0x1294
+
+
+def rho_jet_area(row):
+    return 0x1900 + 4 * row
+
+
+def rho_eg_area(row):
+    return 0x1A00 + 4 * row
+
+
+def rho_tau_area(row):
+    return 0x1B00 + 4 * row
 
 
 def ht_threshold(n):
@@ -225,6 +239,9 @@ def staging_words(s):
     for r in range(N_ROWS):
         w[eta_scale(r)] = s.eta_scale[r]
         w[calib_bin(r)] = s.calib_bin[r]
+        w[rho_jet_area(r)] = s.rho_jet_area[r]
+        w[rho_eg_area(r)] = s.rho_eg_area[r]
+        w[rho_tau_area(r)] = s.rho_tau_area[r]
     for addr, value in [(ZS_THRESHOLD, s.zs_threshold), (HOT_ENABLE, s.hot_enable),
                         (HOT_THRESHOLD, s.hot_threshold), (HOT_RISE, s.hot_rise),
                         (HOT_FALL, s.hot_fall), (HOT_MASK_LEVEL, s.hot_mask_level),
@@ -235,7 +252,7 @@ def staging_words(s):
                         (COST_PER_TOWER, s.cost_per_tower), (EG_SEED_THRESHOLD, s.eg_seed_threshold),
                         (TAU_SEED_THRESHOLD, s.tau_seed_threshold), (EG_HAD_FRAC_MAX, s.eg_had_frac_max),
                         (EG_FG_VETO, s.eg_fg_veto), (SEED_ROW_MIN, s.seed_row_min),
-                        (SEED_ROW_MAX, s.seed_row_max)]:
+                        (SEED_ROW_MAX, s.seed_row_max), (RHO_CAP, s.rho_cap), (PU_MODE, s.pu_mode)]:
         w[addr] = value
     for n in range(N_HT_THR):
         w[ht_threshold(n)] = s.ht_threshold[n]
@@ -286,12 +303,15 @@ def staging_masks():
     for r in range(N_ROWS):
         m[eta_scale(r)] = 0x3FF
         m[calib_bin(r)] = 0xF
+        m[rho_jet_area(r)] = 0xFFFF
+        m[rho_eg_area(r)] = 0xFFFF
+        m[rho_tau_area(r)] = 0xFFFF
     for addr, width in [(ZS_THRESHOLD, 10), (HOT_ENABLE, 1), (HOT_THRESHOLD, 10), (HOT_RISE, 8),
                         (HOT_FALL, 8), (HOT_MASK_LEVEL, 8), (HOT_RELEASE_LEVEL, 8),
                         (SEED_THRESHOLD, 10), (HT_JET_THRESHOLD, 16), (HT_ETA_MIN, 6),
                         (HT_ETA_MAX, 6), (ITEM_MASK, 32), (COST_BASE, 16), (COST_PER_TOWER, 8),
                         (EG_SEED_THRESHOLD, 10), (TAU_SEED_THRESHOLD, 10), (EG_HAD_FRAC_MAX, 3),
-                        (EG_FG_VETO, 1), (SEED_ROW_MIN, 6), (SEED_ROW_MAX, 6)]:
+                        (EG_FG_VETO, 1), (SEED_ROW_MIN, 6), (SEED_ROW_MAX, 6), (RHO_CAP, 4), (PU_MODE, 1)]:
         m[addr] = (1 << width) - 1
     for n in range(N_HT_THR):
         m[ht_threshold(n)] = 0xFFFFF
@@ -439,6 +459,9 @@ def settings_from_staging(words):
     for r in range(N_ROWS):
         s.eta_scale[r] = words[eta_scale(r)]
         s.calib_bin[r] = words[calib_bin(r)]
+        s.rho_jet_area[r] = words[rho_jet_area(r)]
+        s.rho_eg_area[r] = words[rho_eg_area(r)]
+        s.rho_tau_area[r] = words[rho_tau_area(r)]
     s.zs_threshold = words[ZS_THRESHOLD]
     s.hot_enable = words[HOT_ENABLE]
     s.hot_threshold = words[HOT_THRESHOLD]
@@ -459,6 +482,8 @@ def settings_from_staging(words):
     s.eg_fg_veto = words[EG_FG_VETO]
     s.seed_row_min = words[SEED_ROW_MIN]
     s.seed_row_max = words[SEED_ROW_MAX]
+    s.rho_cap = words[RHO_CAP]
+    s.pu_mode = words[PU_MODE]
     for n in range(N_HT_THR):
         s.ht_threshold[n] = words[ht_threshold(n)]
     for n in range(N_MHT_THR):

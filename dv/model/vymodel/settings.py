@@ -22,6 +22,8 @@ DPHI_W = 6
 DPHI_MAX = N_PHI // 2
 LEAD_W = 4
 TRIJET_COUNT_W = 5
+RHO_CAP_W = 4
+RHO_AREA_W = 16
 
 
 # FIELD LAYOUT
@@ -136,6 +138,12 @@ class Settings:
     seed_row_min: int = _f(6)
     seed_row_max: int = _f(6, N_ROWS - 1)
     calib_bin: list = _arr(N_ROWS, 4, lambda: [r // ROWS_PER_ETA_BIN for r in range(N_ROWS)])
+    # event-level pile-up
+    rho_cap: int = _f(RHO_CAP_W)
+    pu_mode: int = _f(1)
+    rho_jet_area: list = _arr(N_ROWS, RHO_AREA_W, lambda: [0] * N_ROWS)
+    rho_eg_area: list = _arr(N_ROWS, RHO_AREA_W, lambda: [0] * N_ROWS)
+    rho_tau_area: list = _arr(N_ROWS, RHO_AREA_W, lambda: [0] * N_ROWS)
     # electron, photon and tau candidates
     eg_had_frac_max: int = _f(3, 7)
     eg_fg_veto: int = _f(1)

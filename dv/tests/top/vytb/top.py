@@ -10,8 +10,9 @@ from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import vytb  # noqa: F401
-from vymodel import clusters, frames, hotmon, jets, link, regs, towers
+from vymodel import clusters, frames, hotmon, link, regs, towers
 from vymodel.backend import Backend
+from vymodel.front import event_front as model_event_front
 from vymodel.record import (EG_WORD0, MHT_PHI_LSB, MHT_PHI_W, REC_WORDS, TAU_WORD0, TOPO_WORD, TRIJET_COUNT_LSB,
                             TRIJET_COUNT_STRIDE, TRIJET_COUNT_W, describe_word)
 from vymodel.settings import Settings
@@ -511,13 +512,8 @@ class TopModel:
 
 
 def event_front(raw, verdicts, manual, auto_mask, settings, bcid, event_num):
-    """Front half of one event: conditioned towers (em bits included) and jet candidates."""
-    cond = towers.condition_settings(raw, verdicts, manual, auto_mask, settings)
-    found = jets.find_jets_settings(cond.et, cond.sat, settings)
-    front = EventFront(bcid=bcid, event_num=event_num & 0xFFFF, quality_flags=cond.quality_flags,
-                       quality_lanes=cond.quality_lanes, zs_count=cond.zs_count,
-                       candidates=found.candidates, cond=cond)
-    return front, cond
+    """Front half of one event: RHO and G, conditioned towers (em bits included) and jet candidates."""
+    return model_event_front(raw, verdicts, manual, auto_mask, settings, bcid, event_num)
 
 
 async def write_at(tb, addr, value, target):
