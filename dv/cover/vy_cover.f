@@ -14,3 +14,4 @@ vy_ctrl_cover.sv
 vy_cand_sort_cover.sv
 vy_cluster_cover.sv
 vy_energy_sums_cover.sv
+vy_rho_cover.sv

@@ -7,6 +7,7 @@ module vy_jet_finder_cover
     input logic                                        clk_i,
     input logic                                        rst_ni,
     input finder_settings_t [      1:0]                settings_i,
+    input rho_t                                        rho_i,
     input row_ctl_t                                    row_ctl_i,
     input ctower_row_t                                 row_towers_i,
     input row_ctl_t                                    row_ctl_o,
@@ -107,6 +108,45 @@ module vy_jet_finder_cover
 
   `VY_COVER(c_jet_refused_by_seed_rows, (found_i != '0) && !seed_row_i)
   `VY_COVER(c_jet_single_seed_row, jet_row && single_seed_row)
+
+  // PILE-UP MODES
+  // RHO of the event is taken from its pulse, and used only while the tag of
+  // the row matches it.
+  rho_value_t rho_q;
+  event_tag_t rho_tag_q;
+  logic rho_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rho_q      <= '0;
+      rho_tag_q  <= '0;
+      rho_seen_q <= 1'b0;
+    end else if (rho_i.valid) begin
+      rho_q      <= rho_i.rho;
+      rho_tag_q  <= rho_i.tag;
+      rho_seen_q <= 1'b1;
+    end
+  end
+
+  finder_settings_t wsum_settings;
+  rho_term_t wsum_term;
+  logic term_above_sums;
+
+  assign wsum_settings = settings_i[wsum_ctl_o.tag.bank];
+  assign wsum_term = rho_term(rho_q, wsum_settings.rho_jet_area[wsum_ctl_o.row]);
+
+  always_comb begin
+    term_above_sums = 1'b1;
+    for (int p = 0; p < N_PHI; p++) begin
+      if (wsum_o[p] >= WIN_SUM_W'(wsum_term)) term_above_sums = 1'b0;
+    end
+  end
+
+  `VY_COVER(c_jet_donut_mode, jet_row && !out_settings.pu_mode)
+  `VY_COVER(c_jet_rho_mode, jet_row && out_settings.pu_mode)
+  `VY_COVER(c_rho_term_above_every_sum,
+            wsum_ctl_o.valid && wsum_settings.pu_mode && rho_seen_q && rho_tag_q == wsum_ctl_o.tag
+            && wsum_o != '0 && term_above_sums)
 
   // WINDOW SUMS
   // Centres 60 to 63 are completed by the flush rows of the window unit.

@@ -55,6 +55,17 @@ module vy_jet_out_cover
     end
   end
 
+  // RHO WORD
+  logic rho_taken;
+  logic [RHO_GOOD_W-1:0] rho_good;
+
+  assign rho_taken = m_tvalid_o && m_tready_i && word_q == WORD_IDX_W'(REC_RHO_WORD);
+  assign rho_good = m_tdata_o[REC_RHO_GOOD_LSB+:RHO_GOOD_W];
+
+  `VY_COVER(c_record_no_good_lane, rho_taken && rho_good == '0)
+  `VY_COVER(c_record_all_good_lanes, rho_taken && rho_good == RHO_GOOD_W'(N_LANES))
+  `VY_COVER(c_record_rho_sent, rho_taken && m_tdata_o[REC_RHO_LSB+:RHO_W] != '0)
+
   `VY_COVER(c_record_dropped, dropped_o)
   `VY_COVER(c_drop_bit_sent, m_tvalid_o && m_tready_i && first_word_q && m_tdata_o[DROP_BIT])
   `VY_COVER(c_eg_found_full, header_taken && eg_found == CLUS_FOUND_MAX)

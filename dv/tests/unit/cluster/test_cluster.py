@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 import vytb  # noqa: F401  (puts the model on the path)
 from vymodel import clusters, jets
+from vymodel.rho import rho_term
 from vymodel.settings import SETTINGS_W, Settings
 from vytb import svpack
 from vytb.svpack import pack_unit_banks
@@ -30,6 +31,13 @@ TBL_REQ = PKG["tbl_req_t"]
 TBL_RSP = PKG["tbl_rsp_t"]
 THR_ALL = 0xFFFF
 EG, TAU = 0, 1
+RHO_T = PKG["rho_t"]
+# RHO of an event pulses at its phase 80, 4 clocks after its row 0 enters at phase 76
+RHO_AFTER_ROW0 = PKG.params["PHASE_RHO"] - PKG.params["PHASE_COND_ROW0"]
+RHO_MAX = 15 << 12
+AREA_MAX = 0xFFFF
+TERM_MAX = 15359
+N_GOOD = 36
 KIND_NAMES = ("e/gamma", "tau")
 LONG = vytb.long_run()
 
@@ -58,9 +66,8 @@ def window_sums(et):
 
 
 def model_event(event, tables):
-    s = event.settings
-    return clusters.find_candidates(event.et, event.sat, event.em, list(s.calib_bin), s.eg_seed_threshold,
-                                    s.tau_seed_threshold, tables[EG], tables[TAU], wsum=event.wsum)
+    return clusters.find_candidates_settings(event.et, event.sat, event.em, event.settings, tables[EG], tables[TAU],
+                                             event.rho, wsum=event.wsum)
 
 
 def model_words(result):
@@ -127,6 +134,7 @@ class Event:
     tag: dict
     outputs: dict = field(default_factory=dict)   # row -> (eg words, tau words)
     judged: bool = False
+    rho: int = 0
 
 
 @dataclass
@@ -163,12 +171,19 @@ class ClusterBench:
         self.stats = {"rows": 0, "events": 0, "eg": 0, "tau": 0, "eg_iso": 0, "tau_iso": 0, "eg_sat": 0,
                       "tau_sat": 0, "reads": 0, "writes": 0, "split_events": 0, "forward_rows": 0}
         self.splits = []
+        self.rho_at = {}            # cycle -> packed rho_t
+        self.rho_idle = 0
+        self.bench.hooks.append(self.drive_rho)
         dut.iso_req_i.value = 0
+        dut.rho_i.value = 0
         self.apply_settings()
 
     # settings and streams
     def apply_settings(self):
         self.dut.settings_i.value = pack_unit_banks("cluster_settings_t", *self.banks)
+
+    def drive_rho(self, cycle):
+        self.dut.rho_i.value = self.rho_at.pop(cycle, self.rho_idle)
 
     def drive_wsum(self, cycle):
         entry = self.wsum_at.pop(cycle, None)
@@ -179,7 +194,7 @@ class ClusterBench:
             self.dut.wsum_ctl_i.value = ROW_CTL.pack(entry[0])
             self.dut.wsum_i.value = entry[1]
 
-    def add_event(self, et, em, bank=0, start=None, name="event"):
+    def add_event(self, et, em, bank=0, start=None, name="event", rho=0, good=N_GOOD):
         et = np.asarray(et, dtype=np.int64)
         assert et.shape == (N_ROWS, N_PHI) and et.min() >= 0 and et.max() <= 1023
         em = np.asarray(em, dtype=bool)
@@ -191,7 +206,9 @@ class ClusterBench:
             assert start >= self.last_start + EVENT_CLKS, "events closer than 81 clocks"
         self.last_start = start
         event_tag = tag(self.bcid, self.event_num & 0xFFFF, bank)
-        event = Event(name, start, bank, self.banks[bank].copy(), et, et == 1023, em, window_sums(et), event_tag)
+        event = Event(name, start, bank, self.banks[bank].copy(), et, et == 1023, em, window_sums(et), event_tag,
+                      rho=rho)
+        self.rho_at[start + RHO_AFTER_ROW0] = RHO_T.pack({"valid": 1, "tag": event_tag, "rho": rho, "good": good})
         for row in range(N_ROWS):
             ctl = row_ctl(row, event_tag)
             towers = [{"em": int(em[row, p]), "sat": int(et[row, p] == 1023), "et": int(et[row, p])}
@@ -338,6 +355,7 @@ class ClusterBench:
         self.bench.in_reset = True
         self.bench.clear()
         self.wsum_at.clear()
+        self.rho_at.clear()
         for event in self.events:
             if not event.judged:
                 if len(event.outputs) == N_ROWS:
@@ -348,6 +366,7 @@ class ClusterBench:
         dut.row_ctl_i.value = 0
         dut.wsum_ctl_i.value = 0
         dut.iso_req_i.value = 0
+        dut.rho_i.value = 0
         await Timer(1, unit="ns")
         await ClockCycles(dut.clk_i, cycles)
         dut.rst_ni.value = 1
@@ -582,10 +601,8 @@ def check_plans(cb, event, plans, passes):
             f"{event.name}: planned {KIND_NAMES[kind]} candidate ({c}, {p}) iso {want}, model slot {slot}"
 
 
-@cocotb.test()
-async def test_isolation_edges(dut):
-    """Electrons and taus with thresholds at, below and above their sums, saturated and tau sums above 65,535."""
-    cb = await start_bench(dut)
+def isolation_plans():
+    """Electrons, saturated seeds and taus with isolation sums around 65,535, each on its own table entry."""
     et = empty()
     bins = Settings.default().calib_bin
     specs = []  # (kind, row, phi, saturated)
@@ -620,6 +637,14 @@ async def test_isolation_edges(dut):
     for kind in (EG, TAU):
         keys = [entry for k, *_, entry in plans if k == kind]
         assert len(keys) == len(set(keys)), f"two {KIND_NAMES[kind]} plans share a table entry"
+    return et, plans
+
+
+@cocotb.test()
+async def test_isolation_edges(dut):
+    """Electrons and taus with thresholds at, below and above their sums, saturated and tau sums above 65,535."""
+    cb = await start_bench(dut)
+    et, plans = isolation_plans()
 
     # each candidate passes, then fails, with the threshold one step from its sum
     first = [k % 2 == 0 for k in range(len(plans))]
@@ -873,3 +898,144 @@ async def test_forward_rows(dut):
         cb.add_event(shape, random_em(rng, 0.6), bank=k % 2, name="random with forward rows")
     await cb.finish()
     assert cb.stats["forward_rows"] >= len(FORWARD_ROWS) * 5
+
+
+# ISOLATION TERMS OF RHO
+def area_for(term, rho):
+    """Smallest area whose term at RHO is the given term."""
+    area = -(-(term << 18) // rho)
+    assert rho_term(rho, area) == term and area <= AREA_MAX
+    return area
+
+
+def set_areas(bank, kind, areas):
+    """Area of every row given in areas ({row: area}) for one kind, the other rows 0."""
+    values = [0] * N_ROWS
+    for row, area in areas.items():
+        values[row] = area
+    if kind == EG:
+        bank.rho_eg_area = values
+    else:
+        bank.rho_tau_area = values
+
+
+def plan_areas(cb, plans, area_of):
+    """Areas of the plan rows by kind from area_of(index, plan), in bank 0."""
+    for kind in (EG, TAU):
+        set_areas(cb.banks[0], kind, {plan[1]: area_of(k, plan) for k, plan in enumerate(plans) if plan[0] == kind})
+    cb.apply_settings()
+
+
+@cocotb.test()
+async def test_rho_full_thresholds(dut):
+    """Thresholds 65,534 and 65,535 on every planned entry with terms 0, 1 and 15,359 (RHO 15.0, area 0xFFFF):
+    65,535 passes every sum and term, and 65,534 fails the tau sums above 65,535 only without a large
+    enough term."""
+    cb = await start_bench(dut)
+    et, plans = isolation_plans()
+    areas = [0, area_for(1, RHO_MAX), AREA_MAX]
+    assert rho_term(RHO_MAX, AREA_MAX) == TERM_MAX
+    seen = set()
+    for threshold in (65534, THR_ALL):
+        for kind in (EG, TAU):
+            await cb.program(kind, {entry: threshold for k, *_, entry in plans if k == kind})
+        for turn in range(len(areas)):
+            plan_areas(cb, plans, lambda k, plan: areas[(k + turn) % len(areas)])
+            event = cb.add_event(et, em_all(), rho=RHO_MAX, name=f"thresholds {threshold}, terms turn {turn}")
+            terms = [rho_term(RHO_MAX, areas[(k + turn) % len(areas)]) for k in range(len(plans))]
+            want = [threshold == THR_ALL or plan[3] <= threshold + term for plan, term in zip(plans, terms)]
+            check_plans(cb, event, plans, want)
+            seen |= {(threshold, term, ok) for term, ok in zip(terms, want)}
+            await cb.drain()
+    await cb.finish()
+    assert (65534, 0, False) in seen and (65534, 1, True) in seen and (THR_ALL, TERM_MAX, True) in seen, \
+        f"test: outcomes {sorted(seen)}"
+
+
+def edge_term(iso):
+    """Term planned for an isolation sum: the tau sums above 65,535 each get their own."""
+    return {65534: 1, 65535: TERM_MAX, 65536: 7000, 73000: 12345}.get(iso, iso // 2)
+
+
+@cocotb.test()
+async def test_rho_thresholds_around_sum_minus_term(dut):
+    """Thresholds one step either side of the isolation sum minus the term of the row, tau sums of 65,534 to
+    73,000 among them, each candidate passing and then failing."""
+    cb = await start_bench(dut)
+    et, plans = isolation_plans()
+    plan_areas(cb, plans, lambda k, plan: area_for(edge_term(plan[3]), RHO_MAX))
+    first = [k % 2 == 0 for k in range(len(plans))]
+    for passes in (first, [not x for x in first]):
+        for (kind, c, p, iso, entry), want in zip(plans, passes):
+            limit = iso - edge_term(iso) - (0 if want else 1)
+            assert 0 <= limit < THR_ALL, f"test: threshold {limit}"
+            await cb.program(kind, {entry: limit})
+        event = cb.add_event(et, em_all(), rho=RHO_MAX, name="thresholds around the sum minus the term")
+        check_plans(cb, event, plans, passes)
+        await cb.drain()
+    # the same thresholds with RHO 0 fail every candidate
+    event = cb.add_event(et, em_all(), rho=0, name="thresholds around the sum minus the term, RHO 0")
+    check_plans(cb, event, plans, [False] * len(plans))
+    await cb.finish()
+
+
+@cocotb.test()
+async def test_rho_alternating_edge_rows(dut):
+    """Candidates in rows 4 and 59 whose isolation flips with RHO from one event to the next, events 81 clocks
+    apart in both banks, with junk on rho_i between the pulses."""
+    cb = await start_bench(dut)
+    cb.rho_idle = RHO_T.pack({"valid": 0, "tag": tag(77, 0x5A5A, 1), "rho": RHO_MAX, "good": 63})
+    et, central = forward_seeds_event()
+    bins = Settings.default().calib_bin
+    plans = []
+    for kind in (EG, TAU):
+        for c, p in central[:2]:
+            raw, iso = (eg_sums if kind == EG else tau_sums)(et, c, p)
+            plans.append((kind, c, p, iso, (bins[c], int(clusters.iso_et_bin(field_of(raw, False))))))
+    assert sorted({plan[1] for plan in plans}) == [ROW_CENTRAL_FIRST, ROW_CENTRAL_LAST]
+    # a term of 3 is needed: RHO 2.0 gives 2 on an area of 1.0, RHO 3.0 gives 3
+    for kind, c, p, iso, entry in plans:
+        await cb.program(kind, {entry: iso - 3})
+    for bank in (0, 1):
+        for kind in (EG, TAU):
+            set_areas(cb.banks[bank], kind, {ROW_CENTRAL_FIRST: 1 << 6, ROW_CENTRAL_LAST: 1 << 6})
+    cb.apply_settings()
+    values = [2 << 12, 3 << 12]
+    for k in range(12 if LONG else 6):
+        event = cb.add_event(et, em_all(), bank=(k // 2) % 2, rho=values[k % 2], name=f"edge rows, event {k}")
+        check_plans(cb, event, plans, [k % 2 == 1] * len(plans))
+    await cb.finish()
+
+
+def random_rho_bank(rng):
+    s = random_bank(rng)
+    for kind in (EG, TAU):
+        pick = rng.integers(0, 4, size=N_ROWS)
+        areas = np.where(pick == 0, 0, np.where(pick == 1, rng.integers(0, 0x800, size=N_ROWS),
+                                                 np.where(pick == 2, rng.integers(0, AREA_MAX + 1, size=N_ROWS),
+                                                          AREA_MAX)))
+        set_areas(s, kind, {row: int(areas[row]) for row in range(N_ROWS)})
+    return s
+
+
+@cocotb.test()
+async def test_rho_random(dut):
+    """Random events back to back with random RHO, G, areas, banks and tables."""
+    rng = seed_rng(8)
+    n_events = 80 if LONG else 10
+    cb = await start_bench(dut, budget=200 * n_events + 200000)
+    cb.banks = [random_rho_bank(rng), random_rho_bank(rng)]
+    cb.apply_settings()
+    cb.rho_idle = int(rng.integers(0, 1 << RHO_T.width)) & ~(1 << (RHO_T.width - 1))
+    for kind in (EG, TAU):
+        await program_table(cb, kind, random_table(rng, kind))
+    shapes = [random_physics, random_full, random_ties, random_high]
+    for i in range(n_events):
+        rho = int(rng.choice([0, 1 << 12, RHO_MAX, int(rng.integers(0, RHO_MAX + 1))]))
+        bank = i % 2
+        event = cb.add_event(shapes[i % len(shapes)](rng), random_em(rng, 0.8), bank=bank, rho=rho,
+                             good=int(rng.integers(0, N_GOOD + 1)), name=shapes[i % len(shapes)].__name__)
+        await cb.wait_until(event.start + 20)
+        cb.banks[1 - bank] = random_rho_bank(rng)
+        cb.apply_settings()
+    await cb.finish()

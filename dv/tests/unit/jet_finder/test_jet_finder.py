@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 import vytb  # noqa: F401  (puts the model on the path)
 from vymodel import jets
+from vymodel.rho import rho_term
 from vymodel.settings import Settings
 from vytb import svpack
 from vytb.svpack import pack_unit_banks
@@ -21,6 +22,12 @@ CAND_ROW = PKG["cand_row_t"]
 ROW_CTL = PKG["row_ctl_t"]
 LAT_WSUM = PKG.params["LAT_WSUM"]
 WSUM_ROW = svpack.Array(N_PHI, svpack.Logic(PKG.params["WIN_SUM_W"]))
+RHO_T = PKG["rho_t"]
+# RHO of an event pulses at its phase 80, 4 clocks after its row 0 enters at phase 76
+RHO_AFTER_ROW0 = PKG.params["PHASE_RHO"] - PKG.params["PHASE_COND_ROW0"]
+RHO_MAX = 15 << 12
+AREA_MAX = 0xFFFF
+N_GOOD = 36
 LONG = vytb.long_run()
 
 
@@ -188,6 +195,10 @@ class JetBench:
         self.wsum_expected = {}   # cycle -> (row control, 72 sums)
         self.wsum_rows = 0
         self.bench.observers.append(self.check_wsum)
+        self.rho_at = {}          # cycle -> packed rho_t
+        self.rho_idle = 0
+        self.bench.hooks.append(self.drive_rho)
+        self.mode_jets = [0, 0]   # jets expected in PU_MODE 0 and 1
 
     def set_seeds(self, seed0, seed1):
         self.banks[0].seed_threshold = seed0
@@ -202,22 +213,27 @@ class JetBench:
     def apply(self):
         self.dut.settings_i.value = pack_unit_banks("finder_settings_t", *self.banks)
 
+    def drive_rho(self, cycle):
+        self.dut.rho_i.value = self.rho_at.pop(cycle, self.rho_idle)
+
     async def reset(self, cycles=5):
         dut = self.dut
         dut.rst_ni.value = 0
         self.bench.clear()
         self.wsum_expected.clear()
+        self.rho_at.clear()
         dut.row_ctl_i.value = 0
         dut.row_towers_i.value = 0
+        dut.rho_i.value = 0
         self.bench.in_reset = True
         await Timer(1, unit="ns")
         await ClockCycles(dut.clk_i, cycles)
         dut.rst_ni.value = 1
         self.bench.in_reset = False
 
-    def add_event(self, et, bank=0, start=None, em=None):
+    def add_event(self, et, bank=0, start=None, em=None, rho=0, good=N_GOOD):
         et, sat = from_et(et)
-        model = jets.find_jets_settings(et, sat, self.banks[bank])
+        model = jets.find_jets_settings(et, sat, self.banks[bank], rho)
         low, high = self.banks[bank].seed_row_min, self.banks[bank].seed_row_max
         outside = [row for row in range(N_ROWS) if not low <= row <= high and any(model.slots[row])]
         assert not outside, f"model declares jets in rows {outside} outside the seed rows {low} to {high}"
@@ -228,6 +244,8 @@ class JetBench:
         if start is None:
             start = self.next_start if self.next_start is not None else self.bench.cycle + 4
         event_tag = tag(self.bcid, self.event_num & 0xFFFF, bank)
+        self.rho_at[start + RHO_AFTER_ROW0] = RHO_T.pack({"valid": 1, "tag": event_tag, "rho": rho, "good": good})
+        self.mode_jets[self.banks[bank].pu_mode] += len(model.candidates)
         for row in range(N_ROWS):
             towers = [{"em": int(em[row, p]), "sat": int(sat[row, p]), "et": int(et[row, p])} for p in range(N_PHI)]
             self.bench.add_row(start + row, row_ctl(row, event_tag),
@@ -239,6 +257,7 @@ class JetBench:
         self.event_num += 1
         self.bcid = (self.bcid + 9) % 3564
         self.next_start = start + EVENT_CLKS
+        self.last_model = model
         return start
 
     @staticmethod
@@ -289,7 +308,8 @@ class JetBench:
     def finish(self):
         self.bench.running = False
         log = self.dut._log
-        log.info(f"{self.bench.rows_checked} rows checked, {self.slots_seen} candidates expected, "
+        log.info(f"{self.bench.rows_checked} rows checked, {self.slots_seen} candidates expected "
+                 f"({self.mode_jets[0]} with the donut, {self.mode_jets[1]} with RHO), "
                  f"{self.wsum_rows} window sum rows checked")
         assert not self.bench.expected or min(self.bench.expected) > self.bench.cycle, "rows not seen"
         assert not self.wsum_expected or min(self.wsum_expected) > self.bench.cycle, "window sum rows not seen"
@@ -455,5 +475,158 @@ async def test_flush_back_to_back(dut):
         start = jb.add_event(et, bank=bank)
         while jb.bench.cycle < start + 20:
             await RisingEdge(dut.clk_i)
+    await jb.drain()
+    jb.finish()
+
+
+# PILE-UP BY RHO
+RHO_ROWS = list(range(3, 9)) + list(range(55, 61))
+ONE = 1 << 12
+
+
+def rho_rows_event():
+    """A lone tower centred on each of rows 3 to 8 and 55 to 60, 6 phi apart, each with its own ET."""
+    et = empty()
+    for k, row in enumerate(RHO_ROWS):
+        et[row, 6 * k] = 200 + 7 * k
+    return et
+
+
+def area_for(term, rho):
+    """Smallest area whose term at RHO is the given term."""
+    area = -(-(term << 18) // rho)
+    assert rho_term(rho, area) == term and area <= AREA_MAX
+    return area
+
+
+def rho_mode(bank, mode, areas=None):
+    bank.pu_mode = mode
+    if areas is not None:
+        bank.rho_jet_area = list(areas)
+
+
+def random_areas(rng):
+    kinds = rng.integers(0, 4, size=N_ROWS)
+    return [int(x) for x in np.where(kinds == 0, 0, np.where(kinds == 1, 0x1440, np.where(
+        kinds == 2, rng.integers(0, AREA_MAX + 1, size=N_ROWS), AREA_MAX)))]
+
+
+@cocotb.test()
+async def test_rho_terms_per_row(dut):
+    """PU_MODE 1 with an area per row: jets on rows 3 to 8 and 55 to 60, each row with its own area, term
+    above S (no jet), term equal to S (no jet), S - 1 (jet of ET 1), below S, zero, and the largest term."""
+    jb = await start_bench(dut, seeds=(1, 1))
+    et = rho_rows_event()
+    sums = [int(et[row, 6 * k]) for k, row in enumerate(RHO_ROWS)]
+    cases = ["above", "equal", "one", "half", "zero", "max"]
+    for shift in range(len(cases)):
+        for bank in (0, 1):
+            rho = ONE if bank == 0 else 0x2A7B
+            areas = [0] * N_ROWS
+            for k, row in enumerate(RHO_ROWS):
+                case = cases[(k + shift) % len(cases)]
+                term = {"above": sums[k] + 1, "equal": sums[k], "one": sums[k] - 1, "half": sums[k] // 2,
+                        "zero": 0, "max": None}[case]
+                areas[row] = AREA_MAX if term is None else area_for(term, rho)
+            rho_mode(jb.banks[bank], 1, areas)
+            jb.apply()
+            start = jb.add_event(et, bank=bank, rho=rho)
+            got = {c.row: c.et for c in jb.last_model.candidates}
+            for k, row in enumerate(RHO_ROWS):
+                case = cases[(k + shift) % len(cases)]
+                want = {"above": None, "equal": None, "one": 1, "half": sums[k] - sums[k] // 2,
+                        "zero": sums[k], "max": None}[case]
+                assert got.get(row) == want, f"test: row {row} case {case}: model jet {got.get(row)}, planned {want}"
+            # the next event rewrites the other bank only
+            while jb.bench.cycle < start + 20:
+                await RisingEdge(dut.clk_i)
+    # largest RHO and area on a full saturated window: term 15,359 below S
+    await jb.drain()
+    jb.next_start = jb.bench.cycle + 3
+    for bank in (0, 1):
+        rho_mode(jb.banks[bank], 1, [AREA_MAX] * N_ROWS)
+    jb.apply()
+    jb.add_event(full_window(1023), bank=0, rho=RHO_MAX)
+    found = jb.last_model
+    assert [(c.et, c.sat) for c in found.candidates] == [(int(found.sum[c.row, c.phi]) - 15359, True)
+                                                         for c in found.candidates] != [], "test: full window"
+    jb.add_event(full_window(1022, 0, 71), bank=1, rho=RHO_MAX)
+    await jb.drain()
+    jb.finish()
+
+
+@cocotb.test()
+async def test_rho_banks_and_modes(dut):
+    """The banks in different modes on the same events, the mode and areas of the idle bank rewritten while
+    the other streams, and events in PU_MODE 0 whose RHO must not matter."""
+    rng = seed_rng()
+    jb = await start_bench(dut, seeds=(2, 2))
+    rho_mode(jb.banks[0], 1, random_areas(rng))
+    rho_mode(jb.banks[1], 0, random_areas(rng))
+    jb.apply()
+    count = 8 if LONG else 4
+    for k in range(count):
+        et = random_physics(rng)
+        rho = int(rng.choice([0, ONE, int(rng.integers(0, RHO_MAX + 1)), RHO_MAX]))
+        for bank in (0, 1):
+            start = jb.add_event(et, bank=bank, rho=rho, good=int(rng.integers(0, N_GOOD + 1)))
+            while jb.bench.cycle < start + 20:
+                await RisingEdge(dut.clk_i)
+            # bank 0 in PU_MODE 1 for the first half, bank 1 for the second
+            other = 1 - bank
+            late = k + (other == 0) >= count // 2
+            rho_mode(jb.banks[other], int(late) if other else int(not late), random_areas(rng))
+            jb.apply()
+    await jb.drain()
+    assert jb.mode_jets[0] > 0 and jb.mode_jets[1] > 0, f"test: jets per mode {jb.mode_jets}"
+    jb.finish()
+
+
+@cocotb.test()
+async def test_rho_back_to_back(dut):
+    """Events exactly 81 clocks apart with alternating RHO, each using its own, with junk on rho_i between
+    the pulses."""
+    rng = seed_rng()
+    jb = await start_bench(dut, seeds=(1, 1))
+    jb.rho_idle = RHO_T.pack({"valid": 0, "tag": tag(1234, 0xBEEF, 1), "rho": RHO_MAX, "good": 63})
+    areas = [0x1440 + 0x40 * (row % 5) for row in range(N_ROWS)]
+    for bank in (0, 1):
+        rho_mode(jb.banks[bank], 1, areas)
+    jb.apply()
+    values = [ONE // 4, 3 * ONE]
+    count = 24 if LONG else 8
+    differ = 0
+    for k in range(count):
+        et = random_physics(rng) if k % 2 else rho_rows_event()
+        jb.add_event(et, bank=(k // 2) % 2, rho=values[k % 2])
+        other = jets.find_jets_settings(*from_et(et), jb.banks[(k // 2) % 2], values[1 - k % 2])
+        differ += other.candidates != jb.last_model.candidates
+    await jb.drain()
+    assert differ == count, f"test: only {differ} of {count} events tell the two RHO values apart"
+    jb.finish()
+
+
+@cocotb.test()
+async def test_rho_random(dut):
+    """Random events in random modes, areas, RHO and G, with gaps between some events."""
+    rng = seed_rng()
+    jb = await start_bench(dut, seeds=(int(rng.integers(1, 40)), int(rng.integers(0, 400))), budget=2000000)
+    n_events = 120 if LONG else 12
+    kinds = [random_full, random_physics, random_sparse_ties, rho_rows_event]
+    jb.rho_idle = int(rng.integers(0, 1 << RHO_T.width)) & ~(1 << (RHO_T.width - 1))
+    for i in range(n_events):
+        bank = int(rng.integers(0, 2))
+        rho_mode(jb.banks[bank], int(rng.random() < 0.75), random_areas(rng))
+        jb.apply()
+        start = None
+        if rng.random() < 0.2 and jb.next_start is not None:
+            start = jb.next_start + int(rng.integers(1, 40))
+        kind = kinds[i % len(kinds)]
+        rho = int(rng.choice([0, ONE, RHO_MAX, int(rng.integers(0, RHO_MAX + 1))]))
+        start = jb.add_event(kind() if kind is rho_rows_event else kind(rng), bank=bank, start=start, rho=rho,
+                             good=int(rng.integers(0, N_GOOD + 1)))
+        while jb.bench.cycle < start + N_ROWS + LATENCY + 2:
+            await RisingEdge(dut.clk_i)
+        jb.next_start = max(jb.next_start, jb.bench.cycle + 3)
     await jb.drain()
     jb.finish()

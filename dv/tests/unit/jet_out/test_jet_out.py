@@ -6,7 +6,7 @@ from backtb import (start, reset, rng, cycle_now, skip, resolved, pack_fields, p
                     long_run, ROW_LAST, DETA_MAX, N_TOWERS, N_ROWS)
 from vymodel.sums import Sums
 from vymodel.mass import Masses
-from vymodel.record import record_words, describe_word, REC_WORDS
+from vymodel.record import record_words, describe_word, REC_WORDS, REC_FORMAT, RHO_WORD, RHO_LSB, RHO_GOOD_LSB
 from vymodel.trijet import Trijets
 from vymodel import clusters
 from vymodel.clusters import Candidate
@@ -23,7 +23,10 @@ PHASE_LIST = PKG.params["PHASE_LIST"]
 PHASE_MASS = PKG.params["PHASE_MASS"]
 PHASE_DECISION = PKG.params["PHASE_DECISION"]
 LAT_TRIJET_MAX = 2  # largest trijet code after the window counts
-REC_FORMAT = PKG.params["REC_FORMAT"]
+PHASE_RHO = PKG.params["PHASE_RHO"]
+RHO_T = PKG["rho_t"]
+RHO_MAX = 15 << 12
+N_GOOD = 36
 WRITE_DELAY = 1  # record written in the clock after the decision
 FIRST_WORD = 3  # word 0 at this many clocks after the decision at the earliest
 CLUS_ET_FULL = PKG.params["CLUS_ET_FULL"]
@@ -75,13 +78,13 @@ def random_event(r, number):
                 masses=masses, trijets=trijets, flags=r.getrandbits(9), lanes=r.getrandbits(36),
                 accept=r.randint(0, 1), fired=r.getrandbits(32), eligible=r.getrandbits(32),
                 veto=r.getrandbits(4), zs=r.choice([r.randint(0, N_TOWERS), N_TOWERS]), eg=eg, eg_found=eg_found, tau=tau,
-                tau_found=tau_found, clus_phase={kind: PHASE_CLUS_LIST for kind in KINDS})
+                tau_found=tau_found, clus_phase={kind: PHASE_CLUS_LIST for kind in KINDS}, rho=0, good=0)
 
 
 def words_of(ev, drop):
     return record_words(ev["bcid"], ev["event_num"], drop, ev["accept"], ev["flags"], ev["lanes"], ev["jets"],
                         ev["sums"], ev["masses"], ev["fired"], ev["eligible"], ev["veto"], ev["eg"], ev["tau"],
-                        ev["eg_found"], ev["tau_found"], ev["trijets"])
+                        ev["eg_found"], ev["tau_found"], ev["trijets"], ev["rho"], ev["good"])
 
 
 class Bench:
@@ -94,6 +97,8 @@ class Bench:
         self.handshakes = []  # (cycle, data, last)
         self.drop_pulses = []
         self.stall_errors = 0
+        self.rho_idle = 0
+        dut.rho_i.value = 0
         self.tasks = [cocotb.start_soon(self.drive_ready()), cocotb.start_soon(self.monitor())]
 
     def stop(self):
@@ -141,12 +146,16 @@ class Bench:
         getattr(dut, f"{kind}_valid_i").value = 0
 
     async def event(self, ev):
-        """Drive one event's inputs at its phases; returns after its decision."""
+        """Drive one event's inputs at its phases from its RHO pulse at phase 80; returns after its decision."""
         dut = self.dut
         tag = pack_tag(ev["bcid"], ev["event_num"], ev["bank"])
-        phase0 = cycle_now() - EVENT_CLKS
+        phase0 = cycle_now() - PHASE_RHO
         lists = [cocotb.start_soon(self.candidates(ev, kind, phase0)) for kind in KINDS]
-        await skip(dut, PHASE_COND - EVENT_CLKS)
+        dut.rho_i.value = RHO_T.pack({"valid": 1, "tag": tag, "rho": ev["rho"], "good": ev["good"]})
+        ev["rho_cycle"] = cycle_now() + 1
+        await RisingEdge(dut.clk_i)
+        dut.rho_i.value = self.rho_idle
+        await skip(dut, PHASE_COND - PHASE_RHO - 1)
         dut.cond_event_i.value = pack_cond_event(tag, ev["flags"], ev["lanes"], ev["zs"])
         await RisingEdge(dut.clk_i)
         dut.cond_event_i.value = pack_cond_event(tag, ev["flags"], ev["lanes"], ev["zs"], valid=0)
@@ -478,7 +487,7 @@ def topo_fields(word):
 
 @cocotb.test()
 async def topo_word_and_format(dut):
-    """Records of 60 words with format 3 in word 0, and word 59 read field by field: the largest trijet code in
+    """Records of 60 words with format 4 in word 0, and word 59 read field by field: the largest trijet code in
     23:0, window t's count in 8t+28:8t+24, MHT_PHI in 62:56 and every other bit zero, with codes 0, 1 and all
     ones, counts 0 and 20 and MHT_PHI 0, 36 and 71."""
     bench = await setup(dut, lambda c: True)
@@ -504,7 +513,8 @@ async def topo_word_and_format(dut):
     for rec, (_, ev) in zip(records, bench.events):
         if len(rec) != REC_WORDS:
             continue
-        bench.fail.check((rec[0][1] >> 20) & 0xF == 3, f"event {ev['event_num']}: format {(rec[0][1] >> 20) & 0xF}")
+        bench.fail.check((rec[0][1] >> 20) & 0xF == REC_FORMAT, f"event {ev['event_num']}: format "
+                                                                 f"{(rec[0][1] >> 20) & 0xF}")
         got = topo_fields(rec[TOPO_WORD][1])
         want = (ev["trijets"].max_code, ev["trijets"].win_count, ev["sums"].mht_phi, 0)
         bench.fail.check(got == want, f"event {ev['event_num']}: word 59 code, counts, MHT_PHI, other bits {got}, "
@@ -531,4 +541,87 @@ async def drop_with_two_records_buffered(dut):
     bench.fail.check(numbers == [0, 1, 4, 5], f"records of events {numbers}, expected 0, 1, 4 and 5")
     bench.fail.check(drop_bits == [0, 0, 1, 0], f"drop bits {drop_bits}, expected on the record of event 4 only")
     bench.fail.check(len(bench.drop_pulses) == 2, f"{len(bench.drop_pulses)} dropped_o pulses, expected 2")
+    bench.fail.done()
+
+
+# EVENT-LEVEL PILE-UP DENSITY
+def rho_fields(word):
+    """RHO, G and the bits word 9 leaves zero besides MHT_Y."""
+    used = ((1 << 21) - 1) | (0xFFFF << RHO_LSB) | (0x3F << RHO_GOOD_LSB)
+    return (word >> RHO_LSB) & 0xFFFF, (word >> RHO_GOOD_LSB) & 0x3F, word & ~used
+
+
+def rho_shape(r):
+    counter = {"k": 0}
+    values = [(0, 0), (RHO_MAX, N_GOOD), (1, 1), (0xFFFF, 63), (0, N_GOOD), (0x1234, 17)]
+
+    def shape(ev):
+        k = counter["k"]
+        counter["k"] += 1
+        ev["rho"], ev["good"] = values[k] if k < len(values) else (r.randint(0, RHO_MAX), r.randint(0, N_GOOD))
+
+    return shape
+
+
+def check_rho_words(bench, records):
+    """Word 9 of every record read field by field against its own event, and format 4 in word 0."""
+    kept = [ev for _, ev in bench.events]
+    numbers = {ev["event_num"]: ev for ev in kept}
+    for rec in records:
+        if len(rec) != REC_WORDS:
+            continue
+        ev = numbers.get((rec[0][1] >> 28) & 0xFFFF)
+        if not bench.fail.check(ev is not None, f"record of unknown event {(rec[0][1] >> 28) & 0xFFFF}"):
+            continue
+        bench.fail.check((rec[0][1] >> 20) & 0xF == 4, f"event {ev['event_num']}: format {(rec[0][1] >> 20) & 0xF}")
+        got = rho_fields(rec[RHO_WORD][1])
+        want = (ev["rho"], ev["good"], 0)
+        bench.fail.check(got == want, f"event {ev['event_num']}: word 9 RHO, G, other bits {got}, driven {want}")
+
+
+@cocotb.test()
+async def rho_of_each_event(dut):
+    """Word 9 carries RHO and G of the record's own event, G 0 and 36 among them, while the next event's
+    RHO pulse arrives before the record is built, with junk on rho_i between the pulses."""
+    r = rng("rho")
+    bench = await setup(dut, lambda c: True)
+    bench.rho_idle = RHO_T.pack({"valid": 0, "tag": pack_tag(4095, 0xFFFF, 1), "rho": 0xFFFF, "good": 63})
+    await bench.run(16, shape=rho_shape(r))
+    await skip(dut, 200)
+    records, drops = bench.check()
+    bench.fail.check(drops == 0 and len(records) == 16, f"{len(records)} records, {drops} drops")
+    check_rho_words(bench, records)
+    events = [ev for _, ev in bench.events]
+    for (decision, ev), after in zip(bench.events, events[1:]):
+        bench.fail.check(after["rho_cycle"] < decision + WRITE_DELAY,
+                         f"test: RHO of event {after['event_num']} at {after['rho_cycle']}, not before the record "
+                         f"of event {ev['event_num']} (decision {decision})")
+    bench.fail.check({0, N_GOOD} <= {ev["good"] for ev in events}, "test: G 0 and 36 not both sent")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def rho_with_drops(dut):
+    """Random backpressure and long stalls with RHO and G on every event: a dropped event's RHO never reaches
+    another record, and the drop rule is that of version 1.3."""
+    r = rng("rho drops")
+    stall = {"until": 0}
+
+    def pattern(cycle):
+        return cycle >= stall["until"] and r.random() < 0.55
+
+    bench = await setup(dut, pattern)
+    bench.rho_idle = RHO_T.pack({"valid": 0, "tag": 0, "rho": 0x0F0F, "good": 5})
+    stall["until"] = cycle_now() + 5 * EVENT_CLKS + 200
+
+    def shape(ev):
+        ev["rho"], ev["good"] = r.randint(0, RHO_MAX), r.randint(0, N_GOOD)
+
+    await bench.run(200 if long_run() else 60, shape=shape)
+    stall["until"] = 0
+    bench.ready_pattern = lambda c: True
+    await skip(dut, 400)
+    records, drops = bench.check()
+    check_rho_words(bench, records)
+    bench.fail.check(drops > 0, "test: no record dropped")
     bench.fail.done()
