@@ -41,7 +41,8 @@ def v12_settings(case):
     fill(old, case["settings"])
     # settings added after version 1.1 keep their reset values, which no item uses
     missing = (({f.name for f in fields(old)} - set(case["settings"]))
-               - {"seed_row_min", "seed_row_max", "trijet_window", "jet_mht_cond"})
+               - {"seed_row_min", "seed_row_max", "trijet_window", "jet_mht_cond", "rho_cap", "pu_mode",
+                  "rho_jet_area", "rho_eg_area", "rho_tau_area"})
     require(not missing, f"case settings lack {sorted(missing)}")
     return convert.settings_from_v11(old, FORWARD_ETA_SCALE, FORWARD_CALIB_BIN)
 

@@ -4,8 +4,9 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from vymodel import jets, link, towers
+from vymodel import link
 from vymodel.backend import Backend
+from vymodel.front import event_front
 from vymodel.calib import CalibLut, et_bin
 from vymodel.hotmon import HotMonitor
 from vymodel.record import JET_WORD0, REC_WORDS
@@ -335,11 +336,7 @@ class RaceModel:
         manual = np.stack([states[mask_choice.get(row, base)][row] for row in range(N_ROWS)])
         key = (bcid, event_num, manual.tobytes(), auto.tobytes())
         if key not in self._fronts:
-            cond = towers.condition_settings(raw, verdicts, manual, auto, settings)
-            found = jets.find_jets_settings(cond.et, cond.sat, settings)
-            front = EventFront(bcid=bcid, event_num=event_num & 0xFFFF, quality_flags=cond.quality_flags,
-                               quality_lanes=cond.quality_lanes, zs_count=cond.zs_count,
-                               candidates=found.candidates, cond=cond)
+            front, cond = event_front(raw, verdicts, manual, auto, settings, bcid, event_num)
             if len(self._fronts) > 64:
                 self._fronts.clear()
             self._fronts[key] = (front, cond, world.backend.clusters(front, settings))

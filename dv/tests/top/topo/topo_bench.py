@@ -129,7 +129,7 @@ def column_distance(a, b):
 
 # RECORD CHECKS BESIDE THE MODEL
 class RecordChecks:
-    """Checks of every record that do not use the model's event results: format 3, the unused bits of word
+    """Checks of every record that do not use the model's event results: format 4, the unused bits of word
     59, MHT_PHI against float64 atan2 of the record's MHT components, and the trijet fields against the
     record's own pair codes summed by the trijet rule and against float64 four-vector sums at the row
     centres."""
@@ -157,8 +157,8 @@ class RecordChecks:
         windows = windows if windows is not None else self.windows
         self.records += 1
         fmt = (words[0] >> 20) & 0xF
-        if fmt != 3:
-            self.error(f"record format {fmt}, expected 3")
+        if fmt != 4:
+            self.error(f"record format {fmt}, expected 4")
         if len(words) != 60:
             self.error(f"record of {len(words)} words, expected 60")
             return
