@@ -377,3 +377,81 @@ findings below changed the plan before any RTL was written.
      - ``DPHI_MHT`` is a column distance, and the interface states that
        index ``d`` covers (d - 0.5) x 5° to (d + 0.5) x 5°.
      - ``top/topo`` test_topo_dr20_column_edges
+
+Version 1.4 review
+------------------
+
+The plan for the event-level pile-up density was read before design work by
+a reviewer who had no part in it and had the requirements and the whole
+plan. The reviewer worked the commonest events first and recomputed the
+counter widths, the largest ``RHO_SUM`` (60,480), the range of ``RHO``, the
+product widths, the bank bits, the record and the phases from the verdicts
+(72) and the bank (73) to ``RHO`` at phase 80, and found those sound. The
+five findings below changed the plan before any RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR21
+     - ``RHO`` of event k is ready at phase 80 and held until that of the
+       next event, at phase 161 of event k. The record of event k is built
+       between its phases 166 and 183, so every record would carry ``RHO``
+       and ``G`` of event k+1.
+     - high
+     - ``RHO`` and ``G`` travel with their event to the record. The record
+       output keeps them in a store read by the event tag and checks the
+       tag by assertion.
+     - ``top/rho`` test_rho_alternating_records, ``unit/jet_out``
+       rho_of_each_event, ``formal/jet_out`` record_word
+   * - DR22
+     - The cluster unit's own row 0 enters at phase 76, before ``RHO``
+       (phase 80). Taking ``RHO`` at the consumer's row 0 gives every
+       event's isolation the previous event's value.
+     - medium
+     - Every consumer captures ``RHO`` with its tag on the valid pulse,
+       after its last use of the previous value, and asserts the tag where
+       it forms its first product.
+     - ``top/rho`` test_rho_alternating_isolation, ``unit/cluster``
+       test_rho_alternating_edge_rows, ``unit/jet_finder``
+       test_rho_back_to_back
+   * - DR23
+     - A threshold plus a ρ term needs 17 bits (65,535 + 15,359). A 16-bit
+       add wraps (threshold 65,535 and term 11 give 10, so nearly every
+       candidate loses isolation), a saturating add makes 60,000 + 6,000
+       pass everything, and a plain 17-bit compare makes a threshold of
+       65,535 with a term of 5 fail a tau sum of 70,000.
+     - medium
+     - A threshold of 65,535 passes every sum, decided on the table entry.
+       Otherwise the sum is compared with threshold plus term as whole
+       numbers in 17 bits, the tau limit with the tau ET included.
+     - ``top/rho/limits`` test_rho_isolation_limits, ``unit/cluster``
+       test_rho_full_thresholds,
+       test_rho_thresholds_around_sum_minus_term
+   * - DR24
+     - One area per calibration eta bin cannot fit the rows whose windows
+       reach the forward rows. Under the reset map bin 1 holds centre rows 4
+       to 7, whose 9x9 windows cover 29, 21, 15 and 11 eta units, so any one
+       area is off by up to 81 ``RHO`` there, and the bin map is shared with
+       calibration.
+     - medium
+     - The jet, e/γ and tau area tables are indexed by row, 64 entries each.
+     - ``top/rho/jets`` test_rho_jet_rows, ``unit/jet_finder``
+       test_rho_terms_per_row
+   * - DR25
+     - With a cap of 15 and no pile-up, four jets of 20 towers at 15 or
+       more give a clipped mean of 0.298, so 24 counts come off every jet,
+       against 6 for one such jet alone. 36 hot towers, masked in the jet
+       finder, take 10 counts from every jet of every event.
+     - medium
+     - Towers above the cap are left out of the sum and stay in the count.
+       The sum over the towers at or below the cap is
+       ``(C_1 + ... + C_cap) - cap * C_(cap+1)``, so each lane keeps 16
+       threshold counts.
+     - ``top/rho/jets`` test_rho_hard_and_hot_towers, ``unit/rho``
+       test_rho_caps, ``formal/rho`` rho_sum

@@ -1369,3 +1369,127 @@ test                                                             checks
                                                                  dropped whole, the drop bit on the first record kept after the
                                                                  stop alone, all counters
 ===============================================================  ===============================================================
+
+Event-level pile-up density
+---------------------------
+
+Version 1.4 is checked on three levels. The model computes ``RHO`` in the
+reciprocal form of the specification (``dv/model/vymodel/rho.py``), and its
+own tests (``dv/model/tests/test_rho_model.py``) show the form equal to
+``floor(4096 * RHO_SUM / (112 * G))`` for every sum from 0 to 60,480 and
+every ``G`` from 1 to 36, the two table ends, the ET of all 65,536 tower
+words and the count identity of the per-lane counts against the direct sum
+for every cap. The top-level bench ``dv/tests/top/rho/rho_bench.py`` forms
+``RHO`` and ``G`` again by a plain divide of the same sum, apart from the
+model, and checks every record with it.
+
+Unit tests
+~~~~~~~~~~
+
+====================================================  ================================================================
+test                                                  checks
+====================================================  ================================================================
+``unit/rho`` test_rho_caps                            every cap from 0 to 15 with towers at the cap and one above it
+``unit/rho`` test_rho_parity_saturation               odd parity counts 0 and the saturation bit full scale, whatever
+                                                      the ET field
+``unit/rho`` test_rho_forward_rows                    towers of rows 0 to 3 and 60 to 63 never count
+``unit/rho`` test_rho_verdicts                        every verdict kind on one lane and on all lanes
+``unit/rho`` test_rho_good_count                      ``G`` from 0 to 36, each ``RHO`` against the exact mean as a
+                                                      fraction: equal to its floor at 2^-12 and below it by less than
+                                                      2^-12
+``unit/rho`` test_rho_banks                           the cap of the bank in the event tag, both banks
+``unit/rho`` test_rho_back_to_back                    events 81 clocks apart, the counts restarted with each row 0
+``unit/rho`` test_rho_reset_mid_event                 a reset during the rows, then a whole event
+``unit/rho`` test_rho_random                          random events (2,000 per seed in the long suite)
+``unit/jet_finder`` test_rho_terms_per_row            jets on rows 3 to 8 and 55 to 60 with an area per row, terms
+                                                      above, at and one below the window sum, and a saturated window
+``unit/jet_finder`` test_rho_banks_and_modes          the two banks in different modes on the same events
+``unit/jet_finder`` test_rho_back_to_back             alternating ``RHO`` on events 81 clocks apart, with junk on
+                                                      ``rho_i`` between the pulses
+``unit/cluster`` test_rho_full_thresholds             thresholds 65,534 and 65,535 with terms 0, 1 and 15,359
+``unit/cluster`` test_rho_thresholds_around_sum       thresholds one above and one below the sum minus the term, tau
+                                                      sums from 65,534 to 73,000
+``unit/cluster`` test_rho_alternating_edge_rows       candidates in rows 4 and 59 whose isolation flips with ``RHO``
+``unit/jet_out`` rho_of_each_event                    word 9 of each record from its own event while the next pulse
+                                                      has come, ``G`` of 0 and 36, format 4
+``unit/jet_out`` rho_with_drops                       the drop rule unchanged, the records kept with their own ``RHO``
+====================================================  ================================================================
+
+The full name of the second cluster test is
+``test_rho_thresholds_around_sum_minus_term``. The unit tests of the
+estimator run on seeds 1 and 2 in the ci suite and 3 and 4 in the long
+suite. A checker bound into ``vy_rho_sum`` in simulation
+(``dv/tests/unit/rho/vy_rho_sum_check.sv``) keeps the capped sum of every
+event itself and compares it with the unit, the same property as the proof
+below.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/top/rho`` run the usual check of every decision and
+record against the model, and check word 9 of every record with the bench's
+own divide. Each test also checks that its stimulus reached the case it was
+written for.
+
+==================================================  ================================================================
+test                                                checks
+==================================================  ================================================================
+``test_rho_alternating_records``                    DR21: back-to-back events whose ``RHO`` alternates near 1.5 and
+                                                    6.3, a lane zeroed in every other event by a CRC error, a missing
+                                                    frame, a late trailer, a short frame or a wrong crossing ID, so
+                                                    that ``G`` takes 36, 35, 34 and 32, jets in ``PU_MODE`` 1
+``test_rho_alternating_isolation``                  DR22: e/γ and tau candidates in rows 4 and 59 at the limit of the
+                                                    higher level (the flag flips every event), one above it and at
+                                                    the limit of the lower level
+``test_rho_isolation_limits`` (``rho/limits``)      DR23: tau sums from 65,534 to 73,584 against thresholds 65,534,
+                                                    65,535 and 60,000 with terms 0, 1, 5, 11 and 6,000, at the limit
+                                                    and one above, and at ``RHO`` 15.0 with terms 15,359, 1 and 0
+``test_rho_jet_rows`` (``rho/jets``)                DR24: one jet per row on rows 3 to 8 and 55 to 60, each row with
+                                                    its own area, a jet with window sum minus term of 1 kept with ET
+                                                    1 and one of 0 gone
+``test_rho_hard_and_hot_towers`` (``rho/jets``)     DR25: hard, auto-masked, saturated, parity-error and cap-plus-one
+                                                    towers leave ``RHO`` as in the event without them, towers at the
+                                                    cap raise it masked or not, manual masks and ``ETA_SCALE`` leave
+                                                    it alone
+``test_rho_commit_under_traffic`` (``rho/jets``)    ``RHO_CAP``, ``PU_MODE`` and the three area tables committed 10
+                                                    times under traffic (20 long), every event on one whole set
+``test_rho_latency_and_throughput``                 L = 118 and one event every 81 clocks in ρ mode, 60-word records
+                                                    back to back, format 4
+``test_rho_two_records_held``                       the drop rule with ``jet_tready_i`` held low, the records either
+                                                    side of the drops with their own ``RHO``
+``test_rho_reset_values``                           ``RHO_CAP`` 0 gives ``RHO`` 0 with ``G`` reported, also with
+                                                    ``PU_MODE`` 1 and full-scale areas
+``test_rho_random`` (long suite only)               random settings and events, 94 events a seed
+==================================================  ================================================================
+
+The three ci directories run on seed 1, and ``dv/tests/top/rho/long`` runs
+all four modules on seeds 11 to 13.
+
+Cover points and proof
+~~~~~~~~~~~~~~~~~~~~~~
+
+The estimator's coverage module (``dv/cover/vy_rho_cover.sv``) covers caps
+0, 1 and 15, ``G`` of 0, 1 and 36, a tower exactly at the cap, ``RHO`` at
+15.0 and both banks. The jet-finder module covers jets in both pile-up modes
+and a ρ-mode row whose term exceeds every window sum, the candidate module
+e/γ and tau candidates isolated only because of the term and thresholds of
+65,535 with a term above zero, and the record-output module records with
+``G`` of 0 and of 36.
+
+The proof ``formal/rho/rho_sum.sby`` takes ``vy_rho_sum`` at 2 lanes, rows 0
+to 3 with rows 1 and 2 counted, and 4 thresholds. The harness drives free
+tower ETs, free good lanes and a free cap, keeps the sum of ET at or below
+the cap over the good lanes' counted towers itself and asserts that the
+unit's ``RHO_SUM`` equals it. The proof is unbounded (PDR) and its cover task
+reaches an event with every lane good, the cap at its largest and a nonzero
+sum.
+
+Not covered by the tests of version 1.4:
+
+* ``RHO`` is checked for every event of every top-level test, but only the
+  tests above program a nonzero cap, so the long suites of the earlier
+  versions run with ``RHO`` at 0.
+* The top-level tests reach the fault cases of the plan from outside, and
+  the planted faults that showed them able to fail were placed in copies of
+  the packages and of the model, not in RTL bodies. The mutants of the new
+  lines (*Mutants*) place faults in the RTL bodies.
