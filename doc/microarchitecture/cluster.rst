@@ -4,18 +4,22 @@ Electron, photon and tau candidates
 ``vy_cluster`` finds the e/γ and tau candidates of every row beside the jet
 finder. It takes the same conditioned tower rows as the jet finder, keeps its
 own five-row tower window, and takes the 9x9 window sums of each centre row
-from the jet finder for the tau isolation. Row ``c`` of an event enters on
-``row_ctl_i`` and ``row_towers_i``, and its 36 e/γ slots and 36 tau slots
-leave on ``eg_slots_o`` and ``tau_slots_o`` exactly ``LAT_CLUSTER`` clocks
-later, with ``row_ctl_i`` delayed by the same count on ``row_ctl_o``. Nothing
-stalls. The rows of an event arrive back to back from row 0 to row 63, and
-events are at least 81 clocks apart. Only the central rows 4 to 59
+from the jet finder for the tau isolation. The ``RHO`` of the event comes from
+the pile-up estimator and raises the isolation limits of each row by a term.
+Row ``c`` of an event enters on ``row_ctl_i`` and ``row_towers_i``, and its 36
+e/γ slots and 36 tau slots leave on ``eg_slots_o`` and ``tau_slots_o`` exactly
+``LAT_CLUSTER`` clocks later, with ``row_ctl_i`` delayed by the same count on
+``row_ctl_o``. Nothing stalls. The rows of an event arrive back to back from
+row 0 to row 63, and events are at least 81 clocks apart. Only the central rows 4 to 59
 (``ROW_CENTRAL_FIRST`` to ``ROW_CENTRAL_LAST``) give candidates.
 
 ``LAT_CLUSTER`` is ``LAT_WSUM + 1``. The slots are ready to meet the 9x9 sums
 five clocks after their row enters, and the jet finder gives the sums
 ``LAT_WSUM`` = 8 clocks after it, so the unit takes 9 clocks now. Every output
-port is driven from a flop.
+port is driven from a flop. The pile-up terms of version 1.4 fit in this
+latency, so ``LAT_CLUSTER`` stays 9, row 0 leaves at phase 85
+(``PHASE_CLUS_ROW0``) and the candidate lists close at phase 155
+(``PHASE_CLUS_LIST``), before ``PHASE_LIST`` = 166.
 
 ========================================  ============================================
 file                                      content
@@ -26,6 +30,7 @@ file                                      content
 ``rtl/clus/vy_cluster_find.sv``           tower window, seed test, sums, compaction,
                                           ET bins
 ``rtl/clus/vy_cluster_iso_table.sv``      both isolation tables, table port, row read
+``rtl/clus/vy_cluster_rho.sv``            RHO capture, row areas, term multipliers
 ========================================  ============================================
 
 The file list ``rtl/clus/vy_cluster.f`` is read after ``rtl/vy_common.f``.
@@ -36,8 +41,11 @@ Ports
 ================  ===  =================================  ============================================
 port              dir  type                               use
 ================  ===  =================================  ============================================
-``settings_i``    in   ``cluster_settings_t [1:0]``       ``eg_seed_threshold``, ``tau_seed_threshold``
-                                                          and ``calib_bin`` of the bank of the row tag
+``settings_i``    in   ``cluster_settings_t [1:0]``       ``eg_seed_threshold``, ``tau_seed_threshold``,
+                                                          ``calib_bin``, ``rho_eg_area`` and
+                                                          ``rho_tau_area`` of the bank of the row tag
+``rho_i``         in   ``rho_t``                          ``RHO`` of the event, valid for one clock
+                                                          at phase 80
 ``row_ctl_i``     in   ``row_ctl_t``                      conditioned row control
 ``row_towers_i``  in   ``ctower_row_t``                   ET, saturation and ``em`` of 72 towers
 ``wsum_ctl_i``    in   ``row_ctl_t``                      control of the 9x9 sums, ``LAT_WSUM``
@@ -73,8 +81,8 @@ clock      work
 ``u+3``    5x5 sum of each slot from five column sums, ET fields and their
            isolation ET bins, threshold lines of the eta bin read from both
            tables
-``u+4``    thresholds picked by ET bin, e/γ isolation sum and compare, tau
-           limit ``T + ET``
+``u+4``    thresholds picked by ET bin, e/γ isolation sum and compare with
+           ``T + term``, tau limit ``T + ET + term``
 ``u+5``    9x9 sums of row ``c`` arrive (``t + LAT_WSUM``), tau compare, slot
            records
 ``u+6``    slots on ``eg_slots_o`` and ``tau_slots_o`` (``t + LAT_CLUSTER``)
@@ -147,14 +155,67 @@ Isolation
 ~~~~~~~~~
 
 The e/γ isolation sum is the 5x5 sum minus the e/γ ET before saturation,
-and its compare with the threshold is made in clock ``u+4``.
+and its compare with ``T + term`` is made in clock ``u+4``. The term is the
+e/γ row term of section *Pile-up terms* below. A threshold of 65,535 makes
+the candidate isolated by itself, whatever the sum and the term.
 
-The tau test ``S - ET <= T`` is made as ``S <= T + ET``. The 17-bit add is
-done in clock ``u+4``, before the 9x9 sums arrive, and only the compare and
-the choice of the even or odd sum of the slot wait for them. A threshold of
-65,535 passes every sum, tau sums above 65,535 included, so it gives the
-limit 131,071, above every 9x9 sum. The assertion ``a_tau_iso_sum_not_negative``
-checks ``S >= ET`` on every tau slot.
+The tau test ``S - ET <= T + term`` is made as ``S <= T + ET + term``. The
+17-bit add of three operands is done in clock ``u+4``, before the 9x9 sums
+arrive, and only the compare and the choice of the even or odd sum of the
+slot wait for them. A threshold of 65,535 passes every sum, tau sums above
+65,535 included, so it gives the limit 131,071, above every 9x9 sum. The
+assertion ``a_tau_iso_sum_not_negative`` checks ``S >= ET`` on every tau
+slot.
+
+All compares are made on 17 bits (``ISO_LIMIT_W``), and no add can wrap
+there, even for operands outside their specified range:
+
+==================  ====================  =================================
+quantity            in range              any value of the operand widths
+==================  ====================  =================================
+e/γ sum             23,529                32,767 (15 bits)
+tau 9x9 sum         82,863                131,071 (17 bits)
+term                15,359                16,383 (14 bits)
+e/γ limit           80,893                81,918
+tau limit           90,100                98,301
+==================  ====================  =================================
+
+The last column is checked at elaboration by ``a_limits_fit``, against
+131,071. With both areas zero every term is zero, and the flags are the ones
+of version 1.3.
+
+Pile-up terms
+-------------
+
+``vy_cluster_rho`` forms one e/γ term and one tau term per row,
+``floor(RHO * AREA[c] / 2^18)`` with ``RHO`` in 4.12 and the area in 10.6
+fixed point. In the first of two multiply stages ``RHO`` is multiplied by the
+upper and the lower byte of the area, and in the second the two partial
+products are added. The upper 14 bits of the 32-bit sum give the term. Three
+clocks pass from the row control to the term:
+
+=========  =============================================  ================
+clock      work                                           phase of row 0
+=========  =============================================  ================
+``u+1``    areas of the row picked by bank and row        80
+``u+2``    ``RHO`` times the upper and the lower byte     81
+           of each area
+``u+3``    partial products added, term registered        82
+``u+4``    terms meet the thresholds of the row           83
+=========  =============================================  ================
+
+``RHO`` arrives on ``rho_i`` with its valid pulse at phase 80 and is taken
+into a capture register at the end of that clock. Row 0 enters the unit at
+phase 76 (``PHASE_COND_ROW0``), so its first product in phase 81 is the first
+clock that reads the new value. The last row of the previous event takes its
+first product at phase 144 of its own event, which is phase 63 of this one,
+so the capture overwrites a value that is no longer needed. The areas are
+picked from ``settings_i`` with the bank of the row tag, as the seed
+thresholds and the eta bins are.
+
+The assertion ``a_rho_of_own_event`` checks at the first product of every
+event that the captured ``RHO`` carries the event number of row 0. A pulse
+that comes late, early or not at all fails it.
 
 Isolation tables
 ----------------
@@ -199,12 +260,12 @@ Storage
 -------
 
 Synthesis of the unit alone at the slow corner, with the project's synthesis
-script and ``vy_cluster`` as top, gave 103,412 cells and 23,295 registers
-(area 16,415 µm²) and met the 2,772 ps clock by 559 ps in synthesis, by
-its layout estimate. That run was made on the version 1.1 RTL and has not
-been repeated for the central flag and the unguarded eta bin lookup of
-version 1.2. The latest path runs from the row flags through the
-edge maximum to the slot registers. The registers are:
+script and ``vy_cluster`` as top, gave 107,225 cells and 23,452 registers
+(area 17,016 µm²) on the version 1.4 RTL. It met the 2,772 ps clock by 688 ps
+by its layout estimate and by 555 ps on its own worst path, which runs from
+the e/γ area register through the first multiply stage of the term. The
+threshold stage with ``T + term`` and ``T + ET + term`` has 908 ps to spare.
+The registers are:
 
 =====================  ============  ===============================================
 storage                bits          use
@@ -217,6 +278,8 @@ column sums            1,800         three-row sums (``u+2``) and five-row sums
 slots                  5,256         compacted seeds, sums and bins (``u+2`` to
                                      ``u+5``)
 threshold lines        512           one eta bin of both tables
+pile-up terms          172           ``RHO``, two areas, four partial products
+                                     and two terms
 output slots           1,728         ``eg_slots_o`` and ``tau_slots_o``
 row control            about 390     ``ctl_q``, row flags, eta bin, table response
 =====================  ============  ===============================================
@@ -241,6 +304,14 @@ assertion                            check
                                      ``LAT_WSUM`` clocks back
 ``a_latency_budget``                 ``LAT_CLUSTER = LAT_WSUM + 1`` (elaboration)
 ``a_sums_after_slots``               ``LAT_WSUM >= 5`` (elaboration)
+``a_term_after_rho``                 first product of row 0 after the ``RHO``
+                                     pulse (elaboration)
+``a_sums_in_compares``               sums fit the 17-bit compares (elaboration)
+``a_limits_fit``                     no limit add wraps (elaboration)
+``a_term_holds_product``             the 14-bit term holds every product
+                                     (elaboration)
+``a_rho_valid_known``                ``rho_i.valid`` known outside reset
+``a_rho_of_own_event``               captured ``RHO`` of the event of row 0
 ``a_iso_req_held``                   request and its fields held until the ack
 ``a_iso_ack_pulse``, ``_on_req``     ack lasts one clock and only with a request
 ``a_eg_empty_zero``, ``a_tau_...``   empty slots all zero
@@ -274,10 +345,26 @@ cover point                         event
 The other points of the file (phi wrap, ties, both kinds from one seed,
 saturation and isolation outcomes, table port) are unchanged.
 
+The unit itself carries four cover properties of the pile-up terms:
+
+==================================  ==========================================================
+cover property                      event
+==================================  ==========================================================
+``c_eg_iso_by_term``                an e/γ candidate above ``T`` and within ``T + term``
+``c_tau_iso_by_term``               a tau candidate isolated only through its term
+``c_eg_iso_full_large_term``        an e/γ candidate with ``T`` = 65,535 and a term of
+                                    8,192 or more
+``c_tau_iso_full_large_term``       the same for a tau candidate
+==================================  ==========================================================
+
 Status
 ------
 
-The unit passes Verilator ``-Wall`` and slang with its file list, and the
-structural check of ``make elab`` on its own file list. That check warns once
-about ``iso_et_bin`` in ``vy_pkg``, whose read of bit ``m-1`` of the field is
-not bounded for fields below 8, where the function returns before it.
+The unit passes Verilator ``-Wall``, slang ``-Werror`` and the structural
+check of ``make elab``, each on its own file list, without a warning. The
+unit test ``unit/cluster`` of the ci suite passes on both seeds, the tests of
+version 1.3 with all areas zero among them.
+
+The formal configuration ``central_rows`` takes ``rho_i`` as a free input
+and reads ``vy_cluster_rho.sv`` in its file list. Its proof task passed by
+k-induction on the version 1.4 RTL.

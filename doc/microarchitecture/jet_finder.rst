@@ -5,8 +5,8 @@ Jet finder
 of an event enters on ``row_ctl_i`` and ``row_towers_i``, and candidate row
 ``r`` leaves on ``row_ctl_o`` and ``cands_o`` exactly ``LAT_WINLM`` = 16
 clocks later. ``row_ctl_o`` is ``row_ctl_i`` delayed by 16 clocks, so
-``first``, ``last`` and the event tag follow the row. The block has two
-units, fed with the same tower rows:
+``first``, ``last`` and the event tag follow the row. The block has three
+units, fed with the same row stream:
 
 * ``vy_window`` forms, for every centre, the 9x9 sum, the four 3x9 strips and
   the saturation OR of the window. It takes 12 clocks.
@@ -14,6 +14,9 @@ units, fed with the same tower rows:
   tower rows, then subtracts pile-up from the window sums, drops the jets of
   rows outside the seed row range and compacts the row into 18 slots. Its
   last four stages follow the window unit, so it adds 4 clocks.
+* ``vy_jet_rho_term`` takes the event's ``RHO`` from ``rho_i`` and forms the
+  pile-up term of each centre row for ``PU_MODE`` 1. It runs beside the
+  window unit and adds no latency.
 
 The window unit also gives the 9x9 sums of every centre row to the candidate
 unit on ``wsum_ctl_o`` and ``wsum_o``, ``LAT_WSUM`` = 8 clocks after the row
@@ -39,6 +42,7 @@ file                        content
 ``vy_window_rowdelay.sv``   row delay line on two one-port RAM banks by parity
 ``vy_local_max.sv``         pile-up, jet ET cut, seed row range, compaction
 ``vy_local_max_peak.sv``    80-neighbour tower test and seed cut
+``vy_jet_rho_term.sv``      ``RHO`` capture, row area, term multiply
 ==========================  ====================================================
 
 Ports
@@ -49,8 +53,11 @@ The names and types are those that ``vy_l1t_top`` uses.
 ================  ===  ===========================  ==================================================
 port              dir  type                         use
 ================  ===  ===========================  ==================================================
-``settings_i``    in   ``finder_settings_t [1:0]``  ``seed_threshold``, ``seed_row_min`` and
-                                                    ``seed_row_max`` of the bank in the row tag
+``settings_i``    in   ``finder_settings_t [1:0]``  ``seed_threshold``, ``seed_row_min``,
+                                                    ``seed_row_max``, ``pu_mode`` and
+                                                    ``rho_jet_area`` of the bank in the row tag
+``rho_i``         in   ``rho_t``                    ``RHO`` and tag of each event, ``valid`` for
+                                                    one clock at phase 80
 ``row_ctl_i``     in   ``row_ctl_t``                conditioned row control, rows 0 to 63 back to back
 ``row_towers_i``  in   ``ctower_row_t``             conditioned ET and saturation flag of 72 towers
 ``row_ctl_o``     out  ``row_ctl_t``                ``row_ctl_i`` delayed by 16 clocks
@@ -82,7 +89,8 @@ t+10     column sums leave their 3-clock delay, 3-row sums
 t+11     three-phi sums
 t+12     9x9 sum, four strips, window saturation
 t+13                                                          sum of the four strips, largest strip
-t+14                                                          pile-up, seed row range of centre ``c``
+t+14                                                          pile-up (strips or ``RHO`` term), seed row
+                                                              range of centre ``c``
 t+15                                                          jet ET, candidate cut and seed row range
 t+16                                                          compacted row on ``cands_o``
 =======  ===================================================  ==============================================
@@ -184,6 +192,61 @@ After the window row arrives:
 * Each slot takes the one kept candidate of its four phi and records its
   phi.
 
+Pile-up from RHO
+----------------
+
+In ``PU_MODE`` 1 every centre of row ``c`` has the same pile-up, the term
+``floor(RHO * rho_jet_area[c] / 2^18)``, so we form one product per row and
+leave only a 2:1 select per centre in the local-maximum unit.
+
+* **Capture.** ``rho_i.valid`` loads ``RHO`` and its tag into a single
+  register, held until the next pulse. It is not double-buffered, because in
+  the chip the pulse falls between the last read for the previous event and
+  the first read for its own (table below).
+* **Area.** The row control is delayed by 10 clocks from ``row_ctl_i``. The
+  bank and row then pick the 16-bit area of the row, which is registered.
+* **Multiply.** The first stage registers the two 24-bit partial products of
+  ``RHO`` by the low and the high byte of the area. The second adds them and
+  keeps product bits 31:18, the 14-bit term. The ``pu_mode`` bit of the row's
+  bank follows the row through the three stages.
+* **Select.** At ``t+13`` the term and the mode bit sit in registers beside
+  the strip sums, and the pile-up register loads either the term or the
+  three lowest strips. Its 17 bits hold either.
+
+Everything after the pile-up register is shared by both modes. The latency
+stays at 16 clocks, the jet ET is still the 9x9 sum less the pile-up with
+the window's saturation flag, and with ``pu_mode`` 0 the outputs follow the
+strip rule whatever the areas hold.
+
+In the chip row ``c`` enters at phase ``76 + c`` and the pulse of its event
+comes at phase 80. The term path then runs as follows, in phases of the
+event (150 is phase 69 of the next event):
+
+=========================  ========  =====  ======
+step                       clock     row 0  row 63
+=========================  ========  =====  ======
+row enters                 ``t``     76     139
+area registered            ``t+11``  87     150
+partial products           ``t+12``  88     151
+term and mode bit          ``t+13``  89     152
+pile-up register           ``t+14``  90     153
+candidates on ``cands_o``  ``t+16``  92     155
+=========================  ========  =====  ======
+
+The multiply reads ``RHO`` in clock ``t+11``. Row 63 of an event reads it at
+phase 69 of the next event, 11 clocks before that event's pulse, and row 0
+of the next event reads the new value at phase 87, 6 clocks after it is
+registered. Row 63 of the previous event leaves on ``cands_o`` at phase 74,
+also before the pulse. At the ports a pulse is taken by every row whose
+``t+11`` comes after it, so with row 0 of an event at ``t0`` and of the event
+before at ``t1``, its pulse must come in a clock from ``t1 + 74`` to
+``t0 + 10``. Events 71 clocks apart, the closest that the window flush
+allows, give ``t0 + 3`` to ``t0 + 10``, and the chip uses ``t0 + 4``.
+
+The tag is kept for the assertions only. At the multiply of row 0 the
+captured tag must equal the tag of the row, and every row in ``RHO`` mode
+must read the ``RHO`` of its own event number.
+
 Seed row range
 --------------
 
@@ -218,12 +281,14 @@ Both units take rows only from the first row 0 after reset. The rest of an
 event cut by a reset still passes on ``row_ctl_o`` with its tag, and all its
 slots stay empty.
 
-Control state takes the reset: the row controls of both units, which pass
-through the common delay line ``vy_delay`` with one tap per clock, the valid
-bits and row indices of every stage, the flush row count, the peak and keep
-bits, the seed row range flag, and the rows since the last saturated tower of
-each column. Sums, strips and ET values are
-loaded every clock or with a valid row and carry no reset.
+Control state takes the reset: the row controls of the three units, which
+pass through the common delay line ``vy_delay`` with one tap per clock, the
+valid bits and row indices of every stage, the flush row count, the peak and
+keep bits, the seed row range flag, the ``RHO`` mode bits, and the rows since
+the last saturated tower of each column. Sums, strips, ET values, areas,
+partial products and terms are loaded every clock or with a valid row and
+carry no reset. The captured ``RHO`` is reset to zero, so every term is zero
+until the first pulse.
 
 Choices left open by the specification
 --------------------------------------
@@ -237,6 +302,11 @@ Choices left open by the specification
   rows of an event cut by a reset.
 * Two candidates in one slot cannot occur under the tie rule. Should they
   occur, the lower phi is kept and the assertions below fire.
+* An event without its own ``RHO`` pulse uses the last ``RHO`` taken, and
+  the assertions below fire when it is in ``RHO`` mode.
+* The term is taken from all 16 bits of ``RHO``. A value above 15.0, which
+  the estimator never gives, still yields a 14-bit term.
+* ``rho_i.good`` is not used here.
 
 Assertions
 ----------
@@ -266,6 +336,16 @@ assertion                             checks
 ``a_candidates_in_rows``              candidates appear only on valid rows
 ``a_candidates_in_seed_rows``         candidates appear only on rows inside the seed
                                       row range of their bank
+``a_rho_pulse``                       ``rho_i.valid`` lasts one clock
+``a_rho_of_first_row``                at the multiply of row 0 the captured tag equals the
+                                      row tag, for a row in ``RHO`` mode and for every
+                                      event once a pulse has come since reset
+``a_rho_of_own_event``                every row in ``RHO`` mode reads the ``RHO`` of its own
+                                      event number (an event cut by a reset excepted)
+``a_term_exact``                      the term equals ``rho_term`` of the package on the
+                                      ``RHO`` and area that the multiply read
+``a_mode_on_rows``,                   the ``RHO`` mode bit is set only on valid rows
+``a_rho_mode_on_rows``
 ====================================  ========================================================
 
 Storage
@@ -280,6 +360,7 @@ window pipeline       about 15,600     flops
 early 9x9 sums        1,224            flops
 tower test            about 8,400      flops
 pile-up and output    about 8,300      flops
+``RHO`` term          169              flops
 ====================  ===============  =============================================
 
 Cover points
@@ -310,21 +391,31 @@ cover point                           event
                                       ``seed_row_min`` equal to ``seed_row_max``
 ====================================  ========================================================
 
+Two more cover points sit in ``vy_local_max`` itself: ``c_rho_jet``, a jet
+kept in ``RHO`` mode, and ``c_rho_term_above_sum``, a peak in ``RHO`` mode
+whose 9x9 sum is below the term.
+
 Checks
 ------
 
 * Lint with Verilator (``-Wall``) and slang reports no warning, for the flop
   build and for the build on PDK macros.
 * The unit testbench in ``dv/tests/unit/jet_finder`` compares every candidate
-  row with the reference model, the seed row range and the forward rows
-  included, and the top-level tests in ``dv/tests/top`` run the unit inside
+  row with the reference model in both pile-up modes, the seed row range and
+  the forward rows included, and the top-level tests in ``dv/tests/top`` run the unit inside
   the chip. The line and branch figures of *Line and branch coverage* were
   measured on the 56-row RTL of version 1.1.
 * The synthesis figures of the unit in *Synthesis results* (``make synth``,
   instance ``u_jet_finder``) and its layout in *Layout results*
   (``make pnr``) were also run on the version 1.1 RTL. The 64-row unit has
-  one more bit in the window row index and the seed row range, and has not
-  been synthesized or laid out yet.
+  one more bit in the window row index and the seed row range. It has been
+  synthesized alone with the ``RHO`` path (below), and not laid out.
+* The ``RHO`` path was first checked with a bench kept outside the
+  repository, against the rule of the specification written out in Python:
+  both banks in each mode, areas of 0, 1, 0x1440, 0x8000, 0xFFFF and random
+  values, ``RHO`` from 0 to 0xFFFF, and events 71 and 81 clocks apart. The
+  same bench made the tag assertions fire for a pulse with a wrong event
+  number, one 12 clocks after row 0 and one 30 clocks before it.
 
 The three-way pick of the row maximum was made for timing. The worst
 register-to-register slack under ideal clocks, before and after it, is given
@@ -342,3 +433,9 @@ Both columns are from the RTL of the time, and the whole-design figure also
 moved with changes elsewhere in the design. In the unit-alone run after the
 change, the latest path was the row maximum into its register, followed by
 the early test (661 ps) and the largest strip (723 ps).
+
+The 64-row unit with the ``RHO`` path, synthesized alone the same way, meets
+the clock at the slow corner with 450 ps to spare. The latest paths are the
+partial products of the ``RHO`` multiply (450 ps) and the tower test into
+the peak bits (457 ps). The select in front of the pile-up register keeps
+1,608 ps.

@@ -24,6 +24,8 @@ file                   content
 ``vy_tower_mask.sv``   manual mask array and its table port
 ``vy_hot_tower.sv``    occupancy counts, auto-mask bits, clear, table port, init
 ``vy_spy.sv``          spy buffer, own file list ``vy_spy.f``
+``vy_rho.sv``          pile-up density estimator, own file list ``vy_rho.f``
+``vy_rho_sum.sv``      per-lane threshold counts and the capped sum of the good lanes
 =====================  ==========================================================
 
 Ports
@@ -334,6 +336,171 @@ clear because the aligner waits for ``INIT_DONE``. Assertions check that the
 RAM sees one access per clock, that ``link_stats_i.valid`` comes with row 0,
 that captured rows are consecutive and end with row 63, and that
 ``captured_o`` rises and ``armed_o`` falls only at the end of a capture.
+
+Pile-up density estimator
+-------------------------
+
+``vy_rho`` measures ``RHO`` of every event on the raw rows as the aligner
+writes them into its frame store, so the value is ready at phase 80, before
+the conditioned rows reach the jet finder and the clusters. It does not see
+the released rows at all. It reads only the control word of row 0 of the
+release, for the event tag, the bank and the moment at which the verdicts are
+known.
+
+==================  ===  ========================  ==================================================
+port                dir  type                      use
+==================  ===  ========================  ==================================================
+``settings_i``      in   ``rho_settings_t [1:0]``  ``RHO_CAP`` of both banks, the tag of row 0 picks one
+``store_write_i``   in   ``store_write_t``         registered copy of each frame store write
+``row_ctl_i``       in   ``row_ctl_t``             release stream, only ``valid``, ``first`` and the tag
+``link_stats_i``    in   ``link_stats_t``          lane verdicts, valid with row 0 of the release
+``rho_o``           out  ``rho_t``                 ``valid`` one clock at phase 80, other fields held
+==================  ===  ========================  ==================================================
+
+Store write copy
+~~~~~~~~~~~~~~~~
+
+The aligner writes row ``r`` at phase ``7 + r`` and drives ``store_write_o``
+from flops in the clock after, with the row number and all 72 towers. The
+copy holds zero for every lane whose due row is not at its FIFO head. The
+frame store itself takes the stale head word of such a lane, which is
+harmless there because such a lane is marked late, so its verdict is not
+good and the release zeroes it. A good lane has its word at every due row, so the copy and
+the store agree on every tower that the estimator counts. The copy costs
+1,159 flops in the aligner, and ``a_store_write_after_due``,
+``a_store_write_row`` and ``a_store_write_words`` tie it to the write.
+
+Counts
+~~~~~~
+
+Each tower word becomes its ``e`` in the clock it arrives: 0 for odd parity,
+1,023 for the saturation bit, the ET field otherwise. ``vy_rho_sum`` then
+keeps ``c_t`` for every lane and threshold ``t`` of 1 to 16. A row adds to
+each count the number of the lane's two towers with ``e >= t`` when the row
+is one of rows 4 to 59. Row 0 loads every count with zero, so nothing of an
+earlier event, a reset or an event that never reached its release is left.
+Only thresholds up to 16 are compared, so every ``e`` of 16 or more counts
+alike, and each compare needs only the low four bits of ``e`` and the OR of
+the upper six.
+
+The counts are 4,032 flops (36 lanes, 16 thresholds, 7 bits) without reset.
+They are written in the row clocks and read in one clock after the release,
+and the next event's row 0 arrives 15 clocks after that read.
+
+Sum and reciprocal
+~~~~~~~~~~~~~~~~~~
+
+At row 0 of the release (phase 73) the unit takes the tag, one good bit per
+lane (verdict good) and ``RHO_CAP`` of the tag's bank. ``vy_rho_sum`` drops
+the counts of the lanes that are not good, adds the rest per threshold into
+``C_t`` and forms
+
+    RHO_SUM = (C_1 + ... + C_cap) - cap * C_(cap+1)
+
+with every ``C_t`` above the cap masked to zero in the first sum.
+``G`` is the common ``vy_popcount`` of the good bits. ``R(G)`` comes from a
+64-entry constant table built from ``rho_recip()`` of the package, with
+entries 37 to 63 zero and never read. The product ``RHO_SUM * R(G)`` is
+split into three 16x10 partial products on the 10-bit thirds of ``R``, which
+are added in the next clock, and bits 39:24 of the total are ``RHO``.
+Because ``RHO_SUM`` is at most ``1,680 * G``, the bits above 39 are always
+zero, which ``a_product_fits`` checks.
+
+Pipeline
+~~~~~~~~
+
+=======  ==========================================================  ================================
+phase    work                                                        widest carry chain
+=======  ==========================================================  ================================
+8 + r    copy of row ``r`` arrives, ``e``, 16 compares per tower,    7-bit count add
+         count update (counted rows 4 to 59 at phases 12 to 67)
+73       release of row 0: tag, good bits and cap captured           none
+74       ``vy_rho_sum`` stage 1: good lanes masked, 36 counts per    none (carry-save, 8 levels)
+         threshold reduced to a sum and a carry row, ``G`` counted
+75       stage 2: ``C_t`` for the 16 thresholds, ``R(G)`` looked up   12-bit add
+76       stage 3: ``C_1`` to ``C_cap`` summed, ``C_(cap+1)`` picked   16-bit add, 12x4 product
+         and multiplied by the cap
+77       stage 4: ``RHO_SUM``                                        16-bit subtract
+78       three 16x10 partial products                                26-bit product adds
+79       partial products added, bits 39:24 kept                     30-bit add above bit 10
+80       ``rho_o.valid``
+=======  ==========================================================  ================================
+
+``SUM_LATENCY`` of ``vy_rho_sum`` is 4 (start at phase 74, sum at 78). The
+tag and ``G`` are held in the capture registers and drive ``rho_o`` directly,
+because the next capture comes 81 clocks later.
+
+Synthesized alone with ``tools/synth.tcl`` (top ``vy_rho``), the estimator
+has 4,807 registers and 35,234 cells in 4,777 um², with a worst ideal-clock
+setup slack of +314 ps. That path runs from the row number of
+``store_write_i`` through the counted-row decode into the count enables,
+with the third of the period that the constraints leave to the neighbour.
+The 16x10 products have +451 ps. A first version with two 16x15 partial
+products missed by 16 ps once synthesis traded their slack for area, which
+is why the product is split in three.
+
+Storage
+~~~~~~~
+
+=======================  =====  ===========================================
+register                 flops  content
+=======================  =====  ===========================================
+counts                   4,032  ``c_t``, 36 lanes x 16 thresholds x 7 bits
+stage 1                  384    sum and carry rows, 16 x 2 x 12 bits
+stage 2                  192    ``C_t``, 16 x 12 bits
+stage 3 and 4            48     capped sum, part above the cap, ``RHO_SUM``
+capture                  70     tag, good bits, cap, start
+``G`` and ``R(G)``       36     held until the next event
+partial products         78     3 x 26 bits
+``RHO``                  16
+=======================  =====  ===========================================
+
+Control state (the valid bit of every stage) is reset. The counts and the
+datapath registers are loaded only with a row or a valid stage and carry no
+reset.
+
+Protocol of ``vy_rho_sum``
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The submodule is parameterized (lanes, towers per lane, counted rows,
+thresholds, widths) so that a proof can run it at a reduced size. It assumes
+that the rows of an event arrive in ascending order from row 0, at most one
+per clock and each once, and that ``start_i`` comes after the last counted
+row with ``good_i`` and ``cap_i`` (below ``THRESHOLDS``). The counts are read
+only in the ``start_i`` clock, so the next row 0 may come from the clock
+after it. The first ``start_i`` after reset must follow a row 0.
+
+Assertions
+~~~~~~~~~~
+
+=================================  ==============================================================
+assertion                          checks
+=================================  ==============================================================
+``a_rho_at_phase``                 ``rho_o.valid`` exactly 7 clocks after row 0 of the release
+``a_rho_after_release``            no ``rho_o.valid`` at any other time
+``a_rho_tag``                      ``rho_o.tag`` is the tag of that release
+``a_stats_with_release``           ``link_stats_i.valid`` comes with row 0 of the release
+``a_sum_latency``                  ``vy_rho_sum`` answers ``SUM_LATENCY`` clocks after its start
+``a_store_rows_back_to_back``      store rows after row 0 follow each other in consecutive clocks
+``a_store_rows_in_order``          each store row is the one before plus one
+``a_no_row_before_sum``            no store write from the release until the sum is formed
+``a_rows_ascending``               in ``vy_rho_sum``, rows after row 0 only rise
+``a_count_bound``                  no count above 112 once a row 0 has come
+``a_count_order``                  ``c_t`` never below ``c_(t+1)`` in a lane
+``a_prefix_covers_above``          the capped sum is never below the part above the cap
+``a_sum_bound``                    ``RHO_SUM`` at most 60,480
+``a_good_count_in_range``          ``G`` at most 36
+``a_product_fits``                 the product has no bit above bit 39
+``a_rho_bound``                    ``RHO`` at most 15.0
+``a_rho_zero_without_lanes``       ``RHO`` is 0 when ``G`` is 0
+``a_latency_budget``               at elaboration, capture, ``SUM_LATENCY`` and the two product
+                                   stages add up to phase 80
+``a_recip_ends``                   at elaboration, ``R(1)`` and ``R(36)`` as specified
+``a_next_row0_after_rho``          at elaboration, the next row 0 comes after the sum is formed
+=================================  ==============================================================
+
+Cover points show an event without a good lane, one with every lane good, a
+non-zero ``RHO``, caps of 0 and 15 and a lane whose 112 towers all reach 16.
 
 Assertions
 ----------

@@ -462,10 +462,11 @@ Record fields of the masses and trijets
 ---------------------------------------
 
 ``vy_jet_out`` writes the masses into the 60-word record. Word 0 carries the
-format number ``REC_FORMAT`` (3) in bits 23:20, so that a reader can tell the
-60-word layout and the 64-row numbering. Words 14 to 46 carry two pairs each,
-pair ``2(w - 14)`` in bits 31:0 and the next in bits 63:32. In each half dEta
-fills bits 30:24 and the code bits 23:0, and bit 31 is zero. Word 11 holds
+format number ``REC_FORMAT`` (4) in bits 23:20, so that a reader can tell the
+60-word layout, the 64-row numbering and the ``RHO`` fields of word 9. Words
+14 to 46 carry two pairs each, pair ``2(w - 14)`` in bits 31:0 and the next in
+bits 63:32. In each half dEta fills bits 30:24 and the code bits 23:0, and bit
+31 is zero. Word 11 holds
 the maximum code in bits 23:0, and word 12 the eight 7-bit window counts.
 
 Word 59 holds the largest trijet code in bits 23:0, the count of trijet
@@ -497,6 +498,62 @@ two events on, so a sink that is always ready never sees a drop. The drop
 rule is unchanged and compares only the full flags of the slots. The fill
 order and the read side are in *Register block and record output*, section
 *Record output*.
+
+Record fields of RHO and G
+--------------------------
+
+Word 9 carries ``RHO`` of the event in bits 47:32 and ``G`` in bits 53:48,
+beside ``MHT_Y`` in bits 20:0. Both come on ``rho_i``, a one-clock pulse at
+phase 80 with the event tag. The record is written after the decision at
+phase 183, and the next event's pulse arrives at phase 161 of this one, so a
+single register would hand the next event's values to this record.
+
+``vy_jet_out_rho`` therefore keeps the pulses in two entries indexed by the
+lowest bit of the event number. Each entry holds the whole ``rho_t`` (valid,
+tag, ``RHO`` and ``G``). The entry of an event is written at its phase 80 and
+written again by the event two on, at its phase 242, so it is intact at the
+decision. The decision reads the entry of its own tag, and ``rho_q`` and
+``good_q`` take the values with the other decision fields. Word 9 is then
+written from them like any other field, 22 clocks after the allocation, and
+the drop rule and the fill order are unchanged.
+
+=============  ========================  =====
+step           signal                    phase
+=============  ========================  =====
+store          ``rho_i.valid``           80
+read by tag    ``decision_i.valid``      183
+next write     ``rho_i.valid`` (N + 2)   242
+=============  ========================  =====
+
+The entries reset to not valid. After a reset no decision can name an event
+whose pulse came before it, because events in flight are lost, and two
+assertions check this in simulation:
+
+=================  ==========================================================
+assertion          checks
+=================  ==========================================================
+``a_rho_written``  the entry read at a decision has been written since reset
+``a_rho_tag``      the entry read carries the crossing ID and event number of
+                   the decision
+=================  ==========================================================
+
+The bank bit of the stored tag is not compared. The cover point
+``c_rho_next_held`` shows a decision read while the other entry already holds
+the next event. The valid bits and tags feed only the assertions, so
+synthesis keeps 44 data flops in the store and 22 in ``rho_q`` and
+``good_q``. These are counts from the RTL, and the unit was not synthesized
+for this change.
+
+``formal/jet_out`` drives ``rho_i`` from free inputs. The harness keeps the
+two newest pulses apart from the design and assumes that successive pulses
+alternate in event-number parity and that a decision names the crossing ID
+and event number of one of them. A pulse can come in any clock, so the
+decisions still come at any time, except in the first clock after reset. The
+proof shows that the store holds both pulses under their parity, that a
+decision reads a written entry of its own event, and that word 9 carries
+``RHO`` and ``G`` of the decided event (k-induction at depth 2, a few seconds).
+The ``cover`` task runs to depth 28 and writes word 9 with a nonzero ``RHO``
+at step 25.
 
 Trigger menu
 ------------
