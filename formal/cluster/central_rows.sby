@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -DVY_NO_ASSERT vy_pkg.sv vy_cluster_pkg.sv vy_delay.sv vy_cluster_find.sv vy_cluster_iso_table.sv vy_cluster.sv vy_cluster_formal.sv --top vy_cluster_formal
+read_slang -DVY_NO_ASSERT vy_pkg.sv vy_cluster_pkg.sv vy_delay.sv vy_cluster_find.sv vy_cluster_iso_table.sv vy_cluster_rho.sv vy_cluster.sv vy_cluster_formal.sv --top vy_cluster_formal
 hierarchy -top vy_cluster_formal
 proc
 flatten
@@ -45,5 +45,6 @@ cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 ../../rtl/common/vy_delay.sv
 ../../rtl/clus/vy_cluster_find.sv
 ../../rtl/clus/vy_cluster_iso_table.sv
+../../rtl/clus/vy_cluster_rho.sv
 ../../rtl/clus/vy_cluster.sv
 vy_cluster_formal.sv
