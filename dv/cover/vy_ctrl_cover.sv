@@ -14,6 +14,9 @@ module vy_ctrl_cover
     input logic             pready_o,
     input logic             pslverr_o,
     input logic             active_bank_o,
+    input rho_settings_t     [1:0] rho_settings_o,
+    input finder_settings_t  [1:0] finder_settings_o,
+    input cluster_settings_t [1:0] cluster_settings_o,
     input tbl_req_t         iso_req_o,
     input tbl_rsp_t         iso_rsp_i,
     input row_ctl_t         release_ctl_i,
@@ -80,6 +83,38 @@ module vy_ctrl_cover
   assign hot_last_row_addr = paddr_i >= HOT_LAST_ROW;
   assign seed_row_addr = paddr_i == REG_SEED_ROW_MIN || paddr_i == REG_SEED_ROW_MAX;
 
+  // Pile-up settings of the bank a commit has just made active
+  logic active_bank_q;
+  logic bank_switch;
+  logic pu_mode_change;
+  logic rho_cap_max;
+  logic jet_area_max;
+  logic eg_area_max;
+  logic tau_area_max;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_bank_q <= 1'b0;
+    end else begin
+      active_bank_q <= active_bank_o;
+    end
+  end
+
+  assign bank_switch = active_bank_q != active_bank_o;
+  assign pu_mode_change = finder_settings_o[0].pu_mode != finder_settings_o[1].pu_mode;
+  assign rho_cap_max = rho_settings_o[active_bank_o].rho_cap == '1;
+
+  always_comb begin
+    jet_area_max = 1'b0;
+    eg_area_max  = 1'b0;
+    tau_area_max = 1'b0;
+    for (int row = 0; row < N_ROWS; row++) begin
+      jet_area_max |= finder_settings_o[active_bank_o].rho_jet_area[row] == '1;
+      eg_area_max  |= cluster_settings_o[active_bank_o].rho_eg_area[row] == '1;
+      tau_area_max |= cluster_settings_o[active_bank_o].rho_tau_area[row] == '1;
+    end
+  end
+
   `VY_COVER(c_commit_waits, psel_i && penable_i && pwrite_i && paddr_i == REG_COMMIT && !pready_o)
   `VY_COVER(c_commit_under_traffic, $past(active_bank_o) != active_bank_o && in_flight_q != '0)
   `VY_COVER(c_iso_table_write, iso_req_o.req && iso_req_o.write && iso_rsp_i.ack)
@@ -94,6 +129,11 @@ module vy_ctrl_cover
   `VY_COVER(c_trijet_window_write, write_done && trijet_window_addr)
   `VY_COVER(c_jet_mht_write, write_done && jet_mht_addr)
   `VY_COVER(c_stage_top_unmapped, psel_i && penable_i && pready_o && pslverr_o && stage_top_addr)
+  `VY_COVER(c_pu_mode_commit, bank_switch && pu_mode_change)
+  `VY_COVER(c_rho_cap_max_commit, bank_switch && rho_cap_max)
+  `VY_COVER(c_rho_jet_area_max_commit, bank_switch && jet_area_max)
+  `VY_COVER(c_rho_eg_area_max_commit, bank_switch && eg_area_max)
+  `VY_COVER(c_rho_tau_area_max_commit, bank_switch && tau_area_max)
   `VY_COVER(c_spy_addr_wrap, spy_advance && !spy_addr_write && spy_addr_q == '1)
 
 endmodule

@@ -1,10 +1,10 @@
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge, ReadOnly
+from cocotb.triggers import RisingEdge, ReadOnly, ValueChange
 
 from backtb import (CLOCK_NS, start, rng, cycle_now, skip, resolved, pack_fields, unpack_fields, pack_array,
                     pack_row_ctl, pack_tag, DECISION_SPEC, Settings, SETTINGS_W, Failures, long_run, N_ROWS,
-                    N_TOWERS, ROW_LAST, N_PHI)
+                    N_TOWERS, ROW_LAST, N_PHI, unpack_array)
 from vymodel import regs
 from vymodel.settings import GLOBAL_BUCKET
 from vytb import svpack
@@ -214,6 +214,7 @@ class Bench:
         self.traffic = False
         self.bank_watch = cocotb.start_soon(self.watch_banks())
         self.copies = []
+        self.copy_sets = []  # (copy cycle, target bank, settings copied)
         self.copy_delays = []
         self.decided = []
         self.commit_requests = []
@@ -250,6 +251,7 @@ class Bench:
                                                     f"{free_from + 2} (commit done or bank free at {free_from})")
             self.copy_delays.append(cycle - free_from)
             m.banks[target] = copy
+            self.copy_sets.append((cycle, target, copy))
             m.active = target
             m.pending = False
             self.copies.append(cycle)
@@ -394,7 +396,7 @@ class Bench:
 
 
 UNIT_PORTS = {f"{unit}_settings_o": f"{unit}_settings_t"
-              for unit in ("cond", "finder", "calib", "cluster", "sums", "mass", "trijet", "menu", "throttle")}
+              for unit in ("cond", "finder", "rho", "calib", "cluster", "sums", "mass", "trijet", "menu", "throttle")}
 
 
 def unpack_settings(dut):
@@ -483,12 +485,13 @@ async def slave_errors(dut):
     bench = await setup(dut)
     r = rng()
     holes = [0x004C, 0x03FC, 0x0400 + 0x20 * 3 + 4 * 5, 0x0400 + 0x20 * 35 + 4 * 7, 0x0400 + 0x20 * 36,
-             0x0930, 0x0B00, 0x0FFC, 0x1250, 0x1290, 0x12FC, 0x138C, 0x138C + 0x10 * 7, 0x1708, 0x171C,
-             0x1760, 0x177C, 0x1790, 0x17FC, 0x18E0, 0x1900, 0x1FFC, 0x200C, 0x23FC, 0x2400,
+             0x0930, 0x0B00, 0x0FFC, 0x1250, 0x1298, 0x12FC, 0x138C, 0x138C + 0x10 * 7, 0x1708, 0x171C,
+             0x1760, 0x177C, 0x1790, 0x17FC, 0x18E0, 0x18FC, 0x1C00, 0x1FFC, 0x200C, 0x23FC, 0x2400,
              0x3FFC, 0x5800, 0x7FFC, 0x8120,
              0x8000 + 512 * ROW_LAST + 4 * N_PHI, 0xF1FC, 0xFFFC]
     holes += [r.randrange(0, 1 << 16) | 1 for _ in range(5)] + [0x1002, 0x0013, 0x4001, 0x140E, 0x5001, 0x57FE,
-                                                                  0x1801, 0x18C6]
+                                                                  0x1801, 0x18C6, 0x1292, 0x1903, 0x1A01,
+                                                                  0x1BFE]
     for addr in holes:
         bench.fail.check(regs.region(addr) is None, f"test list: {addr:#06x} is mapped")
         err, _ = await bench.apb.write(addr, r.getrandbits(32))
@@ -1078,14 +1081,14 @@ async def table_windows_mixed(dut):
 
 @cocotb.test()
 async def id_version(dut):
-    """ID reads 0x56590103, block 'VY' and version 1.3, and refuses writes."""
+    """ID reads 0x56590104, block 'VY' and version 1.4, and refuses writes."""
     bench = await setup(dut)
     want = REG_PKG.params["ID_VALUE"]
-    bench.fail.check(want == regs.ID_VALUE == 0x56590103, f"test: ID {want:#010x} in the package, "
+    bench.fail.check(want == regs.ID_VALUE == 0x56590104, f"test: ID {want:#010x} in the package, "
                                                            f"{regs.ID_VALUE:#010x} in the model")
     rdata, err = await bench.apb.read(regs.ID)
     bench.fail.check(err == 0 and rdata == want, f"ID reads {rdata:#010x}, PSLVERR {err}")
-    bench.fail.check((rdata >> 16, (rdata >> 8) & 0xFF, rdata & 0xFF) == (0x5659, 1, 3), "ID fields")
+    bench.fail.check((rdata >> 16, (rdata >> 8) & 0xFF, rdata & 0xFF) == (0x5659, 1, 4), "ID fields")
     err, _ = await bench.apb.write(regs.ID, 0)
     bench.fail.check(err == 1, "write to ID without PSLVERR")
     rdata, err = await bench.apb.read(regs.ID)
@@ -1315,13 +1318,16 @@ async def topology_register_resets_and_masks(dut):
 
 @cocotb.test()
 async def topology_unmapped_holes(dut):
-    """Every word of 0x1800 to 0x1FFF that the register table does not list, and unaligned addresses among the
-    new registers, answer with PSLVERR and change nothing."""
+    """Every word of 0x1800 to 0x1FFF that the register table does not list (the topology registers and, from
+    version 1.4, the three pile-up area tables are listed), and unaligned addresses among the registers, answer
+    with PSLVERR and change nothing."""
     bench = await setup(dut)
     r = rng()
     mapped = {addr for addr, _, _ in topology_registers().values()}
+    mapped |= {addr for addr, _, _ in rho_registers().values() if TOPO_RANGE[0] <= addr < TOPO_RANGE[1]}
     holes = [a for a in range(*TOPO_RANGE, 4) if a not in mapped]
-    bench.fail.check(len(holes) == 512 - 56, f"test: {len(holes)} holes")
+    bench.fail.check(len(holes) == 512 - 56 - 3 * N_ROWS, f"test: {len(holes)} holes")
+    bench.fail.check({0x18E0, 0x18FC, 0x1C00, 0x1FFC} <= set(holes), "test: holes around the area tables")
     holes += [a + r.randint(1, 3) for a in r.sample(sorted(mapped), 12)]
     for addr in holes:
         bench.fail.check(regs.region(addr) is None, f"test: {addr:#06x} mapped in the model")
@@ -1384,4 +1390,303 @@ async def topology_settings_commit(dut):
             g = tuple(getattr(got.item[i], f) for f in fields)
             w = tuple(getattr(target.item[i], f) for f in fields)
             bench.fail.check(g == w, f"commit {k}: bank {active} item {i} {dict(zip(fields, g))}, written {w}")
+    bench.fail.done()
+
+
+# VERSION 1.4 REGISTERS
+RHO_AREA_W = PKG.params["RHO_AREA_W"]
+RHO_CAP_MAX = (1 << PKG.params["RHO_CAP_W"]) - 1
+# area tables: register name, base in the interface note, settings field, unit port and its struct
+RHO_AREAS = (("RHO_JET_AREA", 0x1900, "rho_jet_area", "finder_settings_o", "finder_settings_t"),
+             ("RHO_EG_AREA", 0x1A00, "rho_eg_area", "cluster_settings_o", "cluster_settings_t"),
+             ("RHO_TAU_AREA", 0x1B00, "rho_tau_area", "cluster_settings_o", "cluster_settings_t"))
+RHO_PORTS = {"rho_settings_o": "rho_settings_t", "finder_settings_o": "finder_settings_t",
+             "cluster_settings_o": "cluster_settings_t"}
+RHO_FIELDS = ("rho_cap", "pu_mode", "rho_jet_area", "rho_eg_area", "rho_tau_area")
+
+
+def rho_registers():
+    """RHO_CAP, PU_MODE and every area entry as name: (address, reset, implemented bits), from the register
+    table of the interface note."""
+    out = {"RHO_CAP": (0x1290, 0, 0xF), "PU_MODE": (0x1294, 0, 0x1)}
+    for name, base, _, _, _ in RHO_AREAS:
+        for row in range(N_ROWS):
+            out[f"{name}[{row}]"] = (base + 4 * row, 0, 0xFFFF)
+    return out
+
+
+def check_rho_table(fail):
+    """The test's table against the register package and the model."""
+    params = REG_PKG.params
+    names = ("REG_RHO_CAP", "REG_PU_MODE", "REG_RHO_JET_AREA_BASE", "REG_RHO_EG_AREA_BASE", "REG_RHO_TAU_AREA_BASE")
+    note = (0x1290, 0x1294, 0x1900, 0x1A00, 0x1B00)
+    got = tuple(params.get(name) for name in names)
+    fail.check(got == note, f"test: register package addresses {got}")
+    model = (regs.RHO_CAP, regs.PU_MODE, regs.rho_jet_area(0), regs.rho_eg_area(0), regs.rho_tau_area(0))
+    fail.check(model == note, f"test: model addresses {model}")
+    masks = regs.staging_masks()
+    resets = regs.staging_words(Settings())
+    for name, (addr, reset, bits) in rho_registers().items():
+        fail.check(masks.get(addr) == bits and resets.get(addr) == reset,
+                   f"test: {name} at {addr:#06x}, model mask {masks.get(addr)} reset {resets.get(addr)}, "
+                   f"note {bits:#x} {reset:#x}")
+
+
+def rho_fields(s):
+    """The pile-up settings of a settings set, as a tuple."""
+    return (s.rho_cap, s.pu_mode, tuple(s.rho_jet_area), tuple(s.rho_eg_area), tuple(s.rho_tau_area))
+
+
+def other_fields(s):
+    """A copy of a settings set with its pile-up settings at their reset values."""
+    out = s.copy()
+    reset = Settings()
+    for name in RHO_FIELDS:
+        setattr(out, name, getattr(reset, name))
+    return out
+
+
+def random_rho_fields(r, s, case="random"):
+    """Pile-up settings of one case: random, largest, one row at the largest area, or reset."""
+    if case == "reset":
+        s.rho_cap, s.pu_mode = 0, 0
+        areas = [[0] * N_ROWS for _ in RHO_AREAS]
+    elif case == "largest":
+        s.rho_cap, s.pu_mode = RHO_CAP_MAX, 1
+        areas = [[0xFFFF] * N_ROWS for _ in RHO_AREAS]
+    elif case == "one_row":
+        s.rho_cap, s.pu_mode = r.randint(1, RHO_CAP_MAX - 1), 1 - s.pu_mode
+        areas = [[0] * N_ROWS for _ in RHO_AREAS]
+        for table in areas:
+            table[r.randrange(N_ROWS)] = 0xFFFF
+    else:
+        s.rho_cap, s.pu_mode = r.getrandbits(4), r.getrandbits(1)
+        areas = [r.sample(range(1 << RHO_AREA_W), N_ROWS) for _ in RHO_AREAS]
+    s.rho_jet_area, s.rho_eg_area, s.rho_tau_area = areas
+    return s
+
+
+def port_bank(value, typ, bank):
+    width = PKG[typ].width
+    return (value >> (bank * width)) & ((1 << width) - 1)
+
+
+def struct_field(value, typ, field):
+    shift, width = PKG[typ].offset(field)
+    return (value >> shift) & ((1 << width) - 1)
+
+
+def rho_from_ports(values, bank):
+    """Pile-up settings of one bank as the unit ports carry them, from the field layout of the package structs.
+    values maps each port of RHO_PORTS to its value."""
+    units = {port: port_bank(values[port], typ, bank) for port, typ in RHO_PORTS.items()}
+    out = [struct_field(units["rho_settings_o"], "rho_settings_t", "rho_cap"),
+           struct_field(units["finder_settings_o"], "finder_settings_t", "pu_mode")]
+    for _, _, field, port, typ in RHO_AREAS:
+        out.append(tuple(unpack_array(struct_field(units[port], typ, field), N_ROWS, RHO_AREA_W)))
+    return tuple(out)
+
+
+def rho_port_values(dut):
+    return {port: resolved(getattr(dut, port)) for port in RHO_PORTS}
+
+
+def rho_differences(got, want):
+    """Names of the pile-up settings that differ, with the first differing rows."""
+    out = []
+    for name, g, w in zip(RHO_FIELDS, got, want):
+        if isinstance(w, tuple):
+            rows = [row for row in range(N_ROWS) if g[row] != w[row]]
+            if rows:
+                out.append(f"{name} rows {rows[:4]} ({g[rows[0]]:#06x}, model {w[rows[0]]:#06x})")
+        elif g != w:
+            out.append(f"{name} {g}, model {w}")
+    return out
+
+
+@cocotb.test()
+async def rho_register_resets_and_masks(dut):
+    """RHO_CAP, PU_MODE and the three area tables: reset values, read-back of the implemented bits only, every
+    area entry holding a value of its own, byte strobes, and nothing reaches the banks without a commit."""
+    bench = await setup(dut)
+    r = rng()
+    check_rho_table(bench.fail)
+    named = rho_registers()
+    for name, (addr, reset, bits) in named.items():
+        got = await bench.read_check(addr)
+        bench.fail.check(got == reset, f"{name} at {addr:#06x} reads {got:#010x} after reset, note gives {reset:#010x}")
+    for name, (addr, reset, bits) in named.items():
+        await bench.write(addr, 0xFFFFFFFF)
+    for name, (addr, reset, bits) in named.items():
+        got = await bench.read_check(addr)
+        bench.fail.check(got == bits, f"{name} reads {got:#010x} after writing all ones, implemented bits {bits:#010x}")
+
+    # a value of its own in every entry, so that an entry aliased to another one reads wrong
+    values = {"RHO_CAP": r.choice(range(RHO_CAP_MAX)), "PU_MODE": 0}
+    for name, _, _, _, _ in RHO_AREAS:
+        for row, value in enumerate(r.sample(range(0xFFFF), N_ROWS)):
+            values[f"{name}[{row}]"] = value
+    order = list(named)
+    r.shuffle(order)
+    for name in order:
+        addr, reset, bits = named[name]
+        await bench.write(addr, values[name] | (r.getrandbits(16) << 16))
+    for name, (addr, reset, bits) in named.items():
+        got = await bench.read_check(addr)
+        bench.fail.check(got == values[name], f"{name} reads {got:#010x}, written {values[name]:#06x}")
+    for name in ["RHO_CAP", "PU_MODE"] + r.sample(order, 20):
+        addr, reset, bits = named[name]
+        await bench.write(addr, r.getrandbits(32), r.choice([0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x0]))
+        await bench.read_check(addr)
+    bench.check_wait_states()
+    bench.check_banks("pile-up staging writes without commit")
+    banks = unpack_settings(dut)
+    bench.fail.check(all(rho_fields(b) == rho_fields(Settings()) for b in banks), "pile-up settings of the banks "
+                                                                                    "changed without a commit")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def rho_settings_banks(dut):
+    """RHO_CAP, PU_MODE and every area entry written over APB reach their fields and rows of rho_settings_o,
+    finder_settings_o and cluster_settings_o in the bank of the commit, alternating banks, the largest values
+    and a return to the reset values included. The other bank keeps its own, and no other setting changes."""
+    bench = await setup(dut)
+    r = rng()
+
+    # the same random set, pile-up settings at reset, in both banks
+    base = other_fields(random_settings(r))
+    for addr, value in regs.settings_writes(base):
+        await bench.write(addr, value)
+    for _ in range(2):
+        await bench.commit()
+        await skip(dut, 4)
+    bench.check_banks("base settings")
+    others = {port: svpack.pack_unit_banks(typ, base, base) for port, typ in UNIT_PORTS.items()
+              if port not in RHO_PORTS}
+
+    cases = ["random", "largest", "one_row", "random", "reset"]
+    for k, case in enumerate(cases):
+        target = random_rho_fields(r, regs.settings_from_staging(bench.model.staging), case)
+        writes = regs.settings_writes(target, regs.settings_from_staging(bench.model.staging))
+        r.shuffle(writes)
+        for addr, value in writes:
+            await bench.write(addr, value)
+        bench.fail.check(regs.settings_from_staging(bench.model.staging) == target, "test: staging model")
+        before = resolved(dut.active_bank_o)
+        kept = rho_fields(bench.model.banks[before])
+        copies = len(bench.copies)
+        await bench.commit()
+        await skip(dut, 4)
+        bench.fail.check(len(bench.copies) == copies + 1, f"commit {k}: no copy")
+        bench.check_banks(f"commit {k}")
+        active = resolved(dut.active_bank_o)
+        bench.fail.check(active == 1 - before, f"commit {k}: bank {active} active, {before} before the commit")
+        values = rho_port_values(dut)
+        for bank, want in ((active, rho_fields(target)), (1 - active, kept)):
+            got = rho_from_ports(values, bank)
+            wrong = rho_differences(got, want)
+            bench.fail.check(not wrong, f"commit {k} ({case}): bank {bank} of the unit ports: {wrong}")
+            got_others = other_fields(unpack_settings(dut)[bank])
+            bench.fail.check(got_others == base, f"commit {k}: other settings of bank {bank} changed")
+        for port, want in others.items():
+            bench.fail.check(resolved(getattr(dut, port)) == want, f"commit {k}: {port} changed")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def rho_commit_under_traffic(dut):
+    """Commits of the pile-up settings under traffic, some pending behind an event in flight: in every clock
+    each bank of the three ports holds exactly the set of its latest copy, and every event sees one whole set
+    from its row 0 to its decision."""
+    bench = await setup(dut)
+    r = rng()
+
+    # every change of the three ports, with the clock it settled in
+    await ReadOnly()
+    changes = [(cycle_now(), rho_port_values(dut))]
+    await RisingEdge(dut.clk_i)
+
+    async def record(port):
+        while True:
+            await ValueChange(getattr(dut, port))
+            await ReadOnly()
+            if changes[-1][0] != cycle_now():
+                changes.append((cycle_now(), rho_port_values(dut)))
+
+    recorders = [cocotb.start_soon(record(port)) for port in RHO_PORTS]
+    traffic = cocotb.start_soon(bench.traffic_loop(48 if long_run() else 24, stats=False))
+    pended = 0
+    for k in range(8 if long_run() else 4):
+        await skip(dut, r.randint(0, 120))
+        target = random_rho_fields(r, regs.settings_from_staging(bench.model.staging),
+                                   "largest" if k == 1 else "random")
+        writes = regs.settings_writes(target, regs.settings_from_staging(bench.model.staging))
+        for addr, value in [w for w in writes if w[0] in (regs.RHO_CAP, regs.PU_MODE)] + r.sample(writes, 24):
+            await bench.write(addr, value)
+        await bench.commit()
+        while bench.model.pending:
+            await skip(dut, 1)
+
+        # the bank just left still has events in flight, so this commit pends
+        target = random_rho_fields(r, regs.settings_from_staging(bench.model.staging), r.choice(["one_row", "random"]))
+        writes = regs.settings_writes(target, regs.settings_from_staging(bench.model.staging))
+        for addr, value in [w for w in writes if w[0] == regs.PU_MODE] + r.sample(writes, 4):
+            await bench.write(addr, value)
+        copies = len(bench.copies)
+        await bench.commit()
+        await skip(dut, 2)
+        pended += len(bench.copies) == copies
+        while bench.model.pending:
+            await skip(dut, 1)
+    await traffic
+    await bench.quiet()
+    for recorder in recorders:
+        recorder.cancel()
+    end = cycle_now()
+    bench.check_banks("end of traffic")
+
+    # the ports change only at a copy, so each distinct value is taken apart once
+    views = {}
+
+    def view(cycle, bank):
+        values = max((c for c in changes if c[0] <= cycle), key=lambda c: c[0])[1]
+        key = (tuple(values[port] for port in RHO_PORTS), bank)
+        if key not in views:
+            views[key] = rho_from_ports(values, bank)
+        return views[key]
+
+    # each bank holds the set of its latest copy in every clock: the ports hold still between the clocks
+    # looked at here
+    history = [(0, 0, Settings()), (0, 1, Settings())] + bench.copy_sets
+    wants = [rho_fields(s) for _, _, s in history]
+    cycles = sorted({c for c, _ in changes} | {c + d for c, _, _ in bench.copy_sets for d in (-1, 0, 1)} | {end})
+    faults = []
+    for cycle in cycles:
+        for bank in (0, 1):
+            latest = max((n for n, c in enumerate(history) if c[1] == bank and c[0] <= cycle),
+                         key=lambda n: history[n][0])
+            wrong = rho_differences(view(cycle, bank), wants[latest])
+            if wrong:
+                faults.append(f"cycle {cycle} bank {bank}: {wrong}")
+    bench.fail.check(not faults, f"{len(faults)} clocks with a bank other than its latest copy: {faults[:3]}")
+    stray = [c for c, _ in changes[1:] if c not in bench.copies]
+    bench.fail.check(not stray, f"the ports changed outside a copy clock, at {stray[:5]}")
+
+    # every event sees one set, whole, from row 0 to its decision
+    mixed = []
+    for bank, decision in bench.decided:
+        first = decision - DECISION_AFTER_RELEASE
+        inside = [first] + [c for c, _ in changes if first < c <= decision]
+        sets = {view(c, bank) for c in inside}
+        if len(sets) != 1 or not sets <= set(wants):
+            mixed.append(decision)
+    bench.fail.check(not mixed, f"events that saw more than one pile-up set or none that was copied: decisions at "
+                                f"{mixed[:5]}")
+    sets_seen = len({view(d, b) for b, d in bench.decided})
+    dut._log.info(f"{len(bench.decided)} events saw {sets_seen} pile-up sets, {len(bench.copies)} copies, "
+                  f"{len(changes) - 1} port changes, {pended} commits pended, copies {bench.copy_delays} clocks "
+                  f"after their bank was free")
+    bench.fail.check(len(bench.decided) > 0 and sets_seen > 2, "too few events or sets to compare")
+    bench.fail.check(pended > 0, "no commit pended")
     bench.fail.done()
