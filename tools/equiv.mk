@@ -2,7 +2,7 @@
 # gate-level runs of the top with Poppy.
 
 EQUIV_NETLISTS ?= $(BUILD)/pnr
-EQUIV_UNITS ?= vy_link_rx vy_aligner vy_tower_cond vy_spy vy_jet_finder vy_jet_calib vy_jet_sort \
+EQUIV_UNITS ?= vy_link_rx vy_aligner vy_tower_cond vy_rho vy_spy vy_jet_finder vy_jet_calib vy_jet_sort \
                vy_energy_sums vy_pair_mass vy_trijet vy_menu vy_throttle vy_jet_out vy_ctrl \
                vy_cluster vy_cand_sort
 EQUIV_BUDGETS ?=

@@ -38,7 +38,7 @@ endef
 # Layout unit by unit: gatesyn, then laypnr under the stock flow with
 # syn/config.mk. UNIT=name picks one unit. Every unit is tried, and the table
 # fails on a unit that did not finish or missed a target.
-PNR_UNITS := vy_link_rx vy_aligner vy_tower_cond vy_spy vy_jet_out vy_menu \
+PNR_UNITS := vy_link_rx vy_aligner vy_tower_cond vy_rho vy_spy vy_jet_out vy_menu \
              vy_throttle vy_ctrl vy_jet_finder vy_jet_calib vy_jet_sort \
              vy_energy_sums vy_pair_mass vy_trijet vy_cluster vy_cand_sort
 PNR_THREADS ?= 4
