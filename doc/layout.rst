@@ -5,7 +5,7 @@ We lay out Veery-L1T unit by unit in the ASAP7 PDK with the stock
 OpenROAD-flow-scripts, from one configuration and one SDC for every unit.
 ``make pnr`` synthesizes each unit at the slow corner, then places, builds
 the clock tree, routes and extracts it, and prints the table below. ``make
-pnr UNIT=name`` runs one unit. The whole top (1,066,750 cells and 42 macros
+pnr UNIT=name`` runs one unit. The whole top (1,179,290 cells and 42 macros
 after synthesis, ``make synth``) is not laid out in one piece, and we did not
 try it. The largest unit, ``vy_pair_mass``, took 46.3 minutes on four cores
 with other runs sharing the machine (load average about 24 on 8 cores). The
@@ -14,7 +14,7 @@ the shared build machine has to spare.
 
 Each unit is one top-level instance of ``vy_l1t_top``. The 36 lane receivers
 are one ``vy_link_rx`` (lane 0) laid out once, and the two candidate sorters
-one ``vy_cand_sort``, so the top has 16 units to lay out. No unit has a size
+one ``vy_cand_sort``, so the top has 17 units to lay out. No unit has a size
 parameter, so every unit is laid out at full size, also those past 40,000
 cells.
 
@@ -30,7 +30,7 @@ Flow
   setup and the fast corner (BC, FF libraries at 0.77 V and 0 C) for hold.
 * Pins take every track of M4 to M7. Each unit takes only its own settings
   of both banks, so the largest pin counts are those of the register block
-  (16,361), which drives every unit's settings, and of the menu (12,265).
+  (22,515), which drives every unit's settings, and of the menu (12,265).
   Every unit is placed at 40% core utilization.
 * After placement the constraints are read again in their placed form (see
   below). After the clock tree, hold is repaired a second time without the
@@ -80,93 +80,109 @@ Without this, every input of a unit missed hold by the whole insertion delay
 Results
 -------
 
-Every unit meets every target at 2,772 ps: all nets are routed, the detailed
-router leaves no DRC violation, setup slack at the slow corner and hold slack
-at the fast corner are positive, with the minimum and maximum port delays
-above.
+Every unit meets every target at 2,772 ps: all nets are routed, the
+detailed router leaves no DRC violation, setup slack at the slow corner and
+hold slack at the fast corner are positive, with the minimum and maximum port
+delays above. ``vy_cluster`` met hold at the fast corner in version 1.4 only
+once it was repaired to a 20 ps margin in the configuration. Its first run of
+the version missed by 6.5 ps (*History*).
 
-Six units were laid out for version 1.3, one ``make pnr UNIT=name`` each:
-the new ``vy_trijet`` and the five units whose RTL changed (``vy_menu``,
-``vy_pair_mass``, ``vy_energy_sums``, ``vy_jet_out`` and ``vy_ctrl``). At
-most two ran side by side, on three or four cores each (``PNR_THREADS``),
-and each was run on a copy of the committed tree, because other RTL was
-still being changed in the work tree. The other ten units were not laid out
-again. Their own RTL files have not changed since version 1.2, and they use
-no type or constant of the two packages that changed, so their rows are the
-version 1.2 runs (*History*). ``scripts/layout_report.py``, which fails on a
-missing figure or a missed target, printed the table of each run and passed
-once more over the six summaries together. It has not been run over all 16,
-because the ten older summaries are not kept in the build folder of this
-version.
+Six units were laid out for version 1.4, one ``make pnr UNIT=name`` each,
+one after another on four cores (``PNR_THREADS=4``): the new ``vy_rho`` and
+the five units whose RTL changed (``vy_aligner``, ``vy_jet_out``,
+``vy_cluster``, ``vy_jet_finder`` and ``vy_ctrl``). All six ran in one clean
+copy of the committed tree at commit 8f24b69, whose RTL is that of a5fd0a3,
+the last RTL commit of the version. The copy had ``vy_rho`` added to the unit
+lists of the flow, and nothing else changed. The candidate unit was then
+laid out again with ``vy_cluster`` added to the 20 ps hold repair list of
+``syn/config.mk`` (``make pnr UNIT=vy_cluster BUILD=build-pnr
+PNR_THREADS=3``, on three cores). That run read the work tree at commit
+352a05f, whose RTL is also that of a5fd0a3, and the only change outside the
+documents was that of the configuration. The table gives it in place of
+the first run. The other eleven units were not laid out again. Their own RTL
+files have not changed since version 1.3, and they use no type, constant or
+function that the two changed packages added or changed (the estimator's
+types and settings, the record format, the version ID and the new
+registers), so their rows are the version 1.3 and 1.2 runs (*History*). ``scripts/layout_report.py``, which fails on a missing
+figure or a missed target, printed the table of each run. It passed for five
+units, failed for the first ``vy_cluster`` run on its hold slack and passed
+for the second. It has not been run over all 17, because the eleven older
+summaries are not kept in the build folder of this version.
 
 Cells are counted after layout without fillers and taps, so they include the
 clock tree, the port buffers and the hold buffers. Area is that of those
 cells and the macros. Pins are those of the routed layout, one a port bit
 and two for the supplies. Minutes are wall time, synthesis included, with
-other runs (simulations, proofs and the equivalence checks) sharing the
-machine.
+other runs sharing the machine.
 
-The six netlists were synthesized from committed RTL at three points of the
-version, as the units were committed. By the checksums kept
-beside each netlist, the unit's own files and the packages it reads are the
-same as in commit 1873e6f, the last RTL of version 1.3. The trijet unit, the
-menu and the pair-mass engine were run before the trigger file list named
-the trijet unit, so their copy of the tree had that one line added. The
+The checksums kept beside each of the six netlists (``final/rtl_sha256.txt``)
+match every RTL file of commit 8f24b69, and those of the second candidate
+run match the RTL of the work tree at 352a05f, which is the same. The
 column "version" gives the version whose run the row comes from.
 
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
 unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes  version
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
 ``vy_link_rx``      4,107    109     0       533         +1,024.6       +8.9          0    0         1.2      1.2
-``vy_aligner``      35,713   3,933   10      20,008      +1,019.9       +2.8          0    0         3.1      1.2
+``vy_aligner``      50,180   5,092   10      21,416      +948.9         +1.8          0    0         1.7      1.4
 ``vy_tower_cond``   84,229   3,854   6       19,703      +882.2         +10.6         0    0         5.9      1.2
+``vy_rho``          42,660   1,370   0       5,436       +694.2         +8.9          0    0         1.9      1.4
 ``vy_spy``          10,713   1,429   5       8,749       +931.5         +4.6          0    0         4.2      1.2
-``vy_jet_out``      78,590   4,254   0       9,549       +1,214.0       +10.3         0    0         13.8     1.3
+``vy_jet_out``      75,390   4,306   0       9,444       +1,165.6       +10.6         0    0         1.4      1.4
 ``vy_menu``         46,902   12,265  0       5,317       +553.1         +8.8          0    0         7.9      1.3
 ``vy_throttle``     28,057   3,093   0       3,637       +906.1         +8.9          0    0         3.2      1.2
-``vy_ctrl``         159,355  16,361  0       22,416      +1,170.2       +5.3          0    0         6.8      1.3
-``vy_jet_finder``   200,915  2,718   16      50,784      +913.7         +2.9          0    0         12.4     1.2
+``vy_ctrl``         211,561  22,515  0       29,569      +946.7         +4.6          0    0         3.7      1.4
+``vy_jet_finder``   204,553  4,820   16      51,218      +902.1         +6.7          0    0         4.5      1.4
 ``vy_jet_calib``    40,307   1,592   5       13,104      +863.7         +8.4          0    0         7.0      1.2
 ``vy_jet_sort``     45,413   894     0       5,866       +1,188.5       +8.3          0    0         5.1      1.2
 ``vy_energy_sums``  42,701   1,170   0       5,509       +503.6         +7.5          0    0         13.1     1.3
 ``vy_pair_mass``    351,242  5,667   0       43,748      +566.4         +20.9         0    0         46.3     1.3
 ``vy_trijet``       24,729   3,642   0       3,164       +274.1         +9.2          0    0         5.9      1.3
-``vy_cluster``      151,945  4,567   0       20,323      +964.9         +6.5          0    0         9.2      1.2
+``vy_cluster``      172,344  8,715   0       22,271      +949.6         +7.2          0    0         2.9      1.4
 ``vy_cand_sort``    73,262   1,306   0       9,284       +1,233.0       +7.8          0    0         9.5      1.2
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
 
 The minutes of the six new runs split into synthesis and layout as follows.
-The machine was shared throughout, with load averages from 4 to 28 on its
-8 cores, so the same unit can take several times as long from one run to
-the next (``vy_ctrl`` took 27.2 minutes in its first run, see *History*).
+The machine was shared with simulations of other work, at load averages
+from under 1 to 13 on its 8 cores, and each run was alone among the
+layouts. The second candidate run started at a five-minute load average of
+1.9. The same unit can take several times as long from one run to the next
+(``vy_ctrl`` took 6.8 minutes in version 1.3 and 27.2 minutes in its first
+run of that version, see *History*).
 
 ==================  =====  ===============  ==============
 unit                cores  synthesis (s)    layout (s)
 ==================  =====  ===============  ==============
-``vy_trijet``       3      10               345
-``vy_menu``         3      15               457
-``vy_pair_mass``    4      251              2,523
-``vy_jet_out``      3      35               794
-``vy_energy_sums``  3      84               699
-``vy_ctrl``         4      20               383
+``vy_rho``          4      9                105
+``vy_aligner``      4      3                98
+``vy_jet_out``      4      3                82
+``vy_cluster``      3      9                163
+``vy_jet_finder``   4      13               258
+``vy_ctrl``         4      12               209
 ==================  =====  ===============  ==============
 
 The other two corners are met as well. In the six new runs setup at the fast
-corner is met by at least 1,040.2 ps (``vy_trijet``) and hold at the slow
-corner by at least 40.2 ps (``vy_ctrl``). The version 1.2 runs met them by at
-least 1,171 ps and 24.2 ps.
+corner is met by at least 1,262.8 ps (``vy_rho``). Hold at the slow corner
+is met by 28.2 ps in the second candidate run and by at least 4.2 ps in the
+other five, whose own figures at that corner are not kept in this version's
+build folder, so the exact minimum is not given. The version 1.3 runs met
+them by at least 1,040.2 ps and 40.2 ps, and the version 1.2 runs by
+1,171 ps and 24.2 ps.
 
 The tightest setup figure is that of the trijet unit (+274.1 ps). Its worst
 path starts at a window setting port, after the 924 ps input delay, and runs
 through the bank select and a window's 24-bit code compare into the window
-count. The tightest figures are otherwise the hold slacks at the fast corner
-of ``vy_aligner`` (+2.8 ps), ``vy_jet_finder`` (+2.9 ps), ``vy_spy``
-(+4.6 ps) and ``vy_ctrl`` (+5.3 ps). The flow repairs hold to a 10 ps
-margin on the estimated wires, and the extracted wires take part of that
-margin back. ``vy_jet_finder``, ``vy_spy``, ``vy_jet_out`` and
-``vy_tower_cond`` are repaired to a 20 ps margin, because their input
-registers and macro address pins sit right behind the ports, and
-``vy_pair_mass`` to 30 ps (see *History*).
+count. The estimator follows at +694.2 ps. The tightest figures are otherwise
+the hold slacks at the fast corner of ``vy_aligner`` (+1.8 ps), ``vy_ctrl``
+and ``vy_spy`` (+4.6 ps), ``vy_jet_finder`` (+6.7 ps) and ``vy_cluster``
+(+7.2 ps). The flow repairs hold to a 10 ps margin on the estimated wires,
+and the extracted wires take part of that margin back. ``vy_jet_finder``,
+``vy_spy``, ``vy_jet_out``, ``vy_tower_cond`` and ``vy_cluster`` are
+repaired to a 20 ps margin, because their input registers, macro address
+pins and row control delay line sit right behind the ports, and
+``vy_pair_mass`` to 30 ps (see *History*). The worst hold path of the
+candidate unit still runs from a row control port (``row_ctl_i[30]``)
+through a rebuffer and two hold buffers into ``u_ctl_delay.stage_q[30]``.
 
 For the equivalence check, each unit leaves its routed netlist without SDC,
 the synthesized netlist, the intermediate stages of synthesis and the
@@ -233,3 +249,24 @@ table.
   before the ``ID`` register took the version 1.3 value, gave 157,595 cells,
   +1,140.6 ps of setup and +5.7 ps of hold slack in 27.2 minutes. The table
   gives the second run, from the final RTL.
+* For version 1.4 the pile-up density estimator ``vy_rho`` is new, and the
+  aligner, the jet finder, the candidate unit, the record output and the
+  register block were laid out again with the existing configuration. The estimator's unit was added to the unit lists
+  of the flow and needed no setting of its own. Five units met every target.
+  The candidate unit missed hold at the fast corner by 6.5 ps with the 10 ps
+  repair margin that it had always had (+6.5 ps in version 1.2), on the
+  path from ``row_ctl_i[31]`` through a rebuffer and a hold buffer into
+  ``u_ctl_delay.stage_q[31]``. That run gave 163,249 cells, 21,410 um²,
+  +977.1 ps of setup slack and 4.2 ps of hold slack at the slow corner in
+  3.6 minutes (10 s of synthesis and 204 s of layout on four cores), and its
+  netlist was proved equal to the RTL. A trial run in a build folder of its
+  own, with the margin set to 20 ps in the environment and not in the
+  configuration, met every target (+7.2 ps of hold at the fast corner,
+  172,344 cells) and its netlist was proved equal to the RTL in 52 s. The
+  unit was then added to the 20 ps list of ``syn/config.mk`` and laid out
+  once more, with the same cell count and hold slack as the trial. The table
+  gives that run. The candidate unit's pins went from 4,567 to 8,715 with
+  the area settings of the isolation terms, those of the jet finder from
+  2,718 to 4,820, of the aligner from 3,933 to 5,092 with the registered
+  frame-store write that feeds the estimator, and of the register block
+  from 16,361 to 22,515.

@@ -35,34 +35,39 @@ time-out or a crash fails the unit. The wall budget is 900 s unless a unit
 is given a larger one, as seven units are. The table gives the budget of
 each unit in the run.
 
-The six units laid out for version 1.3 (*Layout results*) were proved in
-five runs of ``make equiv`` with ``EQUIV_UNITS`` set to the units that had
-finished, one unit at a time, with ``EQUIV_NETLISTS`` at their routed
-netlists (``BUILD/pnr/U/final/U.v``). Each run was made in a copy of the
-committed tree, so the reference was written from committed RTL, and the
-last run (``vy_ctrl``) read the final RTL of the version (commit 1873e6f).
-The netlists and references of the other five came from earlier commits of
-the version. Their own RTL files and the packages they read are the same in
-1873e6f, by the checksums kept beside each netlist. The summary of the
-record output and the pair-mass engine lists the table package of the sums
-as changed since synthesis, a package that neither unit reads.
+The six units laid out for version 1.4 (*Layout results*) were proved in
+one run of ``make equiv`` with ``EQUIV_UNITS`` set to the six, one unit at a
+time, with ``EQUIV_NETLISTS`` at their routed netlists
+(``BUILD/pnr/U/final/U.v``). The run was made in the clean copy of the
+committed tree that the layouts read (commit 8f24b69, whose RTL is that of
+a5fd0a3), so the reference was written from the RTL that was laid out, and
+the summary gives every unit's RTL as synthesized. The candidate unit was
+then laid out again with its hold repaired to a 20 ps margin (*Layout
+results*), and its new routed netlist was proved in a run of its own
+(``make equiv BUILD=build-pnr EQUIV_UNITS=vy_cluster``) in the work tree at
+commit 352a05f, whose RTL is the same. Its row gives that run. The netlist
+of its first layout, which missed hold, was proved in the six-unit run
+(163,249 cells in 49 s), and that of the trial with the margin set in the
+environment in 52 s. Neither is in the table.
 
-The other ten units were not laid out again (*Layout results*), so their
-rows are the ``make equiv`` runs of version 1.2, on RTL that is the same for
-those units.
+The other eleven units were not laid out again (*Layout results*), so their
+rows are the ``make equiv`` runs of version 1.3 or 1.2, on RTL that is the
+same for those units.
 
 Cells are the instances of the routed netlist, macros included, so a unit
 with macros counts that many more than in *Layout results*. Times are wall
-times on 2 threads a unit, with other runs sharing the machine.
+times on 2 threads a unit, with other runs sharing the machine (the
+gate-level test among them).
 
 ==================  =======  ======  ========  ==========  =========  =======
 unit                cells    result  time (s)  budget (s)  note       version
 ==================  =======  ======  ========  ==========  =========  =======
 ``vy_link_rx``      4,107    proved  8         900                    1.2
-``vy_aligner``      35,723   proved  22        3,600       undefined  1.2
+``vy_aligner``      50,190   proved  9         3,600       undefined  1.4
 ``vy_tower_cond``   84,235   proved  96        3,600                  1.2
+``vy_rho``          42,660   proved  15        900                    1.4
 ``vy_spy``          10,718   proved  5         900                    1.2
-``vy_jet_finder``   200,931  proved  100       5,400                  1.2
+``vy_jet_finder``   204,569  proved  46        5,400                  1.4
 ``vy_jet_calib``    40,312   proved  43        900                    1.2
 ``vy_jet_sort``     45,413   proved  34        3,600                  1.2
 ``vy_energy_sums``  42,701   proved  215       900                    1.3
@@ -70,13 +75,13 @@ unit                cells    result  time (s)  budget (s)  note       version
 ``vy_trijet``       24,729   proved  36        900                    1.3
 ``vy_menu``         46,902   proved  224       900                    1.3
 ``vy_throttle``     28,057   proved  28        900                    1.2
-``vy_jet_out``      78,590   proved  158       1,800       undefined  1.3
-``vy_ctrl``         159,355  proved  205       1,800       undefined  1.3
-``vy_cluster``      151,945  proved  185       900         undefined  1.2
+``vy_jet_out``      75,390   proved  11        1,800       undefined  1.4
+``vy_ctrl``         211,561  proved  41        1,800       undefined  1.4
+``vy_cluster``      172,344  proved  49        900         undefined  1.4
 ``vy_cand_sort``    73,262   proved  53        900                    1.2
 ==================  =======  ======  ========  ==========  =========  =======
 
-All 16 units are proved (``make equiv``), six of them in this version's
+All 17 units are proved (``make equiv``), six of them in this version's
 runs.
 
 Units marked "undefined" have a place where the RTL leaves a value as ``x``:
@@ -97,7 +102,7 @@ time, both proved.
 Gate-level test of the top
 --------------------------
 
-The netlist of ``make synth`` (1,066,750 cells and 42 macros) runs on the
+The netlist of ``make synth`` (1,179,290 cells and 42 macros) runs on the
 simulator with the ASAP7 functional cell models, without timing, and with
 the macro models of ``rtl/common/macro_models``. The harness of the
 top-level tests (``dv/tests/top/tb/vy_tb_top.sv``) is used unchanged with the
@@ -115,30 +120,34 @@ also requires at least 3 decided events, one of them flagged with a lane
 error, in one run of decisions. The run starts from random register state,
 as the RTL suite does. It is in neither the ci nor the long suite.
 
-A netlist clock takes over a second of wall time through the cocotb
-interface with other runs sharing the machine (1,971 clocks in 2,502 s of
-test time, ``make gls``), so the test
-skips the read-back of the counters. The start from unknown state, which
-runs without that interface, takes 6 s in all.
+A netlist clock takes from about a third of a second to over a second of
+wall time through the cocotb interface, depending on the other runs sharing
+the machine (1,971 clocks in 709 s of test time in this run, 2,502 s in that
+of version 1.3), so the test skips the read-back of the counters. The start
+from unknown state, which runs without that interface, takes 3 s in all.
 
 ========================  =====================================================
 netlist                   synthesized from the final RTL of this version
-                          (commit 1873e6f, 1,066,750 cells, 42 macros)
+                          (commit 8f24b69, RTL of a5fd0a3, 1,179,290 cells,
+                          42 macros)
 events sent, decided      11 sent, 7 decided after the lock at clock 991
 lane errors               in 5 of the 7 decided events (CRC, header, length
                           and late verdicts)
 records                   7 kept and none dropped at 30 % backpressure, as
-                          the model predicts for the 60-word record, the
-                          last at clock 1,850
+                          the model predicts for the 60-word record of
+                          format 4, the last at clock 1,850
 result                    pass, every decision and record as the model
-wall time                 2,541 s (``make gls``, both runs), with layouts,
-                          proofs and simulations sharing the machine
+wall time                 729 s (``make gls``, both runs), with the
+                          equivalence checks, one trial layout and other
+                          simulations sharing the machine
 ========================  =====================================================
 
-The netlist of version 1.2 (1,025,739 cells) passed the same test with 7
-records of 59 words and none dropped, that of version 1.1 (1,011,280 cells)
-with 6 records kept and 1 dropped, and that of version 1.0 (778,067 cells)
-with 7 records of 47 words and none dropped.
+The netlist of version 1.3 (1,066,750 cells) passed the same test with 7
+decided events and 7 records of 60 words, none dropped. That of version 1.2
+(1,025,739 cells) passed it with 7 records of 59 words and none dropped,
+that of version 1.1 (1,011,280 cells) with 6 records kept and 1 dropped, and
+that of version 1.0 (778,067 cells) with 7 records of 47 words and none
+dropped.
 
 Start from unknown state
 ------------------------
@@ -169,7 +178,7 @@ clocks checked            600 after the release, none with an unknown control
 ``STATUS``                known on every read, ``INIT_DONE`` set
 spare flop and macro      unknown, so the run started from unknown state
 result                    pass
-wall time                 6 s (``make gls``)
+wall time                 3 s (``make gls``)
 ========================  =====================================================
 
 We also checked that the harness can fail. Started without any reset pulse,
@@ -180,8 +189,11 @@ reads known and the run fails as no X start.
 Not run
 -------
 
-* The ten units whose RTL did not change in version 1.3 were neither laid
-  out nor proved again. Their figures are those of version 1.2.
+* The eleven units whose RTL did not change in version 1.4 were neither
+  laid out nor proved again. Their figures are those of version 1.3 or 1.2.
+* The gate-level runs were not repeated after the candidate unit's second
+  layout. They run on the synthesized netlist of the top, not on the
+  routed units.
 * The top is not proved equal to its RTL as a whole, only unit by unit. The
   36 lane receivers are proved as one ``vy_link_rx`` with ``LANE`` at 0, as
   it is laid out, and the parameter is not proved for the other lanes.
@@ -192,6 +204,11 @@ Not run
   netlist the trijet and MHT direction logic is compared only through word
   59 of each record (largest trijet code, window counts at their reset
   windows and ``MHT_PHI``). The new terms of the menu rest on the unit proof.
+* The gate-level test leaves ``RHO_CAP``, ``PU_MODE`` and the area settings
+  at their reset value of 0, so every RHO of the netlist is 0 and the jet
+  and isolation terms of RHO are zero. The estimator is compared only through
+  the good-lane count G and a zero RHO in word 9 of each record, and the new
+  terms rest on the unit proofs.
 * The start from unknown state is run with idle lanes and one ``RUN`` write,
   not with traffic.
 * Neither gate-level run is part of CI or of the long suite.

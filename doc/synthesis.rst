@@ -21,19 +21,21 @@ Totals
 =============================================  ===================
 figure                                         value
 =============================================  ===================
-cells                                          1,066,750
-registers                                      198,189
-area                                           224,904 um²
+cells                                          1,179,290
+registers                                      213,797
+area                                           238,593 um²
 macros (``fakeram7_64x256``)                   42
-setup slack, estimate of the layout            +10 ps
-worst setup slack, ideal clocks                +45.1 ps
+setup slack, estimate of the layout            +5 ps
+worst setup slack, ideal clocks                +48.2 ps
 total negative setup slack, ideal clocks       0
 worst hold slack, fast corner, ideal clocks    -43.7 ps
-total negative hold slack, fast corner         -1,732,954 ps
+total negative hold slack, fast corner         -1,737,878 ps
 =============================================  ===================
 
-The run took 261 s of wall time (349 s of CPU time, 3,588 MB at its peak)
-on the RTL of commit 1873e6f.
+The run took 153 s of wall time (198 s of CPU time, 3,826 MB at its peak),
+and ``make synth`` 191 s with the hold timing and the summary. It read a
+clean copy of the tree at commit 8f24b69, whose RTL is that of a5fd0a3, the
+last RTL commit of version 1.4. No layout ran beside it.
 
 Hold is timed under ideal clocks and without wires, before any hold repair,
 so nearly every short path misses by part of the 50 ps clock uncertainty
@@ -69,34 +71,38 @@ before hold repair.
 ==================  ==============  =========  =============  ================
 instance            setup WC (ps)   endpoints  hold BC (ps)   hold failing
 ==================  ==============  =========  =============  ================
-``u_menu``          45              1,922      -14.9          1,100
-``u_aligner``       181             6,263      -39.2          3,661
-``g_lane`` (x36)    213             26,028     -27.7          22,194
-``u_energy_sums``   252             3,795      -28.3          2,300
-``u_pair_mass``     390             32,137     -28.3          12,805
-``u_tower_cond``    472             11,315     -40.5          9,439
-``u_jet_finder``    480             36,079     -38.8          27,119
-``u_trijet``        507             2,480      -19.2          305
-``u_jet_sort``      573             4,344      -28.3          2,169
-``u_throttle``      680             3,237      -19.2          1,654
-``u_jet_out``       713             11,585     -17.5          11,224
-``u_ctrl``          753             28,265     -28.5          14,446
-``u_cluster``       781             23,044     -28.3          13,772
-``u_tau_sort``      835             5,905      -28.3          3,211
-``u_eg_sort``       892             5,905      -28.3          3,170
-``u_jet_calib``     973             4,172      -28.3          1,444
-``u_spy``           1,157           1,386      -43.7          1,313
+``g_lane`` (x36)    48              26,028     -27.7          22,040
+``u_menu``          68              1,922      -14.9          1,097
+``u_rho``           216             4,779      -15.0          1,582
+``u_energy_sums``   220             3,795      -28.3          2,311
+``u_pair_mass``     351             32,137     -28.3          12,571
+``u_jet_finder``    368             36,248     -38.8          25,571
+``u_cluster``       368             23,200     -28.3          13,603
+``u_trijet``        537             2,480      -19.2          232
+``u_jet_sort``      600             4,344      -28.3          2,205
+``u_aligner``       659             7,422      -38.9          4,557
+``u_throttle``      672             3,237      -19.2          1,429
+``u_tower_cond``    732             11,315     -40.5          9,461
+``u_tau_sort``      798             5,905      -28.3          3,244
+``u_eg_sort``       834             5,905      -28.3          2,988
+``u_jet_out``       837             11,651     -17.1          11,313
+``u_ctrl``          898             37,544     -31.4          19,677
+``u_spy``           904             1,386      -43.7          1,297
+``u_jet_calib``     959             4,172      -28.3          1,432
 ==================  ==============  =========  =============  ================
 
 The output ports meet hold without repair (at least +9.4 ps), and the reset
 synchronizer misses by 19.2 ps like the other short register paths.
 
-The menu stays under a tenth of the period in this run (+45.1 ps), although
-it has +553.1 ps at the slow corner once laid out (``make pnr``, *Layout
-results*). Where a path has room, synthesis picks smaller and slower cells,
-so such a path can come out close to the clock. We take the routed figure as
-the one that counts. The estimate of the layout has its worst path in the tower
-conditioner (the eta scale product), at +10 ps. Version 1.2 gave +37.1 ps
+The worst register under ideal clocks is now in a lane receiver
+(+48.2 ps), whose RTL has not changed since version 1.2, and the menu
+follows at +67.6 ps. Both have far more at the slow corner once laid out
+(+1,024.6 ps and +553.1 ps, ``make pnr``, *Layout results*). Where a path
+has room, synthesis picks smaller and slower cells, so such a path can come
+out close to the clock. We take the routed figure as the one that counts.
+The estimate of the layout has its worst path in the tower conditioner (the
+eta scale product), at +5 ps. Version 1.3 gave +45.1 ps under ideal clocks
+(in the menu) and +10 ps by the estimate, and version 1.2 gave +37.1 ps
 under ideal clocks and +6 ps by the estimate, and version 1.1 +35.4 ps under
 ideal clocks and +13 ps by the estimate. The run before the settings
 split, the registered unit outputs and the table write ports gave +43.7 ps
@@ -109,7 +115,12 @@ about 14,000, most of them in the pair-mass engine, the wider tower arrays and
 the rows of the frame store and spy buffer. Version 1.3 adds about 41,000,
 of which the new trijet unit takes about 21,000 by its own synthesis in
 ``make pnr``. The rest are spread over the sums, the menu, the record output
-and the register block, whose RTL changed.
+and the register block, whose RTL changed. Version 1.4 adds about 112,500.
+The new estimator takes 35,545 by its own synthesis in ``make pnr`` (4,807
+registers). By the routed counts of *Layout results* the register block grew
+by about 52,000 cells with the banked settings of the estimator and the
+isolation and jet areas, the aligner by about 14,500 and the candidate unit
+by about 11,300.
 
 The run of ``make synth`` on the RTL just before the ``ID`` register took its
 version 1.3 value gave 1,066,310 cells, +77.4 ps under ideal clocks (again in

@@ -53,8 +53,10 @@ export HOLD_SLACK_MARGIN ?= 10
 # 0.0 ps with 20 ps), so it is repaired to 30 ps. The record output took back
 # the whole 10 ps in the same way (-3.7 ps) once the record format field came
 # in, and the tower conditioner (-0.6 ps) once its arrays grew to 64 rows, so
-# both are repaired to 20 ps.
-ifneq ($(filter vy_jet_finder vy_spy vy_jet_out vy_tower_cond,$(DESIGN_NAME)),)
+# both are repaired to 20 ps. The candidate unit is repaired to 20 ps as well,
+# because the routed hold slack of its row control delay line input ended at
+# -6.5 ps with 10 ps.
+ifneq ($(filter vy_jet_finder vy_spy vy_jet_out vy_tower_cond vy_cluster,$(DESIGN_NAME)),)
   export HOLD_SLACK_MARGIN = 20
 endif
 ifeq ($(DESIGN_NAME),vy_pair_mass)
