@@ -127,15 +127,15 @@ tested there.
 Results
 -------
 
-The ci suite ran 39 seed runs in 34 test directories under Verilator 5.052
-(``make coverage`` in the CI run of version 1.3 on a clean clone, 8 cores,
-with the long suite sharing the machine), and every test passed.
+The ci suite ran under Verilator 5.052 in one ``make coverage`` run on the
+final RTL of version 1.4 (``JOBS=4``, with simulations of the long suite
+sharing the 8 cores), and every test passed.
 
 ==========  =================  =================
 total       covered            points
 ==========  =================  =================
-lines       93.6%              811 of 866
-branches    97.5%              811 of 832
+lines       93.7%              875 of 934
+branches    97.5%              879 of 902
 ==========  =================  =================
 
 Files below 90% in lines or branches:
@@ -156,13 +156,14 @@ file                              lines            branches         points not r
                                                                     widths (``make formal``)
 ``rtl/ctrl/vy_ctrl_stage.sv``     88.2% (15/17)    100% (16/16)     the function ``group_mapped``, which only decides
                                                                     which read groups are built
-``rtl/pkg/vy_pkg.sv``             68.6% (24/35)    83.3% (5/6)      the row-position functions ``eta_position`` and
+``rtl/pkg/vy_pkg.sv``             68.4% (26/38)    62.5% (5/8)      the row-position functions ``eta_position`` and
                                                                     ``eta_position_table``, which only set a local
-                                                                    parameter, and one arm, not traced further
+                                                                    parameter, and three arms, not traced further
 ``rtl/pkg/vy_reg_pkg.sv``         51.4% (18/35)    50.0% (4/8)      functions of the register map that no logic calls
                                                                     during the tests, ``stage_from_settings`` among
                                                                     them
-``rtl/top/vy_l1t_top.sv``         88.9% (8/9)      100% (8/8)       body of the property ``p_decision_at_latency``
+``rtl/top/vy_l1t_top.sv``         80.0% (8/10)     100% (8/8)       bodies of the properties ``p_decision_at_latency``
+                                                                    and ``p_rho_at_phase``
 ``rtl/trig/vy_energy_sums.sv``    88.6% (39/44)    90.9% (20/22)    the bodies of functions that only set local
                                                                     parameters, and of ``biased``, which Verilator
                                                                     reports unreached although the unit test sends
@@ -171,7 +172,7 @@ file                              lines            branches         points not r
 ``rtl/trig/vy_trigger_rule.sv``   100% (6/6)       83.3% (5/6)      an age already at its maximum
 ================================  ===============  ===============  =================================================
 
-Of the 309 cover points, 308 were hit and one is excluded:
+Of the 334 cover points, 333 were hit and one is excluded:
 
 =======================================  ============================================================
 point                                    reason for the exclusion
@@ -183,14 +184,13 @@ point                                    reason for the exclusion
 =======================================  ============================================================
 
 The directed tests of ``dv/tests/top/corners`` are the only ones that reach
-``c_rule2_at_limit`` and ``c_rule3_at_limit``. All 23 cover properties
+``c_rule2_at_limit`` and ``c_rule3_at_limit``. All 37 cover properties
 inside the RTL, which are reported and do not decide the run, were reached,
 ``vy_ctrl_stage.c_copy_at_release_start`` (a bank copy in the clock in which
 an event starts its release) by control
 ``test_commit_copy_at_release_start``.
 
-The coverage target took 1,265 s in that CI run, after the lint, tests and
-proofs, with the long suite running beside it on the same cores. On the idle
-machine of version 1.1 it took 460 s, against 21 minutes in the CI run before
-the public signals were cut down and the C++ files were compiled in the
-shared pool.
+The coverage target took about 9 minutes in that run on 4 jobs. In the CI
+run of version 1.3 it took 1,265 s, after the lint, tests and proofs, with
+the long suite running beside it on the same cores, and on the idle machine
+of version 1.1 it took 460 s.

@@ -27,32 +27,38 @@ README). Every unit meets setup at the slow corner and hold at the fast
 corner after layout (``make pnr``, see *Layout results*).
 
 - The whole top is not laid out in one piece, and we have not tried it. At
-  about 1,067,000 cells it is three times the largest unit laid out here, so
+  about 1,179,000 cells it is three times the largest unit laid out here, so
   every unit is laid out alone at full size. Paths between units are timed only through the port
   budgets of the SDC (a third of the period on each side), not through real
   wires.
 - The hold margin at the fast corner is thin in several routed units:
-  ``vy_aligner`` (+2.8 ps), ``vy_jet_finder`` (+2.9 ps), ``vy_spy``
-  (+4.6 ps) and ``vy_ctrl`` (+5.3 ps). The jet finder, the spy
-  buffer, the record output and the tower conditioner reach it only with a
+  ``vy_aligner`` (+1.8 ps), ``vy_ctrl`` and ``vy_spy`` (+4.6 ps) and
+  ``vy_jet_finder`` (+6.7 ps), and ``vy_cluster`` (+7.2 ps). The jet
+  finder, the spy buffer, the record output, the tower conditioner and the
+  candidate unit reach it only with a
   repair margin of 20 ps instead of 10 ps, and the pair-mass engine with
   30 ps (``syn/config.mk``). With 10 ps the record output missed by 3.7 ps
   and the tower conditioner by 0.6 ps in the layouts of version 1.2.
+  The candidate unit missed by 6.5 ps with 10 ps in its first layout of
+  version 1.4, and its netlist of the 20 ps run is proved. The gate-level
+  runs were not repeated after that layout.
+- The CI run (``.ci/run``) has not been run on the final tree of version
+  1.4. Its figures in the README are those of version 1.3.
 - Synthesis of the whole top reports hold at the fast corner before any
   repair, with ideal clocks and no wires (worst -43.7 ps, ``make synth``).
   The repair is made in layout, which the top has not had.
-- Synthesis of the whole top meets the clock by only +10 ps by its estimate of
-  the layout, and by +45.1 ps under ideal clocks (``make synth``). The margin
-  moves by tens of picoseconds from one synthesis run to the next (an earlier
-  run on the RTL of version 1.3 gave +21 ps and +77.4 ps), and every unit
-  has at least +274 ps after its own layout.
+- Synthesis of the whole top meets the clock by only +5 ps by its estimate of
+  the layout, and by +48.2 ps under ideal clocks (``make synth``). The margin
+  moves by tens of picoseconds from one synthesis run to the next (the RTL of
+  version 1.3 gave +10 ps and +45.1 ps, and an earlier run on it +21 ps and
+  +77.4 ps), and every unit has at least +274 ps after its own layout.
 - The trijet unit has the least setup margin of the laid-out units
   (+274.1 ps at the slow corner), on a path from a window limit of the
   settings port, through the bank select and a 24-bit code compare, into a
   window count. The path starts after the input delay of the SDC.
-- The six units changed or added in version 1.3 were laid out and proved
-  again. The ten others keep their layouts of version 1.2, because their own
-  files and the package fields they read did not change.
+- The six units changed or added in version 1.4 were laid out and proved
+  again. The eleven others keep their layouts of version 1.3 or 1.2, because
+  their own files and the package fields they read did not change.
 - Every output of every laid-out unit comes from a register, a macro or a
   constant, by a trace of each output bit of the elaborated RTL of each unit
   back through buffers and inverters, made with Yosys and not kept as a make
@@ -61,14 +67,16 @@ corner after layout (``make pnr``, see *Layout results*).
   driven by logic and covered by the output delay of the SDC. The trace was
   run on the RTL of version 1.2 for every unit, and again on the RTL of
   version 1.3 for the six units that version changed or added, with the same
-  three exceptions and no other. It was not run on the synthesized or routed
-  unit netlists, nor on the glue of the top.
+  three exceptions and no other. It was not run on the RTL of version 1.4,
+  so the estimator and the five units it changed are not traced. It was not
+  run on the synthesized or routed unit netlists, nor on the glue of the top.
 - The bank copy strobe and the active bank bit drive the load enables of
-  about 10,800 bank flops, and the counter clear about 5,300 counter flops,
-  with no register tree. Both stay inside the register block, which meets
-  setup by +1,137 ps after layout. The settings bus of 13,150 wires (the
-  unit settings ports of both banks) from the register block to the units
-  has not been placed at the top.
+  the bank flops (about 10,800 before version 1.4, and about 6,150 more for
+  the cap, the mode and the three area tables of both banks), and the
+  counter clear about 5,300 counter flops, with no register tree. Both stay
+  inside the register block, which meets setup by +946.7 ps after layout.
+  The settings bus from the register block to the units (its ports grew from
+  16,361 to 22,515 pins in version 1.4) has not been placed at the top.
 
 Not built or not run
 --------------------
@@ -83,6 +91,13 @@ Not built or not run
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
+- ``make test-long`` has not been run whole on the RTL of version 1.4. Its
+  long directories of the units that version changed or added and of the
+  top-level pile-up tests ran on the final RTL in one invocation of the suite
+  runner (``unit/rho``, ``unit/cluster``, ``unit/jet_finder``,
+  ``unit/jet_out`` and ``top/rho``, 15 of 15 runs clean), not the other long
+  directories, which include the long top-level runs of every earlier
+  feature.
 - ``make test-long`` passed whole on the RTL of version 1.3 (66 of 66 runs,
   663 tests), in one invocation while the CI run and other work shared the
   machine. The run of version 1.2 earlier in the same session, under a load
@@ -95,6 +110,10 @@ Not built or not run
   the whole long suite.
 - The gate-level test ran while layouts and simulations shared the machine,
   so its wall time is not a measure of the netlist alone.
+- The gate-level test leaves ``RHO_CAP``, ``PU_MODE`` and the area tables
+  at reset, so every ``RHO`` of the netlist run is 0 and the RHO terms of the
+  jets and candidates are zero there. The estimator is compared only through
+  G and a zero ``RHO`` in word 9 of each record.
 - The unit-alone synthesis figures in the design notes were run by hand
   with the synthesis script of the top. No make target runs that script on
   a single unit. ``make pnr UNIT=name`` synthesizes one unit only as the
@@ -153,6 +172,21 @@ Weaknesses
 - No mutant row lies on word 59 of the record. The draw on the lines of
   version 1.3 found no candidate line among the record output's changes, which
   are a loop and field assignments whose text repeats.
+- Mutant row 111 of the estimator changes a guard inside logic that only
+  assertions read, and is killed only because an assertion fails on the
+  unknown value it reads. Row 117 changes a lint sink of the jet finder's RHO
+  term that nothing reads, and is proved equivalent. Neither tests the data
+  path of version 1.4.
+- The proof of mutant row 119 (``rho_capture.sby``) assumes that every row
+  of an event follows its row 0 and that the RHO pulse comes 4 clocks after
+  that row. Without that assumption a bounded check of 14 clocks finds a
+  valid slot before any pulse.
+- Only the top-level tests of ``dv/tests/top/rho`` write ``RHO_CAP``,
+  ``PU_MODE`` and the area tables. The random top-level tests of earlier
+  features (``top/long``, ``top/topo``, ``top/forward`` and the others) leave
+  them at reset, so their candidates, trijets and jet-MHT items never meet a
+  nonzero ``RHO``. Their results with the new settings at reset show that
+  version 1.4 keeps the results of version 1.3.
 - The proof of the MHT direction runs at a component width of 12 bits, where
   no vector lies exactly on a tangent line, so the exact-tie flag is checked
   only by the assertions in simulation and by the unit tests, which drive

@@ -9,15 +9,18 @@ event it finds 9x9 jets with pile-up subtraction, keeps the 12 hardest,
 evaluates all 66 pair masses with the cosh term taken by the eta positions of
 the two jets and the 20 trijet masses of the six hardest, finds the MHT
 direction and every listed jet's angle to it, finds electron, photon and tau
-candidates and keeps the 12 hardest of each kind, forms 32 trigger items and
-throttles accepts with byte-based leaky buckets, at one fixed latency
+candidates and keeps the 12 hardest of each kind, measures the event's
+pile-up density RHO to correct jets and isolation in the same event, forms 32
+trigger items and throttles accepts with byte-based leaky buckets, at one fixed latency
 whatever the input.
 
-The `ID` register reads 0x56590103 ("VY", version 1.3). The rows are numbered
+The `ID` register reads 0x56590104 ("VY", version 1.4). The rows are numbered
 0 to 63 since version 1.2, so settings written for version 1.1 must be
 converted as *Veery-L1T interface*, section *Converting version 1.1
-settings*, gives. Word 0 of every record carries the format number 3 of the
-60-word record.
+settings*, gives. Word 0 of every record carries the format number 4 of the
+60-word record, whose word 9 holds the event's `RHO` and G since version 1.4.
+With the settings of the estimator at reset every result is that of version
+1.3.
 
 ## Block diagram
 
@@ -36,9 +39,12 @@ settings*, gives. Word 0 of every record carries the format number 3 of the
                        +-----------+    +----------------+       |  +---------------+
                        | vy_spy    |    | vy_cluster     |<------+  | vy_jet_calib  |
                        +-----------+    | e/gamma, tau,  |          | LUT, clamp    |
-                                        | isolation      |          +-------+-------+
-                                        +-------+--------+                  |
-                                                v                           v
+                       | vy_rho    |--->| isolation, RHO |          +-------+-------+
+                       | pile-up   |    +-------+--------+                  |
+                       | density   |            |                           |
+                       +-----------+            |                           |
+                  RHO also to the jet finder,   |                           |
+                  RHO and G to the record       v                           v
                                         +----------------+          +---------------+
                                         | vy_cand_sort x2|          | vy_jet_sort   |
                                         | top 12 of each |          | top 12 jets   |
@@ -92,6 +98,13 @@ settings*, gives. Word 0 of every record carries the format number 3 of the
 - 9x9 sliding-window jets for all 72 phi positions per clock with phi wrap,
   an 80-neighbour local maximum on the centre tower with an asymmetric tie
   rule, chunky-donut pile-up and a seed threshold.
+- Event-level pile-up density RHO, measured on the raw towers of the 56
+  central rows of the good lanes while the aligner stores them, as the mean
+  ET of towers at or below a banked cap (towers above it count but add
+  nothing), by a 37-entry reciprocal table without a divider. In the same
+  event it replaces the chunky donut of every jet by RHO times a banked
+  per-row area (`PU_MODE` 1) and raises the isolation limits of e/gamma and
+  tau candidates by RHO times their own per-row areas.
 - Calibration LUT (16 eta by 32 ET bins), top-12 sort, HT and MHT.
 - Electron/photon and tau candidates from 3x3 seeds of the central rows
   under the same tie rule (forward towers count as neighbours and in the
@@ -111,8 +124,8 @@ settings*, gives. Word 0 of every record carries the format number 3 of the
 - 32 trigger items with fractional prescalers and masks, each combining jet,
   HT, MHT, mass-window, e/gamma, tau, trijet, jet-MHT and quality terms, 33
   byte-based leaky buckets, 4 sliding-window trigger rules and DAQ busy.
-- A 60-word record per event with the jets, sums, masses, decision and both
-  candidate lists.
+- A 60-word record per event with the jets, sums, masses, decision, both
+  candidate lists, and the event's RHO and number of good lanes.
 - APB4 register block with two settings banks committed at event
   boundaries, each unit fed with its own settings of both banks, error and
   event counters, and a spy buffer for one event. Mask, LUT and isolation
@@ -130,23 +143,24 @@ named beside it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks (decision at phase 183 after the trailer at 65) on every event, clean, corrupt, saturated, full of candidates and full of forward towers, and with trijet and jet-MHT items firing | `make test` (top/e2e, top/clusters, top/forward, top/topo) |
-| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 60-word record present, records back to back with `tready` high | `make test` (top/e2e, top/clusters, top/forward, top/topo) |
+| latency L from the nominal trailer | at most 120 clocks, the same for every event | 118 clocks (decision at phase 183 after the trailer at 65) on every event, clean, corrupt, saturated, full of candidates and full of forward towers, with trijet and jet-MHT items firing, and with RHO correcting jets and isolation | `make test` (top/e2e, top/clusters, top/forward, top/topo, top/rho) |
+| throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 60-word record present, records back to back with `tready` high, also in RHO mode | `make test` (top/e2e, top/clusters, top/forward, top/topo, top/rho) |
 | m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.135 of 2^-11) over the random lists of the pair-mass test, 3.1e-5 over every pair of rows, and 1.85e-5 over the forward-occupancy events of the top, each against float64 from the row centres | `make test` (unit/pair_mass, top/forward) |
 | trijet m² accuracy | within 2^-11 relative of a float64 four-vector sum of the three jets | worst 6.4e-5 relative over 2,915 triplets of the trijet unit's random lists, and 1.8e-5 over 156 triplets of the random top-level events, 99 of them with a forward jet (`make test`); worst 6.85e-5 (0.140 of 2^-11) over about 49,000 triplets of the unit's long seeds and 2.8e-5 over the top-level long seeds (`make test-long`) | `make test` (unit/trijet, top/topo), `make test-long` |
+| RHO against the exact mean | truncated to 12 fraction bits, below the mean by less than 2^-12 (specification) | every RHO exactly floor(4096 × mean) of the specification, for G from 0 to 36, every cap from 0 to 15 and every verdict kind; every record's RHO and G as the model in the top-level tests | `make test` (unit/rho, top/rho) |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
 | broken lanes | only the broken lane zeroed, L unchanged, recovery at the next clean frame | met for stuck valid, back-to-back, over-long, doubled and unterminated frames | `make test` (top/hardening) |
-| line and branch coverage of the RTL | 90% each | 93.6% of lines (811/866), 97.5% of branches (811/832) over the ci suite (*Line and branch coverage*) | `make coverage` |
-| cover points of the test plan | every point hit | 308 of 309 hit, the overflow verdict excluded because it is proved unreachable; all 23 cover properties inside the RTL reached | `make coverage` |
-| formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 18 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 7 rows for any lane input, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, the pair compares of the candidate sorter, the trijet sum at a reduced width against the specified rule, the MHT direction at a 12-bit component width, and the reset values of the trijet valids, the jet-MHT dPhi bound and the staging read register never reaching an output | `make formal` |
-| mutants | 30 one-line faults, each caught or proved equivalent | 93 rows (47 control, 46 data): 74 caught, 17 proved equivalent (six on a miter of design and mutant, eleven by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | met: one invocation with `JOBS=6` on the final RTL, while the CI run and other work shared the machine, ran 66 of 66 runs clean and 663 tests passed in 84 minutes, the aligner's event-number wrap among them (3,874 s) | `make test-long` |
-| synthesis of the whole top | 2,772 ps at the slow corner | met: +45.1 ps under ideal clocks, +10 ps by the layout estimate; 1,066,750 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
-| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 16 units: worst setup +274.1 ps (slow, trijet unit), worst hold +2.8 ps (fast, aligner); the six units changed or added in version 1.3 laid out again, the ten unchanged units as laid out for version 1.2 (*Layout results*) | `make pnr` |
-| equivalence of the routed units | each proved equal to its RTL | 16 of 16 proved, the six units of version 1.3 in runs of this version (*Sign-off runs*) | `make equiv` |
-| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | met: 1,048 s on the idle 8-core machine (lint and elaboration 78 s, tests 485 s, proofs 510 s, mutants 746 s, coverage 1,048 s), 8,019 s of CPU time; 4,127 s held to 2 CPUs with other runs on the other cores; 294 tests, 173 model checks and one expected failure, 18 proof configurations (*CI run*) | `.ci/run` |
+| line and branch coverage of the RTL | 90% each | 93.7% of lines (875/934), 97.5% of branches (879/902) over the ci suite (*Line and branch coverage*) | `make coverage` |
+| cover points of the test plan | every point hit | 333 of 334 hit, the overflow verdict excluded because it is proved unreachable; all 37 cover properties inside the RTL reached | `make coverage` |
+| formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 20 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 7 rows for any lane input, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, the pair compares of the candidate sorter, the trijet sum at a reduced width against the specified rule, the MHT direction at a 12-bit component width, the reset values of the trijet valids, the jet-MHT dPhi bound and the staging read register never reaching an output, the capped sum of the pile-up estimator at 2 lanes, 4 rows and 4 thresholds against the sum of ET at or below the cap over the good lanes, and the RHO that every valid candidate slot reads coming from a pulse since reset | `make formal` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 107 rows (54 control, 53 data): 84 caught, 21 proved equivalent (seven on a miter of design and mutant, fourteen by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
+| long random suite | every seed passes | not run whole on version 1.4 (*Known issues*). The long directories of the units changed or added by version 1.4 and of the top-level pile-up tests ran 15 of 15 runs clean on the final RTL (unit/rho, unit/cluster, unit/jet_finder, unit/jet_out, top/rho). Version 1.3 ran 66 of 66 runs clean, 663 tests, in 84 minutes with `JOBS=6` | `make test-long` |
+| synthesis of the whole top | 2,772 ps at the slow corner | met: +48.2 ps under ideal clocks, +5 ps by the layout estimate; 1,179,290 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
+| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 17 units: worst setup +274.1 ps (slow, trijet unit), worst hold +1.8 ps (fast, aligner); the six units changed or added in version 1.4 laid out again, the eleven unchanged units as laid out for version 1.3 or 1.2 (*Layout results*) | `make pnr` |
+| equivalence of the routed units | each proved equal to its RTL | 17 of 17 proved, the six units of version 1.4 in runs of this version (*Sign-off runs*) | `make equiv` |
+| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record of format 4 as the model, with the estimator's settings at reset; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
+| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | not run on version 1.4 (*Known issues*); version 1.3: 1,048 s on the idle 8-core machine (lint and elaboration 78 s, tests 485 s, proofs 510 s, mutants 746 s, coverage 1,048 s), 8,019 s of CPU time; 4,127 s held to 2 CPUs with other runs on the other cores; 294 tests, 173 model checks and one expected failure, 18 proof configurations (*CI run*) | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
@@ -154,26 +168,27 @@ DRC violations and 0 unrouted nets in each):
 | unit | cells | pins | setup, slow corner | hold, fast corner | equivalence (`make equiv`) |
 | --- | --- | --- | --- | --- | --- |
 | `vy_link_rx` (lane 0 of 36) | 4,107 | 109 | +1,024.6 ps | +8.9 ps | proved |
-| `vy_aligner` | 35,713 | 3,933 | +1,019.9 ps | +2.8 ps | proved |
+| `vy_aligner` | 50,180 | 5,092 | +948.9 ps | +1.8 ps | proved |
 | `vy_tower_cond` | 84,229 | 3,854 | +882.2 ps | +10.6 ps | proved |
+| `vy_rho` | 42,660 | 1,370 | +694.2 ps | +8.9 ps | proved |
 | `vy_spy` | 10,713 | 1,429 | +931.5 ps | +4.6 ps | proved |
-| `vy_jet_out` | 78,590 | 4,254 | +1,214.0 ps | +10.3 ps | proved |
+| `vy_jet_out` | 75,390 | 4,306 | +1,165.6 ps | +10.6 ps | proved |
 | `vy_menu` | 46,902 | 12,265 | +553.1 ps | +8.8 ps | proved |
 | `vy_throttle` | 28,057 | 3,093 | +906.1 ps | +8.9 ps | proved |
-| `vy_ctrl` | 159,355 | 16,361 | +1,170.2 ps | +5.3 ps | proved |
-| `vy_jet_finder` | 200,915 | 2,718 | +913.7 ps | +2.9 ps | proved |
+| `vy_ctrl` | 211,561 | 22,515 | +946.7 ps | +4.6 ps | proved |
+| `vy_jet_finder` | 204,553 | 4,820 | +902.1 ps | +6.7 ps | proved |
 | `vy_jet_calib` | 40,307 | 1,592 | +863.7 ps | +8.4 ps | proved |
 | `vy_jet_sort` | 45,413 | 894 | +1,188.5 ps | +8.3 ps | proved |
 | `vy_energy_sums` | 42,701 | 1,170 | +503.6 ps | +7.5 ps | proved |
 | `vy_pair_mass` | 351,242 | 5,667 | +566.4 ps | +20.9 ps | proved |
 | `vy_trijet` | 24,729 | 3,642 | +274.1 ps | +9.2 ps | proved |
-| `vy_cluster` | 151,945 | 4,567 | +964.9 ps | +6.5 ps | proved |
+| `vy_cluster` | 172,344 | 8,715 | +949.6 ps | +7.2 ps | proved |
 | `vy_cand_sort` (one of two) | 73,262 | 1,306 | +1,233.0 ps | +7.8 ps | proved |
 
 The pin counts include the two supply pins of each unit. The whole top is not
-laid out in one piece, and we have not tried it: at about 1,067,000 cells it
+laid out in one piece, and we have not tried it: at about 1,179,000 cells it
 is three times the largest unit laid out here (the pair-mass engine), so each
-of the 16 units of the top (one lane receiver for the 36, one candidate
+of the 17 units of the top (one lane receiver for the 36, one candidate
 sorter for the two) is laid out alone at full size from the same
 configuration and constraints (`syn/`).
 
