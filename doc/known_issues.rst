@@ -181,6 +181,14 @@ Weaknesses
   of an event follows its row 0 and that the RHO pulse comes 4 clocks after
   that row. Without that assumption a bounded check of 14 clocks finds a
   valid slot before any pulse.
+- In the jet finder's RHO term and the candidate unit, the assertions on
+  the event of ``RHO`` check the captured tag, not the captured value. A
+  fault planted on a copy that fed the previous event's ``RHO`` to the
+  multiplier while the tag stayed right fired no assertion. The top-level
+  tests of ``dv/tests/top/rho`` caught it in both units, on jets, sums,
+  decisions and isolation flags. Planted on a copy in the record output, the
+  wrong event's ``RHO`` and G failed those tests with and without
+  assertions.
 - Only the top-level tests of ``dv/tests/top/rho`` write ``RHO_CAP``,
   ``PU_MODE`` and the area tables. The random top-level tests of earlier
   features (``top/long``, ``top/topo``, ``top/forward`` and the others) leave

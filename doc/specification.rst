@@ -393,9 +393,12 @@ taken from its raw word:
 * a word with the saturation bit set has ``e`` = 1,023;
 * otherwise ``e`` is the ET field.
 
-``ETA_SCALE``, the manual mask and the auto-mask are not applied. A lane that
-sends no word for a row has ``e`` = 0 in that row, as the aligner writes zero
-there.
+``ETA_SCALE``, the manual mask and the auto-mask are not applied. The
+estimator sees each row as the aligner writes it into the frame store, except
+that a lane whose row ``r`` is not at the head of its FIFO at phase ``7 + r``
+has ``e`` = 0 for all its towers in that row. The frame store itself keeps
+whatever word that lane had at its head. Such a lane is late, so its verdict
+is not good and its towers add nothing to ``RHO_SUM`` either way.
 
 Statistic
 ~~~~~~~~~

@@ -789,7 +789,17 @@ point                              hit when                                     
                                                                                        ``topology_register_resets_and_masks``, topo
                                                                                        ``test_topo_dr18_back_to_back``
 ``c_stage_top_unmapped``           an access from 0x18E0 to 0x1FFF, past the last      unit/ctrl only: ``topology_unmapped_holes``,
-                                   jet-MHT register, ends with PSLVERR                 ``slave_errors``
+                                   jet-MHT register, ends with PSLVERR (a hole at      ``slave_errors``
+                                   0x18E0 to 0x18FF or 0x1C00 to 0x1FFF, or an
+                                   unaligned address in the area tables)
+``c_pu_mode_commit``               a commit makes a bank active whose ``PU_MODE``      unit/ctrl only: ``rho_settings_banks``
+                                   differs from that of the other bank
+``c_rho_cap_max_commit``           a commit makes a bank active with ``RHO_CAP`` 15    unit/ctrl only: ``rho_settings_banks``,
+                                                                                       ``rho_commit_under_traffic``
+``c_rho_jet_area_max_commit``      a commit makes a bank active with a                 unit/ctrl only: ``rho_settings_banks``
+                                   ``RHO_JET_AREA`` entry of 0xFFFF
+``c_rho_eg_area_max_commit``       the same for a ``RHO_EG_AREA`` entry                unit/ctrl only: ``rho_settings_banks``
+``c_rho_tau_area_max_commit``      the same for a ``RHO_TAU_AREA`` entry               unit/ctrl only: ``rho_settings_banks``
 =================================  ==================================================  ================================================
 
 The directed tests in ``dv/tests/top/corners`` reach the points that the

@@ -977,8 +977,10 @@ dEta of every pair against the model, and the same values still on the port
 with the masses 3 clocks later. ``reset_mid_event`` requires the pair codes
 of a list that the reset cuts after they have left. The register block bench
 takes the trijet settings port with the other eight in every commit check,
-and ``slave_errors`` adds 0x18E0, 0x1900, 0x1FFC and two unaligned
-addresses among the new registers to its holes.
+and ``slave_errors`` adds 0x18E0, 0x18FC, 0x1C00 and 0x1FFC to its holes,
+with unaligned addresses among the topology registers (0x1801, 0x18C6) and,
+from version 1.4, among the pile-up registers (0x1292, 0x1903, 0x1A01,
+0x1BFE).
 
 ================================================  ===================  ===============================================================
 test                                              ci seeds             checks
@@ -1038,14 +1040,32 @@ ctrl ``topology_register_resets_and_masks``       ci 1                 every ``I
                                                                        checked against ``vy_reg_pkg`` and the model), all ones reading
                                                                        back the implemented bits only, zero, random values under
                                                                        random byte strobes, and both banks unchanged without a commit
-ctrl ``topology_unmapped_holes``                  ci 1                 the 456 words of 0x1800 to 0x1FFF that the register table does
-                                                                       not list, and 12 unaligned addresses among the new registers:
+ctrl ``topology_unmapped_holes``                  ci 1                 the 264 words of 0x1800 to 0x1FFF that the register table does
+                                                                       not list (0x18E0 to 0x18FF and 0x1C00 to 0x1FFF), and 12
+                                                                       unaligned addresses among the registers of that range:
                                                                        PSLVERR and nothing changed
 ctrl ``topology_settings_commit``                 ci 1                 random values in every new field, then the largest values, then
                                                                        the reset values, written in random order and committed six
                                                                        times: the active bank of the trijet and menu settings ports
                                                                        equal to the writes field by field, and both ports equal to the
                                                                        model's banks
+ctrl ``rho_register_resets_and_masks``            ci 1                 ``RHO_CAP``, ``PU_MODE`` and the 192 area entries (the test's
+                                                                       table also checked against ``vy_reg_pkg`` and the model): the
+                                                                       reset value, all ones reading back the implemented bits only, a
+                                                                       value of its own in every entry so that an aliased entry reads
+                                                                       wrong, random byte strobes, and both banks unchanged without a
+                                                                       commit
+ctrl ``rho_settings_banks``                       ci 1                 random, largest, one row at 0xFFFF per table with ``PU_MODE``
+                                                                       flipped, random and reset values, each committed over a base of
+                                                                       random other settings: the fields and rows of
+                                                                       ``rho_settings_o``, ``finder_settings_o`` and
+                                                                       ``cluster_settings_o`` in the new active bank equal to the
+                                                                       writes, the other bank kept, no other setting changed
+ctrl ``rho_commit_under_traffic``                 ci 1                 commits of partial random pile-up sets (one of the largest)
+                                                                       under traffic, each followed by one that pends behind an event
+                                                                       in flight: in every clock each bank of the three ports holds the
+                                                                       set of its latest copy, the ports change only at a copy, and
+                                                                       every event sees one whole set from row 0 to its decision
 ================================================  ===================  ===============================================================
 
 Model checks

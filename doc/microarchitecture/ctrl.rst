@@ -332,6 +332,13 @@ meets a bank with an event in flight.
 Record output
 -------------
 
+======================  =================================================================
+module                  content
+======================  =================================================================
+``vy_jet_out``          captures, record words, two record slots, output queue
+``vy_jet_out_rho``      ``RHO`` and ``G`` of the two newest events by event-number parity
+======================  =================================================================
+
 ``vy_jet_out`` captures the jet list at ``list_valid_i``, the sums at
 ``sums_valid_i``, the masses at ``masses_valid_i``, the trijet window counts
 at ``trijets_valid_i``, the largest trijet code at ``trijet_max_valid_i`` and
@@ -369,15 +376,42 @@ section *Record fields of the masses and trijets*.
 
 Besides the 7,680 bits of the two slots, the unit holds the capture
 registers of every field, including 720 bits of candidate lists.
+``vy_jet_out_rho`` keeps each ``rho_i`` pulse whole (valid, tag, ``RHO`` and
+``G``, 52 bits) in the entry of its event-number parity, 104 bits for the two
+entries. The decision copies ``RHO`` and ``G`` of its own event into
+``rho_q`` and ``good_q`` (22 bits) for word 9. Only the 44 bits of ``RHO`` and
+``G`` in the entries reach the record, and the valid bits and tags feed only
+the assertions (*Pair masses, menu and throttle*, section *Record fields of
+RHO and G*).
 
 The write data is taken from a view of the record padded to 64 words, so the
-six-bit word index always selects a defined word. ``formal/jet_out`` proves
-with free inputs that the fill index never leaves words 0 to 59
-(``REC_WORDS``), so a padding word is never written (k-induction at depth 2 in
-a few seconds, ``make formal``). Its harness predates the trijet inputs and
-leaves them unconnected. They feed only capture registers and take no part in
-the fill index. The proof also shows that mutant row 71, which sets the
-padding words to ones, cannot change any output.
+six-bit word index always selects a defined word. ``formal/jet_out`` holds
+one configuration, ``record_word.sby``, with a ``prove`` and a ``cover`` task.
+Its harness connects every port of ``vy_jet_out``, the trijet and candidate
+inputs included, and leaves none unconnected. The stream outputs and
+``dropped_o`` go to wires that nothing reads. Every input is free in every
+clock, with three exceptions: the reset is low in the first clock only,
+successive ``rho_i`` pulses alternate in the parity of their event number,
+and a decision names the tag (crossing ID and event number) of one of the
+two latest pulses. The RTL assertions are compiled out (``VY_NO_ASSERT``),
+and the harness states its own as immediate assertions:
+
+* the fill index never leaves words 0 to 59 (``REC_WORDS``), so a padding
+  word is never written,
+* no record word is written before a decision has loaded the event tag since
+  reset,
+* each entry of ``vy_jet_out_rho`` holds the newest pulse of its parity, and
+  the entry read at a decision is valid and carries the decision's crossing
+  ID and event number (``a_rho_written`` and ``a_rho_tag`` in the RTL),
+* word 9 of the record view carries ``RHO`` (bits 47:32) and ``G`` (bits
+  53:48) of the decided event.
+
+The ``prove`` task passes by k-induction with k = 2, and the ``cover`` task
+(depth 28) reaches its five cover statements, among them a fill that wraps
+from word 59 (step 16) and a write of word 9 with a nonzero ``RHO`` (step
+25). Both time limits are 600 s. In a ``make formal-config-record_word`` run
+for these notes both tasks passed, in 1 s and 3 s. The proof also shows that
+mutant row 71, which sets the padding words to ones, cannot change any output.
 
 Timing
 ------
@@ -461,4 +495,8 @@ assertion                           checks
                                     decision arrives while a slot fills
 ``a_trijet_max_before_decision``    no decision while the largest trijet code of
                                     the event is still due
+``a_rho_written``                   the ``RHO`` entry read at a decision has been
+                                    written since reset
+``a_rho_tag``                       the ``RHO`` entry read carries the crossing ID and
+                                    event number of the decision
 ==================================  ==================================================

@@ -65,6 +65,8 @@ port               dir  type                      use
 ``row_towers_o``   out  ``tower_row_t``           released towers
 ``quality_o``      out  ``quality_t``             lane bits and flags 0 to 5
 ``link_stats_o``   out  ``link_stats_t``          verdicts, pulse with row 0
+``store_write_o``  out  ``store_write_t``         copy of each store write, row ``r``
+                                                  at phase ``8 + r``
 =================  ===  ========================  ==================================
 
 Receiver
@@ -287,11 +289,25 @@ is at their head and are zeroed at release by their verdict.
 phase       action
 ==========  ======================================================
 7 to 70     rows 0 to 63 written (bank of the event)
+8 to 71     copy of rows 0 to 63 on ``store_write_o``
 71          verdicts and release tag loaded, read of row 0
 72 to 134   rows 1 to 63 read
 72 to 135   read data of rows 0 to 63 masked into the output register
 73 to 136   rows 0 to 63 on ``row_ctl_o`` and ``row_towers_o``
 ==========  ======================================================
+
+The pile-up density estimator reads the rows as they are written, not as
+they are released. For every store write the aligner loads ``store_write_o``
+with the row number and the 1,152 bits of all 36 lanes, so row ``r``, written
+at phase ``7 + r``, is on the port at phase ``8 + r``, one clock after the
+write. ``valid`` is set in exactly those clocks. The copy does not take the
+store's write data unchanged. A lane whose FIFO head does not hold the due
+row (an empty FIFO or another row at the head) gives zero in the copy, while
+the store takes the stale head word of that lane as described above. Such a
+lane is marked late and its verdict is not good, so the store and the copy
+differ only in towers that neither the release nor the estimator uses. The
+copy costs 1,159 flops. Only ``valid`` is reset, and the row number and the towers
+load only in a due clock.
 
 Row ``r`` is read at phase ``71 + r`` and leaves at ``73 + r``. The next
 event writes its own row ``r`` at its phase ``7 + r``, which is phase
@@ -355,6 +371,8 @@ port                         flops
 ``row_towers_o``             ``out_towers_q``
 ``quality_o``                ``quality_q``
 ``link_stats_o``             ``stats_valid_q`` and ``verdict_q`` of each lane tracker
+``store_write_o``            ``store_write_valid_q``, ``store_write_row_q``,
+                             ``store_write_towers_q``
 ===========================  ========================================================
 
 The register block drives ``run_i``, ``resync_i``, ``lane_enable_i``,
@@ -432,6 +450,11 @@ assertion                          checks
 ``a_bank_reuse``                   at elaboration, the reads of an event end before
                                    the event after next writes its bank
 ``a_write_row_in_range``           frame store rows 0 to 63 only
+``a_store_write_after_due``        ``store_write_o.valid`` exactly one clock after each
+                                   due clock
+``a_store_write_row``              the copy carries the row number of that write
+``a_store_write_words``            the copy carries the lane words of that write, zero
+                                   for a lane without its due row at the head
 =================================  =================================================
 
 The aligner's other elaboration checks (``a_header_in_period``,
