@@ -12,13 +12,13 @@ software and a testbench see at the pins.
 Ports
 -----
 
-=================  =====  ===========  ==============================================
+=================  =====  ===========  ============================================================
 port               dir    width        meaning
-=================  =====  ===========  ==============================================
+=================  =====  ===========  ============================================================
 ``clk_i``          in     1            clock
 ``rst_ni``         in     1            asynchronous reset, active low
 ``lane_tvalid_i``  in     36           lane ``l`` word valid
-``lane_tready_o``  out    36           lane ``l`` ready, high from clock 3 after reset
+``lane_tready_o``  out    36           lane ``l`` ready, high from the third rising edge after reset
 ``lane_tdata_i``   in     36 x 32      lane ``l`` word
 ``lane_tlast_i``   in     36           lane ``l`` last word of a frame
 ``jet_tvalid_o``   out    1            record word valid
@@ -40,7 +40,7 @@ port               dir    width        meaning
 ``pready_o``       out    1            APB ready
 ``prdata_o``       out    32           APB read data
 ``pslverr_o``      out    1            APB error
-=================  =====  ===========  ==============================================
+=================  =====  ===========  ============================================================
 
 Lane ``l`` of ``lane_tdata_i`` is bits ``32l+31:32l``.
 
@@ -61,10 +61,10 @@ length and header errors are those of *Veery-L1T functional specification*,
 section *Lanes and frames*. The timing that a lane must meet to be on time is
 in its section *Event timebase*. Every receiver holds ``tready`` high from the
 third rising clock edge after ``rst_ni`` rises until the next reset, so a lane
-never sees backpressure. A word offered in the first two clocks after the
-release is not taken. A lane that breaks the protocol changes only its own
-verdict, and only in the events its words reach (see the specification's
-section *Broken lanes*).
+never sees backpressure. The first word taken is the one sampled at the
+fourth rising edge after ``rst_ni`` rises. A lane that breaks the protocol changes
+only its own verdict, and only in the events its words reach (see the
+specification's section *Broken lanes*).
 
 Decision
 --------
@@ -117,9 +117,10 @@ The registers sit on a 16-bit byte address (``paddr_i[15:0]``). Every register
 is 32 bits and word aligned. The block takes the transfer in its setup phase
 and holds ``pready_o`` low for the first 2 clocks of the access phase of a
 write or of a transfer answered with an error, and the first 3 of a register
-read, because decode and the read multiplexer are pipelined. A wait for a
-commit adds to that. A register read returns the value that the register
-holds in the second clock of its access phase. ``pprot_i`` is ignored.
+read, because decode and the read multiplexer are pipelined. A write that
+waits for a commit completes 2 clocks after the copy clock. A register read
+returns the value that the register holds in the second clock of its access
+phase. ``pprot_i`` is ignored.
 
 A table window or ``SPY_DATA`` access takes longer, because it is passed to
 the unit that holds the table. When nothing holds it back, ``pready_o`` stays
@@ -162,7 +163,8 @@ The rules are:
 * While ``rst_ni`` is asserted ``pready_o`` is low and no transfer is taken.
   The reset reaches the register block 2 clocks after ``rst_ni`` rises, so a
   transfer is also taken from its access phase when its setup phase fell in
-  those clocks. An access started in the first clock after ``rst_ni`` rises
+  those clocks. Such a transfer waits up to 2 clocks longer than the figures
+  above. An access started in the first clock after ``rst_ni`` rises
   therefore works.
 
 Address map
@@ -307,7 +309,7 @@ fixed range of that event's phases:
 =================================================  ==========================  ==========
 counters                                           figures of the event        phases
 =================================================  ==========================  ==========
-``LANE_ERR`` (0x0400 to 0x08FC)                    lane verdicts               72 to 80
+``LANE_ERR`` (0x0400 to 0x0870)                    lane verdicts               72 to 80
 tower counters (0x0900 to 0x090C)                  conditioning                137 to 168
 decision counters (0x0910, 0x0914, 0x0920 on)      decision                    183 to 186
 ``RECORDS_DROPPED`` (0x0918)                       room check of its record    184 to 188
@@ -559,7 +561,8 @@ The tables differ in how long an access can wait for the rows of an event:
   lands before the first row and completes in the usual 7 clocks after its
   setup phase.
 * A mask read waits for the end of the rows being conditioned, and a LUT
-  read for one clock without a candidate row.
+  read for one clock without a candidate row. Its completion clock during
+  the rows is not specified beyond that.
 * An isolation table read or write never waits for rows. A write lands in
   the clock in which the unit takes it, between two rows when an event is
   passing, and every row reads the thresholds of both kinds in one clock.

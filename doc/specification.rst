@@ -174,7 +174,8 @@ enabled lanes, so that no single lane can stop or misplace it.
    with ``q`` at least 405.
 
 The search counter ``q`` is 0 at the lane input in the first clock in which
-``searching`` is high. ``locked`` rises in the clock after phase 0 of the
+``searching`` is high. ``searching`` and ``locked`` are the ``SEARCHING`` and
+``LOCKED`` bits of ``STATUS``. ``locked`` rises in the clock after phase 0 of the
 first event, and ``searching`` stays high until then.
 
 With no lane enabled at ``q`` = 323, the lock is taken at ``q`` = 405 with
@@ -991,7 +992,8 @@ start its release after the arming is captured. With ``MODE`` set the first
 such event whose crossing ID equals ``SPY_BCID`` is captured. When the last
 row is stored, ``ARMED`` clears and ``CAPTURED`` sets, and ``SPY_STATUS`` and
 ``SPY_EVENT`` give the crossing ID and event number of the captured event.
-The buffer decides whether it captures an event in the clock of the event's
+During the capture they already give the event being captured, from the
+clock after its row 0 release. The buffer decides whether it captures an event in the clock of the event's
 row 0 release, at phase 73, so an ``ARM`` write that completes by phase 72
 can capture the event. An arming that arrives while an event is being
 released waits for the next event.
