@@ -69,14 +69,14 @@ specification's section *Broken lanes*).
 Decision
 --------
 
-``dec_valid_o`` is high for one clock per event, at phase 183 of the event
-(118 clocks after its nominal trailer, see *Veery-L1T functional
-specification*, section *Outputs*). ``dec_accept_o``, ``dec_bcid_o`` and
-``dec_items_o`` are valid only in that clock. ``dec_items_o`` carries the
+``dec_valid_o`` is high for one clock per event, at phase 185 of the event
+(120 clocks after the trailer at the lock, see *Veery-L1T functional
+specification*, sections *Event timebase* and *Outputs*). ``dec_accept_o``,
+``dec_bcid_o`` and ``dec_items_o`` are valid only in that clock. ``dec_items_o`` carries the
 fired items, after prescale and ``ITEM_MASK``, whether or not the event was
 accepted. ``daq_busy_i`` passes a two-flop synchronizer before the throttle
 uses it. The throttle takes busy for an event from the level of
-``daq_busy_i`` at the rising edge that ends the event's phase 180, three
+``daq_busy_i`` at the rising edge that ends the event's phase 182, three
 clocks before its decision pulse (see the specification's section
 *Throttle*). Its level in any other clock has no effect on that event.
 
@@ -224,12 +224,13 @@ section *Geometry* gives (see *Converting version 1.1 settings* below).
 (0 after reset), ``COMMIT_PENDING`` as ``COMMIT`` reads, and ``ACTIVE_BANK``
 as the active bank (0 after reset), which an event takes in the clock before
 its release starts (see *Settings banks*). ``SEARCHING`` is set while a lock
-search runs and stays set until ``LOCKED`` rises, in the clock after phase 0
-of the first event (see the specification's section *Lock*). ``LOCKED``
-falls in the clock after the phase 0 at which a ``RUN`` clear or ``RESYNC``
-stops the events, while the events already started are still being released
-and decided. After a ``RESYNC`` with ``RUN`` set, ``SEARCHING`` rises again
-once the release of the last event has ended.
+search runs and stays set until ``LOCKED`` rises, in the clock after the
+period start of the first event (phase -3, see the specification's section
+*Lock*). ``LOCKED`` falls in the clock after the period start at which a
+``RUN`` clear or ``RESYNC`` stops the events, while the events already
+started are still being released and decided. After a ``RESYNC`` with
+``RUN`` set, ``SEARCHING`` rises again once the release of the last event has
+ended.
 
 ``INIT_DONE`` is set from the 68th rising edge of ``clk_i`` after ``rst_ni``
 rises, one clock after the clear of the manual mask array has ended, and
@@ -249,10 +250,10 @@ buffer*, which also gives the word addresses behind ``SPY_ADDR``. ``ARM`` and
 ``MODE`` can be written together. The ``ARM`` pulse reaches the spy buffer in
 the clock in which ``pready_o`` completes the write. The buffer decides
 whether to capture an event in the clock of its row 0 release, at its
-phase 73, from the arming it holds at the start of that clock and the
+phase 75, from the arming it holds at the start of that clock and the
 ``MODE`` and ``SPY_BCID`` values of that clock. An ``ARM`` that completes by
-phase 72 can therefore capture the event, and a ``MODE`` or ``SPY_BCID``
-write that completes by phase 73 applies to it. ``SPY_STATUS`` and
+phase 74 can therefore capture the event, and a ``MODE`` or ``SPY_BCID``
+write that completes by phase 75 applies to it. ``SPY_STATUS`` and
 ``SPY_EVENT`` read the spy buffer live and are 0 after reset. A read of
 ``SPY_DATA`` is passed to the spy buffer like a table access and waits until
 it answers (up to one event). It does not wait for ``INIT_DONE``. After
@@ -309,10 +310,10 @@ fixed range of that event's phases:
 =================================================  ==========================  ==========
 counters                                           figures of the event        phases
 =================================================  ==========================  ==========
-``LANE_ERR`` (0x0400 to 0x0870)                    lane verdicts               72 to 80
-tower counters (0x0900 to 0x090C)                  conditioning                137 to 168
-decision counters (0x0910, 0x0914, 0x0920 on)      decision                    183 to 186
-``RECORDS_DROPPED`` (0x0918)                       room check of its record    184 to 188
+``LANE_ERR`` (0x0400 to 0x0870)                    lane verdicts               74 to 82
+tower counters (0x0900 to 0x090C)                  conditioning                139 to 170
+decision counters (0x0910, 0x0914, 0x0920 on)      decision                    185 to 188
+``RECORDS_DROPPED`` (0x0918)                       room check of its record    186 to 190
 =================================================  ==========================  ==========
 
 A ``COUNTER_CLEAR`` that completes by the first phase of a range therefore
@@ -322,9 +323,10 @@ for the whole group. With events in flight a clear can so split one event
 between groups, for example clear its lane errors and count its decision.
 
 In this design each group takes an event's figures in one fixed clock. A
-clear that completes at or before phase 73 (``LANE_ERR``), 140 (tower counters), 183
-(decision counters) or 185 (``RECORDS_DROPPED``) leaves the event's figures
-counted in that group, and one that completes a clock later clears them.
+clear that completes at or before phase 75 (``LANE_ERR``), 142 (tower
+counters), 185 (decision counters) or 187 (``RECORDS_DROPPED``) leaves the
+event's figures counted in that group, and one that completes a clock later
+clears them.
 
 Staging settings
 ~~~~~~~~~~~~~~~~
@@ -554,10 +556,10 @@ The tables differ in how long an access can wait for the rows of an event:
 * A LUT write needs two clocks in a row in which no row with a jet
   candidate is calibrated. Rows without candidates leave such clocks, so a
   write can land between two rows of the event being calibrated. The rows
-  of an event are calibrated at its phases 92 to 155. When every row of
+  of an event are calibrated at its phases 94 to 157. When every row of
   that event has a candidate, the write waits for the end of its rows. A
-  write whose APB setup phase falls at phase 87 to 152 of that event then
-  completes (``pready_o``) at phase 159. One set up at phase 86 or earlier
+  write whose APB setup phase falls at phase 89 to 154 of that event then
+  completes (``pready_o``) at phase 161. One set up at phase 88 or earlier
   lands before the first row and completes in the usual 7 clocks after its
   setup phase.
 * A mask read waits for the end of the rows being conditioned, and a LUT
@@ -645,7 +647,7 @@ done.
 
 The copy and the switch of ``ACTIVE_BANK`` take effect at the end of the copy
 clock. The aligner takes the bank of an event from the active bank in the
-clock before its row 0 release (its phase 72). An event whose release starts
+clock before its row 0 release (its phase 74). An event whose release starts
 in the copy clock or in the clock after it therefore keeps the old bank, and
 every event whose release starts later carries the new one.
 
@@ -720,9 +722,9 @@ table write and the initialization             cannot meet: the write waits for 
                                                initialization, which never overwrites it
 ``HOT_CLEAR`` and an event in flight           the first event that starts its conditioning after the clock in
                                                which ``pready_o`` completes the write clears the memory. An event
-                                               starts its conditioning with its row 0 release, at its phase 73,
-                                               so a write that completes by phase 72 clears in that event and one
-                                               that completes from phase 73 on clears in the next. The clearing
+                                               starts its conditioning with its row 0 release, at its phase 75,
+                                               so a write that completes by phase 74 clears in that event and one
+                                               that completes from phase 75 on clears in the next. The clearing
                                                event is conditioned with the old mask bits and writes zero to
                                                every count and mask bit. An event already being conditioned
                                                updates as usual. While no event runs, the clear waits for the
@@ -730,21 +732,21 @@ table write and the initialization             cannot meet: the write waits for 
 ``HOT_CLEAR`` twice before an event            the clears merge into one
 ``HOT_CLEAR`` and a hot-tower read             the memory keeps its old content until the clearing event updates
                                                it, so a read before that event returns the old content
-``ARM`` and the release of an event            an ``ARM`` that completes by phase 71 of an event can capture that
-                                               event, one that completes from phase 75 on waits for the next
-                                               event, and one at phase 72 to 74 may do either. In this design
-                                               the boundary lies between phases 72 and 73 (see *Control and
+``ARM`` and the release of an event            an ``ARM`` that completes by phase 73 of an event can capture that
+                                               event, one that completes from phase 77 on waits for the next
+                                               event, and one at phase 74 to 76 may do either. In this design
+                                               the boundary lies between phases 74 and 75 (see *Control and
                                                status*).
 ``ARM`` during a capture                       the capture stops, ``CAPTURED`` stays clear, and the buffer is
                                                armed for the events that start their release later. Rows stored by
                                                the stopped capture stay until they are overwritten, and
                                                ``SPY_STATUS``, ``SPY_EVENT`` and the verdict and tag words show the
-                                               stopped event. An ``ARM`` that completes at phase 73 of an event
+                                               stopped event. An ``ARM`` that completes at phase 75 of an event
                                                that the buffer, already armed, captures stops that capture after
                                                its row 0.
 ``MODE`` or ``SPY_BCID`` write while armed     applies to the events whose release starts after it, with the
                                                phases given for ``ARM``. In this design the boundary lies between
-                                               phases 73 and 74.
+                                               phases 75 and 76.
 ``SPY_DATA`` read and a capture in progress    the word of a row is the previous capture's until that row is
                                                stored and the new one's after it. The verdict and tag words are
                                                old or new until ``CAPTURED`` sets (see the specification).
@@ -753,16 +755,16 @@ table write and the initialization             cannot meet: the write waits for 
 ``RUN`` set before ``INIT_DONE``               the search starts once ``INIT_DONE`` is set (see the
                                                specification's section *Lock*)
 ``RESYNC`` or ``RUN`` clear and an event       every event already started is released and decided (see the
-                                               specification's section *Lock*). A write that completes by phase 78
-                                               stops the event of the next phase 0, one that completes from phase
-                                               1 on lets the event of the phase 0 before it run, and one at phase
-                                               79, 80 or 0 may do either. In this design a write that completes
-                                               at phase 79 or 80 stops the event of the next phase 0, and one
-                                               that completes in a phase 0 clock stops the event of that phase 0.
-                                               A ``RUN`` clear that is undone before the next phase 0 still stops
-                                               the events, as a ``RESYNC`` does.
-``LOCKED`` and a ``RUN`` clear or ``RESYNC``   ``LOCKED`` falls in the clock after the phase 0 at which the events
-                                               stop, before the events already started have been decided
+                                               specification's section *Lock*). A write that completes 3 clocks
+                                               or more before a period start stops the event of that period
+                                               start, one that completes after it lets that event run, and one
+                                               in the 2 clocks before it or in its clock may do either. In this
+                                               design every write that completes by the period start clock,
+                                               that clock included, stops the event of that period start. A
+                                               ``RUN`` clear that is undone before the next period start still
+                                               stops the events, as a ``RESYNC`` does.
+``LOCKED`` and a ``RUN`` clear or ``RESYNC``   ``LOCKED`` falls in the clock after the period start at which the
+                                               events stop, before the events already started have been decided
 ``RESYNC`` while idle or draining              does nothing and is not kept. When a drain ends the aligner is idle,
                                                and with ``RUN`` set it starts a search, whether or not a ``RESYNC``
                                                came during the drain.
@@ -771,8 +773,8 @@ table write and the initialization             cannot meet: the write waits for 
 lane enable or ``SLOT`` write during a search  the search goes on. It uses the enables of ``q`` = 323 and ``SLOT``
                                                as it is 2 clocks after each header reaches the lane input (see the
                                                specification's section *Lock*)
-``SLOT`` or lane enable write while locked     the lock is kept. Each event takes both at its phase 72, so a write
-                                               by phase 70 applies to the event and one from phase 73 on to the
+``SLOT`` or lane enable write while locked     the lock is kept. Each event takes both at its phase 74, so a write
+                                               by phase 72 applies to the event and one from phase 75 on to the
                                                next (see the specification's section *Lock*)
 ``ORBIT`` write while searching or locked      the value in use is kept. The next search takes the new one at its
                                                ``q`` = 0, after ``RESYNC``, after ``RUN`` is cleared and set
@@ -780,7 +782,7 @@ lane enable or ``SLOT`` write during a search  the search goes on. It uses the e
                                                specification's section *Lock*)
 live register write and an event in flight     the new value is out from the clock in which the write completes.
                                                Units take it where the specification says.
-``daq_busy_i`` and a decision                  only the level at the edge that ends phase 180 of the event counts
+``daq_busy_i`` and a decision                  only the level at the edge that ends phase 182 of the event counts
                                                (see *Decision*)
 two decisions and one free slot                the first record takes the slot, the second is dropped
 room check and a slot being emptied            a slot is free from the clock after its word 59 handshake, so a

@@ -11,7 +11,7 @@ angle of every listed jet to it, finds electron, photon and tau candidates and
 keeps the 12 hardest of each kind, forms 32 trigger items, and throttles
 accepts with byte-based leaky buckets. Every stage after
 the link receivers is a fixed pipeline without stall, so the decision for
-every event leaves a constant number of clocks after its nominal trailer.
+every event leaves a constant number of clocks after the trailer at the lock.
 Errors change data and flags, never timing.
 
 This note gives every rule and number that the reference model and the tests
@@ -48,30 +48,48 @@ Event timebase
 --------------
 
 The aligner owns an event counter that runs through phases 0 to 80. Phase 0
-of an event is the clock at which the header of a lane without skew reaches
-the lane input. All other timing is given in phases of the event it belongs
-to, and phases past 80 belong to the same event while the next one has
-already started.
+of an event is the clock at which the header that won the lock (section
+*Lock*) reached the lane input, in the 81-clock rhythm fixed by the search.
+The other headers of its group came up to 6 clocks later. All other timing
+is given in phases of the event it belongs to, and phases past 80 belong to
+the same event while the next one has already started.
+
+Every lane sends its header within a span of 7 clocks around its nominal
+header, from 2 clocks before it (jitter) to 4 clocks after it (skew). The lock
+sees where the headers fell during the search, not where the nominal header
+lies, so it cannot tell a lane at the start of its span from one at the end.
+A lane is therefore on time with its header from phase -6 to phase 6,
+provided it sends its words back to back. Every span of 7 clocks that
+contains phase 0 lies inside these 13 clocks, so every lane whose headers stay
+in one such span over the whole run, search included, is on time in every
+event. The lanes' period for an event starts at phase -4, when a header from
+phase -6 leaves its receiver.
 
 ==========================  ===========  ==========================================
 point                       phase        note
 ==========================  ===========  ==========================================
-nominal header              0
-nominal trailer             65           latency reference for L
-latest on-time trailer      69           ``SKEW_MAX`` = 4
-row ``r`` due               7 + r        ``1 + r + SKEW_MAX + 2``
-lane verdicts final         72
-release of row ``r``        73 + r       rows 0 to 63 at 73 to 136
-``RHO`` of the event        80           section *Event-level pile-up density*
-pair masses and sums        177          with ``MHT_PHI``, ``DPHI_MHT`` and the
+period start                -4           77 of the event before
+earliest on-time header     -6
+header at the lock          0
+latest on-time header       6
+trailer at the lock         65           latency reference for L
+latest on-time trailer      71
+row ``r`` due               9 + r        ``1 + r + 6 + 2``
+lane verdicts final         74
+release of row ``r``        75 + r       rows 0 to 63 at 75 to 138
+``RHO`` of the event        82           section *Event-level pile-up density*
+pair masses and sums        179          with ``MHT_PHI``, ``DPHI_MHT`` and the
                                          trijet window counts
-largest trijet code         179
-decision                    183          L = 118 clocks after phase 65
+largest trijet code         181
+decision                    185          L = 120 clocks after phase 65
 ==========================  ===========  ==========================================
 
-A lane may start its frame from 2 clocks before phase 0 (jitter) to 4 clocks
-after it (skew) and still be on time in every row, provided it sends its words
-back to back.
+The decision comes 120 clocks after the trailer of the lanes at the lock, in
+every event of a run. A lane without skew has its nominal header from phase
+-4 to phase 2, wherever its span put the headers that the lock saw, so the
+decision comes 118 to 124 clocks after that lane's nominal trailer. The lock
+at 0 gives 120, a lock on headers at the jitter limit (phase 0 two clocks
+before nominal) gives 118, and a lock on headers 4 clocks late gives 124.
 
 Lanes and frames
 ----------------
@@ -132,7 +150,7 @@ Row words enter a 16-word skew FIFO two clocks after they reach the lane
 input. A push into a full FIFO is an overflow, and the frame is zeroed. A push
 in the same clock as a pop is not an overflow. Only rows of an event's frame
 enter the FIFO, and none after the lane is late, so under the frame assignment
-rule below a lane holds at most 7 rows whatever it sends. The overflow verdict
+rule below a lane holds at most 13 rows whatever it sends. The overflow verdict
 guards the logic, and no lane traffic, legal or broken, reaches it.
 
 A header with a wrong marker still has its frame length checked, so such a
@@ -144,43 +162,54 @@ Lock
 ~~~~
 
 The lock finds phase 0 and the expected crossing ID from the majority of the
-enabled lanes, so that no single lane can stop or misplace it.
+enabled lanes, so that no single lane can stop it.
 
 #. The search starts when ``RUN`` is set, the tables are initialized and no
    event is being released. A search counter ``q`` starts at 0.
 #. Window A is ``q`` from 81 to 161 and window B from 162 to 242. For every
    lane and window the first header that reaches the lane input inside the
-   window is recorded with ``h = q mod 81`` and
-   ``b = (crossing ID - 9 * floor(q / 81)) mod ORBIT``. The record is valid
-   when its frame ends with a good CRC, marker, lane number, slot and length
-   before ``q`` = 324. The slot is compared with ``SLOT`` as it is two
-   clocks after the header reaches the lane input, when the receiver reports
-   the header. The crossing ID is not checked
-   here.
+   window is recorded with ``h = (q - 4) mod 81`` and
+   ``b = (crossing ID - 9 * floor((q - 4) / 81)) mod ORBIT``, so ``h`` is the
+   value of ``q mod 81`` at which the lane's period would start. The record
+   is valid when its frame ends with a good CRC, marker, lane number, slot
+   and length before ``q`` = 324. The slot is compared with ``SLOT`` as it
+   is two clocks after the header reaches the lane input, when the receiver
+   reports the header. The crossing ID is not checked here.
 #. The lanes enabled at ``q`` = 323, the last clock of the records, take
    part in the rest of the search. Every valid record ``i`` of such a lane is
-   a candidate. Record ``j`` of another or the same lane belongs to it when ``d = (h_j - h_i) mod 81`` is at most
-   ``SKEW_MAX`` and ``b_j = b_i - 9 * [h_j < h_i]`` (mod ``ORBIT``). The
-   candidate's count is the number of taking part lanes with at least one
-   record that belongs to it.
+   a candidate. Record ``j`` of another or the same lane belongs to it when
+   ``d = (h_j - h_i) mod 81`` is at most 6 and
+   ``b_j = b_i - 9 * [h_j < h_i]`` (mod ``ORBIT``). The candidate's count is
+   the number of taking part lanes with at least one record that belongs to
+   it.
 #. The candidate with the highest count wins, and on equal counts the one
    found first, in the order lane 0 window A, lane 0 window B, lane 1 window
    A and so on. The lock is taken when the winning count is more than half
-   the number of lanes taking part. Otherwise the search starts again from step 2,
-   with ``q`` at 0 in the clock after the decision.
-#. Phase 0 is then every clock with ``q mod 81 = h`` of the winner, and the
-   expected crossing ID at such a clock is ``b + 9 * floor(q / 81)`` of the
-   winner (mod ``ORBIT``). The first event starts at the first such clock
-   with ``q`` at least 405.
+   the number of lanes taking part. Otherwise the search starts again from
+   step 2, with ``q`` at 0 in the clock after the decision.
+#. The lanes' period then starts at every clock with ``q mod 81 = h`` of the
+   winner, and phase 0 is 4 clocks later, at the winner's header. The
+   expected crossing ID of the event whose period starts at ``q`` is
+   ``b + 9 * floor(q / 81)`` of the winner (mod ``ORBIT``). The first event's
+   period starts at the first such clock with ``q`` at least 405, so its
+   phase 0 comes at ``q`` from 409 to 489.
+
+A candidate counts every lane with a header from its own to 6 clocks later,
+a span of 7 clocks. When every lane keeps its headers in one span of 7
+clocks, the candidate of the earliest header counts every lane with a valid
+record and wins, and phase 0 falls on that header. Every lane is then on
+time afterwards wherever it moves inside its span (section *Event
+timebase*), also a lane that was disabled or sent only bad frames during the
+search.
 
 The search counter ``q`` is 0 at the lane input in the first clock in which
 ``searching`` is high. ``searching`` and ``locked`` are the ``SEARCHING`` and
-``LOCKED`` bits of ``STATUS``. ``locked`` rises in the clock after phase 0 of the
-first event, and ``searching`` stays high until then.
+``LOCKED`` bits of ``STATUS``. ``locked`` rises in the clock after the period
+start of the first event (phase -3), and ``searching`` stays high until then.
 
-With no lane enabled at ``q`` = 323, the lock is taken at ``q`` = 405 with
-phase 0 there and an expected crossing ID of 0. A write to the lane enables,
-``SLOT`` or ``ORBIT`` never restarts a search. An enable write that completes
+With no lane enabled at ``q`` = 323, the lock is taken with the first period
+start at ``q`` = 405, phase 0 at ``q`` = 409 and an expected crossing ID of
+0. A write to the lane enables, ``SLOT`` or ``ORBIT`` never restarts a search. An enable write that completes
 by ``q`` = 321 of a search counts for it, one that completes from ``q`` = 324
 on does not, and one in between may do either. A later write acts from the
 next search or, once the lock is taken, as the rule for a locked block below
@@ -193,19 +222,19 @@ the next search, so a write to it while locked acts only after ``RESYNC`` or
 after ``RUN`` is cleared and set again. Events run with every lane zeroed if
 all lanes stop.
 
-Clearing ``RUN`` or writing ``RESYNC`` takes effect at the next phase 0: no
-new event starts, and every event already started is assembled, released and
+Clearing ``RUN`` or writing ``RESYNC`` takes effect at the next period start
+(phase -4): no new event starts, and every event already started is assembled, released and
 decided. After the release of the last event ends, the aligner is idle
 (``RUN`` clear) or searches again (``RESYNC`` with ``RUN`` set). During a
 search, clearing ``RUN`` stops it at once. ``RESYNC`` during a search, up to
-phase 0 of the first event, drops every record taken so far and starts the
+the period start of the first event, drops every record taken so far and starts the
 search again at step 1, with ``q`` at 0 after the same delay as a search
 that ``RUN`` starts. ``searching`` stays high across the restart.
 
 The lane enables and ``SLOT`` may change while locked. The lock and the
-timebase are kept, and each event takes both at its phase 72 for all of its
-lane verdicts. A write that completes by phase 70 of an event applies to that
-event, one that completes from phase 73 on applies from the next event, and
+timebase are kept, and each event takes both at its phase 74 for all of its
+lane verdicts. A write that completes by phase 72 of an event applies to that
+event, one that completes from phase 75 on applies from the next event, and
 one in between applies to one of the two. A lane enabled while its frame is
 arriving gets the verdict that the frame earns, because the receivers follow
 the frames of disabled lanes too.
@@ -213,13 +242,13 @@ the frames of disabled lanes too.
 Alignment and lane verdicts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At phase ``7 + r`` the aligner takes row ``r`` of the current frame from
+At phase ``9 + r`` the aligner takes row ``r`` of the current frame from
 every lane FIFO that holds it at its head and writes the assembled 1,152-bit
 row into the frame store. A lane whose row ``r`` is not at the head at that
 clock is late for the whole event, and the rest of its frame is discarded as
 it arrives.
 
-At phase 72 every lane has one verdict. The first of the following that holds
+At phase 74 every lane has one verdict. The first of the following that holds
 is taken:
 
 =====  ==========  ================================================================
@@ -232,27 +261,27 @@ code   verdict     condition
 4      crc         frame complete with a CRC mismatch
 5      overflow    skew FIFO overflow during the frame
 6      late        a row not at the FIFO head when due, no frame, or frame not
-                   complete by phase 72
+                   complete by phase 74
 =====  ==========  ================================================================
 
 The order of the table holds whatever the order in which the conditions
 arise, so a frame whose rows were late and that shows a length error by phase
-69 has the length verdict.
+71 has the length verdict.
 
-A frame is complete when its trailer reaches the lane input by phase 69. Only
-what reaches the lane input by phase 69 counts: a length error shown by a word
+A frame is complete when its trailer reaches the lane input by phase 71. Only
+what reaches the lane input by phase 71 counts: a length error shown by a word
 that arrives later (an early ``tlast`` or word 65 without it) leaves the frame
 incomplete, so the lane is late, unless its header was already wrong. A
-header that arrives after phase 69 does not count either, so its frame makes
+header that arrives after phase 71 does not count either, so its frame makes
 the lane late whatever the header holds. The event's frame of a lane is the
-first frame whose header arrives from phase -2 on. A frame whose header
-arrives more than 2 clocks early belongs to the previous event, so it is
+first frame whose header arrives from phase -6 on. A frame whose header
+arrives more than 6 clocks early belongs to the previous event, so it is
 discarded as excess and the lane is late for the event. Every frame that is
 not the event's frame of some event is excess. It is discarded whole, and its
 errors count in no verdict and no counter, so an event whose own frame is
 good stays good when a second frame follows it in its window.
 
-From phase 73 the aligner releases rows 0 to 63, one per clock, with the
+From phase 75 the aligner releases rows 0 to 63, one per clock, with the
 towers of every lane whose verdict is not good forced to zero. Each event
 carries a tag: the expected crossing ID, a 16-bit event number that counts
 released events from reset and wraps from 65,535 to 0, and the settings
@@ -294,8 +323,8 @@ verdict. The verdicts and towers of the other lanes, the crossing IDs, the
 event numbers and the timing of every event stay as they would be without it.
 During a search its headers count by the lock rules like those of any lane.
 
-A stretch of broken words touches every event whose window, from phase -2 to
-phase 78, one of its words reaches, and also the next event when the stretch
+A stretch of broken words touches every event whose window, from phase -6 to
+phase 74, one of its words reaches, and also the next event when the stretch
 ends without ``tlast``. The lane's verdict can differ from that of clean
 traffic only in touched events. A touched event can still be good, when its
 own frame is clean and on time and the broken words in its window form excess
@@ -368,8 +397,8 @@ bit is set.
 
 A clear request (``HOT_CLEAR``) makes the first event that starts its
 conditioning after the request write zero to every count and mask bit. An
-event starts its conditioning with its row 0 release at phase 73, so a
-request that arrives by phase 72 acts in that event and a later one in the
+event starts its conditioning with its row 0 release at phase 75, so a
+request that arrives by phase 74 acts in that event and a later one in the
 next. The clearing event writes zero even with ``HOT_ENABLE`` clear, while
 it is still conditioned with the old mask bits. Mask bits cleared so count as
 released.
@@ -396,7 +425,7 @@ taken from its raw word:
 
 ``ETA_SCALE``, the manual mask and the auto-mask are not applied. The
 estimator sees each row as the aligner writes it into the frame store, except
-that a lane whose row ``r`` is not at the head of its FIFO at phase ``7 + r``
+that a lane whose row ``r`` is not at the head of its FIFO at phase ``9 + r``
 has ``e`` = 0 for all its towers in that row. The frame store itself keeps
 whatever word that lane had at its head. Such a lane is late, so its verdict
 is not good and its towers add nothing to ``RHO_SUM`` either way.
@@ -446,8 +475,8 @@ Timing
 ~~~~~~
 
 Row ``r`` is read as the aligner writes it into its frame store at phase
-``7 + r``, before any row is released. ``RHO`` and ``G`` of an event are
-ready at phase 80 (``PHASE_RHO``), with the event tag of its release. They
+``9 + r``, before any row is released. ``RHO`` and ``G`` of an event are
+ready at phase 82 (``PHASE_RHO``), with the event tag of its release. They
 travel with the event to the record (section *Outputs*), where word 9 holds
 them.
 
@@ -897,7 +926,7 @@ when
 * the global level is at least the cost,
 * every enabled trigger rule allows it, and
 * ``daq_busy_i`` is low at the decision. The level used is the one sampled
-  at the rising edge that ends phase 180, three clocks before the decision
+  at the rising edge that ends phase 182, three clocks before the decision
   pulse, taken through the two-flop synchronizer.
 
 On accept the cost is taken from the global bucket and from every eligible
@@ -926,7 +955,7 @@ first reached the cost.
 Outputs
 -------
 
-Every event gives one decision pulse at phase 183 (``L`` = 118) with the
+Every event gives one decision pulse at phase 185 (``L`` = 120) with the
 accept bit, the crossing ID and the fired items.
 
 Every event also gives one record of 60 words of 64 bits on the jet output
@@ -994,7 +1023,7 @@ row is stored, ``ARMED`` clears and ``CAPTURED`` sets, and ``SPY_STATUS`` and
 ``SPY_EVENT`` give the crossing ID and event number of the captured event.
 During the capture they already give the event being captured, from the
 clock after its row 0 release. The buffer decides whether it captures an event in the clock of the event's
-row 0 release, at phase 73, so an ``ARM`` write that completes by phase 72
+row 0 release, at phase 75, so an ``ARM`` write that completes by phase 74
 can capture the event. An arming that arrives while an event is being
 released waits for the next event.
 
@@ -1004,7 +1033,7 @@ start their release later. The rows that the stopped capture stored stay, so
 the buffer then holds rows of two events, those of the stopped capture and
 older ones in the other rows. The verdict and tag words, ``SPY_STATUS`` and
 ``SPY_EVENT`` give the stopped event. An ``ARM`` write that completes at
-phase 73 of an event that the buffer, already armed, captures stops that
+phase 75 of an event that the buffer, already armed, captures stops that
 capture after its row 0.
 
 Software reads the buffer through ``SPY_ADDR`` and ``SPY_DATA``. A read of

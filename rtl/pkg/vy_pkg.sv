@@ -48,19 +48,27 @@ package vy_pkg;
   // EVENT TIMEBASE
   localparam int unsigned EVENT_CLKS = 81;
   localparam int unsigned PHASE_W = 8;
-  localparam int unsigned SKEW_MAX = 4;
-  localparam int unsigned JITTER_MAX = 2;
+  localparam int unsigned SKEW_MAX = 4;  // lane header after its nominal one
+  localparam int unsigned JITTER_MAX = 2;  // lane header before its nominal one
   localparam int unsigned RX_DELAY = 2;
   localparam int unsigned FRAME_WORDS = 66;
   localparam int unsigned SKEW_FIFO_DEPTH = 16;
+
+  // Phase 0 is the header of the lanes that won the lock. Their nominal
+  // header can lie anywhere in their span of JITTER_MAX + SKEW_MAX, so a
+  // lane is on time from that many clocks before phase 0 to as many after.
+  localparam int unsigned LOCK_SPAN = JITTER_MAX + SKEW_MAX;  // 6
+  localparam int unsigned ON_TIME_EARLY = LOCK_SPAN;
+  localparam int unsigned ON_TIME_LATE = LOCK_SPAN;
+  localparam int unsigned PERIOD_LEAD = ON_TIME_EARLY - RX_DELAY;  // lane period start before phase 0
   localparam int unsigned PHASE_TRAILER = 65;
-  localparam int unsigned PHASE_ROW0_DUE = 1 + SKEW_MAX + RX_DELAY;  // 7
-  localparam int unsigned PHASE_VERDICT = 72;
-  localparam int unsigned PHASE_RELEASE = 73;
+  localparam int unsigned PHASE_ROW0_DUE = 1 + ON_TIME_LATE + RX_DELAY;  // 9
+  localparam int unsigned PHASE_VERDICT = PHASE_TRAILER + ON_TIME_LATE + RX_DELAY + 1;  // 74
+  localparam int unsigned PHASE_RELEASE = PHASE_VERDICT + 1;  // 75
   localparam int unsigned LOCK_WINDOW_A = 81;
   localparam int unsigned LOCK_WINDOW_B = 162;
   localparam int unsigned LOCK_RECORD_END = 324;
-  localparam int unsigned LOCK_START_MIN = 405;
+  localparam int unsigned LOCK_START_MIN = 405;  // q of the first period start
 
   // LATENCY BUDGET (clocks from a row entering a unit to the same row leaving)
   localparam int unsigned LAT_COND = 3;
@@ -79,18 +87,18 @@ package vy_pkg;
   localparam int unsigned LAT_CLUSTER = LAT_WSUM + 1;  // conditioned row in to candidate slots out
   localparam int unsigned LAT_CLUS_SORT_ROW = 4;  // 36 slots to the top 12 of a row
 
-  localparam int unsigned PHASE_COND_ROW0 = PHASE_RELEASE + LAT_COND;  // 76
-  localparam int unsigned PHASE_CAND_ROW0 = PHASE_COND_ROW0 + LAT_WINLM;  // 92
-  localparam int unsigned PHASE_CALIB_ROW0 = PHASE_CAND_ROW0 + LAT_CALIB;  // 96
-  localparam int unsigned PHASE_SORT_ROW0 = PHASE_CALIB_ROW0 + LAT_SORT_ROW;  // 100
-  localparam int unsigned PHASE_LIST = PHASE_SORT_ROW0 + N_ROWS - 1 + LAT_SORT_MERGE;  // 166
+  localparam int unsigned PHASE_COND_ROW0 = PHASE_RELEASE + LAT_COND;  // 78
+  localparam int unsigned PHASE_CAND_ROW0 = PHASE_COND_ROW0 + LAT_WINLM;  // 94
+  localparam int unsigned PHASE_CALIB_ROW0 = PHASE_CAND_ROW0 + LAT_CALIB;  // 98
+  localparam int unsigned PHASE_SORT_ROW0 = PHASE_CALIB_ROW0 + LAT_SORT_ROW;  // 102
+  localparam int unsigned PHASE_LIST = PHASE_SORT_ROW0 + N_ROWS - 1 + LAT_SORT_MERGE;  // 168
   localparam int unsigned PHASE_CLUS_ROW0 = PHASE_COND_ROW0 + LAT_CLUSTER;
   localparam int unsigned PHASE_CLUS_LIST = PHASE_CLUS_ROW0 + LAT_CLUS_SORT_ROW + N_ROWS - 1 +
       LAT_SORT_MERGE;
-  localparam int unsigned PHASE_MASS = PHASE_LIST + LAT_PAIR;  // 177
-  localparam int unsigned PHASE_MENU = PHASE_MASS + LAT_MENU;  // 180
-  localparam int unsigned PHASE_DECISION = PHASE_MENU + LAT_THROTTLE;  // 183
-  localparam int unsigned LATENCY_L = PHASE_DECISION - PHASE_TRAILER;  // 118
+  localparam int unsigned PHASE_MASS = PHASE_LIST + LAT_PAIR;  // 179
+  localparam int unsigned PHASE_MENU = PHASE_MASS + LAT_MENU;  // 182
+  localparam int unsigned PHASE_DECISION = PHASE_MENU + LAT_THROTTLE;  // 185
+  localparam int unsigned LATENCY_L = PHASE_DECISION - PHASE_TRAILER;  // 120
 
   // FRAME FORMAT
   localparam int unsigned MARKER_W = 8;
@@ -359,7 +367,7 @@ package vy_pkg;
   localparam int unsigned RHO_AREA_FRAC_W = 6;
   localparam int unsigned RHO_TERM_W = 14;  // floor(RHO * area), at most 15,359
   localparam int unsigned ISO_LIMIT_W = 17;  // isolation compares
-  localparam int unsigned PHASE_RHO = 80;  // RHO valid pulse
+  localparam int unsigned PHASE_RHO = PHASE_RELEASE + 7;  // RHO valid pulse, 82
 
   typedef logic [RHO_W-1:0] rho_value_t;
   typedef logic [RHO_AREA_W-1:0] rho_area_t;
