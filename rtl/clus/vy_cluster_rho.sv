@@ -58,8 +58,8 @@ module vy_cluster_rho
   endfunction
 
   // CAPTURE
-  // The last row of the previous event takes its first product at phase 63
-  // of this one, so the pulse at phase 80 can replace the value.
+  // The last row of the previous event takes its first product at phase 65
+  // of this one, so the pulse at phase 82 can replace the value.
   rho_value_t rho_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

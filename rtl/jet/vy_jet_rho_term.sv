@@ -46,9 +46,9 @@ module vy_jet_rho_term
   );
 
   // RHO CAPTURE
-  // One register is enough. In the chip the pulse comes at phase 80, after
-  // the multiply of row 63 of the event before (phase 69) and before that
-  // of row 0 (phase 87).
+  // One register is enough. In the chip the pulse comes at phase 82, after
+  // the multiply of row 63 of the event before (phase 71) and before that
+  // of row 0 (phase 89).
   rho_value_t rho_q;
   event_tag_t rho_tag_q;
   logic captured_q;

@@ -55,7 +55,7 @@ module vy_aligner
   phase_t phase_q;
   phase_t phase_d;
   phase_t phase_after_lock;
-  logic arrival_q;  // the period from phase 0 to 80 carries an event
+  logic arrival_q;  // the current period carries an event
   logic arrival_d;
   logic stop_pending_q;
   logic stop_pending_d;
@@ -91,7 +91,7 @@ module vy_aligner
   assign event_start = phase_zero_q && ((state_q == ALIGN_RUN && !stop_request)
       || (state_q == ALIGN_ARMED && run_i && !resync_i && search_q >= Q_W'(LOCK_FIRST_Q)));
   assign open = phase_zero_q ? event_start : arrival_q;
-  assign verdict_load = arrival_q && phase_q == phase_t'(PHASE_VERDICT_LOAD);
+  assign verdict_load = arrival_q && phase_q == phase_t'(PERIOD_VERDICT_LOAD);
   assign expected = phase_zero_q ? expected_next_q : expected_q;
   assign search_begin = state_q == ALIGN_IDLE || (searching && resync_i)
       || (state_q == ALIGN_SEARCH && decide && !lock_taken);
@@ -205,10 +205,10 @@ module vy_aligner
 
   // RECEIVER CONTROL
   // The receivers act on take, cancel and the due row in the clock they
-  // arrive, so all of them are formed a clock ahead. Whether a phase 0 starts
-  // an event depends on RUN and RESYNC in that clock, so the take decision for
-  // it assumes a start in RUN and ARMED, and cancel flushes the FIFOs in the
-  // clock after when no event started.
+  // arrive, so all of them are formed a clock ahead. Whether a period start
+  // begins an event depends on RUN and RESYNC in that clock, so the take
+  // decision for it assumes a start in RUN and ARMED, and cancel flushes the
+  // FIFOs in the clock after when no event started.
   logic start_next;
   logic open_next;
   logic open_expected_q;
@@ -219,8 +219,8 @@ module vy_aligner
 
   assign start_next = (state_d == ALIGN_RUN && !stop_pending_d) || state_d == ALIGN_ARMED;
   assign open_next = phase_zero_d ? start_next : arrival_d;
-  assign due_d = arrival_d && phase_d >= phase_t'(PHASE_ROW0_DUE)
-      && phase_d <= phase_t'(PHASE_ROW_LAST_DUE);
+  assign due_d = arrival_d && phase_d >= phase_t'(PERIOD_ROW0_DUE)
+      && phase_d <= phase_t'(PERIOD_ROW_LAST_DUE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,7 +235,7 @@ module vy_aligner
       // Loaded only for a due row, so the phases after the last one never
       // carry a row number that wrapped to 0.
       if (due_d) begin
-        due_row_q <= row_t'(phase_d - phase_t'(PHASE_ROW0_DUE));
+        due_row_q <= row_t'(phase_d - phase_t'(PERIOD_ROW0_DUE));
       end
     end
   end
@@ -311,7 +311,7 @@ module vy_aligner
   row_t read_valid_row_q;
   tower_row_t store_rdata;
 
-  assign read_start = arrival_q && phase_q == phase_t'(PHASE_READ0);
+  assign read_start = arrival_q && phase_q == phase_t'(PERIOD_READ0);
   assign read_en = read_start || read_busy_q;
   assign read_row = read_start ? '0 : read_row_q;
   assign read_bank = read_start ? write_bank_q : read_bank_q;
@@ -504,36 +504,40 @@ module vy_aligner
   logic due_now;
 
   assign row_before = out_row_q - 1'b1;
-  assign due_now = arrival_q && phase_q >= phase_t'(PHASE_ROW0_DUE)
-      && phase_q <= phase_t'(PHASE_ROW_LAST_DUE);
+  assign due_now = arrival_q && phase_q >= phase_t'(PERIOD_ROW0_DUE)
+      && phase_q <= phase_t'(PERIOD_ROW_LAST_DUE);
 
-  assign release_sum = (PHASE_W + 1)'(PHASE_RELEASE) + (PHASE_W + 1)'(out_row_q);
+  assign release_sum = (PHASE_W + 1)'(PERIOD_RELEASE) + (PHASE_W + 1)'(out_row_q);
   assign release_phase = phase_t'((release_sum >= (PHASE_W + 1)'(EVENT_CLKS))
       ? release_sum - (PHASE_W + 1)'(EVENT_CLKS) : release_sum);
 
   // Timebase of the package against the logic of this unit
-  `VY_ASSERT_INIT(a_header_in_period, JITTER_MAX <= RX_DELAY)
-  `VY_ASSERT_INIT(a_row0_after_skew, PHASE_ROW0_DUE == 1 + SKEW_MAX + RX_DELAY)
-  `VY_ASSERT_INIT(a_trailer_at_verdict, PHASE_TRAILER + SKEW_MAX + RX_DELAY == PHASE_VERDICT_LOAD)
-  `VY_ASSERT_INIT(a_rows_before_verdict, PHASE_ROW_LAST_DUE < PHASE_VERDICT_LOAD)
-  `VY_ASSERT_INIT(a_verdict_phase, PHASE_VERDICT_LOAD + 1 == PHASE_VERDICT)
-  `VY_ASSERT_INIT(a_release_phase_read, PHASE_READ0 + 2 == PHASE_RELEASE)
-  `VY_ASSERT_INIT(a_release_after_rows, PHASE_READ0 > PHASE_ROW_LAST_DUE)
-  `VY_ASSERT_INIT(a_bank_reuse, PHASE_READ0 + N_ROWS - 1 < 2 * EVENT_CLKS + PHASE_ROW0_DUE)
+  `VY_ASSERT_INIT(a_header_in_period, ON_TIME_EARLY == PERIOD_LEAD + RX_DELAY)
+  `VY_ASSERT_INIT(a_budget_in_span, JITTER_MAX + SKEW_MAX <= LOCK_SPAN)
+  `VY_ASSERT_INIT(a_span_on_time, LOCK_SPAN <= ON_TIME_EARLY && LOCK_SPAN <= ON_TIME_LATE)
+  `VY_ASSERT_INIT(a_row0_after_skew, PERIOD_ROW0_DUE == PERIOD_LEAD + ON_TIME_LATE + RX_DELAY + 1)
+  `VY_ASSERT_INIT(a_trailer_at_verdict,
+                  PERIOD_LEAD + PHASE_TRAILER + ON_TIME_LATE + RX_DELAY == PERIOD_VERDICT_LOAD)
+  `VY_ASSERT_INIT(a_rows_before_verdict, PERIOD_ROW_LAST_DUE < PERIOD_VERDICT_LOAD)
+  `VY_ASSERT_INIT(a_verdict_phase, PERIOD_VERDICT_LOAD + 1 == PERIOD_VERDICT)
+  `VY_ASSERT_INIT(a_release_phase_read, PERIOD_READ0 + 2 == PERIOD_RELEASE)
+  `VY_ASSERT_INIT(a_release_after_rows, PERIOD_READ0 > PERIOD_ROW_LAST_DUE)
+  `VY_ASSERT_INIT(a_release_ends_next_period, PERIOD_RELEASE + N_ROWS - 1 < 2 * EVENT_CLKS)
+  `VY_ASSERT_INIT(a_bank_reuse, PERIOD_READ0 + N_ROWS - 1 < 2 * EVENT_CLKS + PERIOD_ROW0_DUE)
   `VY_ASSERT_INIT(a_rows_within_event, N_ROWS <= EVENT_CLKS)
   `VY_ASSERT_INIT(a_rows_fill_row_w, N_ROWS <= (1 << ROW_W))
 
   `VY_ASSERT(a_phase_zero_copy, phase_zero_q == (phase_q == '0))
   `VY_ASSERT(a_status_copy, locked_o == (state_q == ALIGN_RUN) && searching_o == searching)
   `VY_ASSERT(a_due_copy, due_q == due_now)
-  `VY_ASSERT(a_due_row_copy, due_q |-> due_row_q == row_t'(phase_q - phase_t'(PHASE_ROW0_DUE)))
+  `VY_ASSERT(a_due_row_copy, due_q |-> due_row_q == row_t'(phase_q - phase_t'(PERIOD_ROW0_DUE)))
   `VY_ASSERT(a_open_expected, open |-> open_expected_q)
   `VY_ASSERT(a_cancel_after_no_start, cancel_q |-> $past(phase_zero_q) && !arrival_q)
   `VY_ASSERT(a_first_copy, row_ctl_o.first == (out_valid_q && out_row_q == '0))
   `VY_ASSERT(a_last_copy, row_ctl_o.last == (out_valid_q && out_row_q == LAST_ROW))
   `VY_ASSERT(a_bank_held, row_ctl_o.valid && !row_ctl_o.first |-> $stable(row_ctl_o.tag.bank))
   `VY_ASSERT(a_release_phase, row_ctl_o.valid |-> phase_q == release_phase)
-  `VY_ASSERT(a_release_after_start, event_start |-> ##PHASE_RELEASE row_ctl_o.first)
+  `VY_ASSERT(a_release_after_start, event_start |-> ##PERIOD_RELEASE row_ctl_o.first)
   `VY_ASSERT(a_release_only_after_read, row_ctl_o.first |-> $past(read_start, 2))
   `VY_ASSERT(a_rows_consecutive, row_ctl_o.valid && !row_ctl_o.last |=> row_ctl_o.valid)
   `VY_ASSERT(a_rows_in_order, out_valid_q && out_row_q != '0 |-> $past(out_row_q) == row_before)

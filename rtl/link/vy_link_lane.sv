@@ -43,7 +43,7 @@ module vy_link_lane
   verdict_e verdict_q;
 
   // Every header event of a period belongs to that period's event, and the
-  // state starts empty at phase 0.
+  // state starts empty at the period start.
   assign base = period_start_i ? '0 : state_q;
   assign on_time = head_valid_i && head_row_i == due_row_i;
 
@@ -92,8 +92,8 @@ module vy_link_lane
 
   // TAKE
   // The receiver applies take in the clock it arrives, so the decision for
-  // the next clock is registered here. At a phase 0 it assumes that the event
-  // starts, and the aligner cancels the frame in the clock after if not.
+  // the next clock is registered here. At a period start it assumes that the
+  // event starts, and the aligner cancels the frame in the clock after if not.
   logic take_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

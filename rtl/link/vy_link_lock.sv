@@ -33,7 +33,8 @@ module vy_link_lock
   // SEARCH COUNTER
   // Words leave the receivers two clocks after the lane input, so the
   // counter starts at -2 and a header seen with value q reached the input
-  // at q.
+  // at q. qm_q runs PERIOD_LEAD clocks behind it, so it gives the h of a
+  // header seen now, the q mod 81 at which that lane's period starts.
   logic [Q_W-1:0] q_q;
   logic [H_W-1:0] qm_q;
   logic clear;
@@ -42,6 +43,7 @@ module vy_link_lock
   logic reduce_step;
   logic [N_WINDOWS_LOCK-1:0] in_window;
   logic end_in_time;
+  logic period_before;
 
   assign decide_o = search_i && q_q == Q_W'(LOCK_DECIDE_Q);
   assign clear = !search_i || restart_i || (decide_o && !lock_o);
@@ -51,6 +53,7 @@ module vy_link_lock
   assign reduce_load = q_q == Q_W'(LOCK_REDUCE_Q - 1);
   assign reduce_step = q_q >= Q_W'(LOCK_REDUCE_Q) && q_q < Q_W'(LOCK_REDUCE_Q + LOCK_REDUCE_STEPS);
   assign in_loop = q_q >= Q_W'(LOCK_CAND_Q) && q_q < Q_W'(LOCK_CAND_Q + N_RECORDS);
+  assign period_before = qm_q > H_W'(PHASE_LAST - PERIOD_LEAD);
   assign q_o = q_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -85,9 +88,11 @@ module vy_link_lock
   end
 
   // RECORDS
-  // Record e holds (crossing ID - 9 * floor(q / 81) + 45) mod ORBIT, which
-  // is b advanced to the first possible event, so the winner's e is the
-  // expected crossing ID there.
+  // Record e holds (crossing ID - 9 * floor((q - 4) / 81) + 45) mod ORBIT,
+  // which is b advanced to the first possible event, so the winner's e is
+  // the expected crossing ID there. A header in the first PERIOD_LEAD clocks
+  // of a window's 81-clock block has its period start in the block before,
+  // and its e takes one more BCID_STEP.
   logic [N_LANES-1:0][N_WINDOWS_LOCK-1:0] seen_q;
   logic [N_LANES-1:0][N_WINDOWS_LOCK-1:0] header_good_q;
   logic [N_LANES-1:0][N_WINDOWS_LOCK-1:0] pending_q;
@@ -98,6 +103,7 @@ module vy_link_lock
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     for (genvar w = 0; w < N_WINDOWS_LOCK; w++) begin : g_window
       localparam logic [LOCK_E_W-1:0] E_OFFSET = LOCK_E_W'(BCID_STEP * (LOCK_EVENTS_TO_START - 1 - w));
+      localparam logic [LOCK_E_W-1:0] E_OFFSET_BEFORE = E_OFFSET + LOCK_E_W'(BCID_STEP);
 
       logic capture;
       logic pending;
@@ -125,7 +131,7 @@ module vy_link_lock
             seen_q[lane][w] <= 1'b1;
             header_good_q[lane][w] <= header_good_i[lane];
             h_q[lane][w] <= qm_q;
-            e_q[lane][w] <= LOCK_E_W'(bcid_i[lane]) + E_OFFSET;
+            e_q[lane][w] <= LOCK_E_W'(bcid_i[lane]) + (period_before ? E_OFFSET_BEFORE : E_OFFSET);
           end else if (reduce) begin
             e_q[lane][w] <= e_q[lane][w] - modulus_q[LOCK_E_W-1:0];
           end
@@ -219,7 +225,7 @@ module vy_link_lock
       assign wraps = h_q[lane][w] < c2_h_q;
       assign distance = wraps ? (H_W + 1)'(h_q[lane][w]) + (H_W + 1)'(EVENT_CLKS) - (H_W + 1)'(c2_h_q)
                               : (H_W + 1)'(h_q[lane][w]) - (H_W + 1)'(c2_h_q);
-      assign belongs[w] = valid_q[lane][w] && distance <= (H_W + 1)'(SKEW_MAX)
+      assign belongs[w] = valid_q[lane][w] && distance <= (H_W + 1)'(LOCK_SPAN)
           && e_q[lane][w][BCID_W-1:0] == (wraps ? c2_e_prev_q : c2_e_q);
     end
 
@@ -312,9 +318,14 @@ module vy_link_lock
   assign bcid_o = enabled_count == '0 ? '0 : best_e_q;
 
   // ASSERTIONS
+  logic window_start;
+
+  assign window_start = q_q == Q_W'(LOCK_WINDOW_A) || q_q == Q_W'(LOCK_WINDOW_B);
+
   `VY_ASSERT_INIT(a_decide_before_start, LOCK_DECIDE_Q + 1 < LOCK_FIRST_Q)
   `VY_ASSERT_INIT(a_loop_after_reduction, LOCK_REDUCE_Q + LOCK_REDUCE_STEPS <= LOCK_CAND_Q)
   `VY_ASSERT_INIT(a_enables_before_loop, ENABLE_LOAD_Q < LOCK_CAND_Q)
+  `VY_ASSERT(a_qm_at_windows, search_i && window_start |-> qm_q == H_W'(EVENT_CLKS - PERIOD_LEAD))
   `VY_ASSERT(a_pipeline_idle_at_decision,
              decide_o |-> !c1_valid_q && !c2_valid_q && !c3_valid_q && !c4_valid_q)
   `VY_ASSERT(a_search_enable_held, enable_hold |=> $stable(search_enable_q))

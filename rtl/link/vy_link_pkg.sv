@@ -24,9 +24,15 @@ package vy_link_pkg;
   localparam int unsigned FIFO_ENTRY_W = ROW_W + WORD_W;
 
   // ALIGNER PHASES
-  localparam int unsigned PHASE_ROW_LAST_DUE = PHASE_ROW0_DUE + N_ROWS - 1;  // 70
-  localparam int unsigned PHASE_VERDICT_LOAD = PHASE_VERDICT - 1;  // 71
-  localparam int unsigned PHASE_READ0 = PHASE_RELEASE - 2;  // 71
+  // The aligner's phase counter runs from the lanes' period start, which is
+  // PERIOD_LEAD clocks before phase 0, so its points are the PHASE_* points
+  // of the event plus PERIOD_LEAD.
+  localparam int unsigned PERIOD_ROW0_DUE = PHASE_ROW0_DUE + PERIOD_LEAD;  // 13
+  localparam int unsigned PERIOD_ROW_LAST_DUE = PERIOD_ROW0_DUE + N_ROWS - 1;  // 76
+  localparam int unsigned PERIOD_VERDICT = PHASE_VERDICT + PERIOD_LEAD;  // 78
+  localparam int unsigned PERIOD_VERDICT_LOAD = PERIOD_VERDICT - 1;  // 77
+  localparam int unsigned PERIOD_RELEASE = PHASE_RELEASE + PERIOD_LEAD;  // 79
+  localparam int unsigned PERIOD_READ0 = PERIOD_RELEASE - 2;  // 77
   localparam int unsigned PHASE_LAST = EVENT_CLKS - 1;
 
   typedef enum logic [2:0] {
@@ -40,7 +46,7 @@ package vy_link_pkg;
   // LOCK SEARCH
   // The search counter holds q of the words now leaving the receivers.
   localparam int unsigned Q_W = 9;
-  localparam int unsigned H_W = 7;  // q mod 81
+  localparam int unsigned H_W = 7;  // (q - PERIOD_LEAD) mod 81
   localparam int unsigned N_WINDOWS_LOCK = 2;
   localparam int unsigned N_RECORDS = N_WINDOWS_LOCK * N_LANES;
   localparam int unsigned RECORD_IDX_W = $clog2(N_RECORDS);
@@ -53,8 +59,9 @@ package vy_link_pkg;
   localparam int unsigned LOCK_FIRST_Q = LOCK_START_MIN - RX_DELAY;  // 403
   localparam int unsigned LOCK_EVENTS_TO_START = LOCK_START_MIN / EVENT_CLKS;  // 5
   localparam logic [Q_W-1:0] SEARCH_Q_START = Q_W'((1 << Q_W) - RX_DELAY);
-  localparam logic [H_W-1:0] SEARCH_QM_START = H_W'(EVENT_CLKS - RX_DELAY);
-  // Phase at the lane input in the clock after the decision.
+  localparam logic [H_W-1:0] SEARCH_QM_START = H_W'(EVENT_CLKS - RX_DELAY - PERIOD_LEAD);
+  // q mod 81 at the lane input in the clock after the decision. The period
+  // phase there is this value less the winner's h.
   localparam int unsigned PHASE_AT_DECISION = (LOCK_DECIDE_Q + 1 + RX_DELAY) % EVENT_CLKS;
 
   // RECEIVER TO ALIGNER
@@ -78,7 +85,7 @@ package vy_link_pkg;
   // the head and otherwise flushes the FIFO and discards the rest of the frame.
   typedef struct packed {
     logic take;  // rows of a header reported now go into the FIFO
-    logic cancel;  // flush the FIFO and discard the frame taken at the last phase 0
+    logic cancel;  // flush the FIFO and discard the frame taken at the last period start
     logic due;
     row_t due_row;
   } align_to_rx_t;

@@ -253,13 +253,15 @@ module vy_link_rx
   // ASSERTIONS
   `VY_ASSERT_INIT(a_lane_in_range, LANE < N_LANES)
   `VY_ASSERT_INIT(a_index_holds_trailer, FRAME_WORDS <= (1 << INDEX_W))
-  `VY_ASSERT_INIT(a_fifo_margin, PHASE_ROW0_DUE < SKEW_FIFO_DEPTH)
+  `VY_ASSERT_INIT(a_fifo_margin, PERIOD_ROW0_DUE < SKEW_FIFO_DEPTH)
   `VY_ASSERT(a_not_ready_in_reset, !rst_ni |-> !s_tready_o, clk_i, 1'b1)
   `VY_ASSERT_HANDSHAKE(a_lane_hold, s_tvalid_i, s_tready_o, {s_tdata_i, s_tlast_i})
   `VY_ASSERT(a_full_push_flags_overflow, push_request && fifo_full && !pop |=> rx_o.overflow)
-  // The aligner takes a frame only from phase 0 of an event, one row enters
-  // per clock and every due row from phase 7 on pops or flushes, so the FIFO
-  // never holds more than 7 rows whatever the lane sends.
+  // The aligner takes a frame only from the period start of an event, one row
+  // enters per clock and every due row from period phase 13 on pops or
+  // flushes, so the FIFO never holds more than 13 rows whatever the lane
+  // sends.
+  `VY_ASSERT(a_fifo_rows_bound, !u_fifo.used_q[PERIOD_ROW0_DUE])
   `VY_ASSERT(a_no_overflow, !overflow)
   `VY_ASSERT(a_fifo_never_full, !fifo_full)
   `VY_ASSERT(a_cancel_outside_rows, align_i.cancel |-> !align_i.due)
