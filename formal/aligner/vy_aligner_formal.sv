@@ -17,9 +17,9 @@ module vy_aligner_formal
 
   localparam logic [7:0] AGE_NONE = 8'hFF;
   localparam int unsigned ROW_LAST = N_ROWS - 1;
-  localparam int unsigned RELEASE_LAST = PHASE_RELEASE + ROW_LAST;  // 136
-  localparam int unsigned DRAIN_LAST = RELEASE_LAST + 1;  // 137
-  localparam int unsigned ROW_LAST_DUE = PHASE_ROW0_DUE + ROW_LAST;  // 70
+  localparam int unsigned RELEASE_LAST = PERIOD_RELEASE + ROW_LAST;  // 142
+  localparam int unsigned DRAIN_LAST = RELEASE_LAST + 1;  // 143
+  localparam int unsigned ROW_LAST_DUE = PERIOD_ROW0_DUE + ROW_LAST;  // 76
 
   rx_to_align_t [N_LANES-1:0] rx;
   align_to_rx_t [N_LANES-1:0] align;
@@ -36,7 +36,8 @@ module vy_aligner_formal
 
   // EVENT AGES
   // Clocks since the last event start and since the one before, saturating.
-  // Row r of an event must leave exactly when its age is 73 + r.
+  // An event starts at its period start, so row r of it must leave exactly
+  // when its age is 79 + r.
   logic event_start;
   align_state_e state;
   phase_t phase;
@@ -83,17 +84,17 @@ module vy_aligner_formal
   logic [8:0] release_sum;
   phase_t release_phase;
 
-  assign release0 = age_in(age0_q, PHASE_RELEASE, RELEASE_LAST);
-  assign release1 = age_in(age1_q, PHASE_RELEASE, RELEASE_LAST);
+  assign release0 = age_in(age0_q, PERIOD_RELEASE, RELEASE_LAST);
+  assign release1 = age_in(age1_q, PERIOD_RELEASE, RELEASE_LAST);
   assign release_age = release0 ? age0_q : age1_q;
-  assign read0 = age_in(age0_q, PHASE_READ0 + 1, PHASE_READ0 + ROW_LAST);
-  assign read1 = age_in(age1_q, PHASE_READ0 + 1, PHASE_READ0 + ROW_LAST);
+  assign read0 = age_in(age0_q, PERIOD_READ0 + 1, PERIOD_READ0 + ROW_LAST);
+  assign read1 = age_in(age1_q, PERIOD_READ0 + 1, PERIOD_READ0 + ROW_LAST);
   assign read_age = read0 ? age0_q : age1_q;
-  assign fetch0 = age_in(age0_q, PHASE_READ0 + 1, PHASE_READ0 + ROW_LAST + 1);
-  assign fetch1 = age_in(age1_q, PHASE_READ0 + 1, PHASE_READ0 + ROW_LAST + 1);
+  assign fetch0 = age_in(age0_q, PERIOD_READ0 + 1, PERIOD_READ0 + ROW_LAST + 1);
+  assign fetch1 = age_in(age1_q, PERIOD_READ0 + 1, PERIOD_READ0 + ROW_LAST + 1);
   assign fetch_age = fetch0 ? age0_q : age1_q;
   assign age1_floor = (age0_q >= AGE_NONE - 8'(EVENT_CLKS)) ? AGE_NONE : age0_q + 8'(EVENT_CLKS);
-  assign release_sum = 9'(PHASE_RELEASE) + 9'(row_ctl.row);
+  assign release_sum = 9'(PERIOD_RELEASE) + 9'(row_ctl.row);
   assign release_phase = phase_t'((release_sum >= 9'(EVENT_CLKS)) ? release_sum - 9'(EVENT_CLKS)
                                                                   : release_sum);
 
@@ -110,7 +111,7 @@ module vy_aligner_formal
 
   // BANK AND RECEIVER CONTROL HISTORY
   // The bank active in the clock before, the bank of the row before, and
-  // whether the last clock was a phase 0 whose take started no event.
+  // whether the last clock was a period start whose take started no event.
   logic bank_before_q;
   logic tag_bank_q;
   logic cancel_due_q;
@@ -130,27 +131,56 @@ module vy_aligner_formal
     end
   end
 
+  // FRAME STORE BANKS
+  // The bank that the event of each age writes, taken at its start. Its rows
+  // are written at ages 13 to 76 and read at ages 77 to 140, and the next
+  // event writes the other bank, so a read that finds the bank and row of its
+  // own event reads what that event wrote.
+  logic bank0_q;
+  logic bank1_q;
+  logic store_read0;
+  logic store_read1;
+  logic store_read_bank;
+  logic [7:0] store_read_age;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank0_q <= 1'b0;
+      bank1_q <= 1'b0;
+    end else if (event_start) begin
+      bank0_q <= !u_aligner.write_bank_q;
+      bank1_q <= bank0_q;
+    end
+  end
+
+  assign store_read0 = age_in(age0_q, PERIOD_READ0, PERIOD_READ0 + ROW_LAST);
+  assign store_read1 = age_in(age1_q, PERIOD_READ0, PERIOD_READ0 + ROW_LAST);
+  assign store_read_bank = store_read0 ? bank0_q : bank1_q;
+  assign store_read_age = store_read0 ? age0_q : age1_q;
+
   // PROPERTIES
   logic row_index_ok;
   logic run_ages_ok;
   logic drain_ages_ok;
   logic read_row_ok;
   logic fetch_row_ok;
+  logic store_read_row_ok;
   logic due_now;
   row_t due_row_now;
   logic take_now;
   logic lanes_alike;
 
-  assign row_index_ok = row_ctl.row == row_t'(release_age - 8'(PHASE_RELEASE));
+  assign row_index_ok = row_ctl.row == row_t'(release_age - 8'(PERIOD_RELEASE));
   assign run_ages_ok = age0_q >= 8'd1 && age0_q <= 8'(EVENT_CLKS)
       && phase == phase_t'((age0_q == 8'(EVENT_CLKS)) ? 8'd0 : age0_q);
   assign drain_ages_ok = age0_q > 8'(EVENT_CLKS) && age0_q <= 8'(DRAIN_LAST)
       && phase == phase_t'(age0_q - 8'(EVENT_CLKS));
-  assign read_row_ok = u_aligner.read_row_q == row_t'(read_age - 8'(PHASE_READ0));
-  assign fetch_row_ok = u_aligner.read_valid_row_q == row_t'(fetch_age - 8'(PHASE_READ0 + 1));
-  assign due_now = u_aligner.arrival_q && phase >= phase_t'(PHASE_ROW0_DUE)
+  assign read_row_ok = u_aligner.read_row_q == row_t'(read_age - 8'(PERIOD_READ0));
+  assign fetch_row_ok = u_aligner.read_valid_row_q == row_t'(fetch_age - 8'(PERIOD_READ0 + 1));
+  assign store_read_row_ok = u_aligner.read_row == row_t'(store_read_age - 8'(PERIOD_READ0));
+  assign due_now = u_aligner.arrival_q && phase >= phase_t'(PERIOD_ROW0_DUE)
       && phase <= phase_t'(ROW_LAST_DUE);
-  assign due_row_now = row_t'(phase - phase_t'(PHASE_ROW0_DUE));
+  assign due_row_now = row_t'(phase - phase_t'(PERIOD_ROW0_DUE));
   assign take_now = u_aligner.arrival_q && !lane0.has_frame && !lane0.late;
   assign lanes_alike = align[N_LANES-1].cancel == align[0].cancel
       && align[N_LANES-1].due == align[0].due && align[N_LANES-1].due_row == align[0].due_row;
@@ -181,6 +211,13 @@ module vy_aligner_formal
       a_cancel : assert (align[0].cancel == cancel_due_q);
       a_lanes_alike : assert (lanes_alike);
 
+      // Frame store, every read in the bank and row of its own event
+      a_store_write_bank : assert (age0_q == AGE_NONE || u_aligner.write_bank_q == bank0_q);
+      a_store_banks_apart : assert (age1_q == AGE_NONE || bank1_q != bank0_q);
+      a_store_reads : assert (u_aligner.read_en == (store_read0 || store_read1));
+      a_store_read_bank : assert (!u_aligner.read_en || u_aligner.read_bank == store_read_bank);
+      a_store_read_row : assert (!u_aligner.read_en || store_read_row_ok);
+
       // Invariants that make the proof inductive
       a_phase_range : assert (phase <= phase_t'(PHASE_LAST));
       a_phase_zero : assert (u_aligner.phase_zero_q == (phase == '0));
@@ -192,6 +229,8 @@ module vy_aligner_formal
       a_state_valid : assert (state <= ALIGN_DRAIN);
       a_read_busy : assert (u_aligner.read_busy_q == (read0 || read1));
       a_read_row : assert (!u_aligner.read_busy_q || read_row_ok);
+      a_read_bank :
+      assert (!u_aligner.read_busy_q || u_aligner.read_bank_q == (read0 ? bank0_q : bank1_q));
       a_read_valid : assert (u_aligner.read_valid_q == (fetch0 || fetch1));
       a_read_valid_row : assert (!u_aligner.read_valid_q || fetch_row_ok);
 

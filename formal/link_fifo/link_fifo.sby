@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 12
+cover: depth 18
 prove: timeout 120
 cover: timeout 180
 # Traces come from a simulation of each witness, because the dump of the

@@ -20,8 +20,8 @@ module vy_link_fifo_formal
 
   localparam int unsigned DEPTH = SKEW_FIFO_DEPTH;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned ROW_LAST_DUE = PHASE_ROW0_DUE + N_ROWS - 1;  // 70
-  localparam int unsigned ROWS_HELD_MAX = PHASE_ROW0_DUE;  // rows 0 to 6 wait for phase 7
+  localparam int unsigned ROW_LAST_DUE = PERIOD_ROW0_DUE + N_ROWS - 1;  // 76
+  localparam int unsigned ROWS_HELD_MAX = PERIOD_ROW0_DUE;  // rows 0 to 12 wait for period phase 13
 
   // LANE 0 RECEIVER AND THE ALIGNER
   // Lane 0 has its real receiver. The other lanes and the lock search are
@@ -92,11 +92,11 @@ module vy_link_fifo_formal
   end
 
   // DERIVED TERMS
-  // in_event: a period that carries an event, after its phase 0.
+  // in_event: a period that carries an event, after its period start.
   // in_due: a period that carries an event, from phase 1 to the last due row.
   // kept_rows: the frame in the receiver is the event's and has rows to come.
   // In the clock after a header the receiver decides afresh, so keep_q is stale.
-  // cancel: the clock after a phase 0 whose take started no event, in which
+  // cancel: the clock after a period start whose take started no event, in which
   // the receiver may hold row 0 of that frame and flushes it.
   // Row sums are compared in 32 bits, because row 63 plus one wraps to row 0
   // in a row_t and would admit states that no input reaches.
@@ -111,8 +111,8 @@ module vy_link_fifo_formal
   assign in_event = arrival && phase != '0;
   assign in_due = arrival && phase >= phase_t'(1) && phase <= phase_t'(ROW_LAST_DUE);
   assign kept_rows = !u_rx.header_q && keep && parse == PARSE_BODY && index <= INDEX_W'(N_ROWS);
-  assign due_first = (phase >= phase_t'(PHASE_ROW0_DUE)) ? row_t'(phase - phase_t'(PHASE_ROW0_DUE))
-                                                          : '0;
+  assign due_first = (phase >= phase_t'(PERIOD_ROW0_DUE))
+      ? row_t'(phase - phase_t'(PERIOD_ROW0_DUE)) : '0;
   assign next_row = row_t'(index - 1'b1);
   assign head_row = mem_row[0];
 
@@ -132,7 +132,7 @@ module vy_link_fifo_formal
       a_count_bound : assert (count <= COUNT_W'(ROWS_HELD_MAX));
       a_empty_outside_rows : assert (in_due || count == '0 || (cancel && count == COUNT_W'(1)));
       a_count_before_due :
-      assert (!in_due || phase > phase_t'(PHASE_ROW0_DUE) || 32'(count) <= 32'(phase));
+      assert (!in_due || phase > phase_t'(PERIOD_ROW0_DUE) || 32'(count) <= 32'(phase));
       a_head_is_due : assert (count == '0 || head_row == due_first);
       a_used_contiguous : assert ((used & (used + 1'b1)) == '0);
       a_cancel_outside_rows : assert (!cancel || !in_event);
@@ -146,7 +146,7 @@ module vy_link_fifo_formal
       a_held_has_frame :
       assert (!in_event || !(kept_rows || count != '0) || (lane.has_frame && !lane.late));
       a_framed_after_due :
-      assert (!in_event || phase <= phase_t'(PHASE_ROW0_DUE) || lane.has_frame || lane.late);
+      assert (!in_event || phase <= phase_t'(PERIOD_ROW0_DUE) || lane.has_frame || lane.late);
       a_header_index : assert (!u_rx.header_q || parse != PARSE_BODY || index == INDEX_W'(1));
       a_body_index :
       assert (parse != PARSE_BODY || (index >= INDEX_W'(1) && index <= INDEX_W'(FRAME_WORDS - 1)));
