@@ -14,14 +14,22 @@ module vy_aligner_cover
     input link_stats_t                link_stats_o,
     input phase_t                     phase_q,
     input logic                       phase_zero_q,
-    input logic                       open
+    input logic                       open,
+    input logic                       searching,
+    input logic                       search_begin,
+    input logic                       decide
 );
 
-  // Header and frame-end events are seen RX_DELAY clocks after the lane input.
-  localparam phase_t HEADER_EARLY = phase_t'(RX_DELAY - JITTER_MAX);  // 2 early
-  localparam phase_t HEADER_AT_LIMIT = phase_t'(SKEW_MAX + RX_DELAY);  // 4 late
-  localparam phase_t HEADER_PAST_LIMIT = phase_t'(SKEW_MAX + 1 + RX_DELAY);  // 5 late
-  localparam phase_t TRAILER_AT_LIMIT = phase_t'(PHASE_TRAILER + SKEW_MAX + RX_DELAY);  // input at 69
+  // Header and frame-end events are seen RX_DELAY clocks after the lane input,
+  // and phase_q counts from the period start, PERIOD_LEAD clocks before phase 0.
+  localparam int unsigned SEEN_AT_0 = PERIOD_LEAD + RX_DELAY;  // header at phase 0
+  localparam phase_t HEADER_EARLY = phase_t'(SEEN_AT_0 - JITTER_MAX);  // 2 early
+  localparam phase_t HEADER_AT_LIMIT = phase_t'(SEEN_AT_0 + SKEW_MAX);  // 4 late
+  localparam phase_t HEADER_PAST_LIMIT = phase_t'(SEEN_AT_0 + ON_TIME_LATE + 1);  // 7 late
+  localparam phase_t TRAILER_AT_LIMIT = phase_t'(SEEN_AT_0 + PHASE_TRAILER + SKEW_MAX);  // 69
+  localparam phase_t HEADER_ON_TIME_EARLY = phase_t'(SEEN_AT_0 - ON_TIME_EARLY);  // 6 early
+  localparam phase_t HEADER_ON_TIME_LATE = phase_t'(SEEN_AT_0 + ON_TIME_LATE);  // 6 late
+  localparam phase_t TRAILER_ON_TIME_LATE = phase_t'(SEEN_AT_0 + PHASE_TRAILER + ON_TIME_LATE);
 
   // VERDICT KINDS
   logic [VERDICT_OVERFLOW:0] kind_seen;
@@ -79,15 +87,21 @@ module vy_aligner_cover
   // SKEW AND JITTER LIMITS
   // The phases of the header and of the end of each lane's frame for the
   // event, taken like the lane tracker takes the frame. The verdicts come
-  // with row 0 at phase 73, before the next phase 0 clears them.
+  // with row 0 at phase 75, before the next period start clears them. A
+  // header seen in the last clock of the period before reached the lane
+  // input 7 clocks before phase 0.
   logic   [N_LANES-1:0] framed_q;
   logic   [N_LANES-1:0] in_frame_q;
   logic   [N_LANES-1:0] ended_good_q;
   phase_t [N_LANES-1:0] header_phase_q;
   phase_t [N_LANES-1:0] end_phase_q;
+  logic   [N_LANES-1:0] before_start_q;
   logic   [N_LANES-1:0] early_good;
   logic   [N_LANES-1:0] at_limit_good;
   logic   [N_LANES-1:0] past_limit_late;
+  logic   [N_LANES-1:0] on_time_early_good;
+  logic   [N_LANES-1:0] on_time_late_good;
+  logic   [N_LANES-1:0] past_early_limit_late;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,8 +110,10 @@ module vy_aligner_cover
       ended_good_q   <= '0;
       header_phase_q <= '0;
       end_phase_q    <= '0;
+      before_start_q <= '0;
     end else begin
       for (int l = 0; l < N_LANES; l++) begin
+        if (phase_q == phase_t'(PHASE_LAST)) before_start_q[l] <= rx_i[l].header;
         if (rx_i[l].header && open && (phase_zero_q || !framed_q[l])) begin
           framed_q[l]       <= 1'b1;
           in_frame_q[l]     <= !rx_i[l].frame_end;
@@ -125,12 +141,50 @@ module vy_aligner_cover
           && end_phase_q[l] == TRAILER_AT_LIMIT;
       past_limit_late[l] = link_stats_o.verdict[l] == VERDICT_LATE && framed_q[l]
           && header_phase_q[l] == HEADER_PAST_LIMIT;
+      on_time_early_good[l] = link_stats_o.verdict[l] == VERDICT_GOOD && framed_q[l]
+          && header_phase_q[l] == HEADER_ON_TIME_EARLY;
+      on_time_late_good[l] = link_stats_o.verdict[l] == VERDICT_GOOD && framed_q[l]
+          && header_phase_q[l] == HEADER_ON_TIME_LATE && ended_good_q[l]
+          && end_phase_q[l] == TRAILER_ON_TIME_LATE;
+      past_early_limit_late[l] = link_stats_o.verdict[l] == VERDICT_LATE && !framed_q[l]
+          && before_start_q[l];
     end
   end
 
   `VY_COVER(c_lane_jitter_early_good, link_stats_o.valid && early_good != '0)
   `VY_COVER(c_lane_skew_limit_good, link_stats_o.valid && at_limit_good != '0)
   `VY_COVER(c_lane_past_skew_limit_late, link_stats_o.valid && past_limit_late != '0)
+  `VY_COVER(c_lane_on_time_early_good, link_stats_o.valid && on_time_early_good != '0)
+  `VY_COVER(c_lane_on_time_late_good, link_stats_o.valid && on_time_late_good != '0)
+  `VY_COVER(c_lane_past_early_limit_late, link_stats_o.valid && past_early_limit_late != '0)
+
+  // LANES ABSENT FROM THE SEARCH
+  // A lane disabled at the lock decision or with a CRC error in a frame of
+  // the last search, good in an event after the lock.
+  logic [N_LANES-1:0] absent_q;
+  logic [N_LANES-1:0] absent_good;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      absent_q <= '0;
+    end else if (search_begin) begin
+      absent_q <= '0;
+    end else if (searching) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        if ((decide && !lane_enable_i[l]) || (rx_i[l].frame_end && rx_i[l].crc_error)) begin
+          absent_q[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < N_LANES; l++) begin
+      absent_good[l] = absent_q[l] && link_stats_o.verdict[l] == VERDICT_GOOD;
+    end
+  end
+
+  `VY_COVER(c_lane_good_after_absent_search, link_stats_o.valid && absent_good != '0)
 
 endmodule
 

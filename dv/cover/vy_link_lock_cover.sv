@@ -23,33 +23,43 @@ module vy_link_lock_cover
 
   // SEARCH RECORDS
   // Each lane's first header in window A and in window B, its h and whether
-  // its frame ended good. The lanes of the search enables take part.
+  // its frame ended good. The lanes of the search enables take part. A header
+  // in the first PERIOD_LEAD clocks of an 81-clock block has its period start
+  // in the block before.
   logic [1:0] in_window;
   logic [N_LANES-1:0][1:0] seen_q;
   logic [N_LANES-1:0][1:0] open_q;
   logic [N_LANES-1:0][1:0] good_q;
+  logic [N_LANES-1:0][1:0] header_ok_q;
+  logic [N_LANES-1:0][1:0] block_start_q;
   logic [N_LANES-1:0][1:0][H_W-1:0] h_q;
   logic first_seen_q;
   logic [LANE_W-1:0] first_lane_q;
   logic [H_W-1:0] h_now;
+  logic block_start_now;
 
   assign in_window[0] = q_o >= Q_W'(LOCK_WINDOW_A) && q_o < Q_W'(LOCK_WINDOW_B);
   assign in_window[1] = q_o >= Q_W'(LOCK_WINDOW_B) && q_o < Q_W'(LOCK_WINDOW_B + EVENT_CLKS);
-  assign h_now = H_W'(q_o % Q_W'(EVENT_CLKS));
+  assign h_now = H_W'((q_o - Q_W'(PERIOD_LEAD)) % Q_W'(EVENT_CLKS));
+  assign block_start_now = q_o % Q_W'(EVENT_CLKS) < Q_W'(PERIOD_LEAD);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q       <= '0;
-      open_q       <= '0;
-      good_q       <= '0;
-      h_q          <= '0;
-      first_seen_q <= 1'b0;
-      first_lane_q <= '0;
+      seen_q        <= '0;
+      open_q        <= '0;
+      good_q        <= '0;
+      header_ok_q   <= '0;
+      block_start_q <= '0;
+      h_q           <= '0;
+      first_seen_q  <= 1'b0;
+      first_lane_q  <= '0;
     end else if (!search_i || decide_o) begin
-      seen_q       <= '0;
-      open_q       <= '0;
-      good_q       <= '0;
-      first_seen_q <= 1'b0;
+      seen_q        <= '0;
+      open_q        <= '0;
+      good_q        <= '0;
+      header_ok_q   <= '0;
+      block_start_q <= '0;
+      first_seen_q  <= 1'b0;
     end else begin
       for (int l = N_LANES - 1; l >= 0; l--) begin
         for (int w = 0; w < 2; w++) begin
@@ -58,10 +68,12 @@ module vy_link_lock_cover
             good_q[l][w] <= good_q[l][w] && frame_good_i[l] && q_o < Q_W'(LOCK_RECORD_END);
           end
           if (header_i[l] && in_window[w] && !seen_q[l][w]) begin
-            seen_q[l][w] <= 1'b1;
-            open_q[l][w] <= 1'b1;
-            good_q[l][w] <= header_good_i[l];
-            h_q[l][w]    <= h_now;
+            seen_q[l][w]        <= 1'b1;
+            open_q[l][w]        <= 1'b1;
+            good_q[l][w]        <= header_good_i[l];
+            header_ok_q[l][w]   <= header_good_i[l];
+            block_start_q[l][w] <= block_start_now;
+            h_q[l][w]           <= h_now;
           end
         end
         if (header_i[l] && in_window[0] && !first_seen_q) begin
@@ -73,27 +85,54 @@ module vy_link_lock_cover
   end
 
   // LOCK CASES
+  // A lane whose two records have good headers but no good frame end (a CRC
+  // or length error, or an end after the records) is frame-bad. A lane
+  // outside the search enables with headers in both windows sat the search
+  // out.
   logic late_lane;
   logic b_only_lane;
+  logic span_lane;
+  logic block_start_lane;
+  logic disabled_lane;
+  logic frames_bad_lane;
   logic [H_W-1:0] lag;
+  logic record_valid;
   logic earliest_bad;
   logic earliest_outvoted;
 
   always_comb begin
-    late_lane   = 1'b0;
-    b_only_lane = 1'b0;
-    lag         = '0;
+    late_lane        = 1'b0;
+    b_only_lane      = 1'b0;
+    span_lane        = 1'b0;
+    block_start_lane = 1'b0;
+    disabled_lane    = 1'b0;
+    frames_bad_lane  = 1'b0;
+    lag              = '0;
+    record_valid     = 1'b0;
     for (int l = 0; l < N_LANES; l++) begin
       for (int w = 0; w < 2; w++) begin
         lag = (h_q[l][w] >= phase0_h_o) ? h_q[l][w] - phase0_h_o
             : H_W'(EVENT_CLKS) - phase0_h_o + h_q[l][w];
-        if (search_enable_q[l] && seen_q[l][w] && !open_q[l][w] && good_q[l][w]
-            && lag > H_W'(SKEW_MAX) && lag <= H_W'(LAG_MAX)) begin
+        record_valid = search_enable_q[l] && seen_q[l][w] && !open_q[l][w] && good_q[l][w];
+        if (record_valid && lag > H_W'(LOCK_SPAN) && lag <= H_W'(LAG_MAX)) begin
           late_lane = 1'b1;
+        end
+        if (record_valid && lag == H_W'(LOCK_SPAN)) begin
+          span_lane = 1'b1;
+        end
+        if (record_valid && block_start_q[l][w] && lag <= H_W'(LOCK_SPAN)) begin
+          block_start_lane = 1'b1;
         end
       end
       if (search_enable_q[l] && !seen_q[l][0] && seen_q[l][1] && good_q[l][1] && !open_q[l][1]) begin
         b_only_lane = 1'b1;
+      end
+      if (!search_enable_q[l] && seen_q[l] == 2'b11) begin
+        disabled_lane = 1'b1;
+      end
+      if (search_enable_q[l] && seen_q[l] == 2'b11 && open_q[l] == 2'b00 && header_ok_q[l] == 2'b11
+          && good_q[l] == 2'b00) begin
+        frames_bad_lane = 1'b1;
       end
     end
     earliest_bad = first_seen_q && search_enable_q[first_lane_q] && !open_q[first_lane_q][0]
@@ -108,6 +147,12 @@ module vy_link_lock_cover
   `VY_COVER(c_lock_earliest_lane_bad, decide_o && lock_o && earliest_bad)
   `VY_COVER(c_lock_earliest_lane_outvoted, decide_o && lock_o && earliest_outvoted)
   `VY_COVER(c_lock_lane_window_b_only, decide_o && lock_o && b_only_lane)
+
+  // MENDED LOCK
+  `VY_COVER(c_lock_full_span, decide_o && lock_o && span_lane)
+  `VY_COVER(c_lock_record_block_start, decide_o && lock_o && block_start_lane)
+  `VY_COVER(c_lock_lane_disabled, decide_o && lock_o && search_enable_q != '0 && disabled_lane)
+  `VY_COVER(c_lock_lane_frames_bad, decide_o && lock_o && frames_bad_lane)
 
 endmodule
 
