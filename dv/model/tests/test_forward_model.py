@@ -105,32 +105,36 @@ def test_length_errors_at_the_new_trailer():
 
 
 @pytest.mark.parametrize("offset, verdict", [
-    (-3, towers.LATE), (-2, towers.GOOD), (0, towers.GOOD), (4, towers.GOOD), (5, towers.LATE)])
+    (-7, towers.LATE), (-6, towers.GOOD), (-3, towers.GOOD), (-2, towers.GOOD), (0, towers.GOOD),
+    (4, towers.GOOD), (5, towers.GOOD), (6, towers.GOOD), (7, towers.LATE)])
 def test_skew_and_jitter_limits(offset, verdict):
     assert verdict_of(lane_frame_beats(PHASE0 + offset)) == verdict
 
 
 def test_timebase_constants():
-    assert link.SKEW_MAX == 4 and link.PHASE_ROW0_DUE == 7 and link.COMPLETE_BY == 69
-    assert link.PHASE_VERDICT == 72 and link.PHASE_RELEASE == 73 and link.PHASE_LAST_RELEASE == 136
-    assert link.PHASE_DECISION == 183 and link.LATENCY_L == 118 and link.PHASE_TRAILER == 65
-    # row r due at 7 + r: a lane 4 clocks late brings row 63 at phase 68, pushed at 70
-    frame = link.parse_lane(0, lane_frame_beats(PHASE0 + 4))[0]
+    assert link.SKEW_MAX == 4 and link.JITTER_MAX == 2 and link.LOCK_SPAN == 6
+    assert link.ON_TIME_EARLY == 6 and link.ON_TIME_LATE == 6 and link.PERIOD_LEAD == 4
+    assert link.PHASE_ROW0_DUE == 9 and link.COMPLETE_BY == 71
+    assert link.PHASE_VERDICT == 74 and link.PHASE_RELEASE == 75 and link.PHASE_LAST_RELEASE == 138
+    assert link.PHASE_RHO == 82 and link.PHASE_DECISION == 185 and link.LATENCY_L == 120
+    assert link.PHASE_TRAILER == 65
+    # row r due at 9 + r: a lane 6 clocks late brings row 63 at phase 70, pushed at 72
+    frame = link.parse_lane(0, lane_frame_beats(PHASE0 + 6))[0]
     assert frame.row_clock(63) + link.RX_DELAY == PHASE0 + link.PHASE_ROW0_DUE + 63
-    assert frame.end_clock == PHASE0 + 69
+    assert frame.end_clock == PHASE0 + 71
 
 
-def test_trailer_after_phase_69_is_late():
+def test_trailer_after_phase_71_is_late():
     words = frames.make_frame(blank(), 0, BCID, SLOT)
     beats = [(PHASE0 + i + (1 if i == 65 else 0), w, i == 65) for i, w in enumerate(words)]
-    beats_late = [(PHASE0 + 4 + i + (1 if i == 65 else 0), w, i == 65) for i, w in enumerate(words)]
+    beats_late = [(PHASE0 + 6 + i + (1 if i == 65 else 0), w, i == 65) for i, w in enumerate(words)]
     assert verdict_of(beats) == towers.GOOD
     assert verdict_of(beats_late) == towers.LATE
 
 
 def test_lock_skew_limit():
-    """Lanes 0 to 17 send at skew 0 and lanes 18 to 35 at skew 5: two candidates of 18, no majority.
-    At skew 4 the lanes form one candidate of 36."""
+    """Lanes 0 to 17 send at skew 0 and lanes 18 to 35 at skew 7: two candidates of 18, no majority.
+    At skew 6 the lanes form one candidate of 36."""
     def beats_at(skew_b):
         out = [[] for _ in range(geometry.N_LANES)]
         for k in range(8):
@@ -140,9 +144,9 @@ def test_lock_skew_limit():
                 out[lane] += [(start + i, w, i == 65) for i, w in enumerate(words)]
         return link.parse_lanes(out)
     q0 = 2000 - 40
-    split = link.predict_lock(beats_at(5), q0, SLOT, link.ALL_LANES)
+    split = link.predict_lock(beats_at(7), q0, SLOT, link.ALL_LANES)
     assert not split.locked and split.count == 18
-    joined = link.predict_lock(beats_at(4), q0, SLOT, link.ALL_LANES)
+    joined = link.predict_lock(beats_at(6), q0, SLOT, link.ALL_LANES)
     assert joined.locked and joined.count == 36
 
 

@@ -209,13 +209,14 @@ def test_link():
     lane_frames = link.parse_lanes(beats)
     lock = link.predict_lock(lane_frames, base - 100, 2, (1 << 36) - 1)
     assert lock.locked and lock.count == 36
-    assert (lock.first_event - base) % 81 == 0 and lock.first_event - (base - 100) >= 405
+    assert (lock.first_event - base) % 81 == 0
+    assert lock.first_period - (base - 100) >= link.START_MIN and lock.first_event - lock.first_period == 4
     first = (lock.first_event - base) // 81
     assert lock.first_bcid == (500 + 9 * first) % 3564
     verdicts = link.event_verdicts(lane_frames, lock.first_event, lock.first_bcid, 2, (1 << 36) - 1)
     assert verdicts == [0] * 36
-    # lane 0 one clock past the skew limit is late
-    shifted = [[(c + link.SKEW_MAX + 1, d, l) for c, d, l in beats[0]]]
+    # lane 0 one clock past the on-time limit is late
+    shifted = [[(c + link.ON_TIME_LATE + 1, d, l) for c, d, l in beats[0]]]
     assert link.lane_verdict(link.parse_lanes(shifted)[0], lock.first_event, lock.first_bcid, 2, True) == towers.LATE
 
 

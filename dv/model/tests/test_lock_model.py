@@ -6,7 +6,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from vymodel import frames, link  # noqa: E402
+from vymodel import frames, link, towers  # noqa: E402
 
 N_LANES = frames.N_LANES
 ALL = (1 << N_LANES) - 1
@@ -107,7 +107,8 @@ def test_lane_disabled_at_header_counts(two_groups):
 def test_no_lane_enabled_at_323(two_groups):
     lock = link.predict_lock(two_groups, Q0, SLOT, link.Register(ALL, [(Q0 + 300, 0)]))
     assert lock.locked and lock.count == 0 and lock.lanes == 0
-    assert lock.first_event == Q0 + link.START_MIN and lock.first_bcid == 0
+    assert lock.first_period == Q0 + 405 and lock.first_event == Q0 + 409 and lock.first_bcid == 0
+    assert lock.bcid_at(lock.first_event + 2 * 81) == 18
     back = link.predict_lock(two_groups, Q0, SLOT, link.Register(0, [(Q0 + 300, ALL)]))
     assert key(back) == key(link.predict_lock(two_groups, Q0, SLOT, ALL))
 
@@ -153,3 +154,215 @@ def test_orbit_taken_at_search_start():
     assert again.locked and again.orbit == 1000 and again.first_event == BASE + 9 * 81
     assert again.first_bcid == 11
     assert link.predict_lock(lane_frames, restart, SLOT, ALL, 3564).first_bcid == 1011
+
+
+# PLACEMENT OF PHASE 0
+def test_record_of_a_header():
+    """A header at q has h = (q - 4) mod 81, and one in the first 4 clocks of an 81-clock
+    block takes its b from the block before."""
+    for q, h, b in ((85, 0, 491), (88, 3, 491), (84, 80, 500), (81, 77, 500), (161, 76, 491), (162, 77, 491)):
+        assert link.lock_record(0, 0, q, 500, 3564) == link.LockRecord(0, 0, h, b)
+    assert link.lock_record(0, 1, 163, 4, 3564) == link.LockRecord(0, 1, 78, 3564 - 5)
+
+
+@pytest.mark.parametrize("offset", range(0, 81, 4))
+def test_first_event_on_a_winner_header(offset):
+    """Lanes at skews 0 to 4 and the search started offset clocks before a header of skew 0. The
+    first period start is at q 405 to 485, phase 0 4 clocks later on a skew-0 header, and the
+    expected crossing ID is the one that header carries."""
+    lane_frames = lane_beats(10, lambda k, lane: (BCID0 + 9 * k) % 3564, lambda k, lane: SLOT)
+    q0 = BASE + 81 - offset
+    lock = link.predict_lock(lane_frames, q0, SLOT, ALL)
+    assert lock.locked and lock.count == N_LANES
+    assert 405 <= lock.first_period - q0 <= 485 and (lock.first_period - q0) % 81 == lock.h
+    assert lock.first_event == lock.first_period + link.PERIOD_LEAD and 409 <= lock.first_event - q0 <= 489
+    assert lock.locked_rise == lock.first_event - 3
+    header = next(f for f in lane_frames[0] if f.header_clock == lock.first_event)
+    assert lock.first_bcid == frames.header_fields(header.header)["bcid"]
+    for k in range(3):
+        assert lock.bcid_at(lock.first_event + 81 * k) == (lock.first_bcid + 9 * k) % 3564
+
+
+def test_headers_straddle_an_81_block():
+    """The headers fall from q mod 81 = 1 to 7, so h runs from 78 over 80 to 3 and the
+    later records take b of the next block. All lanes count for the earliest header, and the
+    header of slot 5 at q = 406 is too early for the first period start."""
+    lane_frames = lane_beats(10, lambda k, lane: (BCID0 + 9 * k) % 3564, lambda k, lane: SLOT,
+                             lambda lane: lane % 7)
+    q0 = BASE - 1
+    records = link.lock_records(lane_frames, q0, SLOT, ALL)
+    assert {rec.h for rec in records} == {78, 79, 80, 0, 1, 2, 3}
+    lock = link.predict_lock(lane_frames, q0, SLOT, ALL)
+    assert lock.locked and lock.count == N_LANES and lock.h == 78
+    assert lock.first_period - q0 == 483 and lock.first_event == BASE + 6 * 81
+    assert lock.first_bcid == BCID0 + 54
+
+
+# CASES OF A LOCK OUTSIDE THE NOMINAL HEADERS
+# T(n) = BASE + 81 n is the nominal header of slot n. The search from Q0 puts
+# phase 0 of the first event on slot 5, with LOCKED high from phase -3. A lane
+# that follows LOCKED moves from slot 5 or, reading it later, from slot 6.
+CASE_SLOTS = 12
+FIRST_SLOT = 5
+CASE_LANES = (0, 1, 17, 34, 35)
+
+
+@pytest.fixture(scope="module")
+def case_raws():
+    rng = np.random.default_rng(7)
+    return [frames.random_towers(rng) for _ in range(CASE_SLOTS)]
+
+
+def case_frames(raws, start_of, crc_bad=lambda n, lane: False):
+    """Lane frames with frame n of a lane at start_of(n, lane), back to back."""
+    beats = [[] for _ in range(N_LANES)]
+    for n in range(CASE_SLOTS):
+        for lane in range(N_LANES):
+            words = frames.make_frame(raws[n], lane, (BCID0 + 9 * n) % 3564, SLOT)
+            if crc_bad(n, lane):
+                words[-1] ^= 1 << 13
+            start = start_of(n, lane)
+            beats[lane] += [(start + i, word, i == len(words) - 1) for i, word in enumerate(words)]
+    return link.parse_lanes(beats)
+
+
+def case_events(lane_frames, lock, raws, enable=ALL):
+    """Verdicts of the events from slot 5 on, each checked for its crossing ID and towers."""
+    out = {}
+    for n in range(FIRST_SLOT, CASE_SLOTS - 1):
+        phase0 = lock.first_event + 81 * (n - FIRST_SLOT)
+        bcid = (lock.first_bcid + 9 * (n - FIRST_SLOT)) % 3564
+        assert bcid == (BCID0 + 9 * n) % 3564
+        mask = enable
+        if isinstance(enable, link.Register):
+            taken = enable.for_event(phase0)
+            assert len(taken) == 1
+            mask = taken.pop()
+        verdicts = link.event_verdicts(lane_frames, phase0, bcid, SLOT, mask)
+        released = link.event_towers(lane_frames, phase0, verdicts)
+        for lane in range(N_LANES):
+            columns = slice(2 * lane, 2 * lane + 2)
+            want = raws[n][:, columns] if verdicts[lane] == towers.GOOD else 0
+            assert (released[:, columns] == want).all(), f"slot {n} lane {lane}"
+        out[n] = verdicts
+    return out
+
+
+def bad_lanes(verdicts):
+    return {lane: verdict for lane, verdict in enumerate(verdicts) if verdict != towers.GOOD}
+
+
+@pytest.mark.parametrize("moved", (FIRST_SLOT, FIRST_SLOT + 1))
+def test_case_jitter_during_search(case_raws, moved):
+    """Every lane 2 clocks early until LOCKED, then lane l at its static skew l mod 5. Phase 0
+    stays on the early headers and every lane is good in every event."""
+    def start_of(n, lane):
+        return BASE + 81 * n + (-2 if n < moved else lane % 5)
+    lane_frames = case_frames(case_raws, start_of)
+    lock = link.predict_lock(lane_frames, Q0, SLOT, ALL)
+    assert lock.locked and lock.count == N_LANES
+    assert lock.first_event == BASE + 81 * FIRST_SLOT - 2 and lock.first_bcid == BCID0 + 45
+    for n, verdicts in case_events(lane_frames, lock, case_raws).items():
+        assert bad_lanes(verdicts) == {}, f"slot {n}"
+    assert lock.first_event + link.PHASE_DECISION == BASE + 81 * FIRST_SLOT - 2 + 185
+
+
+@pytest.mark.parametrize("absent", CASE_LANES)
+def test_case_lane_disabled_during_search(case_raws, absent):
+    """Lane `absent` 4 clocks ahead of the other 35 and disabled until LOCKED reads 1. The lock
+    falls on the 35 lanes and the lane is good from the first event after its enable."""
+    def start_of(n, lane):
+        return BASE + 81 * n + (0 if lane == absent else 4)
+    lane_frames = case_frames(case_raws, start_of)
+    enable = link.Register(ALL & ~(1 << absent))
+    lock = link.predict_lock(lane_frames, Q0, SLOT, enable)
+    assert lock.locked and lock.count == N_LANES - 1 and lock.lanes == enable.initial
+    assert lock.first_event == BASE + 81 * FIRST_SLOT + 4 and lock.first_bcid == BCID0 + 45
+    # LOCKED rises at phase -3 and the enable write completes by phase 7
+    enable.log(lock.first_event + 7, ALL)
+    for n, verdicts in case_events(lane_frames, lock, case_raws, enable).items():
+        assert bad_lanes(verdicts) == {}, f"slot {n}"
+
+
+@pytest.mark.parametrize("moved", (FIRST_SLOT, FIRST_SLOT + 1))
+@pytest.mark.parametrize("absent", CASE_LANES)
+def test_case_lane_bad_crc_during_search(case_raws, absent, moved):
+    """Lane `absent` 4 clocks ahead of the other 35 with a flipped CRC bit until LOCKED reads
+    1. It is good from its first clean frame."""
+    def start_of(n, lane):
+        return BASE + 81 * n + (0 if lane == absent else 4)
+    lane_frames = case_frames(case_raws, start_of, lambda n, lane: lane == absent and n < moved)
+    lock = link.predict_lock(lane_frames, Q0, SLOT, ALL)
+    assert lock.locked and lock.count == N_LANES - 1
+    assert lock.first_event == BASE + 81 * FIRST_SLOT + 4 and lock.first_bcid == BCID0 + 45
+    for n, verdicts in case_events(lane_frames, lock, case_raws).items():
+        assert bad_lanes(verdicts) == ({} if n >= moved else {absent: towers.CRC}), f"slot {n}"
+
+
+# ON-TIME LIMITS AROUND THE LOCK
+@pytest.mark.parametrize("offset, verdict", [
+    (-7, towers.LATE), (-6, towers.GOOD), (-4, towers.GOOD), (6, towers.GOOD), (7, towers.LATE)])
+def test_header_limits_around_the_lock(case_raws, offset, verdict):
+    """Every lane at its nominal header through the search. From slot 5 on, lane 7 sends offset
+    clocks from it: good from phase -6 to 6, late outside."""
+    def start_of(n, lane):
+        return BASE + 81 * n + (offset if lane == 7 and n >= FIRST_SLOT else 0)
+    lane_frames = case_frames(case_raws, start_of)
+    lock = link.predict_lock(lane_frames, Q0, SLOT, ALL)
+    assert lock.locked and lock.count == N_LANES and lock.first_event == BASE + 81 * FIRST_SLOT
+    for n, verdicts in case_events(lane_frames, lock, case_raws).items():
+        assert bad_lanes(verdicts) == ({} if verdict == towers.GOOD else {7: verdict}), f"slot {n}"
+
+
+def test_lanes_over_seven_clocks_lock_on_the_earliest(case_raws):
+    """Lane l at l mod 7 - 2 clocks from its nominal header, the whole lane budget: phase 0 on
+    the earliest headers and every lane good."""
+    lane_frames = case_frames(case_raws, lambda n, lane: BASE + 81 * n + lane % 7 - 2)
+    lock = link.predict_lock(lane_frames, Q0, SLOT, ALL)
+    assert lock.locked and lock.count == N_LANES
+    assert lock.first_event == BASE + 81 * FIRST_SLOT - 2 and lock.first_bcid == BCID0 + 45
+    for n, verdicts in case_events(lane_frames, lock, case_raws).items():
+        assert bad_lanes(verdicts) == {}, f"slot {n}"
+
+
+def test_lanes_over_eight_clocks():
+    """Lane l at l mod 8 clocks: the earliest header counts every lane but the four at 7,
+    which are late."""
+    raws = [np.zeros((frames.N_ROWS, frames.N_PHI), dtype=np.uint16)] * CASE_SLOTS
+    lane_frames = case_frames(raws, lambda n, lane: BASE + 81 * n + lane % 8)
+    lock = link.predict_lock(lane_frames, Q0, SLOT, ALL)
+    assert lock.locked and lock.count == N_LANES - 4 and lock.first_event == BASE + 81 * FIRST_SLOT
+    for n, verdicts in case_events(lane_frames, lock, raws).items():
+        assert bad_lanes(verdicts) == {lane: towers.LATE for lane in (7, 15, 23, 31)}, f"slot {n}"
+
+
+# SKEW FIFO
+@pytest.mark.parametrize("offset", range(-6, 7))
+def test_skew_fifo_bound(offset):
+    """An on-time frame sent back to back holds at most 13 rows, the most at phase -6."""
+    raw = np.zeros((frames.N_ROWS, frames.N_PHI), dtype=np.uint16)
+    words = frames.make_frame(raw, 0, BCID0, SLOT)
+    frame = link.parse_lane(0, [(BASE + offset + i, w, i == 65) for i, w in enumerate(words)])[0]
+    held = link.fifo_rows_held(frame, BASE)
+    assert held <= link.FIFO_ROWS_MAX == 13 and not link.fifo_overflow(frame, BASE)
+    assert (held == 13) == (offset == -6)
+    assert link.lane_verdict([frame], BASE, BCID0, SLOT, True) == towers.GOOD
+
+
+# PACKAGE CONSTANTS
+def test_timebase_matches_package(tmp_path):
+    """The model and the RTL package must give the same timebase."""
+    from test_register_map import PackageMap
+    package = PackageMap(tmp_path)
+    model = {
+        "EVENT_CLKS": link.EVENT_CLKS, "SKEW_MAX": link.SKEW_MAX, "JITTER_MAX": link.JITTER_MAX,
+        "LOCK_SPAN": link.LOCK_SPAN, "ON_TIME_EARLY": link.ON_TIME_EARLY, "ON_TIME_LATE": link.ON_TIME_LATE,
+        "PERIOD_LEAD": link.PERIOD_LEAD, "RX_DELAY": link.RX_DELAY, "SKEW_FIFO_DEPTH": link.FIFO_DEPTH,
+        "FRAME_WORDS": frames.FRAME_WORDS, "PHASE_TRAILER": link.PHASE_TRAILER,
+        "PHASE_ROW0_DUE": link.PHASE_ROW0_DUE, "PHASE_VERDICT": link.PHASE_VERDICT,
+        "PHASE_RELEASE": link.PHASE_RELEASE, "PHASE_RHO": link.PHASE_RHO,
+        "PHASE_DECISION": link.PHASE_DECISION, "LATENCY_L": link.LATENCY_L,
+        "LOCK_WINDOW_A": link.WINDOW_A, "LOCK_WINDOW_B": link.WINDOW_B, "LOCK_RECORD_END": link.RECORD_END,
+        "LOCK_START_MIN": link.START_MIN, "BCID_STEP": frames.BCID_STEP, "ORBIT_DEFAULT": frames.ORBIT_DEFAULT,
+    }
+    assert {name: package[name] for name in model} == model

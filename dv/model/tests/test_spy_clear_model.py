@@ -156,21 +156,21 @@ def only(options, group):
 
 
 def test_counted_after_clear_boundaries():
-    # lane errors of an event are taken in one clock of its phases 72 to 80
-    assert regs.counted_after_clear(1000, 1072, "lane") is True
-    assert regs.counted_after_clear(1000, 1073, "lane") is None
-    assert regs.counted_after_clear(1000, 1080, "lane") is None
-    assert regs.counted_after_clear(1000, 1081, "lane") is False
-    assert regs.counted_after_clear(1000, 1137, "tower") is True
-    assert regs.counted_after_clear(1000, 1169, "tower") is False
-    assert regs.counted_after_clear(1000, 1186, "decision") is None
-    assert regs.counted_after_clear(1000, 1187, "decision") is False
-    assert regs.counted_after_clear(1000, 1188, "drop") is None
+    # lane errors of an event are taken in one clock of its phases 74 to 82
+    assert regs.counted_after_clear(1000, 1074, "lane") is True
+    assert regs.counted_after_clear(1000, 1075, "lane") is None
+    assert regs.counted_after_clear(1000, 1082, "lane") is None
+    assert regs.counted_after_clear(1000, 1083, "lane") is False
+    assert regs.counted_after_clear(1000, 1139, "tower") is True
+    assert regs.counted_after_clear(1000, 1171, "tower") is False
+    assert regs.counted_after_clear(1000, 1188, "decision") is None
+    assert regs.counted_after_clear(1000, 1189, "decision") is False
+    assert regs.counted_after_clear(1000, 1190, "drop") is None
 
 
 def test_clear_between_counting_ranges():
-    # clock 100: phase 100 of A (lane taken, towers not yet), phase 19 of B
-    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (100,))
+    # clock 102: phase 102 of A (lane taken, towers not yet), phase 21 of B
+    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (102,))
     assert only(options, "lane") == {LANE_B: 1}
     assert only(options, "tower") == {0x0900: 9}
     assert only(options, "decision") == {0x0910: 2}
@@ -179,8 +179,8 @@ def test_clear_between_counting_ranges():
 
 
 def test_clear_inside_a_range():
-    # clock 150: phase 150 of A is inside its tower range, phase 69 of B before its lane range
-    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (150,))
+    # clock 152: phase 152 of A is inside its tower range, phase 71 of B before its lane range
+    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (152,))
     assert only(options, "lane") == {LANE_B: 1}
     assert sorted(nonzero(values)[0x0900] for values in options["tower"]) == [2, 9]
     assert open_events["tower"] == [0]
@@ -188,10 +188,10 @@ def test_clear_inside_a_range():
 
 
 def test_clear_clock_uncertain_by_one():
-    # done at 153 or 154: phase 72 or 73 of B, the first clock of its lane range or after it
-    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (152, 153))
+    # done at 155 or 156: phase 74 or 75 of B, the first clock of its lane range or after it
+    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (154, 155))
     assert only(options, "lane") == {LANE_B: 1}
-    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (153, 154))
+    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (155, 156))
     assert open_events["lane"] == [81]
     assert [nonzero(values) for values in options["lane"]] == [{}, {LANE_B: 1}]
 
@@ -199,32 +199,32 @@ def test_clear_clock_uncertain_by_one():
 def test_clear_event_without_figures_is_not_open():
     # B has no tower figures, so a clear inside its tower range leaves one choice
     quiet = (81, counts({0x0910: 1}))
-    options, open_events = regs.allowed_after_clear([EVENT_A, quiet], (81 + 140,))
+    options, open_events = regs.allowed_after_clear([EVENT_A, quiet], (81 + 142,))
     assert open_events["tower"] == []
     assert only(options, "tower") == {}
     assert only(options, "decision") == {0x0910: 1}
 
 
 def test_clear_two_open_events():
-    # clock 185: A at phase 185 (decision and drop open), B at phase 104 (lane cleared)
-    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (185,))
+    # clock 187: A at phase 187 (decision and drop open), B at phase 106 (lane cleared)
+    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (187,))
     assert open_events["decision"] == [0] and open_events["drop"] == [0]
     assert sorted(nonzero(values).get(0x0910, 0) for values in options["decision"]) == [1, 2]
     assert sorted(nonzero(values).get(0x0918, 0) for values in options["drop"]) == [0, 1]
     assert only(options, "lane") == {}
     both = [(0, counts({0x0900: 1})), (81, counts({0x0900: 4}))]
-    options, open_events = regs.allowed_after_clear(both, (81 + 150,))
+    options, open_events = regs.allowed_after_clear(both, (81 + 152,))
     assert open_events["tower"] == [81]
     assert sorted(values[0x0900] for values in options["tower"]) == [0, 4]
 
 
 def test_clear_read_before_counting():
-    # read at clock 249 (phase 168 of B): B's towers are not certain to be counted yet
-    options, _ = regs.allowed_after_clear([EVENT_A, EVENT_B], (100,), read_clock=249)
+    # read at clock 251 (phase 170 of B): B's towers are not certain to be counted yet
+    options, _ = regs.allowed_after_clear([EVENT_A, EVENT_B], (102,), read_clock=251)
     assert only(options, "lane") == {LANE_B: 1}
     assert only(options, "tower") == {0x0900: 7}
     assert only(options, "decision") == {0x0910: 1}
-    options, _ = regs.allowed_after_clear([EVENT_A, EVENT_B], (100,), read_clock=250)
+    options, _ = regs.allowed_after_clear([EVENT_A, EVENT_B], (102,), read_clock=252)
     assert only(options, "tower") == {0x0900: 9}
 
 

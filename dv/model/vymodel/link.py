@@ -7,26 +7,36 @@ from vymodel.regs import live_values
 from vymodel.towers import CRC, DISABLED, GOOD, HEADER, LATE, LENGTH, OVERFLOW
 
 # EVENT TIMEBASE
+# Phase 0 is the header of the lanes that won the lock. A lane sends its header
+# from JITTER_MAX before to SKEW_MAX after its nominal one, and the lock cannot
+# tell where in that span it saw the headers, so a lane is on time from
+# LOCK_SPAN clocks before phase 0 to LOCK_SPAN after it.
 EVENT_CLKS = 81
-SKEW_MAX = 4
-JITTER_MAX = 2
+SKEW_MAX = 4                                    # lane header after its nominal one
+JITTER_MAX = 2                                  # lane header before its nominal one
+LOCK_SPAN = JITTER_MAX + SKEW_MAX               # 6
+ON_TIME_EARLY = LOCK_SPAN
+ON_TIME_LATE = LOCK_SPAN
 RX_DELAY = 2
+PERIOD_LEAD = 4                                 # period start before phase 0
 FIFO_DEPTH = 16
+FIFO_ROWS_MAX = 13                              # rows a lane can hold, same-clock pop counted
 PHASE_TRAILER = TRAILER_WORD                    # 65
-PHASE_ROW0_DUE = 1 + SKEW_MAX + RX_DELAY        # 7
-PHASE_VERDICT = 72
-PHASE_RELEASE = 73
-PHASE_LAST_RELEASE = PHASE_RELEASE + N_ROWS - 1  # 136
-PHASE_DECISION = 183
-LATENCY_L = PHASE_DECISION - PHASE_TRAILER      # 118
+PHASE_ROW0_DUE = 1 + ON_TIME_LATE + RX_DELAY    # 9
+PHASE_VERDICT = 74
+PHASE_RELEASE = 75
+PHASE_LAST_RELEASE = PHASE_RELEASE + N_ROWS - 1  # 138
+PHASE_RHO = 82
+PHASE_DECISION = 185
+LATENCY_L = PHASE_DECISION - PHASE_TRAILER      # 120
 WINDOW_A = 81
 WINDOW_B = 162
 RECORD_END = 324
-START_MIN = 405
+START_MIN = 405                                 # q of the first period start, at the earliest
 
-# Only what reaches the lane input by phase 69 counts: the header, a length error
+# Only what reaches the lane input by phase 71 counts: the header, a length error
 # and the trailer alike.
-COMPLETE_BY = PHASE_TRAILER + SKEW_MAX          # 69
+COMPLETE_BY = PHASE_TRAILER + ON_TIME_LATE      # 71
 
 
 class Ambiguous(Exception):
@@ -116,18 +126,33 @@ def _by_deadline(clock, phase0):
 
 
 def event_frame(frames, phase0):
+    """The first frame with its header from phase -6 on, up to phase -6 of the next event."""
     for frame in frames:
-        if phase0 - JITTER_MAX <= frame.header_clock <= phase0 + EVENT_CLKS - JITTER_MAX - 1:
+        if phase0 - ON_TIME_EARLY <= frame.header_clock <= phase0 + EVENT_CLKS - ON_TIME_EARLY - 1:
             return frame
     return None
+
+
+def fifo_rows_held(frame, phase0):
+    """Most rows held at a push of the frame, counting the row pushed and a row
+    popped in the same clock. Row j leaves at phase 9 + j."""
+    first_pop = phase0 + PHASE_ROW0_DUE
+    most = 0
+    for row in range(N_ROWS):
+        clock = frame.row_clock(row)
+        if clock is None:
+            break
+        push = clock + RX_DELAY
+        popped = min(max(push - first_pop, 0), row)
+        most = max(most, row - popped + 1)
+    return most
 
 
 def fifo_overflow(frame, phase0):
     """True when a row push would find the 16-word skew FIFO full.
 
-    Row j leaves at phase 7 + j, and a push in the clock of a pop is not an
-    overflow, so the rows held at the push of row r are those below r not yet
-    popped by then.
+    A push in the clock of a pop is not an overflow, so the rows held at the
+    push of row r are those below r not yet popped by then.
     """
     first_pop = phase0 + PHASE_ROW0_DUE
     for row in range(N_ROWS):
@@ -213,7 +238,7 @@ class Register:
         return value
 
     def for_event(self, phase0):
-        """Values an event may take at its phase 72."""
+        """Values an event may take at its phase 74."""
         return live_values(self.writes, phase0, self.initial)
 
     def quiet(self, clock, margin):
@@ -242,18 +267,35 @@ class LockRecord:
 class Lock:
     locked: bool
     q0: int                 # clock at which q was 0
-    h: int = 0
+    h: int = 0              # q mod 81 of every period start
     b: int = 0
     count: int = 0
-    first_event: int = None  # clock of phase 0 of the first event
+    first_event: int = None  # clock of phase 0 of the first event, PERIOD_LEAD after its period start
     first_bcid: int = 0
     orbit: int = ORBIT_DEFAULT   # taken at q = 0
     lanes: int = None            # lanes taking part, enabled at q = 323
 
-    def bcid_at(self, clock, orbit=None):
-        q = clock - self.q0
+    @property
+    def first_period(self):
+        """Clock of the period start of the first event."""
+        return None if self.first_event is None else self.first_event - PERIOD_LEAD
+
+    @property
+    def locked_rise(self):
+        """First clock with locked high, phase -3 of the first event."""
+        return None if self.first_event is None else self.first_period + 1
+
+    def bcid_at(self, phase0, orbit=None):
+        """Expected crossing ID of the event with phase 0 at clock phase0."""
+        q = phase0 - PERIOD_LEAD - self.q0
         assert q % EVENT_CLKS == self.h
         return (self.b + BCID_STEP * (q // EVENT_CLKS)) % (self.orbit if orbit is None else orbit)
+
+
+def lock_record(lane, window, q, bcid, orbit):
+    """Record of a header at search count q: h is q mod 81 at the lane's period start."""
+    start = q - PERIOD_LEAD
+    return LockRecord(lane, window, start % EVENT_CLKS, (bcid - BCID_STEP * (start // EVENT_CLKS)) % orbit)
 
 
 def search_records(lane_frames, q0, slot, orbit=ORBIT_DEFAULT):
@@ -272,9 +314,7 @@ def search_records(lane_frames, q0, slot, orbit=ORBIT_DEFAULT):
                 if start <= q < start + EVENT_CLKS:
                     ended = frame.end_clock is not None and frame.end_clock - q0 < RECORD_END
                     if ended and frame_valid_for_lock(frame, value_at(slot, frame.header_clock + RX_DELAY)):
-                        bcid = header_fields(frame.header)["bcid"]
-                        records.append(LockRecord(lane, window, q % EVENT_CLKS,
-                                                  (bcid - BCID_STEP * (q // EVENT_CLKS)) % orbit))
+                        records.append(lock_record(lane, window, q, header_fields(frame.header)["bcid"], orbit))
                     break
     return records
 
@@ -296,7 +336,9 @@ def predict_lock(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
     taking = value_at(enable_mask, q0 + ENABLE_TAKEN) & ALL_LANES
     n_enabled = bin(taking).count("1")
     if n_enabled == 0:
-        return Lock(True, q0, 0, 0, 0, q0 + START_MIN, 0, orbit, taking)
+        # First period start at q = 405 with crossing ID 0
+        b = (-BCID_STEP * (START_MIN // EVENT_CLKS)) % orbit
+        return Lock(True, q0, START_MIN % EVENT_CLKS, b, 0, q0 + START_MIN + PERIOD_LEAD, 0, orbit, taking)
     records = lock_records(lane_frames, q0, slot, taking, orbit)
     best = None
     for cand in records:
@@ -304,15 +346,15 @@ def predict_lock(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
         for rec in records:
             d = (rec.h - cand.h) % EVENT_CLKS
             expect_b = (cand.b - BCID_STEP * (rec.h < cand.h)) % orbit
-            if d <= SKEW_MAX and rec.b == expect_b:
+            if d <= LOCK_SPAN and rec.b == expect_b:
                 lanes.add(rec.lane)
         if best is None or len(lanes) > best[0]:
             best = (len(lanes), cand)
     if best is None or 2 * best[0] <= n_enabled:
         return Lock(False, q0, count=0 if best is None else best[0], orbit=orbit, lanes=taking)
     count, win = best
-    q = START_MIN + (win.h - START_MIN) % EVENT_CLKS
-    lock = Lock(True, q0, win.h, win.b, count, q0 + q, orbit=orbit, lanes=taking)
+    start = START_MIN + (win.h - START_MIN) % EVENT_CLKS
+    lock = Lock(True, q0, win.h, win.b, count, q0 + start + PERIOD_LEAD, orbit=orbit, lanes=taking)
     lock.first_bcid = lock.bcid_at(lock.first_event)
     return lock
 

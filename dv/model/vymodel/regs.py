@@ -525,10 +525,10 @@ def settings_from_staging(words):
 # Phase range of an event in which each counter group takes its figures, and
 # the outcome of a COUNTER_CLEAR that completes at a given clock.
 COUNT_PHASES = {
-    "lane": (72, 80),
-    "tower": (137, 168),
-    "decision": (183, 186),
-    "drop": (184, 188),
+    "lane": (74, 82),
+    "tower": (139, 170),
+    "decision": (185, 188),
+    "drop": (186, 190),
 }
 
 
@@ -634,10 +634,10 @@ def clear_mismatch(sets, got):
 
 
 # LIVE LANE SETTINGS
-# LANE_ENABLE and SLOT are taken by each event at its phase 72. A write that
-# completes by phase 70 applies to the event, one from phase 73 on to the next.
-LIVE_TAKE_SURE = 70
-LIVE_TAKE_LATE = 73
+# LANE_ENABLE and SLOT are taken by each event at its phase 74. A write that
+# completes by phase 72 applies to the event, one from phase 75 on to the next.
+LIVE_TAKE_SURE = 72
+LIVE_TAKE_LATE = 75
 
 
 def live_values(writes, phase0, initial):
