@@ -21,6 +21,9 @@ PHASE_VERDICT = PKG.params["PHASE_VERDICT"]
 PHASE_RELEASE = PKG.params["PHASE_RELEASE"]
 SKEW_MAX = PKG.params["SKEW_MAX"]
 JITTER_MAX = PKG.params["JITTER_MAX"]
+ON_TIME_EARLY = PKG.params["ON_TIME_EARLY"]
+ON_TIME_LATE = PKG.params["ON_TIME_LATE"]
+PERIOD_LEAD = PKG.params["PERIOD_LEAD"]
 FRAME_WORDS = PKG.params["FRAME_WORDS"]
 TRAILER_WORD = FRAME_WORDS - 1
 ALL_LANES = (1 << N_LANES) - 1
@@ -61,13 +64,13 @@ class Expected:
     banks: set
     verdicts: list
     towers: np.ndarray
-    optional: bool = False     # the stop fell on its phase 0, so it may start or not
+    optional: bool = False     # the stop fell on its period start, so it may start or not
 
 
 # VERDICTS
 def lane_verdict(lane_frames, phase0, bcid, slot, enabled):
     """The model verdict, with two rules that link.py predates: a header that reaches the lane input
-    after phase 69 is not seen, so the lane is late, and a length error shown after phase 69 makes
+    after phase 71 is not seen, so the lane is late, and a length error shown after phase 71 makes
     the lane late, or header when its header was wrong."""
     frame = link.event_frame(lane_frames, phase0)
     if enabled and frame is not None and frame.header_clock - phase0 > link.COMPLETE_BY:
@@ -283,7 +286,7 @@ class AlignBench:
             for start in starts:
                 lock = link.predict_lock(frames, start, slot, enable, orbit)
                 if lock.locked:
-                    if locked_rise is None or lock.first_event == locked_rise - 1 or len(starts) == 1:
+                    if locked_rise is None or lock.locked_rise == locked_rise or len(starts) == 1:
                         return lock
                 else:
                     failed.extend(start + link.RECORD_END + d for d in range(0, 87))
@@ -315,11 +318,11 @@ class AlignBench:
                     self.error(f"search from clock {q0}: the model finds no lock, locked_o rises at {rise}")
                 continue
             first = lock.first_event
-            cancel = self._cancel_clock(q0, first)
+            cancel = self._cancel_clock(q0, lock.first_period)
             if cancel is not None:
                 self._check_cancel(q0, cancel, rise, next_search)
                 continue
-            self._check_status(q0, first, rise, next_search)
+            self._check_status(q0, lock, rise, next_search)
             events, stop = self._events_of(frames, lock, first, next_search, ins, event_num)
             event_num += len(events)
             expected.extend(events)
@@ -349,9 +352,9 @@ class AlignBench:
             self.error(f"search at clock {q0}, {delay} clocks after RUN, INIT_DONE and the end of the last "
                        f"release allowed it (at {enabled})")
 
-    def _cancel_clock(self, q0, first):
-        """First clock of the search with RUN clear or RESYNC, up to phase 0 of the first event."""
-        for clock in range(q0, first + 1):
+    def _cancel_clock(self, q0, period_start):
+        """First clock of the search with RUN clear or RESYNC, up to the period start of the first event."""
+        for clock in range(q0, period_start + 1):
             c = self.inputs.get(clock)
             if c is None or not c["run_i"] or c["resync_i"]:
                 return clock
@@ -376,22 +379,24 @@ class AlignBench:
     def _row0_seen(self, exp):
         return exp.phase0 + PHASE_RELEASE in self.rows
 
-    def _check_status(self, q0, first, rise, end):
-        if rise != first + 1:
-            self.error(f"locked_o rises at {rise}, expected {first + 1} (clock after phase 0 of the "
-                       f"first event at {first})")
-        for clock in range(q0, min(first + 2, end)):
+    def _check_status(self, q0, lock, rise, end):
+        period_start = lock.first_period
+        if rise != lock.locked_rise:
+            self.error(f"locked_o rises at {rise}, expected {lock.locked_rise} (clock after the period start "
+                       f"of the first event at {period_start})")
+        for clock in range(q0, min(lock.locked_rise + 1, end)):
             locked, searching = self.status.get(clock, (None, None))
-            want = (0, 1) if clock <= first else (1, 0)
+            want = (0, 1) if clock < lock.locked_rise else (1, 0)
             if (locked, searching) != want:
                 self.error(f"clock {clock}: locked/searching {(locked, searching)}, expected {want} "
-                           f"(search from {q0}, phase 0 at {first})")
+                           f"(search from {q0}, period start at {period_start})")
                 break
 
     def _events_of(self, frames, lock, first, end, ins, event_num):
-        """Events of one lock: from phase 0 at first until RUN clear or RESYNC takes effect."""
+        """Events of one lock: from phase 0 at first until RUN clear or RESYNC takes effect at a
+        period start."""
         stop = None
-        for clock in range(first + 1, end):
+        for clock in range(first - PERIOD_LEAD + 1, end):
             c = self.inputs.get(clock)
             if c is None:
                 break
@@ -402,8 +407,8 @@ class AlignBench:
         p = first
         n = event_num
         orbit = ins["orbit_i"]
-        while p + PHASE_RELEASE < end and (stop is None or p <= stop):
-            optional = stop is not None and p == stop
+        while p + PHASE_RELEASE < end and (stop is None or p - PERIOD_LEAD <= stop):
+            optional = stop is not None and p - PERIOD_LEAD == stop
             c = self.inputs.get(p + PHASE_VERDICT, ins)
             bcid = (lock.first_bcid + 9 * ((p - first) // EVENT_CLKS)) % orbit
             try:
@@ -416,7 +421,8 @@ class AlignBench:
             exp = Expected(p, bcid, n, banks, verdicts, raw, optional)
             if optional:
                 started = self._row0_seen(exp)
-                self.log.info(f"stop at phase 0 of the event at {p}: {'released' if started else 'not started'}")
+                self.log.info(f"stop at the period start of the event at {p}: "
+                              f"{'released' if started else 'not started'}")
                 if not started:
                     break
             events.append(exp)
@@ -492,8 +498,11 @@ class AlignBench:
         self.expected = expected
 
     def check_model_geometry(self):
-        assert (frames.FRAME_WORDS, link.SKEW_MAX, link.PHASE_RELEASE) == (FRAME_WORDS, SKEW_MAX, PHASE_RELEASE), \
-            "model frame length, skew limit or release phase differ from the package"
+        model = (frames.FRAME_WORDS, link.SKEW_MAX, link.JITTER_MAX, link.ON_TIME_EARLY, link.ON_TIME_LATE,
+                 link.PERIOD_LEAD, link.PHASE_VERDICT, link.PHASE_RELEASE)
+        package = (FRAME_WORDS, SKEW_MAX, JITTER_MAX, ON_TIME_EARLY, ON_TIME_LATE, PERIOD_LEAD, PHASE_VERDICT,
+                   PHASE_RELEASE)
+        assert model == package, f"model timebase {model} differs from the package {package}"
 
     def expect_verdicts(self, wanted):
         """wanted(exp) -> list of 36 verdicts (None for don't care); the model must agree."""

@@ -2,14 +2,16 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import vytb  # noqa: F401  (puts the model on the path)
-from aligner.alignbench import (EVENT_CLKS, JITTER_MAX, LONG, N_LANES, N_ROWS, PHASE_RELEASE, SEARCH_DELAY_MAX,
-                                SKEW_MAX, TRAILER_WORD, AlignBench)
+from aligner.alignbench import (EVENT_CLKS, JITTER_MAX, LONG, N_LANES, N_ROWS, ON_TIME_EARLY, ON_TIME_LATE, PERIOD_LEAD,
+                                PHASE_RELEASE, PHASE_VERDICT, PKG, SEARCH_DELAY_MAX, SKEW_MAX, TRAILER_WORD,
+                                AlignBench)
 from vymodel import link, towers
 from vytb.clock import cycle
 from vytb.top import LaneFrame
 
 GOOD = towers.GOOD
 LATE = towers.LATE
+START_MIN = PKG.params["LOCK_START_MIN"]
 
 
 def spread_skews(rng=None):
@@ -53,14 +55,15 @@ def sender_event(base, exp):
 # SKEWS, TAG AND QUALITY
 @cocotb.test()
 async def test_skew_limits_and_tag(dut):
-    """Lanes at skew -2, 0 and SKEW_MAX are good and a lane at SKEW_MAX + 1 is late (DR4). The tag, the quality
+    """Lanes at skew -6, -1, 0 and 6 are good and a lane at 7 is late (DR4). The tag, the quality
     word and the lane statistics follow every event across an orbit wrap and bank changes. One lane
     sends its crossing ID plus ORBIT, which helps the lock but fails the header check, and events
     run with every lane late once the lanes stop."""
     tb = AlignBench(dut)
     first = await start(tb, slot=5, orbit=1000, init_done=0)
-    skews = [0 if lane % 2 else SKEW_MAX for lane in range(N_LANES)]
-    for lane, skew in ((3, -JITTER_MAX), (9, -JITTER_MAX), (7, -1), (5, SKEW_MAX + 1), (11, SKEW_MAX + 1)):
+    skews = [0 if lane % 2 else ON_TIME_LATE for lane in range(N_LANES)]
+    for lane, skew in ((3, -ON_TIME_EARLY), (9, -ON_TIME_EARLY), (7, -1), (5, ON_TIME_LATE + 1),
+                       (11, ON_TIME_LATE + 1)):
         skews[lane] = skew
     base = first + 20
     count = 16 if LONG else 13
@@ -85,7 +88,8 @@ async def test_skew_limits_and_tag(dut):
     def wanted(exp):
         if sender_event(base, exp) >= count:
             return [LATE] * N_LANES
-        return [LATE if skews[lane] > SKEW_MAX else towers.HEADER if lane == 20 else GOOD for lane in range(N_LANES)]
+        return [LATE if skews[lane] > ON_TIME_LATE else towers.HEADER if lane == 20 else GOOD
+                for lane in range(N_LANES)]
     tb.expect_verdicts(wanted)
     assert any(sender_event(base, exp) == count + 1 for exp in tb.expected), "no event after the lanes stopped"
     wraps = [exp.bcid for exp in tb.expected]
@@ -100,33 +104,33 @@ ERROR_PLAN = {   # sender event -> {lane: error}
     8: {4: "long", 13: "notlast", 27: "crc", 35: "marker", 1: "late_gap", 19: "bcid"},
     9: {0: "slot", 14: "short", 18: "long", 33: "lane", 25: "marker_short", 5: "stray", 8: "missing"},
     10: {3: "late_notlast", 6: "late_notlast_bcid", 10: "late_trailer", 16: "crc", 21: "long", 28: "early"},
-    11: {31: "slot_at_69", 32: "slot_at_70"},
+    11: {31: "slot_at_71", 32: "slot_at_72"},
 }
 ERROR_VERDICT = {"crc": towers.CRC, "marker": towers.HEADER, "lane": towers.HEADER, "slot": towers.HEADER,
                  "bcid": towers.HEADER, "short": towers.LENGTH, "long": towers.LENGTH, "notlast": towers.LENGTH,
                  "marker_short": towers.LENGTH, "missing": LATE, "late_gap": LATE, "stray": GOOD,
                  "late_notlast": LATE, "late_notlast_bcid": towers.HEADER, "late_trailer": LATE, "early": LATE,
-                 "slot_at_69": towers.HEADER, "slot_at_70": LATE}
+                 "slot_at_71": towers.HEADER, "slot_at_72": LATE}
 LOSES_NEXT = ("notlast", "stray", "late_notlast", "late_notlast_bcid")
-DELAYS_NEXT = ("slot_at_69", "slot_at_70")
+DELAYS_NEXT = ("slot_at_71", "slot_at_72")
 
 
 def error_frame(skew, error):
     if error == "bcid":
         return LaneFrame(skew=skew, bcid_offset=9)
     if error == "late_gap":
-        return LaneFrame(skew=skew, gaps={30: SKEW_MAX + 1 - skew})   # row 29 one clock past its due clock
-    # Rows on time, the trailer at phase 70, so what it shows comes too late for the verdict.
+        return LaneFrame(skew=skew, gaps={30: ON_TIME_LATE + 1 - skew})   # row 29 one clock past its due clock
+    # Rows on time, the trailer at phase 72, so what it shows comes too late for the verdict.
     if error == "late_notlast":
-        return LaneFrame(skew=SKEW_MAX, error="notlast", gaps={TRAILER_WORD: 1})
+        return LaneFrame(skew=ON_TIME_LATE, error="notlast", gaps={TRAILER_WORD: 1})
     if error == "late_notlast_bcid":
-        return LaneFrame(skew=SKEW_MAX, error="notlast", gaps={TRAILER_WORD: 1}, bcid_offset=9)
+        return LaneFrame(skew=ON_TIME_LATE, error="notlast", gaps={TRAILER_WORD: 1}, bcid_offset=9)
     if error == "late_trailer":
-        return LaneFrame(skew=SKEW_MAX, gaps={TRAILER_WORD: 1})
+        return LaneFrame(skew=ON_TIME_LATE, gaps={TRAILER_WORD: 1})
     if error == "early":
-        return LaneFrame(skew=-JITTER_MAX - 1)
-    # A header seen by phase 69 counts, one at phase 70 comes after the verdicts are formed.
-    if error in ("slot_at_69", "slot_at_70"):
+        return LaneFrame(skew=-ON_TIME_EARLY - 1)
+    # A header seen by phase 71 counts, one at phase 72 comes after the verdicts are formed.
+    if error in ("slot_at_71", "slot_at_72"):
         return LaneFrame(skew=int(error[-2:]), error="slot")
     return LaneFrame(skew=skew, error=error)
 
@@ -135,8 +139,8 @@ def error_frame(skew, error):
 async def test_frame_errors(dut):
     """Every error kind on its own lane: CRC, marker, lane number, slot, crossing ID, short and long
     frames, a missing tlast, a missing frame, a late row, a stray word after a trailer, a header
-    3 clocks early, a wrong header at phase 69 and at phase 70, and a trailer or length error
-    that reaches the lane input at phase 70."""
+    7 clocks early, a wrong header at phase 71 and at phase 72, and a trailer or length error
+    that reaches the lane input at phase 72."""
     tb = AlignBench(dut)
     first = await start(tb, slot=9)
     skews = spread_skews(tb.rng)
@@ -212,7 +216,7 @@ LOCK_CASES = {
     "no_majority_first": "no majority in the first search, the search restarts",
     "disabled_lanes": "disabled lanes far off phase, missing or corrupt, majority of enabled lanes",
     "orbit_nine": "ORBIT at its smallest value 9, every event has the same crossing ID",
-    "no_lane_enabled": "every lane disabled: lock at q 405 with crossing ID 0",
+    "no_lane_enabled": "every lane disabled: period start at q 405, phase 0 at q 409, crossing ID 0",
 }
 
 
@@ -288,16 +292,18 @@ async def test_lock_cases(dut):
                            if sender_event(base, exp) < count else None)
         if name == "no_lane_enabled" and tb.expected:
             q0 = tb.search_starts(first, cycle())[0]
-            if tb.expected[0].phase0 - q0 != 405 or tb.expected[0].bcid != 0:
+            if tb.expected[0].phase0 - q0 != START_MIN + PERIOD_LEAD or tb.expected[0].bcid != 0:
                 tb.error(f"no lane enabled: phase 0 at q {tb.expected[0].phase0 - q0} with crossing ID "
-                         f"{tb.expected[0].bcid}, expected q 405 and 0")
+                         f"{tb.expected[0].bcid}, expected q {START_MIN + PERIOD_LEAD} and 0")
         dut._log.info(f"lock case {name} ({text}): {len(tb.expected)} events, "
                       f"{'clean' if len(tb.errors) == errors else 'MISMATCH'}")
     tb.finish()
 
 
 # RUN CLEAR AND RESYNC DURING THE RELEASE
-STOP_ROWS = list(range(N_ROWS)) if LONG else [0, 7, 8, 9, 31, 55, N_ROWS - 1]
+STOP_ROW_AT_START = EVENT_CLKS - PERIOD_LEAD - PHASE_RELEASE   # row released at a period start
+STOP_ROWS = list(range(N_ROWS)) if LONG else [0, STOP_ROW_AT_START - 1, STOP_ROW_AT_START, STOP_ROW_AT_START + 1,
+                                              31, 55, N_ROWS - 1]
 
 
 @cocotb.test()
@@ -339,8 +345,9 @@ async def test_stop_at_release_rows(dut):
 
 @cocotb.test()
 async def test_run_clear_and_set_again(dut):
-    """RUN cleared in the middle of an event and set again before the next phase 0: the clear still
-    stops the events at that phase 0, and a new search starts once the last release has ended."""
+    """RUN cleared in the middle of an event and set again before the next period start: the clear
+    still stops the events at that period start, and a new search starts once the last release has
+    ended."""
     tb = AlignBench(dut)
     first = await start(tb, slot=8)
     skews = spread_skews(tb.rng)
@@ -359,39 +366,40 @@ async def test_run_clear_and_set_again(dut):
     await tb.wait_idle()
     tb.check_segment(first, cycle())
     stopped = [exp for exp in tb.expected if exp.phase0 == phase0 + EVENT_CLKS]
-    assert not stopped, "an event started at the phase 0 after the RUN clear"
+    assert not stopped, "an event started at the period start after the RUN clear"
     assert len(tb.search_starts(first, cycle())) == 2, "no new search after the release of the last event"
     tb.finish()
 
 
 @cocotb.test()
-async def test_stop_at_phase0(dut):
-    """RUN clear for one clock at the first phase 0 of a lock, RUN clear for one clock at a later
-    phase 0 and RESYNC at a phase 0, with two lanes whose headers are seen at phase 0 (jitter of 2
-    clocks). No event starts at these phase 0s, and after each new lock every lane is good, so no
-    row taken at such a phase 0 is left in a FIFO."""
+async def test_stop_at_period_start(dut):
+    """RUN clear for one clock at the first period start of a lock, RUN clear for one clock at a later
+    period start and RESYNC at a period start, with two lanes whose headers come at phase -6 and so
+    leave their receivers at the period start. No event starts at these period starts, and after each
+    new lock every lane is good, so no row taken at such a period start is left in a FIFO."""
     tb = AlignBench(dut, budget=9000)
     first = await start(tb, slot=6)
     skews = spread_skews(tb.rng)
-    skews[4] = skews[9] = -2
+    skews[4] = skews[9] = -ON_TIME_EARLY
     base = first + 20
     count = 60
     tb.send(base, 1200, count, lambda k, lane: LaneFrame(skew=skews[lane]))
     tb.set_at(base + 3, run_i=1)
     stops = []
 
-    # first phase 0 of the lock, in ARMED
+    # first period start of the lock, in ARMED
     q0 = await wait_status(tb, 1, 1, 100)
-    armed = base + EVENT_CLKS * -(-(q0 + 405 - base) // EVENT_CLKS)
+    period = base - PERIOD_LEAD
+    armed = period + EVENT_CLKS * -(-(q0 + START_MIN - period) // EVENT_CLKS)
     tb.set_at(armed, run_i=0)
     tb.set_at(armed + 1, run_i=1)
     stops.append(armed)
 
-    # a later phase 0 of a run, by RUN clear and by RESYNC
+    # a later period start of a run, by RUN clear and by RESYNC
     for name in ("run_i", "resync_i"):
         await wait_status(tb, 0, 1, 1500)
         row0 = await next_row0(tb)
-        stop = row0 - PHASE_RELEASE + 2 * EVENT_CLKS
+        stop = row0 - PHASE_RELEASE - PERIOD_LEAD + 2 * EVENT_CLKS
         tb.set_at(stop, **{name: int(name == "resync_i")})
         tb.set_at(stop + 1, **{name: int(name == "run_i")})
         stops.append(stop)
@@ -400,10 +408,10 @@ async def test_stop_at_phase0(dut):
     await tb.wait_clock(cycle() + 4 * EVENT_CLKS)
     tb.set_now(run_i=0)
     await tb.wait_idle()
-    dut._log.info(f"stops at phase 0 clocks {stops}")
+    dut._log.info(f"stops at period start clocks {stops}")
     tb.check_segment(first, cycle())
     tb.expect_verdicts(lambda exp: [GOOD] * N_LANES)
-    started = [exp.phase0 for exp in tb.expected if exp.phase0 in stops]
+    started = [exp.phase0 for exp in tb.expected if exp.phase0 - PERIOD_LEAD in stops]
     assert not started, f"events started at the stop clocks {started}"
     assert len(tb.search_starts(first, cycle())) == 4, "not one search after each stop"
     assert len(tb.expected) >= 8, f"only {len(tb.expected)} events checked"
@@ -470,7 +478,7 @@ class Feeder:
         if rng.random() < self.error_rate:
             error = RANDOM_ERRORS[int(rng.integers(0, len(RANDOM_ERRORS)))]
             if error == "skew_late":
-                return LaneFrame(skew=int(rng.integers(SKEW_MAX + 1, SKEW_MAX + 9)))
+                return LaneFrame(skew=int(rng.integers(ON_TIME_LATE + 1, ON_TIME_LATE + 9)))
             return error_frame(self.skews[lane], error)
         jitter = int(rng.integers(-JITTER_MAX, JITTER_MAX + 1))
         return LaneFrame(skew=min(SKEW_MAX, max(-JITTER_MAX, self.skews[lane] + jitter)))
@@ -614,7 +622,7 @@ async def test_resync_during_search(dut):
 # LANE ENABLES AND SLOT WHILE LOCKED
 async def live_changes(tb, changes, slot_of=None, count=20):
     """Lock on a skewed stream, then apply (sender event, phase, control, value) on exact clocks.
-    The bench takes lane_enable_i and slot_i of each event at its phase 72."""
+    The bench takes lane_enable_i and slot_i of each event at its phase 74."""
     first = await start(tb, slot=4)
     skews = spread_skews(tb.rng)
     skews = [max(s, 1) for s in skews]
@@ -641,16 +649,16 @@ async def live_changes(tb, changes, slot_of=None, count=20):
 
 @cocotb.test()
 async def test_enable_while_locked(dut):
-    """lane_enable_i changed while locked on exact clocks: at phase 70 of an event it applies to
-    that event, at phase 73 to the next one, and every lane off for one event keeps the lock."""
+    """lane_enable_i changed while locked on exact clocks: at phase 72 of an event it applies to
+    that event, at phase 75 to the next one, and every lane off for one event keeps the lock."""
     all_lanes = (1 << N_LANES) - 1
     changes = [
-        (8, 70, "lane_enable_i", all_lanes & ~(1 << 3)),      # lane 3 off for events 8 and 9
-        (9, 73, "lane_enable_i", all_lanes & ~(1 << 34)),     # lane 3 back, 34 off from event 10
-        (10, 74, "lane_enable_i", all_lanes),                 # lane 34 back from event 11
-        (11, 73, "lane_enable_i", 0),                         # every lane off for event 12
-        (12, 76, "lane_enable_i", all_lanes & ~(1 << 20)),    # lane 20 off for event 13
-        (13, 80, "lane_enable_i", all_lanes),
+        (8, PHASE_VERDICT - 2, "lane_enable_i", all_lanes & ~(1 << 3)),     # lane 3 off for events 8 and 9
+        (9, PHASE_VERDICT + 1, "lane_enable_i", all_lanes & ~(1 << 34)),    # lane 3 back, 34 off from event 10
+        (10, PHASE_VERDICT + 2, "lane_enable_i", all_lanes),                # lane 34 back from event 11
+        (11, PHASE_VERDICT + 1, "lane_enable_i", 0),                        # every lane off for event 12
+        (12, PHASE_VERDICT + 4, "lane_enable_i", all_lanes & ~(1 << 20)),   # lane 20 off for event 13
+        (13, PHASE_VERDICT + 6, "lane_enable_i", all_lanes),
     ]
     tb = AlignBench(dut)
     base = await live_changes(tb, changes)
@@ -668,13 +676,13 @@ async def test_enable_while_locked(dut):
 @cocotb.test()
 async def test_slot_while_locked(dut):
     """slot_i changed while locked on exact clocks: at phase 40 of the event whose frames first
-    carry the new slot, at phase 70 and at phase 73 of an event, and at phase 5, among the
-    headers of skewed lanes. Each event takes slot_i at its phase 72 for every lane."""
+    carry the new slot, at phase 72 and at phase 75 of an event, and at phase 5, among the
+    headers of skewed lanes. Each event takes slot_i at its phase 74 for every lane."""
     changes = [
-        (8, 40, "slot_i", 9),      # the senders use 9 from event 8
-        (10, 73, "slot_i", 13),    # and 13 from event 11
-        (12, 70, "slot_i", 4),     # wrong slot for event 12
-        (13, 5, "slot_i", 13),     # right again for event 13, among its headers
+        (8, 40, "slot_i", 9),                    # the senders use 9 from event 8
+        (10, PHASE_VERDICT + 1, "slot_i", 13),   # and 13 from event 11
+        (12, PHASE_VERDICT - 2, "slot_i", 4),    # wrong slot for event 12
+        (13, 5, "slot_i", 13),                   # right again for event 13, among its headers
     ]
     tb = AlignBench(dut)
     base = await live_changes(tb, changes, slot_of=lambda k: 4 if k < 8 else (9 if k < 11 else 13))
@@ -700,37 +708,42 @@ def release_phases(tb):
     return phases
 
 
+EARLY, LATEST = -ON_TIME_EARLY, ON_TIME_LATE
 SKEW_GROUPS = {   # lane -> (LaneFrame of even events, LaneFrame of odd events, verdict)
-    "limit": (LaneFrame(skew=SKEW_MAX), LaneFrame(skew=SKEW_MAX), GOOD),
-    "past_limit": (LaneFrame(skew=SKEW_MAX + 1), LaneFrame(skew=SKEW_MAX + 1), LATE),
-    "early": (LaneFrame(skew=-JITTER_MAX), LaneFrame(skew=-JITTER_MAX), GOOD),
-    "jitter": (LaneFrame(skew=SKEW_MAX), LaneFrame(skew=-JITTER_MAX), GOOD),
-    "jitter_back": (LaneFrame(skew=-JITTER_MAX), LaneFrame(skew=SKEW_MAX), GOOD),
-    "row0_due": (LaneFrame(skew=0, gaps={1: SKEW_MAX}), LaneFrame(skew=1, gaps={1: SKEW_MAX - 1}), GOOD),
-    "middle_due": (LaneFrame(skew=0, gaps={32: SKEW_MAX}), LaneFrame(skew=2, gaps={40: SKEW_MAX - 2}), GOOD),
-    "last_due": (LaneFrame(skew=0, gaps={N_ROWS: SKEW_MAX}), LaneFrame(skew=-JITTER_MAX,
-                                                                      gaps={N_ROWS: SKEW_MAX + JITTER_MAX}), GOOD),
-    "last_late": (LaneFrame(skew=0, gaps={N_ROWS: SKEW_MAX + 1}), LaneFrame(skew=SKEW_MAX, gaps={N_ROWS: 1}), LATE),
-    "row0_late": (LaneFrame(skew=0, gaps={1: SKEW_MAX + 1}), LaneFrame(skew=SKEW_MAX, gaps={1: 1}), LATE),
+    "limit": (LaneFrame(skew=LATEST), LaneFrame(skew=LATEST), GOOD),
+    "past_limit": (LaneFrame(skew=LATEST + 1), LaneFrame(skew=LATEST + 1), LATE),
+    "early": (LaneFrame(skew=EARLY), LaneFrame(skew=EARLY), GOOD),
+    "jitter": (LaneFrame(skew=LATEST), LaneFrame(skew=EARLY), GOOD),
+    "jitter_back": (LaneFrame(skew=EARLY), LaneFrame(skew=LATEST), GOOD),
+    "row0_due": (LaneFrame(skew=0, gaps={1: LATEST}), LaneFrame(skew=1, gaps={1: LATEST - 1}), GOOD),
+    "middle_due": (LaneFrame(skew=0, gaps={32: LATEST}), LaneFrame(skew=2, gaps={40: LATEST - 2}), GOOD),
+    "last_due": (LaneFrame(skew=0, gaps={N_ROWS: LATEST}), LaneFrame(skew=EARLY, gaps={N_ROWS: LATEST - EARLY}), GOOD),
+    "last_late": (LaneFrame(skew=0, gaps={N_ROWS: LATEST + 1}), LaneFrame(skew=LATEST, gaps={N_ROWS: 1}), LATE),
+    "row0_late": (LaneFrame(skew=0, gaps={1: LATEST + 1}), LaneFrame(skew=LATEST, gaps={1: 1}), LATE),
 }
+# Every lane sends at skew 0 until the records close, so that the lock puts phase 0 on the
+# senders' phase 0. Lanes spread over both limits give no clear majority.
+SEARCH_EVENTS = 4
 
 
 @cocotb.test()
 async def test_skew_limit_every_row(dut):
-    """Lanes SKEW_MAX clocks late are on time in every row and lanes one clock later are zeroed as late,
-    beside lanes JITTER_MAX clocks early, lanes that jump between the two from event to event, and lanes
-    whose first, middle or last row reaches its due clock exactly or one clock after it. The last row of
-    every event is released at phase PHASE_RELEASE + 63."""
+    """Lanes ON_TIME_LATE clocks late are on time in every row and lanes one clock later are zeroed as
+    late, beside lanes ON_TIME_EARLY clocks early, lanes that jump between the two from event to event,
+    and lanes whose first, middle or last row reaches its due clock exactly or one clock after it. The
+    last row of every event is released at phase PHASE_RELEASE + 63."""
     tb = AlignBench(dut, budget=12000)
     first = await start(tb, slot=7)
     names = list(SKEW_GROUPS)
     group = {lane: names[lane % len(names)] for lane in range(N_LANES)}
     for lane in range(0, 12):
-        group[lane] = "limit" if lane % 3 else "early"     # keeps the majority for the lock
+        group[lane] = "limit" if lane % 3 else "early"     # more lanes at both limits
     base = first + 20
-    count = 18 if LONG else 10
+    count = 20 if LONG else 12
 
     def frame(k, lane):
+        if k < SEARCH_EVENTS:
+            return LaneFrame(skew=0)
         even, odd, _ = SKEW_GROUPS[group[lane]]
         return even if k % 2 == 0 else odd
 
@@ -740,7 +753,7 @@ async def test_skew_limit_every_row(dut):
     await tb.wait_idle()
     tb.check_segment(first, cycle())
     tb.expect_verdicts(lambda exp: [SKEW_GROUPS[group[lane]][2] for lane in range(N_LANES)]
-                       if sender_event(base, exp) < count else None)
+                       if SEARCH_EVENTS <= sender_event(base, exp) < count else None)
     assert len(tb.expected) >= count - 6, f"only {len(tb.expected)} events released"
     last = PHASE_RELEASE + N_ROWS - 1
     assert last == link.PHASE_LAST_RELEASE, f"test: last release phase {last}, model {link.PHASE_LAST_RELEASE}"
@@ -756,14 +769,14 @@ LOCK_EVENTS = 8   # every lane at skew 0 until the lock, so that phase 0 is the 
 
 @cocotb.test()
 async def test_frame_store_reuse(dut):
-    """Events back to back with every lane at its earliest (JITTER_MAX early), at its latest (SKEW_MAX),
+    """Events back to back with every lane at its earliest (ON_TIME_EARLY early), at its latest (ON_TIME_LATE),
     jumping between the two from event to event, and split between them by lane, so that each row of the
     64-row frame store is written by the next event as close as the limits allow to its release."""
     tb = AlignBench(dut, budget=8000)
     first = await start(tb, slot=11)
     base = first + 20
     plan = ["lock"] * LOCK_EVENTS + FRAME_STORE_PLAN * (3 if LONG else 1)
-    early, late = -JITTER_MAX, SKEW_MAX
+    early, late = -ON_TIME_EARLY, ON_TIME_LATE
 
     def skew(k, lane):
         kind = plan[k % len(plan)]

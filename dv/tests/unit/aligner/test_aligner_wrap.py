@@ -35,8 +35,9 @@ async def sample(dut):
 @cocotb.test()
 async def test_event_number_wrap(dut):
     """The 16-bit event number runs through 65,535 and wraps to 0 on the next event. With no lane
-    enabled the lock comes at q = 405 with crossing ID 0, and every event is released with every
-    lane disabled. Row 0 of every event is checked, and every row of the events near the wrap."""
+    enabled the first period start comes at q = 405, with phase 0 at q = 409 and crossing ID 0, and
+    every event is released with every lane disabled. Row 0 of every event is checked, and every
+    row of the events near the wrap."""
     total = WRAP + ROWS_CHECKED_AROUND_WRAP + 2
     start_clock(dut.clk_i)
     cocotb.start_soon(watchdog(EVENT_CLKS * (total + 20)))
@@ -56,9 +57,10 @@ async def test_event_number_wrap(dut):
     dut.run_i.value = 1
     run_clock = cycle() + 1
 
-    # first row 0: the lock of a search with no lane enabled is at q = 405
+    # first row 0: phase 0 of a search with no lane enabled is at q = 409
+    first_phase0 = link.START_MIN + link.PERIOD_LEAD
     first = None
-    for _ in range(link.START_MIN + link.PHASE_RELEASE + 20):
+    for _ in range(first_phase0 + link.PHASE_RELEASE + 20):
         await RisingEdge(dut.clk_i)
         ctl, quality = await sample(dut)
         if ctl["valid"] and ctl["first"]:
@@ -66,8 +68,8 @@ async def test_event_number_wrap(dut):
             break
     assert first is not None, "no release after RUN with no lane enabled"
     phase0 = first - link.PHASE_RELEASE
-    delay = phase0 - link.START_MIN - run_clock
-    assert 0 <= delay <= 4, f"first phase 0 at {phase0}, {delay} clocks past q = 405 of a search at RUN"
+    delay = phase0 - first_phase0 - run_clock
+    assert 0 <= delay <= 4, f"first phase 0 at {phase0}, {delay} clocks past q = {first_phase0} of a search at RUN"
     dut._log.info(f"first release at clock {first}, search {delay} clocks after RUN")
 
     errors = []
