@@ -277,7 +277,7 @@ async def test_hot_tower_and_manual_mask(dut):
 
 @cocotb.test()
 async def test_busy_sampling(dut):
-    """DAQ busy counts only where it is high in phase 180 of the event, three clocks before the decision."""
+    """DAQ busy counts only where it is high in phase 182 of the event, three clocks before the decision."""
     sc = Scenario(dut, backpressure=0.0)
     settings = menu_settings()
     for bucket in settings.bucket:

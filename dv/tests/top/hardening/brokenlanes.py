@@ -7,9 +7,9 @@ from cocotb.triggers import ClockCycles
 import vytb  # noqa: F401
 from vymodel import frames, regs, spy, towers
 from vytb.scenario import physics_towers
-from vytb.top import EVENT_CLKS, N_LANES, frame_words
+from vytb.top import EVENT_CLKS, N_LANES, ON_TIME_EARLY, frame_words
 
-WINDOW_FIRST = -2         # a header from phase -2 on belongs to the event
+WINDOW_FIRST = -ON_TIME_EARLY   # a header from phase -6 on belongs to the event
 SPY_VERDICTS = spy.VERDICT_BASE
 CAPTURED = 2
 NAMES = towers.VERDICT_NAMES
@@ -118,7 +118,7 @@ class BrokenPlan:
         return out
 
     def _touched(self, lane, delivered):
-        """Events whose window from phase -2 to 78 a broken word reaches, and the event of a
+        """Events whose window from phase -6 to 74 a broken word reaches, and the event of a
         clean frame that follows a word without tlast."""
         base = self.phase0(0) + WINDOW_FIRST
         events = {(word.clock - base) // EVENT_CLKS for word in delivered if word.broken}

@@ -6,7 +6,8 @@ import vytb  # noqa: F401
 from hardening.brokenlanes import BrokenPlan, SpySampler, random_words, summarize
 from vymodel import towers
 from vytb.scenario import LONG, Scenario, menu_settings, seed, spread_skews
-from vytb.top import EVENT_CLKS, FRAME_WORDS, N_LANES, SKEW_MAX, assert_clean, check_counters, check_run
+from vytb.top import (EVENT_CLKS, FRAME_WORDS, N_LANES, ON_TIME_EARLY, ON_TIME_LATE, SKEW_MAX, assert_clean,
+                      check_counters, check_run)
 
 GOOD = towers.GOOD
 LENGTH = towers.LENGTH
@@ -78,7 +79,7 @@ async def test_stuck_valid_random_words(dut):
             ended, open_end, late_lane = pick_lanes(rng, 3, used)
             plan.skews[ended] = 0
             plan.skews[open_end] = 0
-            plan.skews[late_lane] = SKEW_MAX
+            plan.skews[late_lane] = ON_TIME_LATE
             p0 = plan.phase0
 
             # random words from phase 0 of k to phase 70 of k+2, ending on tlast
@@ -92,9 +93,12 @@ async def test_stuck_valid_random_words(dut):
             plan.add(open_end, p0(k) + 68, random_words(rng, EVENT_CLKS + 34, open_end, plan.tb.slot, 0, False))
             plan.expect_verdicts(open_end, k, [GOOD, LATE, LATE, LATE, GOOD])
 
-            # a lane at the skew limit with random words from phase 70 of k to phase 60 of k+1
+            # a lane at the on-time limit with random words from its trailer at phase 71 of k to
+            # phase 60 of k+1
             plan.omit(late_lane, [k + 1])
-            plan.add(late_lane, p0(k) + 70, random_words(rng, 72, late_lane, plan.tb.slot, 1 / 8, True))
+            after = ON_TIME_LATE + FRAME_WORDS
+            plan.add(late_lane, p0(k) + after, random_words(rng, EVENT_CLKS + 61 - after, late_lane, plan.tb.slot,
+                                                            1 / 8, True))
             plan.expect_verdicts(late_lane, k, [GOOD])
             plan.not_good.add((k + 1, late_lane))
             plan.expect_verdicts(late_lane, k + 2, [GOOD])
@@ -117,7 +121,7 @@ async def test_back_to_back_frames(dut):
                 plan.omit(lane, range(k, k + 4))
             for i in range(4):
                 at = start + FRAME_WORDS * i
-                window = k + (FRAME_WORDS * i + 2) // EVENT_CLKS
+                window = k + (FRAME_WORDS * i + ON_TIME_EARLY) // EVENT_CLKS
                 plan.add(running, at, plan.frame(k + i, running))
                 plan.add(windowed, at, plan.frame(window, windowed))
             plan.expect_verdicts(running, k, [GOOD, HEADER, HEADER, LATE, GOOD])
@@ -126,24 +130,25 @@ async def test_back_to_back_frames(dut):
             # a longer run at the lane's own skew, judged by the touch rule only
             count = int(rng.integers(6, 11 if LONG else 9))
             first = start + plan.skews[far]
-            last_event = k + (plan.skews[far] + FRAME_WORDS * count + 2) // EVENT_CLKS
+            # the last event whose window holds a word of the run gets no clean frame
+            last_event = k + (plan.skews[far] + FRAME_WORDS * count - 1 + ON_TIME_EARLY) // EVENT_CLKS
             plan.omit(far, range(k, last_event + 1))
             for i in range(count):
                 at = first + FRAME_WORDS * i
-                plan.add(far, at, plan.frame((at - plan.phase0(0) + 2) // EVENT_CLKS, far))
+                plan.add(far, at, plan.frame((at - plan.phase0(0) + ON_TIME_EARLY) // EVENT_CLKS, far))
     await run_plan(dut, "back to back", event_count(9), build)
 
 
 @cocotb.test()
 async def test_over_long_frame(dut):
     """Frames far longer than 66 words, one spanning four events, long frames whose word 65
-    arrives exactly at phase 69 and at phase 70, and a stalled frame that ends early."""
+    arrives exactly at phase 71 and at phase 72, and a stalled frame that ends early."""
     def build(plan, rng):
         used = set()
         slot = plan.tb.slot
         for k in starts():
             huge, long_lane, edge, past, stalled = pick_lanes(rng, 5, used)
-            for lane, skew in ((huge, 0), (long_lane, 0), (edge, SKEW_MAX), (past, SKEW_MAX), (stalled, 0)):
+            for lane, skew in ((huge, 0), (long_lane, 0), (edge, ON_TIME_LATE), (past, ON_TIME_LATE), (stalled, 0)):
                 plan.skews[lane] = skew
             p0 = plan.phase0
 
@@ -160,16 +165,16 @@ async def test_over_long_frame(dut):
             plan.add(long_lane, p0(k), words)
             plan.expect_verdicts(long_lane, k, [LENGTH, LATE, GOOD])
 
-            # 70 words at the skew limit: word 65 at phase 69 shows the length error in time
+            # 70 words at the on-time limit: word 65 at phase 71 shows the length error in time
             plan.omit(edge, [k])
             words = without_last(plan.frame(k, edge)) + random_words(rng, 70 - FRAME_WORDS, edge, slot, 0, True)
-            plan.add(edge, p0(k) + SKEW_MAX, words)
+            plan.add(edge, p0(k) + ON_TIME_LATE, words)
             plan.expect_verdicts(edge, k, [LENGTH, GOOD])
 
-            # the same one clock later: word 65 at phase 70 is past the deadline, so late
+            # the same one clock later: word 65 at phase 72 is past the deadline, so late
             plan.omit(past, [k])
             words = without_last(plan.frame(k, past)) + random_words(rng, 70 - FRAME_WORDS, past, slot, 0, True)
-            plan.add(past, p0(k) + SKEW_MAX + 1, words)
+            plan.add(past, p0(k) + ON_TIME_LATE + 1, words)
             plan.expect_verdicts(past, k, [LATE, GOOD])
 
             # row 9 late after a stall, then tlast on word 40 at phase 60: length wins over late
@@ -196,9 +201,10 @@ async def test_two_frames_in_one_event(dut):
             p0 = plan.phase0
 
             # the frame of k again right behind it, which pushes the next four frames back, each
-            # by 15 clocks less than the one before, since the gap between frames is 15 clocks
+            # by 15 clocks less than the one before, since the gap between frames is 15 clocks, so
+            # the frame of k+4 comes 6 clocks late and is still on time
             plan.add(repeat, p0(k) + FRAME_WORDS, plan.frame(k, repeat))
-            plan.expect_verdicts(repeat, k, [GOOD, LATE, LATE, LATE, LATE, GOOD])
+            plan.expect_verdicts(repeat, k, [GOOD, LATE, LATE, LATE, GOOD, GOOD])
 
             # the frame of k+1 right behind the frame of k, none in the window of k+1
             plan.omit(early, [k + 1])
@@ -213,16 +219,16 @@ async def test_two_frames_in_one_event(dut):
             plan.add(short, p0(k) + 11, plan.frame(k, short))
             plan.expect_verdicts(short, k, [LENGTH, GOOD])
 
-            # the frame of k one clock before phase -2, so it falls in the window of k-1
+            # the frame of k one clock before phase -6, so it falls in the window of k-1
             plan.omit(too_early, [k])
-            plan.add(too_early, p0(k) - 3, plan.frame(k, too_early))
+            plan.add(too_early, p0(k) - ON_TIME_EARLY - 1, plan.frame(k, too_early))
             plan.expect_verdicts(too_early, k - 1, [GOOD, LATE, GOOD])
 
-            # a lone word with tlast is a frame of one word: at phase -2 it is the event's frame,
-            # at phase -3 an excess frame of the event before
-            plan.add(stray_in, p0(k) - 2, [(0x0BAD0BAD, True)])
+            # a lone word with tlast is a frame of one word: at phase -6 it is the event's frame,
+            # at phase -7 an excess frame of the event before
+            plan.add(stray_in, p0(k) - ON_TIME_EARLY, [(0x0BAD0BAD, True)])
             plan.expect_verdicts(stray_in, k - 1, [GOOD, LENGTH, GOOD])
-            plan.add(stray_out, p0(k) - 3, [(0x0BAD0BAD, True)])
+            plan.add(stray_out, p0(k) - ON_TIME_EARLY - 1, [(0x0BAD0BAD, True)])
             plan.expect_verdicts(stray_out, k - 1, [GOOD, GOOD, GOOD])
     await run_plan(dut, "two frames", event_count(6), build)
 
@@ -268,11 +274,11 @@ async def test_broken_lanes_during_search(dut):
         plan.expect_verdicts(stuck, span, [GOOD])
 
         plan.skews[fast] = 0
-        count = (EVENT_CLKS * span - 3) // FRAME_WORDS
+        count = (EVENT_CLKS * span - ON_TIME_EARLY - 1) // FRAME_WORDS
         plan.omit(fast, range(span))
         for i in range(count):
             at = plan.phase0(0) + FRAME_WORDS * i
-            plan.add(fast, at, plan.frame((FRAME_WORDS * i + 2) // EVENT_CLKS, fast))
+            plan.add(fast, at, plan.frame((FRAME_WORDS * i + ON_TIME_EARLY) // EVENT_CLKS, fast))
         plan.expect_verdicts(fast, span, [GOOD])
     await run_plan(dut, "broken lanes during the search", span + 3, build, first_checked=7)
 
@@ -297,7 +303,7 @@ async def test_random_broken_lanes(dut):
                 lane = int(lane)
                 case = str(rng.choice(CASES))
                 tally[case] = tally.get(case, 0) + 1
-                at = plan.phase0(k) + int(rng.integers(-2, 81))
+                at = plan.phase0(k) + int(rng.integers(-ON_TIME_EARLY, EVENT_CLKS))
                 if case == "random":
                     words = random_words(rng, int(rng.integers(20, 300)), lane, slot,
                                          float(rng.choice([0, 1 / FRAME_WORDS, 1 / 8])), bool(rng.integers(0, 2)),

@@ -4,7 +4,7 @@ from cocotb.triggers import RisingEdge
 import vytb  # noqa: F401
 from vymodel import regs, towers
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
-from vytb.top import EVENT_CLKS, FRAME_WORDS, JITTER_MAX, N_LANES, SKEW_MAX, LaneFrame
+from vytb.top import EVENT_CLKS, FRAME_WORDS, JITTER_MAX, N_LANES, ON_TIME_EARLY, ON_TIME_LATE, SKEW_MAX, LaneFrame
 
 GOOD = towers.GOOD
 LATE = towers.LATE
@@ -30,11 +30,11 @@ def sender_index(sc, exp):
 
 @cocotb.test()
 async def test_skew_limits(dut):
-    """Lanes at skew 0 and exactly at the limit of 4 are good, a lane at 5 is late in every event (DR4)."""
+    """Lanes at skew 0 and exactly at the limit of 6 are good, a lane at 7 is late in every event (DR4)."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
-    skews = [0 if lane % 2 else SKEW_MAX for lane in range(N_LANES)]
-    skews[7] = SKEW_MAX + 1
+    skews = [0 if lane % 2 else ON_TIME_LATE for lane in range(N_LANES)]
+    skews[7] = ON_TIME_LATE + 1
     sc.send(11, lambda k, lane: LaneFrame(skew=skews[lane]))
     tb = sc.tb
     status = await tb.read(regs.STATUS)
@@ -50,18 +50,45 @@ async def test_skew_limits(dut):
     expect_verdicts(result, lambda e, exp, lane: (LATE if lane == 7 else GOOD) if sender_index(sc, exp) < 11 else None)
 
 
+EARLY_MOVE = 9            # first sender event with the early lanes moved
+
+
+@cocotb.test()
+async def test_early_limit(dut):
+    """Lanes moved after the lock to 6 clocks before phase 0 are good, and a lane moved to 7
+    clocks before it is late in every event, its frames taken as excess of the event before."""
+    sc = Scenario(dut)
+    await sc.start(menu_settings())
+    skews = spread_skews(sc.rng)
+    skews[0] = 0
+    moved = {3: -ON_TIME_EARLY, 9: -ON_TIME_EARLY, 5: -ON_TIME_EARLY - 1}
+    sc.send(13, lambda k, lane: LaneFrame(skew=moved.get(lane, skews[lane]) if k >= EARLY_MOVE else skews[lane]))
+    await sc.run_at(0, 10)
+    result = await sc.finish(counters=True)
+    first = sender_index(sc, result.expected[0])
+    assert first < EARLY_MOVE - 1, f"first event decided is sender event {first}, after the lanes moved"
+
+    def wanted(e, exp, lane):
+        k = sender_index(sc, exp)
+        if k >= 13:
+            return None
+        return LATE if lane == 5 and k >= EARLY_MOVE else GOOD
+    expect_verdicts(result, wanted)
+
+
 @cocotb.test()
 async def test_trailer_deadline(dut):
-    """A trailer that arrives by phase 69 completes the frame, one at phase 70 makes the lane late,
+    """A trailer that arrives by phase 71 completes the frame, one at phase 72 makes the lane late,
     and a gap inside the rows makes the lane late once a row misses its due clock."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
     skews = spread_skews(sc.rng)
     # lane: (skew, word index of a gap, gap length, verdict)
-    plan = {3: (SKEW_MAX, TRAILER, 1, LATE), 4: (SKEW_MAX - 1, TRAILER, 1, GOOD),
-            5: (0, TRAILER, SKEW_MAX, GOOD), 6: (0, TRAILER, SKEW_MAX + 1, LATE),
-            7: (SKEW_MAX, TRAILER, 0, GOOD), 8: (2, 21, SKEW_MAX - 1, LATE), 9: (2, 21, SKEW_MAX - 2, GOOD),
-            10: (0, 1, SKEW_MAX, GOOD), 12: (0, LAST_ROW_WORD, SKEW_MAX + 1, LATE)}
+    limit = ON_TIME_LATE
+    plan = {3: (limit, TRAILER, 1, LATE), 4: (limit - 1, TRAILER, 1, GOOD),
+            5: (0, TRAILER, limit, GOOD), 6: (0, TRAILER, limit + 1, LATE),
+            7: (limit, TRAILER, 0, GOOD), 8: (2, 21, limit - 1, LATE), 9: (2, 21, limit - 2, GOOD),
+            10: (0, 1, limit, GOOD), 12: (0, LAST_ROW_WORD, limit + 1, LATE)}
     skews = [plan[lane][0] if lane in plan else s for lane, s in enumerate(skews)]
     skews[0] = 0
     sc.send(11, lambda k, lane: LaneFrame(skew=skews[lane], gaps={plan[lane][1]: plan[lane][2]} if lane in plan else None))
@@ -183,7 +210,9 @@ async def test_bad_crc_while_searching(dut):
 # LOCK CASES
 @cocotb.test()
 async def test_lock_with_jitter(dut):
-    """Headers jitter by up to 2 clocks during the search: the lock takes the winner's header."""
+    """Headers jitter by up to 2 clocks around skews 0 to 2 in every event, search included, so
+    every lane stays in the 7 clocks from -2 to 4: the lock takes the earliest header it saw and
+    every lane is good in every event."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
     skews = [lane % (SKEW_MAX - 1) for lane in range(N_LANES)]
@@ -193,7 +222,7 @@ async def test_lock_with_jitter(dut):
     result = await sc.finish()
     dut._log.info(f"lock count {result.lock.count}, verdicts of the first event "
                   f"{[towers.VERDICT_NAMES[v] for v in result.expected[0].verdicts]}")
-
+    expect_verdicts(result, lambda e, exp, lane: GOOD if sender_index(sc, exp) < 16 else None)
 
 
 @cocotb.test()
@@ -278,7 +307,8 @@ async def test_disabled_lanes_and_orbit(dut):
 
 @cocotb.test()
 async def test_no_lane_enabled(dut):
-    """With every lane disabled the lock comes at q = 405 with crossing ID 0, events run zeroed."""
+    """With every lane disabled the first period starts at q = 405 with crossing ID 0, events run
+    zeroed."""
     sc = Scenario(dut)
     await sc.start(menu_settings(), enable=0)
     skews = spread_skews(sc.rng)

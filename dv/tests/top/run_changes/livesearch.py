@@ -3,7 +3,7 @@ import copy
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from vymodel import link
+from vymodel import link, regs
 from vytb.clock import cycle
 from vytb.top import FRAME_WORDS
 
@@ -23,12 +23,13 @@ class ModelBench:
 
 
 def events_take(enable, slot):
-    """Model hook: every event takes the enables and SLOT in force at its phase 72."""
+    """Model hook: every event takes the enables and SLOT in force at its phase 74."""
     def one(register, name, phase0):
         values = register.for_event(phase0)
         if len(values) != 1:
-            raise AssertionError(f"{name} written within phases 70 to 72 of the event at {phase0}: "
-                                 f"the test must keep out of that window")
+            raise AssertionError(f"{name} written within phases {regs.LIVE_TAKE_SURE} to "
+                                 f"{regs.LIVE_TAKE_LATE - 1} of the event at {phase0}: the test must keep out "
+                                 f"of that window")
         return values.pop()
 
     def prepare(model):
@@ -144,8 +145,8 @@ class ExactWriter:
 
 # EVENTS THAT MAY TAKE EITHER VALUE
 def events_take_either(enable, slot, chosen):
-    """Model hook: every event takes the enables and SLOT in force at its phase 72, and where a
-    write completed at phase 71 or 72 the model runs the event with each value and keeps the one
+    """Model hook: every event takes the enables and SLOT in force at its phase 74, and where a
+    write completed at phase 73 or 74 the model runs the event with each value and keeps the one
     that its record and decision show. chosen maps phase 0 to the (enable, slot) kept."""
     def prepare(model):
         model.bench = ModelBench(model.bench)

@@ -320,7 +320,8 @@ async def test_enable_on_by_close_counts(dut):
 @cocotb.test()
 async def test_no_lane_enabled_at_close(dut):
     """Every lane off at q 300 and on again at q 345: no lane takes part, so the lock comes at
-    q = 405 with crossing ID 0, and every lane has a wrong crossing ID once locked."""
+    q = 409 (period start at 405) with crossing ID 0, and every lane has a wrong crossing ID
+    once locked."""
     plan = [(300, 0), (345, ALL)]
     sc, run, lane_frames, live = await enable_search(dut, ALL, plan)
     check_rule_decides(lane_frames, range(run - 1, run + 4), live["slot"], live["enable"], live["orbit"],
@@ -328,8 +329,9 @@ async def test_no_lane_enabled_at_close(dut):
     result = check_run(sc.tb, prepare_model=events_take(live["enable"], live["slot"]), **live)
     await check_all(dut, sc.tb, result)
     lock = result.locks[0]
-    assert lock.first_event - lock.q0 == link.START_MIN and lock.first_bcid == 0 and lock.lanes == 0, \
-        f"model lock at q = {lock.first_event - lock.q0} with crossing ID {lock.first_bcid}"
+    assert lock.first_period - lock.q0 == link.START_MIN and lock.first_bcid == 0 and lock.lanes == 0, \
+        f"model lock with its first period start at q = {lock.first_period - lock.q0} and crossing ID " \
+        f"{lock.first_bcid}"
     first = sender_index(sc, lock.first_event)
     decided = check_intent(sc, result, RULE_SENT - 1, lambda k, lane: towers.HEADER, lambda k: 9 * (k - first))
     assert decided == set(range(first, RULE_SENT - 1)), f"sender events decided {sorted(decided)}"
@@ -618,17 +620,17 @@ async def test_slot_write_at_header_clock(dut):
     assert set(outcomes.values()) == {True, False}, f"the writes never crossed the header clock: {outcomes}"
 
 
-# LIVE WRITES AT PHASE 72 WHILE LOCKED
+# LIVE WRITES AT PHASE 74 WHILE LOCKED
 LIVE_LANES = (7, 33)
 SLOT_WRONG = 9
 
 
 @cocotb.test()
-async def test_enable_and_slot_writes_at_phase_72(dut):
+async def test_enable_and_slot_writes_at_phase_74(dut):
     """While locked, a lane disabled and enabled again, then SLOT set wrong and right again, each
-    write completing at one phase from two before phase 70 to two after phase 73 of an event: a
-    write by phase 70 applies to that event, one from phase 73 on to the next, and one at phase
-    71 or 72 to one of the two, which the model tells from the record; the lock is kept."""
+    write completing at one phase from two before phase 72 to two after phase 75 of an event: a
+    write by phase 72 applies to that event, one from phase 75 on to the next, and one at phase
+    73 or 74 to one of the two, which the model tells from the record; the lock is kept."""
     phases = sweep(range(regs.LIVE_TAKE_SURE - 1, regs.LIVE_TAKE_LATE + 2),
                    range(regs.LIVE_TAKE_SURE - 4, regs.LIVE_TAKE_LATE + 5))
     lane = LIVE_LANES[0] if seed() % 2 else LIVE_LANES[1]

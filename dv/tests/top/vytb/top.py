@@ -25,14 +25,18 @@ N_ROWS = 64
 N_PHI = 72
 FRAME_WORDS = N_ROWS + 2  # header, rows, CRC trailer
 EVENT_CLKS = 81
-SKEW_MAX = 4              # latest on-time header, in clocks after phase 0
-JITTER_MAX = 2            # earliest on-time header, in clocks before phase 0
-PHASE_TRAILER = 65        # nominal trailer, the latency reference
-PHASE_RELEASE = 73        # release of row 0
+SKEW_MAX = 4              # lane budget: header up to this many clocks after its nominal one
+JITTER_MAX = 2            # lane budget: header up to this many clocks before its nominal one
+LOCK_SPAN = JITTER_MAX + SKEW_MAX
+ON_TIME_EARLY = LOCK_SPAN  # earliest on-time header, in clocks before phase 0
+ON_TIME_LATE = LOCK_SPAN   # latest on-time header, in clocks after phase 0
+PERIOD_LEAD = 4           # period start, in clocks before phase 0
+PHASE_TRAILER = 65        # trailer at the lock, the latency reference
+PHASE_RELEASE = 75        # release of row 0
 RELEASE_LAST = PHASE_RELEASE + N_ROWS - 1
-PHASE_DECISION = 183
+PHASE_DECISION = 185
 PHASE_BUSY = PHASE_DECISION - 3   # DAQ busy sampled at the edge that ends this phase
-LATENCY_L = 118
+LATENCY_L = 120
 RECORD_DELAY_MIN = 63     # decision to word 0 of its record, at the earliest
 ALL_LANES = (1 << N_LANES) - 1
 
@@ -554,17 +558,18 @@ async def commit_under_traffic(tb, rng, steps, change, wait_max):
 
 def last_started(phase0, stop_done):
     """Phase-0 clocks that the last started event may have when a stop that completed at
-    stop_done reaches the aligner in the next clock. A stop that arrives within a clock of a
-    phase 0 may or may not let that event start."""
+    stop_done reaches the aligner in the next clock. An event starts at its period start,
+    PERIOD_LEAD clocks before its phase 0, and a stop that arrives within a clock of a period
+    start may or may not let that event start. phase0 is that of any event of the run."""
     arrive = stop_done + 1
-    k = (arrive - phase0) // EVENT_CLKS
-    last = phase0 + EVENT_CLKS * k
+    start = phase0 - PERIOD_LEAD
+    last = start + EVENT_CLKS * ((arrive - start) // EVENT_CLKS)
     allowed = {last}
     if arrive - last <= 1:
         allowed.add(last - EVENT_CLKS)
     if last + EVENT_CLKS - arrive <= 1:
         allowed.add(last + EVENT_CLKS)
-    return allowed
+    return {clock + PERIOD_LEAD for clock in allowed}
 
 
 def commit_bank_options(commits, phase0s, margin=2):
@@ -756,14 +761,7 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
         clears = [c for c, v in bench.run_log if not v and c > first_p0]
         if not clears or any(first_p0 < r < clears[0] for r in bench.resync_log):
             continue
-        clear = clears[0]
-        arrive = clear + 1
-        k = (arrive - first_p0) // EVENT_CLKS
-        allowed = {first_p0 + EVENT_CLKS * k}
-        if arrive - (first_p0 + EVENT_CLKS * k) <= 1:
-            allowed.add(first_p0 + EVENT_CLKS * (k - 1))
-        if first_p0 + EVENT_CLKS * (k + 1) - arrive <= 1:
-            allowed.add(first_p0 + EVENT_CLKS * (k + 1))
+        allowed = last_started(first_p0, clears[0])
         if last_p0 not in allowed:
             errors.append(f"run from phase 0 at {first_p0} stopped by RUN clear at {clears[0]}: last event "
                           f"decided has phase 0 at {last_p0}, expected {sorted(allowed)}")
@@ -808,9 +806,11 @@ def check_run(bench, settings_options=None, event_num_first=0, busy_of=None, max
 def model_geometry_errors():
     """The testbench and the reference model must agree on the geometry and timebase, or every
     comparison below would mean nothing."""
-    pairs = [("rows", frames.N_ROWS, N_ROWS), ("frame words", frames.FRAME_WORDS, FRAME_WORDS),
-             ("skew limit", link.SKEW_MAX, SKEW_MAX), ("decision phase", link.PHASE_DECISION, PHASE_DECISION),
-             ("release phase", link.PHASE_RELEASE, PHASE_RELEASE)]
+    pairs = [("rows", frames.N_ROWS, N_ROWS), ("frame words", frames.FRAME_WORDS, FRAME_WORDS)]
+    pairs += [(name, getattr(link, name, None), value) for name, value in (
+        ("SKEW_MAX", SKEW_MAX), ("JITTER_MAX", JITTER_MAX), ("ON_TIME_EARLY", ON_TIME_EARLY),
+        ("ON_TIME_LATE", ON_TIME_LATE), ("PERIOD_LEAD", PERIOD_LEAD), ("PHASE_TRAILER", PHASE_TRAILER),
+        ("PHASE_RELEASE", PHASE_RELEASE), ("PHASE_DECISION", PHASE_DECISION), ("LATENCY_L", LATENCY_L))]
     return [f"reference model has {name} {got}, the testbench {want}" for name, got, want in pairs if got != want]
 
 

@@ -1,0 +1,256 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import vytb  # noqa: F401
+from run_changes.livesearch import events_take
+from vymodel import link, regs, towers
+from vytb.clock import cycle, watchdog
+from vytb.scenario import menu_settings, physics_towers, seed
+from vytb.top import (ALL_LANES, EVENT_CLKS, JITTER_MAX, N_LANES, PHASE_DECISION, SKEW_MAX, LaneFrame, TopBench,
+                      check_counters, check_run)
+
+GOOD = towers.GOOD
+NAMES = towers.VERDICT_NAMES
+SLOTS = 16                # frames per lane, one every 81 clocks
+QUEUE_LEAD = 12           # a frame is queued this many clocks before its nominal header
+BCID0 = 3100
+LATE_KIND = 4             # LANE_ERR counter of late verdicts
+RUN_BUDGET = 30000        # clocks of one run, reset and initialization included
+ABSENT_LANES = (0, 35, 17) if seed() == 1 else (0, 35, 6 + seed() % 28)
+
+
+class GridSender:
+    """Frames on every lane, one per slot n with its nominal header at base + 81 n.
+
+    The start and error of each frame come from lane_frame(n, lane), asked when the frame is
+    queued, so that the stimulus can follow what the test has read from STATUS so far.
+    """
+
+    def __init__(self, tb, rng, base, lane_frame, slots=SLOTS):
+        self.tb = tb
+        self.rng = rng
+        self.base = base
+        self.lane_frame = lane_frame
+        self.slots = slots
+        self.task = cocotb.start_soon(self._run())
+
+    def nominal(self, n):
+        return self.base + EVENT_CLKS * n
+
+    def bcid(self, n):
+        return (BCID0 + 9 * n) % self.tb.orbit
+
+    def slot_of(self, clock):
+        """Slot whose nominal header is nearest to clock."""
+        return (clock - self.base + EVENT_CLKS // 2) // EVENT_CLKS
+
+    async def _run(self):
+        for n in range(self.slots):
+            await self.tb.wait_cycle(self.nominal(n) - QUEUE_LEAD)
+            frames = [self.lane_frame(n, lane) for lane in range(N_LANES)]
+            self.tb.send_event(n, self.nominal(n), self.bcid(n), physics_towers(self.rng), frames)
+
+    async def done(self):
+        await self.task
+
+
+async def wait_locked(tb, budget=3000):
+    """Poll STATUS until LOCKED reads 1; return the clock of that read."""
+    start = cycle()
+    while cycle() - start < budget:
+        status = await tb.read(regs.STATUS)
+        if status & regs.STATUS_LOCKED:
+            assert not status & regs.STATUS_SEARCHING, f"STATUS {status:#x}: LOCKED and SEARCHING both set"
+            return cycle()
+        assert status & regs.STATUS_SEARCHING, f"STATUS {status:#x} while waiting for the lock"
+    raise AssertionError(f"LOCKED not read within {budget} clocks")
+
+
+async def stop_after_frames(tb, sender):
+    """Clear RUN in the event of the last slot, so that every event decided had frames, and
+    wait for its decision and record."""
+    await sender.done()
+    await tb.wait_cycle(sender.nominal(sender.slots - 1) + 20)
+    await tb.set_run(0)
+    await tb.drain(stop=False)
+
+
+def check_timing(tb, sender, offset):
+    """Every decision at phase 185 of an event whose phase 0 lies offset clocks from its slot's
+    nominal header, with that slot's crossing ID, one event after another."""
+    errors = []
+    decisions = [dec for dec in tb.decisions.seen if sender.slot_of(dec.cycle - PHASE_DECISION) < sender.slots]
+    if not decisions:
+        return ["no decision of an event with frames"]
+    first = sender.slot_of(decisions[0].cycle - PHASE_DECISION)
+    for index, dec in enumerate(decisions):
+        n = first + index
+        want = sender.nominal(n) + offset + PHASE_DECISION
+        if (dec.cycle, dec.bcid) != (want, sender.bcid(n)):
+            errors.append(f"decision {index} at clock {dec.cycle} with crossing ID {dec.bcid}, expected clock "
+                          f"{want} (slot {n}) with crossing ID {sender.bcid(n)}")
+    return errors
+
+
+def check_intent(sender, result, wanted):
+    """The model verdicts of every event with frames against the verdicts the case was built
+    for (wanted(n, lane)), so that a match with the model also shows the case itself."""
+    errors = []
+    for exp in result.expected:
+        n = sender.slot_of(exp.phase0)
+        if n >= sender.slots:
+            continue
+        for lane, got in enumerate(exp.verdicts):
+            want = wanted(n, lane)
+            if got != want:
+                errors.append(f"slot {n} (crossing ID {exp.bcid}) lane {lane}: model verdict {NAMES[got]}, case "
+                              f"built for {NAMES[want]}")
+    return errors
+
+
+def record_errors(tb, sender, result, lane_bits_of):
+    """Quality word of every record of an event with frames: lane bits as the case gives them
+    and no flag but crc for a lane bit of a crc verdict."""
+    errors = []
+    slot_of_bcid = {sender.bcid(n): n for n in range(sender.slots)}
+    for _, words in tb.records:
+        n = slot_of_bcid.get((words[0] >> 44) & 0xFFF)
+        if n is None:
+            continue
+        flags, lanes = (words[1] >> 48) & 0xFFFF, words[1] & ALL_LANES
+        want_lanes, want_flags = lane_bits_of(n)
+        event_flags = flags & (towers.QF_LANE_ERROR | towers.QF_LATE | towers.QF_CRC | towers.QF_HEADER |
+                               towers.QF_LENGTH | towers.QF_OVERFLOW)
+        if (lanes, event_flags) != (want_lanes, want_flags):
+            errors.append(f"record of slot {n}: lane bits {lanes:#011x} link flags {event_flags:#06x}, case built "
+                          f"for {want_lanes:#011x} and {want_flags:#06x}")
+    return errors
+
+
+async def finish(dut, tb, sender, result_args, offset, wanted, lane_bits_of):
+    """Drain the run and check it; return the mismatches, logged by kind."""
+    await stop_after_frames(tb, sender)
+    late = [await tb.read(regs.lane_err(lane, LATE_KIND)) for lane in range(N_LANES)]
+    result = check_run(tb, **result_args)
+    checks = {"model": result.errors}
+    if not result.errors:
+        checks["counters"] = await check_counters(tb, result)
+    checks["decision timing"] = check_timing(tb, sender, offset)
+    checks["verdicts"] = check_intent(sender, result, wanted)
+    checks["quality words"] = record_errors(tb, sender, result, lane_bits_of)
+    checks["late counters"] = [f"lane {lane}: LANE_ERR late counter reads {count}" for lane, count in enumerate(late)
+                               if count]
+    decided = sorted({sender.slot_of(exp.phase0) for exp in result.expected} & set(range(sender.slots)))
+    if result.lock:
+        dut._log.info(f"slots decided {decided}, lock phase 0 {result.lock.first_event - sender.nominal(decided[0])} "
+                      f"clocks from the nominal header of slot {decided[0]}")
+    if len(decided) < 6 or decided != list(range(decided[0], sender.slots)):
+        checks["decisions"] = [f"slots {decided} decided, expected 6 or more up to slot {sender.slots - 1}"]
+    dut._log.info("mismatches by check: " + ", ".join(f"{name} {len(errors)}" for name, errors in checks.items()))
+    errors = [text for found in checks.values() for text in found]
+    for text in errors[:30]:
+        dut._log.error(text)
+    return errors
+
+
+# JITTER DURING THE SEARCH
+@cocotb.test()
+async def test_lock_on_jitter_then_skews(dut):
+    """Every lane sends its frames 2 clocks early from the RUN write until LOCKED reads 1 and at
+    its static skew (lane mod 5, 0 to 4) from then on: phase 0 falls 2 clocks before the
+    nominal header, every lane is good in every event and decisions come at phase 185 of it."""
+    tb = TopBench(dut, seed(), backpressure=0.0)
+    cocotb.start_soon(watchdog(dut.clk_i, RUN_BUDGET, "lock case"))
+    rng = tb.rng
+    await tb.reset()
+    await tb.wait_init()
+    locked = False
+
+    def lane_frame(n, lane):
+        return LaneFrame(skew=lane % (SKEW_MAX + 1) if locked else -JITTER_MAX)
+    sender = GridSender(tb, rng, cycle() + 30, lane_frame)
+    await tb.set_run(1)
+    seen = await wait_locked(tb)
+    locked = True
+    moved = sender.slot_of(seen) + 1
+    dut._log.info(f"LOCKED read at clock {seen}, lanes at their skews from slot {moved}")
+    assert moved + 6 < SLOTS, f"lock at slot {moved - 1} leaves too few slots"
+
+    errors = await finish(dut, tb, sender, {}, -JITTER_MAX, lambda n, lane: GOOD, lambda n: (0, 0))
+    assert not errors, f"{len(errors)} mismatches"
+
+
+# A LANE ABSENT FROM THE SEARCH
+async def absent_lane(dut, tb, lane, disabled):
+    """Lane `lane` at the nominal header and the other lanes 4 clocks after it. During the
+    search the lane is disabled or sends a CRC error in every frame, and once LOCKED reads 1
+    it is enabled again or sends clean frames."""
+    rng = tb.rng
+    tb.clear()
+    await tb.reset()
+    await tb.wait_init()
+    without = ALL_LANES & ~(1 << lane)
+    addr, shift = (regs.LANE_ENABLE_HI, 32) if lane >= 32 else (regs.LANE_ENABLE_LO, 0)
+    await tb.configure(menu_settings(rng), enable=without if disabled else ALL_LANES)
+    enable = link.Register(tb.enable)
+    slot = link.Register(tb.slot)
+    locked = False
+    bad = set()
+
+    def lane_frame(n, other):
+        if other != lane:
+            return LaneFrame(skew=SKEW_MAX)
+        if not disabled and not locked:
+            bad.add(n)
+            return LaneFrame(error="crc")
+        return LaneFrame()
+    sender = GridSender(tb, rng, cycle() + 30, lane_frame)
+    await tb.set_run(1)
+    seen = await wait_locked(tb)
+    locked = True
+    enabled_at = None
+    if disabled:
+        enabled_at = await tb.write(addr, ALL_LANES >> shift & 0xFFFFFFFF)
+        enable.log(enabled_at, ALL_LANES)
+    dut._log.info(f"lane {lane} {'disabled' if disabled else 'with CRC errors'} in the search, LOCKED read at "
+                  f"clock {seen}" + (f", enabled at {enabled_at}" if disabled else f", bad frames in slots "
+                                     f"{sorted(bad)}"))
+
+    def wanted(n, other):
+        if other != lane:
+            return GOOD
+        if disabled:
+            return towers.DISABLED if enabled_at > sender.nominal(n) + SKEW_MAX + regs.LIVE_TAKE_SURE else GOOD
+        return towers.CRC if n in bad else GOOD
+
+    def lane_bits_of(n):
+        verdict = wanted(n, lane)
+        flags = towers.QF_LANE_ERROR | towers.QF_CRC if verdict == towers.CRC else 0
+        return (0 if verdict == GOOD else 1 << lane), flags
+    result_args = {"enable": enable, "slot": slot, "prepare_model": events_take(enable, slot)} if disabled else {}
+    return await finish(dut, tb, sender, result_args, SKEW_MAX, wanted, lane_bits_of)
+
+
+async def absent_lanes(dut, disabled):
+    tb = TopBench(dut, seed(), backpressure=0.1)
+    cocotb.start_soon(watchdog(dut.clk_i, RUN_BUDGET * len(ABSENT_LANES), "lock cases"))
+    failed = {}
+    for lane in ABSENT_LANES:
+        errors = await absent_lane(dut, tb, lane, disabled)
+        if errors:
+            failed[lane] = len(errors)
+    assert not failed, f"mismatches by absent lane: {failed}"
+
+
+@cocotb.test()
+async def test_lock_without_disabled_lane(dut):
+    """A lane 4 clocks ahead of the others, disabled until LOCKED reads 1, is good in every event
+    after the write that enables it, with its header at phase -4."""
+    await absent_lanes(dut, disabled=True)
+
+
+@cocotb.test()
+async def test_lock_without_crc_bad_lane(dut):
+    """A lane 4 clocks ahead of the others, with a CRC error in every frame it sends until
+    LOCKED reads 1, is good from its first clean frame on, with its header at phase -4."""
+    await absent_lanes(dut, disabled=False)
