@@ -84,11 +84,11 @@ async def wait_new_decision(tb, count, budget=2000):
 
 # COUNTER CLEAR AT THE COUNTING PHASES
 # Every clear lands at a phase of event E4, the fifth event of a run. E4 counts
-# its lane errors at phases 72 to 80, E3 its towers at 137 to 168 (56 to 87 of
-# E4), and E2 its decision at 183 to 186 and its room check at 184 to 188
-# (21 to 26 of E4). Each group is hit on its first phase, inside its range and
+# its lane errors at phases 74 to 82, E3 its towers at 139 to 170 (58 to 89 of
+# E4), and E2 its decision at 185 to 188 and its room check at 186 to 190
+# (23 to 28 of E4). Each group is hit on its first phase, inside its range and
 # one clock after its last phase.
-CLEAR_PHASES = [21, 22, 25, 27, 56, 72, 80, 81, 88]
+CLEAR_PHASES = [23, 24, 27, 29, 58, 74, 82, 83, 90]
 RANGE_EVENT = {"lane": 4, "tower": 3, "decision": 2, "drop": 2}
 RUN_EVENTS = 6                  # E0 to E5 decided, RUN cleared at phase 30 of E5
 
@@ -151,7 +151,7 @@ async def clear_at_phases(dut, phases):
     async def drive_busy():
         k = 0
         while True:
-            await tb.wait_cycle(sc.phase0(k) + 100)
+            await tb.wait_cycle(sc.phase0(k) + 102)
             dut.daq_busy_i.value = busy_level(k)
             busy_changes.append((cycle(), busy_level(k)))
             k += 1
@@ -264,7 +264,7 @@ async def clear_at_phases(dut, phases):
 # sample and the long seeds share the rest, so that together they hit every phase.
 EVERY_PHASE = sorted({first + offset - EVENT_CLKS * (4 - RANGE_EVENT[group])
                       for group, (first, last) in regs.COUNT_PHASES.items() for offset in range(last - first + 1)})
-CI_SAMPLE = [23, 24, 26, 58, 71, 75, 77, 87]
+CI_SAMPLE = [25, 26, 28, 60, 73, 77, 79, 89]
 LONG_CFG = Path(__file__).resolve().parent / "long" / "test.cfg"
 
 
@@ -316,8 +316,8 @@ async def test_counter_clear_at_every_counting_phase(dut):
 
 # SPY READS ACROSS A CAPTURE
 # Read start phases relative to phase 0 of the captured event. Rows are released
-# at phases 73 to 136.
-SPY_READ_PHASES = [55, 72, 73, 74, 100, RELEASE_LAST - 1, RELEASE_LAST, RELEASE_LAST + 1, RELEASE_LAST + 12]
+# at phases 75 to 138.
+SPY_READ_PHASES = [57, 74, 75, 76, 102, RELEASE_LAST - 1, RELEASE_LAST, RELEASE_LAST + 1, RELEASE_LAST + 12]
 ERROR_LANES = [2, 5, 8, 12, 14, 18, 22, 27, 31, 34]
 PROBES = [spy.row_addr(0, 0), spy.row_addr(0, 35), spy.row_addr(30, 12), spy.row_addr(LAST_ROW, 35),
           spy.VERDICT_BASE, spy.VERDICT_BASE + 2, spy.TAG]
@@ -367,7 +367,7 @@ async def wait_captured(tb, log, budget=400):
 
 @cocotb.test()
 async def test_spy_reads_across_capture(dut):
-    """SPY_DATA reads started at phases 55 to 148 of the captured event, before, during and after
+    """SPY_DATA reads started at phases 57 to 150 of the captured event, before, during and after
     the release of its rows: a read done before the release returns the previous capture, one
     started after CAPTURED is seen the new capture, one in between the old or the new word and
     never back to old once new, every read is answered within one event, SPY_ADDR advances by

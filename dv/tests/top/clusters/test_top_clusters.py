@@ -800,10 +800,10 @@ def race_map(rng):
 RACE_PLAN = [
     # (event index, issue phase, writes as (kind, threshold step)). A threshold is written again
     # only after an event that is bound to see it, but for the pairs written back to back.
-    (0, 30, [(EG, 0)]), (2, 84, [(TAU, 0)]), (4, 98, [(EG, 1), (TAU, 1)]), (6, 108, [(EG, 2)]),
-    (8, 118, [(TAU, 2), (TAU, 3)]), (10, 128, [(EG, 3), (EG, 4)]), (12, 135, [(EG, 5), (TAU, 4)]),
-    (14, 108, [(TAU, 5)]), (16, 106, [(EG, 6)]), (18, 158, [(TAU, 6), (EG, 7)]), (22, 60, [(EG, 8)]),
-    (22, 182, [(TAU, 7)]), (24, 112, [(EG, 9)]), (26, 112, [(TAU, 8)]),
+    (0, 32, [(EG, 0)]), (2, 86, [(TAU, 0)]), (4, 100, [(EG, 1), (TAU, 1)]), (6, 110, [(EG, 2)]),
+    (8, 120, [(TAU, 2), (TAU, 3)]), (10, 130, [(EG, 3), (EG, 4)]), (12, 137, [(EG, 5), (TAU, 4)]),
+    (14, 110, [(TAU, 5)]), (16, 108, [(EG, 6)]), (18, 160, [(TAU, 6), (EG, 7)]), (22, 62, [(EG, 8)]),
+    (22, 184, [(TAU, 7)]), (24, 114, [(EG, 9)]), (26, 114, [(TAU, 8)]),
 ]
 RACE_LEVELS = [0, 400, 60, 400, 0, 120, 400, 40, 400, 0, 90]
 
@@ -1005,7 +1005,7 @@ def random_verify(plan, result, bench):
 async def test_random_full_occupancy(dut):
     """Towers on every lane in every event, random em bits, thresholds and isolation tables, menus
     that combine e/gamma and tau terms with jets, HT, MHT and mass windows: every event decided at
-    L = 118 one per 81 clocks, and every record leaves back to back with tready high."""
+    L = 120 one per 81 clocks, and every record leaves back to back with tready high."""
     plan = random_plan(seed(), 200 if LONG else 14)
     run = ClusterRun(dut, plan.n_events, backpressure=0.0)
     await run.start(plan.settings[0], plan.iso)

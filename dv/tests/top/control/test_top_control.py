@@ -37,7 +37,7 @@ async def check_counters_after_clear(tb, result, clear_done):
     return errors, got, splits
 
 
-CLEAR_PHASES = [5, 30, 50, 110, 128, 173, 182, 187] if LONG else [30, 110, 173]
+CLEAR_PHASES = [7, 32, 52, 112, 130, 175, 184, 189] if LONG else [32, 112, 175]
 
 
 @cocotb.test()
@@ -90,7 +90,7 @@ class LiveSettings:
     def for_event(self, name, phase0):
         values = regs.live_values(self.writes[name], phase0, self.initial[name])
         if len(values) != 1:
-            raise AssertionError(f"{name} written within phases 70 to 72 of the event at {phase0}: "
+            raise AssertionError(f"{name} written within phases 72 to 74 of the event at {phase0}: "
                                  f"the test must keep out of that window")
         return values.pop()
 
@@ -156,8 +156,8 @@ async def live_run(dut, plan, slot_of, wanted, n_sent=22):
                 done_hi = await tb.write(regs.LANE_ENABLE_HI, value >> 32)
                 enable_now = value
                 live.log(name, done_hi, enable_now)
-                assert (done_hi - sc.phase0(k) - 72) * (done - sc.phase0(k) - 72) > 0, \
-                    "the two enable writes fall on both sides of phase 72"
+                assert (done_hi - sc.phase0(k) - 74) * (done - sc.phase0(k) - 74) > 0, \
+                    "the two enable writes fall on both sides of phase 74"
         else:
             done = await write_at(tb, regs.SLOT, value, sc.phase0(k) + phase)
             live.log(name, done, value)
@@ -183,17 +183,17 @@ async def live_run(dut, plan, slot_of, wanted, n_sent=22):
 
 @cocotb.test()
 async def test_lane_enable_while_locked(dut):
-    """Lane enables written while locked, before and after phase 72 of events: each event takes
-    them at its phase 72, the lock is kept, and every lane off for one event is fine."""
+    """Lane enables written while locked, before and after phase 74 of events: each event takes
+    them at its phase 74, the lock is kept, and every lane off for one event is fine."""
     plan = [
         (8, 30, "enable", ALL & ~((1 << 4) | (1 << 17))),     # lanes 4 and 17 off from event 8
         (8, 100, "enable", ALL & ~(1 << 17)),                   # lane 4 back from event 9 (phase 19)
-        (10, 66, "enable", ALL & ~((1 << 17) | (1 << 30))),    # lane 30 off from event 10
-        (10, 76, "enable", ALL),                               # all back from event 11
+        (10, 68, "enable", ALL & ~((1 << 17) | (1 << 30))),    # lane 30 off from event 10
+        (10, 78, "enable", ALL),                               # all back from event 11
         (12, 50, "enable", ALL & ~(1 << 33)),                  # lane 33 off for event 12 only
-        (12, 78, "enable", ALL),
+        (12, 80, "enable", ALL),
         (14, 10, "enable", 0),                                 # every lane off for event 14
-        (14, 76, "enable", ALL),                               # back for event 15
+        (14, 78, "enable", ALL),                               # back for event 15
     ]
 
     def wanted(k, lane):
@@ -206,12 +206,12 @@ async def test_lane_enable_while_locked(dut):
 
 @cocotb.test()
 async def test_slot_while_locked(dut):
-    """SLOT written while locked: on an event whose headers have arrived (phase 40), after phase 72,
+    """SLOT written while locked: on an event whose headers have arrived (phase 40), after phase 74,
     early in an event (phase 2, among the headers of skewed lanes), and to a wrong value for two
-    events. Each event takes SLOT at its phase 72 for every lane, and the lock is kept."""
+    events. Each event takes SLOT at its phase 74 for every lane, and the lock is kept."""
     plan = [
         (8, 40, "slot", SLOT_B),      # event 8 carries slot B on every lane
-        (10, 76, "slot", SLOT_C),     # slot C from event 11
+        (10, 78, "slot", SLOT_C),     # slot C from event 11
         (13, 35, "slot", SLOT_A),     # wrong slot for events 13 and 14
         (14, 83, "slot", SLOT_C),     # right again from event 15, written at its phase 2
     ]
@@ -365,9 +365,9 @@ async def test_spy_read_while_armed(dut):
 
 
 # BANK COPY AT A RELEASE START
-# Copy clock of each commit, as a phase of the event it meets. At 73 the copy falls in the clock
-# of that event's row 0 release, and 71 is the last clock from which the event takes the new bank.
-COPY_PHASES = [73, 72, 74, 71]
+# Copy clock of each commit, as a phase of the event it meets. At 75 the copy falls in the clock
+# of that event's row 0 release, and 73 is the last clock from which the event takes the new bank.
+COPY_PHASES = [75, 74, 76, 73]
 COPY_SPACING = 3          # events between two commits, so the target bank is always free
 MARK_TOWER = (30, 36)
 MARK_ET = 650             # a jet seed under the first set only

@@ -8,8 +8,8 @@ from vymodel.geometry import N_PHI, N_TOWERS
 from vymodel.settings import GLOBAL_BUCKET
 from vytb.clock import cycle
 from vytb.scenario import LONG, seed, spread_skews
-from vytb.top import (EVENT_CLKS, LATENCY_L, PHASE_TRAILER, RELEASE_ROW0, LaneFrame, assert_clean, check_run,
-                      split_segments)
+from vytb.top import (EVENT_CLKS, LATENCY_L, ON_TIME_LATE, PHASE_TRAILER, RELEASE_ROW0, LaneFrame, assert_clean,
+                      check_run, split_segments)
 
 LEAD_IN = 8
 
@@ -175,7 +175,7 @@ def latency_shapes(rng):
 
 @cocotb.test()
 async def test_latency_and_throughput(dut):
-    """L = 118 (decision at phase 183) on clean, corrupt, late, saturated and full-forward events, one event
+    """L = 120 (decision at phase 185) on clean, corrupt, late, saturated and full-forward events, one event
     every 81 clocks, one decision and one record each, none dropped."""
     n = 150 if LONG else 20
     runs = Sessions(dut, budget=6000 + 81 * (n + 30))
@@ -190,7 +190,7 @@ async def test_latency_and_throughput(dut):
     def lane_frame(k, lane):
         kind = broken.get(k, {}).get(lane)
         if kind == "late":
-            return LaneFrame(skew=5)
+            return LaneFrame(skew=ON_TIME_LATE + 1)
         return LaneFrame(skew=skews[lane], error=kind)
 
     result = await runs.run(always_settings(), lambda k: shapes.get(k, forward_random_towers(rng)), n,
@@ -209,5 +209,5 @@ async def test_latency_and_throughput(dut):
     flags = [exp.front.quality_flags for exp in events]
     require(any(f & towers.QF_CRC for f in flags) and any(f & towers.QF_LATE for f in flags)
             and any(f & towers.QF_SATURATED for f in flags), "corrupt, late or saturated event missing")
-    require(any(exp.verdicts[LATE_LANE] == towers.LATE for exp in events), "lane 5 clocks late not zeroed")
+    require(any(exp.verdicts[LATE_LANE] == towers.LATE for exp in events), "lane 7 clocks late not zeroed")
     require(any(exp.front.zs_count >= 8 * N_PHI for exp in events), "no full-forward event")

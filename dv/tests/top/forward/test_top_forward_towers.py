@@ -6,7 +6,7 @@ from vymodel import clusters, regs, towers
 from vymodel.geometry import is_forward
 from vytb.clock import cycle
 from vytb.scenario import LONG, seed, spread_skews
-from vytb.top import LaneFrame, assert_clean, check_counters, check_run
+from vytb.top import ON_TIME_LATE, LaneFrame, assert_clean, check_counters, check_run
 
 LEAD_IN = 8
 MASK_WINDOW = 0x2000
@@ -82,7 +82,7 @@ async def test_forward_tower_conditioning(dut):
         if lane == CRC_LANE and k % 4 == 1:
             return LaneFrame(skew=skews[lane], error="crc")
         if lane == LATE_LANE and k == 12:
-            return LaneFrame(skew=5)
+            return LaneFrame(skew=ON_TIME_LATE + 1)
         return LaneFrame(skew=skews[lane])
 
     await sc.start(s)

@@ -276,4 +276,4 @@ async def test_rho_commit_under_traffic(dut):
     require(len(set(used)) >= 4, f"events used only the sets {sorted(set(used))}")
     require(len({exp.settings.rho_cap for exp in exps}) >= 3, "fewer than three caps in use")
     require({exp.settings.pu_mode for exp in exps} == {0, 1}, "PU_MODE not both ways")
-    require(any(7 <= phase <= 70 for phase in arrival), f"no copy while rows arrive: phases {arrival}")
+    require(any(9 <= phase <= 72 for phase in arrival), f"no copy while rows arrive: phases {arrival}")

@@ -15,7 +15,7 @@ from vytb.top import (EVENT_CLKS, LATENCY_L, PHASE_TRAILER, LaneFrame, assert_cl
 CRC_LANE = 21             # phi 42 and 43
 LATE_LANE = 9             # phi 18 and 19
 OFF_LANE = 33             # phi 66 and 67
-SLOW_LANE = 27            # every row on time, trailer at phase 70
+SLOW_LANE = 27            # every row on time, trailer at phase 72
 SHORT_LANE = 15
 HEADER_LANE = 3
 
@@ -34,7 +34,7 @@ def blob_event(rng, base, n_blobs, avoid=()):
 
 def alternating_frames(skews):
     """A CRC error on one lane in every odd event, one lane missing in every fourth, and in the others a
-    trailer at phase 70 after rows all on time, a short frame and a wrong crossing ID, so that lanes whose
+    trailer at phase 72 after rows all on time, a short frame and a wrong crossing ID, so that lanes whose
     rows were counted are dropped at the release."""
     def frame(k, lane):
         skew = skews[lane]
@@ -43,7 +43,7 @@ def alternating_frames(skews):
         if k % 4 == 3 and lane == LATE_LANE:
             return LaneFrame(error="missing")
         if k % 4 == 1 and lane == SLOW_LANE:
-            return LaneFrame(skew=skew, gaps={65: 5 - skew})
+            return LaneFrame(skew=skew, gaps={65: 7 - skew})
         if k % 4 == 1 and lane == SHORT_LANE:
             return LaneFrame(skew=skew, error="short")
         if k % 4 == 1 and lane == HEADER_LANE:
@@ -221,7 +221,7 @@ async def test_rho_alternating_isolation(dut):
 # L, THROUGHPUT AND THE RECORD
 @cocotb.test()
 async def test_rho_latency_and_throughput(dut):
-    """L = 118 and one event every 81 clocks in RHO mode with a level that changes from event to event, every
+    """L = 120 and one event every 81 clocks in RHO mode with a level that changes from event to event, every
     record of 60 words back to back with format 4 and its own RHO and G, none dropped."""
     n = 120 if LONG else 24
     rng = np.random.default_rng(seed() * 307 + 5)

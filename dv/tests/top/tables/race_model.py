@@ -14,7 +14,7 @@ from vymodel.sort import Jet, jet_list
 from vymodel.types import EventFront
 from vytb.top import N_PHI, N_ROWS, PHASE_DECISION, RELEASE_ROW0, Expected
 
-TOWER_COUNT_LAST = 168          # last phase at which the tower counters take an event
+TOWER_COUNT_LAST = 170          # last phase at which the tower counters take an event
 DROP_BIT = 1 << 27
 
 # The testbench stamps an APB transfer with the clock in which it was issued and

@@ -167,9 +167,9 @@ def lut_towers(rng):
 # MM the multiplier twice back to back. A word is written again only after an
 # event that is bound to see its last value, so that a lost write shows.
 LUT_PLAN = [
-    (0, 30, "M"), (3, 70, "O"), (6, 78, "M"), (9, 88, "MO"), (12, 96, "M"), (15, 104, "O"),
-    (18, 112, "MM"), (21, 120, "M"), (24, 130, "MO"), (27, 142, "O"), (30, 158, "M"), (34, 30, "MM"),
-    (37, 100, "MO"), (40, 174, "M"),
+    (0, 32, "M"), (3, 72, "O"), (6, 80, "M"), (9, 90, "MO"), (12, 98, "M"), (15, 106, "O"),
+    (18, 114, "MM"), (21, 122, "M"), (24, 132, "MO"), (27, 144, "O"), (30, 160, "M"), (34, 32, "MM"),
+    (37, 102, "MO"), (40, 176, "M"),
 ]
 
 
@@ -231,9 +231,9 @@ def mask_value(row, toggled):
 # (event index, issue phase, rows written in that order). A word is written again
 # only after an event that is bound to see its last value.
 MASK_PLAN = [
-    (0, 40, [4]), (1, 78, [19]), (2, 100, [34]), (3, 118, [49]), (4, 74, [4]), (5, 90, [19]),
-    (6, 106, [34]), (7, 124, [49]), (10, 60, [4, 19, 34, 49]), (13, 100, [49, 34, 19, 4]),
-    (16, 112, [4, 19, 34, 49]), (19, 100, [49, 34, 19, 4]), (22, 130, [4, 34]), (25, 160, [19, 49]),
+    (0, 42, [4]), (1, 80, [19]), (2, 102, [34]), (3, 120, [49]), (4, 76, [4]), (5, 92, [19]),
+    (6, 108, [34]), (7, 126, [49]), (10, 62, [4, 19, 34, 49]), (13, 102, [49, 34, 19, 4]),
+    (16, 114, [4, 19, 34, 49]), (19, 102, [49, 34, 19, 4]), (22, 132, [4, 34]), (25, 162, [19, 49]),
 ]
 
 
@@ -335,29 +335,29 @@ async def test_back_to_back_writes_and_reads(dut):
         await run.read("mask", mask_word)
 
     plan = [
-        (0, 40, lambda: lut_pair(lut_m, multipliers)),
-        (1, 70, lambda: run.read("hot", hot_every)),
-        (1, 86, lambda: lut_pair(lut_m, multipliers)),
-        (3, 70, lambda: run.read("hot", hot_alternate)),
-        (3, 80, mask_pair),
-        (4, 96, lambda: run.read("lut", lut_m)),
-        (4, 160, lambda: run.read("hot", hot_every)),
-        (5, 100, lambda: lut_pair(lut_m, multipliers)),
-        (6, 90, mask_pair),
-        (6, 150, lambda: run.read("hot", hot_every)),
-        (7, 68, lambda: run.read("hot", hot_alternate)),
-        (7, 100, lambda: run.read("hot", hot_every)),
-        (7, 112, lambda: run.read("mask", mask_word)),
-        (7, 140, lambda: run.read("lut", lut_m)),
-        (8, 90, lambda: lut_pair(lut_o, offsets)),
-        (9, 72, lambda: run.read("hot", hot_every)),
-        (9, 102, lambda: run.read("hot", hot_alternate)),
-        (10, 60, mask_pair),
-        (11, 70, lambda: run.read("hot", hot_alternate)),
-        (11, 110, lambda: run.read("hot", hot_every)),
-        (12, 150, lambda: lut_pair(lut_m, multipliers)),
-        (13, 90, mask_pair),
-        (14, 66, lambda: run.read("hot", hot_every)),
+        (0, 42, lambda: lut_pair(lut_m, multipliers)),
+        (1, 72, lambda: run.read("hot", hot_every)),
+        (1, 88, lambda: lut_pair(lut_m, multipliers)),
+        (3, 72, lambda: run.read("hot", hot_alternate)),
+        (3, 82, mask_pair),
+        (4, 98, lambda: run.read("lut", lut_m)),
+        (4, 162, lambda: run.read("hot", hot_every)),
+        (5, 102, lambda: lut_pair(lut_m, multipliers)),
+        (6, 92, mask_pair),
+        (6, 152, lambda: run.read("hot", hot_every)),
+        (7, 70, lambda: run.read("hot", hot_alternate)),
+        (7, 102, lambda: run.read("hot", hot_every)),
+        (7, 114, lambda: run.read("mask", mask_word)),
+        (7, 142, lambda: run.read("lut", lut_m)),
+        (8, 92, lambda: lut_pair(lut_o, offsets)),
+        (9, 74, lambda: run.read("hot", hot_every)),
+        (9, 104, lambda: run.read("hot", hot_alternate)),
+        (10, 62, mask_pair),
+        (11, 72, lambda: run.read("hot", hot_alternate)),
+        (11, 112, lambda: run.read("hot", hot_every)),
+        (12, 152, lambda: lut_pair(lut_m, multipliers)),
+        (13, 92, mask_pair),
+        (14, 68, lambda: run.read("hot", hot_every)),
     ]
     assert run.first_event + 2 + plan[-1][0] + 4 < n_events
     for index, phase, action in plan:
@@ -518,8 +518,8 @@ async def test_mask_burst_at_every_phase(dut):
 # next event is conditioned without the mask; taken by the next event, the one after.
 HOT_TOWER = (30, 36)
 HOT_BACKGROUND = [(8, 10), (20, 60), (44, 25), (50, 50)]
-CLEAR_PHASES_CI = [40, 60, 64, 66, 67, 68, 69, 70, 71, 72, 76, 84, 96, 100, 101, 102]
-CLEAR_PHASES_LONG = list(range(40, 120))
+CLEAR_PHASES_CI = [42, 62, 66, 68, 69, 70, 71, 72, 73, 74, 78, 86, 98, 102, 103, 104]
+CLEAR_PHASES_LONG = list(range(42, 122))
 DOUBLE_CLEAR = 0          # clear index written twice back to back
 
 
@@ -545,7 +545,7 @@ def counter_errors(result, got):
 
 @cocotb.test()
 async def test_hot_clear_at_conditioning_start(dut):
-    """HOT_CLEAR written at phases 40 to 119 of events (every phase long), across the clocks at
+    """HOT_CLEAR written at phases 42 to 121 of events (every phase long), across the clocks at
     which conditioning can start, and once twice back to back: each clear is taken by the first
     event that starts its conditioning after it, with one start offset for every clear, the
     next event is conditioned without the cleared mask bit, two clears merge, hot-tower words

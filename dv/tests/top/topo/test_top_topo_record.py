@@ -23,7 +23,7 @@ def special_shapes():
 
 @cocotb.test()
 async def test_topo_latency_and_throughput(dut):
-    """L = 118 and one event every 81 clocks with trijet and jet-MHT items firing; every record has 60 words
+    """L = 120 and one event every 81 clocks with trijet and jet-MHT items firing; every record has 60 words
     back to back, format 4 and word 59 as the model, none dropped."""
     n = 150 if LONG else 24
     rng = np.random.default_rng(seed() * 911 + 23)

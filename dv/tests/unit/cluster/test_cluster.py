@@ -32,7 +32,7 @@ TBL_RSP = PKG["tbl_rsp_t"]
 THR_ALL = 0xFFFF
 EG, TAU = 0, 1
 RHO_T = PKG["rho_t"]
-# RHO of an event pulses at its phase 80, 4 clocks after its row 0 enters at phase 76
+# RHO of an event pulses at its phase 82, 4 clocks after its row 0 enters at phase 78
 RHO_AFTER_ROW0 = PKG.params["PHASE_RHO"] - PKG.params["PHASE_COND_ROW0"]
 RHO_MAX = 15 << 12
 AREA_MAX = 0xFFFF

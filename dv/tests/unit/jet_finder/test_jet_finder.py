@@ -23,7 +23,7 @@ ROW_CTL = PKG["row_ctl_t"]
 LAT_WSUM = PKG.params["LAT_WSUM"]
 WSUM_ROW = svpack.Array(N_PHI, svpack.Logic(PKG.params["WIN_SUM_W"]))
 RHO_T = PKG["rho_t"]
-# RHO of an event pulses at its phase 80, 4 clocks after its row 0 enters at phase 76
+# RHO of an event pulses at its phase 82, 4 clocks after its row 0 enters at phase 78
 RHO_AFTER_ROW0 = PKG.params["PHASE_RHO"] - PKG.params["PHASE_COND_ROW0"]
 RHO_MAX = 15 << 12
 AREA_MAX = 0xFFFF

@@ -146,7 +146,7 @@ class Bench:
         getattr(dut, f"{kind}_valid_i").value = 0
 
     async def event(self, ev):
-        """Drive one event's inputs at its phases from its RHO pulse at phase 80; returns after its decision."""
+        """Drive one event's inputs at its phases from its RHO pulse at phase 82; returns after its decision."""
         dut = self.dut
         tag = pack_tag(ev["bcid"], ev["event_num"], ev["bank"])
         phase0 = cycle_now() - PHASE_RHO

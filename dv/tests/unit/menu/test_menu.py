@@ -19,7 +19,7 @@ LAT_MENU = 3
 ET_MAX = 0xFFFF
 QFLAGS_USED = 0x1FF
 # The candidate lists pulse at most this many clocks before the jet list of their event
-# (phases 147 and 158 on the top level).
+# (phases 157 and 168 on the top level).
 CAND_LEAD = PKG.params["PHASE_LIST"] - PKG.params["PHASE_CLUS_LIST"]
 CLUS_ET_FULL = PKG.params["CLUS_ET_FULL"]
 N_LIST = PKG.params["N_CLUS"]

@@ -16,9 +16,9 @@ TAG_T = PKG["event_tag_t"]
 CAP_W = PKG["rho_settings_t"].width
 
 EVENT_CLKS = 81
-PHASE_STORE_ROW0 = 8  # one clock after row 0 is due
-PHASE_RELEASE = 73
-PHASE_RHO = 80
+PHASE_STORE_ROW0 = 10  # one clock after row 0 is due
+PHASE_RELEASE = 75
+PHASE_RHO = 82
 N_ROWS = 64
 N_PHI = 72
 N_LANES = 36
@@ -430,7 +430,7 @@ async def test_rho_reset_mid_event(dut):
     full = blank()
     for row in range(N_ROWS):
         full[row] = [word(15)] * N_PHI
-    for phase in (10, 40, 71, 73, 74, 79, 80):
+    for phase in (12, 42, 73, 75, 76, 81, 82):
         ev = bench.add(Event(full, all_good(), 0, event_num=phase))
         # the events after it start clear of the reset
         bench.reset_at(ev, phase, cycles=3)

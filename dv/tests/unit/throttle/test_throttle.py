@@ -339,7 +339,7 @@ async def busy_wave_event(bench, fired, levels_by_offset, before, after, zs_coun
 async def busy_every_clock_near_decision(dut):
     """DAQ busy changes in every clock from 5 before to 5 after the decision, in single pulses,
     single gaps, alternating and random patterns; only the level of the clock 3 before the
-    decision (phase 172 at the top) may count."""
+    decision (phase 182 at the top) may count."""
     bench = await setup(dut)
     s = bucket_settings(cost=200, credit=120, depth=2000)
     s.rule[0].enable, s.rule[0].max_accepts, s.rule[0].window = 1, 2, 4
