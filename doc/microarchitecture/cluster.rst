@@ -17,9 +17,9 @@ row 0 to row 63, and events are at least 81 clocks apart. Only the central rows 
 five clocks after their row enters, and the jet finder gives the sums
 ``LAT_WSUM`` = 8 clocks after it, so the unit takes 9 clocks now. Every output
 port is driven from a flop. The pile-up terms of version 1.4 fit in this
-latency, so ``LAT_CLUSTER`` stays 9, row 0 leaves at phase 85
-(``PHASE_CLUS_ROW0``) and the candidate lists close at phase 155
-(``PHASE_CLUS_LIST``), before ``PHASE_LIST`` = 166.
+latency, so ``LAT_CLUSTER`` stays 9, row 0 leaves at phase 87
+(``PHASE_CLUS_ROW0``) and the candidate lists close at phase 157
+(``PHASE_CLUS_LIST``), before ``PHASE_LIST`` = 168.
 
 ========================================  ============================================
 file                                      content
@@ -45,7 +45,7 @@ port              dir  type                               use
                                                           ``calib_bin``, ``rho_eg_area`` and
                                                           ``rho_tau_area`` of the bank of the row tag
 ``rho_i``         in   ``rho_t``                          ``RHO`` of the event, valid for one clock
-                                                          at phase 80
+                                                          at phase 82
 ``row_ctl_i``     in   ``row_ctl_t``                      conditioned row control
 ``row_towers_i``  in   ``ctower_row_t``                   ET, saturation and ``em`` of 72 towers
 ``wsum_ctl_i``    in   ``row_ctl_t``                      control of the 9x9 sums, ``LAT_WSUM``
@@ -197,18 +197,18 @@ clocks pass from the row control to the term:
 =========  =============================================  ================
 clock      work                                           phase of row 0
 =========  =============================================  ================
-``u+1``    areas of the row picked by bank and row        80
-``u+2``    ``RHO`` times the upper and the lower byte     81
+``u+1``    areas of the row picked by bank and row        82
+``u+2``    ``RHO`` times the upper and the lower byte     83
            of each area
-``u+3``    partial products added, term registered        82
-``u+4``    terms meet the thresholds of the row           83
+``u+3``    partial products added, term registered        84
+``u+4``    terms meet the thresholds of the row           85
 =========  =============================================  ================
 
-``RHO`` arrives on ``rho_i`` with its valid pulse at phase 80 and is taken
+``RHO`` arrives on ``rho_i`` with its valid pulse at phase 82 and is taken
 into a capture register at the end of that clock. Row 0 enters the unit at
-phase 76 (``PHASE_COND_ROW0``), so its first product in phase 81 is the first
+phase 78 (``PHASE_COND_ROW0``), so its first product in phase 83 is the first
 clock that reads the new value. The last row of the previous event takes its
-first product at phase 144 of its own event, which is phase 63 of this one,
+first product at phase 146 of its own event, which is phase 65 of this one,
 so the capture overwrites a value that is no longer needed. The areas are
 picked from ``settings_i`` with the bank of the row tag, as the seed
 thresholds and the eta bins are.

@@ -79,8 +79,8 @@ t+7      ``list_valid_o``, ``list_o``,             ``found_o``
 
 At the top the pulse falls at ``PHASE_CLUS_LIST`` of the package, which must
 not come after the jet list at ``PHASE_LIST``. With 64 rows row 63 leaves the
-candidate unit at phase 148, and the lists close at phase
-76 + 9 + 4 + 63 + 3 = 155, 11 clocks before the jet list at 166. The
+candidate unit at phase 150, and the lists close at phase
+78 + 9 + 4 + 63 + 3 = 157, 11 clocks before the jet list at 168. The
 elaboration check ``a_list_before_jets`` holds the order.
 
 Nothing in the sorter counts rows. The merge and the found count follow the

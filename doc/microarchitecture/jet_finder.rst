@@ -57,7 +57,7 @@ port              dir  type                         use
                                                     ``seed_row_max``, ``pu_mode`` and
                                                     ``rho_jet_area`` of the bank in the row tag
 ``rho_i``         in   ``rho_t``                    ``RHO`` and tag of each event, ``valid`` for
-                                                    one clock at phase 80
+                                                    one clock at phase 82
 ``row_ctl_i``     in   ``row_ctl_t``                conditioned row control, rows 0 to 63 back to back
 ``row_towers_i``  in   ``ctower_row_t``             conditioned ET and saturation flag of 72 towers
 ``row_ctl_o``     out  ``row_ctl_t``                ``row_ctl_i`` delayed by 16 clocks
@@ -218,25 +218,25 @@ stays at 16 clocks, the jet ET is still the 9x9 sum less the pile-up with
 the window's saturation flag, and with ``pu_mode`` 0 the outputs follow the
 strip rule whatever the areas hold.
 
-In the chip row ``c`` enters at phase ``76 + c`` and the pulse of its event
-comes at phase 80. The term path then runs as follows, in phases of the
-event (150 is phase 69 of the next event):
+In the chip row ``c`` enters at phase ``78 + c`` and the pulse of its event
+comes at phase 82. The term path then runs as follows, in phases of the
+event (152 is phase 71 of the next event):
 
 =========================  ========  =====  ======
 step                       clock     row 0  row 63
 =========================  ========  =====  ======
-row enters                 ``t``     76     139
-area registered            ``t+11``  87     150
-partial products           ``t+12``  88     151
-term and mode bit          ``t+13``  89     152
-pile-up register           ``t+14``  90     153
-candidates on ``cands_o``  ``t+16``  92     155
+row enters                 ``t``     78     141
+area registered            ``t+11``  89     152
+partial products           ``t+12``  90     153
+term and mode bit          ``t+13``  91     154
+pile-up register           ``t+14``  92     155
+candidates on ``cands_o``  ``t+16``  94     157
 =========================  ========  =====  ======
 
 The multiply reads ``RHO`` in clock ``t+11``. Row 63 of an event reads it at
-phase 69 of the next event, 11 clocks before that event's pulse, and row 0
-of the next event reads the new value at phase 87, 6 clocks after it is
-registered. Row 63 of the previous event leaves on ``cands_o`` at phase 74,
+phase 71 of the next event, 11 clocks before that event's pulse, and row 0
+of the next event reads the new value at phase 89, 6 clocks after it is
+registered. Row 63 of the previous event leaves on ``cands_o`` at phase 76,
 also before the pulse. At the ports a pulse is taken by every row whose
 ``t+11`` comes after it, so with row 0 of an event at ``t0`` and of the event
 before at ``t1``, its pulse must come in a clock from ``t1 + 74`` to

@@ -301,8 +301,8 @@ is dropped. An event with fewer than 64 rows is sorted from the rows it has.
 No part of the merge counts rows. It follows the first and last flags of the
 row control, and the row field of an entry is the 6-bit index of its row, so
 the 8 forward rows need no change in the sorter. At the top level row 63
-reaches the sorter at phase ``PHASE_SORT_ROW0 + 63`` = 163 and the list
-closes at ``PHASE_LIST`` = 166, 8 clocks later than with 56 rows.
+reaches the sorter at phase ``PHASE_SORT_ROW0 + 63`` = 165 and the list
+closes at ``PHASE_LIST`` = 168, 8 clocks later than with 56 rows.
 
 The accumulators, the new row list, the compare bits and the held last row
 are loaded under their valid bits and carry no reset. Everything that steers

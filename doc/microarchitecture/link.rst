@@ -6,9 +6,9 @@ the CRC-32, checks what it can check alone (marker, lane number, length, CRC,
 FIFO overflow) and pushes row words into a 16-word skew FIFO. One
 ``vy_aligner`` owns the event timebase. It finds phase 0 with the lock search,
 checks what depends on registers and timing (slot, crossing ID, enable, frame
-assignment, lateness), has every receiver pop row ``r`` at phase ``7 + r``,
+assignment, lateness), has every receiver pop row ``r`` at phase ``9 + r``,
 writes the assembled row into the frame store and releases the event from
-phase 73 with the towers of every lane that is not good forced to zero.
+phase 75 with the towers of every lane that is not good forced to zero.
 
 Every port of both units is driven from a flop, except the lane inputs of the
 receiver, which are chip pins (see *Registers at the unit boundary*).
@@ -52,21 +52,21 @@ port               dir  type                      use
 =================  ===  ========================  ==================================
 ``rx_i``           in   ``rx_to_align_t [35:0]``  one bundle per lane
 ``rx_o``           out  ``align_to_rx_t [35:0]``  one bundle per lane
-``run_i``          in   ``logic``                 level, a clear is kept until the next phase 0
-``resync_i``       in   ``logic``                 pulse, kept until the next phase 0
+``run_i``          in   ``logic``                 level, a clear is kept until the next period start
+``resync_i``       in   ``logic``                 pulse, kept until the next period start
 ``lane_enable_i``  in   ``logic [35:0]``          level
-``slot_i``         in   ``logic [3:0]``           lock records at the header, verdicts at phase 71
+``slot_i``         in   ``logic [3:0]``           lock records at the header, verdicts at phase 73
 ``orbit_i``        in   ``bcid_t``                at least 9
 ``init_done_i``    in   ``logic``                 registered, the search waits for it
 ``active_bank_i``  in   ``logic``                 taken in the clock before row 0
 ``locked_o``       out  ``logic``                 events are starting
 ``searching_o``    out  ``logic``                 lock search in progress
-``row_ctl_o``      out  ``row_ctl_t``             rows 0 to 63 at phases 73 to 136
+``row_ctl_o``      out  ``row_ctl_t``             rows 0 to 63 at phases 75 to 138
 ``row_towers_o``   out  ``tower_row_t``           released towers
 ``quality_o``      out  ``quality_t``             lane bits and flags 0 to 5
 ``link_stats_o``   out  ``link_stats_t``          verdicts, pulse with row 0
 ``store_write_o``  out  ``store_write_t``         copy of each store write, row ``r``
-                                                  at phase ``8 + r``
+                                                  at phase ``10 + r``
 =================  ===  ========================  ==================================
 
 Receiver
@@ -136,32 +136,38 @@ good.
 Timebase and run control
 ------------------------
 
-``phase_q`` is the phase at the lane input in the current clock. A header
-event seen with phase ``p`` reached the input at ``p - 2``, so the header
-events of phases 0 to 80 are exactly those of the window from phase -2 to 78
-in which the specification assigns headers to the event.
+``phase_q`` is the phase of the lanes' period at the lane input in the
+current clock. It is 0 at the period start, which is phase -4 of the
+specification, so ``phase_q`` runs ``PERIOD_LEAD`` (4) ahead of the phases of
+the specification, modulo 81. The ``PERIOD_*`` constants of ``vy_link_pkg`` are the
+``PHASE_*`` points of the package plus that lead (row 0 due at 13, verdicts
+loaded and row 0 read at 77, release at 79). A header event seen with
+``phase_q`` = ``p`` reached the input at phase ``p - 6``, so the header events
+of a period (``phase_q`` 0 to 80) are exactly those of the window from phase
+-6 to 74 in which the specification assigns headers to the event. The rest of
+this note gives phases of the specification, and ``phase_q`` where it says so.
 
 ============  ==============================================================
 state         meaning
 ============  ==============================================================
 ``IDLE``      no search and no event, waits for ``run_i`` and ``init_done_i``
 ``SEARCH``    records and candidate loop, ``searching_o`` high
-``ARMED``     lock taken, timebase running, waiting for the first phase 0
-              with ``q`` of at least 405, ``searching_o`` high
-``RUN``       an event starts at every phase 0, ``locked_o`` high
+``ARMED``     lock taken, timebase running, waiting for the first period
+              start with ``q`` of at least 405, ``searching_o`` high
+``RUN``       an event starts at every period start, ``locked_o`` high
 ``DRAIN``     no new event, the last started events finish their release
 ============  ==============================================================
 
-In ``RUN`` we decide at every phase 0 whether an event starts. It does not
-when ``run_i`` has been low or ``resync_i`` high in any clock since the last
-phase 0, including the phase 0 itself, so a short RUN clear stops the events
-like a RESYNC. The state then goes to ``DRAIN``, which lasts until
-row 63 of the last event has left, and then to ``IDLE``. From ``IDLE`` a new
-search starts in the next clock if ``run_i`` is still set. In ``SEARCH`` and
-``ARMED`` a low ``run_i`` returns to ``IDLE`` at once and ``resync_i`` restarts
-the search with ``q`` = 0.
+In ``RUN`` we decide at every period start whether an event starts. It does
+not when ``run_i`` has been low or ``resync_i`` high in any clock since the
+last period start, including the period start itself, so a short RUN clear
+stops the events like a RESYNC. The state then goes to ``DRAIN``, which lasts
+until row 63 of the last event has left, and then to ``IDLE``. From ``IDLE`` a
+new search starts in the next clock if ``run_i`` is still set. In ``SEARCH``
+and ``ARMED`` a low ``run_i`` returns to ``IDLE`` at once and ``resync_i``
+restarts the search with ``q`` = 0.
 
-The expected crossing ID of each event is loaded at its phase 0 from a
+The expected crossing ID of each event is loaded at its period start from a
 register that is then advanced by 9 modulo ``ORBIT``. The advance subtracts
 ``ORBIT`` at most once, which is why the specification asks for ``ORBIT`` of
 at least 9.
@@ -176,17 +182,21 @@ the receivers. It starts at -2 and all windows and deadlines are compared with
 it directly.
 
 * Records. For each lane and window, enabled or not, the first header event
-  inside the window stores ``h = q mod 81``, the header result (marker, lane number, slot)
-  and ``e = crossing ID + 45 - 9 * floor(q / 81)``. The record becomes valid
-  when the frame-end event of that frame is seen with ``q`` below 324 and
-  neither a length nor a CRC error.
+  inside the window stores ``h = (q - 4) mod 81``, the header result (marker,
+  lane number, slot) and ``e = crossing ID + 45 - 9 * floor((q - 4) / 81)``.
+  ``h`` comes from ``qm_q``, a counter modulo 81 that runs ``PERIOD_LEAD``
+  clocks behind ``q`` (``a_qm_behind_q``). A header in the first 4 clocks of
+  an 81-clock block of ``q`` has its period start in the block before, so its
+  ``e`` takes 9 more than that of the rest of the window. The record becomes
+  valid when the frame-end event of that frame is seen with ``q`` below 324
+  and neither a length nor a CRC error.
 * Reduction. At ``q`` = 243 to 255 every record subtracts ``ORBIT << k`` for k
   = 12 down to 0 whenever it is not below it, which leaves ``e`` modulo
   ``ORBIT`` for any crossing ID. ``e`` is ``b`` of the specification advanced
   by 45, the value at the first possible event (``floor(q / 81)`` is 5 for
-  every ``q`` from 405 to 485). The relation between records is unchanged by
-  the common offset, and the winner's ``e`` is the expected crossing ID of the
-  first event.
+  every period start ``q`` from 405 to 485). The relation between records is
+  unchanged by the common offset, and the winner's ``e`` is the expected
+  crossing ID of the first event.
 * Search lanes. When the counter is at 321 (``q`` = 323 at the lane input)
   the lane enables are copied into ``search_enable_q``. This happens in every
   search, also after a decision without a majority and after ``RESYNC``, and
@@ -209,25 +219,30 @@ it directly.
   crossing ID 0).
   Otherwise the search starts again with ``q`` = 0 in the next clock.
 
-On a lock the phase counter is set so that phase 0 falls where ``q mod 81``
-equals the winner's ``h``, and the first event starts at the first phase 0
-with ``q`` of at least 405.
+On a lock the phase counter is set so that the period start (``phase_q`` =
+0) falls where ``q mod 81`` equals the winner's ``h``, which puts phase 0 on
+the winner's header. The first event starts at the first period start with
+``q`` of at least 405.
 
 No constant of the search comes from the frame length or from the gap
-between frames. The match distance is ``SKEW_MAX`` (4) from the package. The
-record deadline still leaves room for the latest frame: a header at the end
-of window B (``q`` = 242) has its trailer at the lane input at ``q`` = 307
-and its frame-end event at 309, below 324. A lane sends a frame every 81
-clocks with a gap of 15, and lanes spread over the 2 clocks of jitter and
-the 4 of skew share a gap of 9 clocks. Phase 0 falls on the winner's header,
-so a lane within the limits of the winner reports its header from phase 0
-to 6 and its frame is taken whole from the first event on.
+between frames. The match distance is ``LOCK_SPAN`` (6) from the package,
+the 2 clocks of jitter and the 4 of skew of a lane. The record deadline still
+leaves room for the latest frame: a header at the end of window B (``q`` =
+242) has its trailer at the lane input at ``q`` = 307 and its frame-end event
+at 309, below 324. A lane sends a frame every 81 clocks with a gap of 15, and
+lanes spread over a span of 7 clocks share a gap of 9 clocks. When every lane
+keeps its headers in one such span, the candidate of the earliest header
+counts every lane with a valid record and wins. Every lane then has its header from phase -6 to 6
+wherever it moves in its span afterwards, so its frame is taken whole from
+the first event on, also when it was disabled or sent only bad frames during
+the search.
 
 Lane tracking and verdicts
 --------------------------
 
 ``vy_link_lane`` keeps the state of one lane for the event of the current
-period (phases 0 to 80 of the aligner). The state is cleared at phase 0.
+period (``phase_q`` 0 to 80, phases -4 to 76). The state is cleared at the
+period start.
 
 * The first header event of the period starts the event's frame, if the
   period carries an event. The crossing ID and the receiver's marker and
@@ -235,47 +250,48 @@ period (phases 0 to 80 of the aligner). The state is cleared at phase 0.
 * ``take`` is high while the event has no frame and the lane is not late, so
   excess frames never reach the FIFO. It is registered from the next state
   of the tracker (see *Registers at the unit boundary*).
-* At phase ``7 + r`` the receiver pops the head if it holds row ``r``.
+* At phase ``9 + r`` the receiver pops the head if it holds row ``r``.
   Otherwise it flushes the FIFO, and the tracker, seeing the same head,
   marks the lane late.
 * A frame-end event of the event's frame marks it complete with its length
   and CRC results. Overflow events of the period mark overflow.
 
-The verdict is formed at phase 71 from the state including that clock's
-events and is held from phase 72 until the next event's phase 72. It follows
+The verdict is formed at phase 73 from the state including that clock's
+events and is held from phase 74 until the next event's phase 74. It follows
 the priority of the specification. A frame counts as complete when its
-frame-end event reaches the aligner by phase 71, which means its trailer
-reached the lane input by phase 69, the latest on-time trailer of the
+frame-end event reaches the aligner by phase 73, which means its trailer
+reached the lane input by phase 71, the latest on-time trailer of the
 timebase table.
 
-The kept slot is compared with ``slot_i`` only at phase 71, like the enable,
+The kept slot is compared with ``slot_i`` only at phase 73, like the enable,
 so a ``SLOT`` write while locked reaches every lane of an event alike. A
-write whose ``pready_o`` falls by phase 70 is in ``slot_i`` at phase 71 and
+write whose ``pready_o`` falls by phase 72 is in ``slot_i`` at phase 73 and
 applies to the event.
 
 Skew FIFO bound
 ---------------
 
 Rows enter a FIFO only for the frame that the lane takes, and ``take`` needs
-a header event from phase 0 of a period that carries an event, no earlier
-frame in that period and a lane that is not late. At most one row is pushed
-per clock, so at most ``p + 1`` rows have entered by the end of phase ``p``,
-which is 7 at phase 6, the clock before the first pop. From phase 7 on
-every due clock either pops the head or flushes the FIFO and stops the frame.
-A lane therefore never holds more than 7 rows (``PHASE_ROW0_DUE``), whatever
-it sends, and the overflow verdict cannot be reached. A lane that starts its
-frame ``s`` clocks late holds ``5 - s`` rows while its rows are due, so 7 for
-a lane 2 clocks early and 1 for a lane at the skew limit.
+a header event from the period start of a period that carries an event, no
+earlier frame in that period and a lane that is not late. At most one row is
+pushed per clock, so at most ``p + 1`` rows have entered by the end of
+``phase_q`` = ``p``, which is 13 at ``phase_q`` = 12, the clock before the
+first pop. From ``phase_q`` = 13 on every due clock either pops the head or
+flushes the FIFO and stops the frame. A lane therefore never holds more than
+13 rows (``PERIOD_ROW0_DUE``), whatever it sends, and the overflow verdict
+cannot be reached. A lane whose header reaches the input at phase ``s``
+holds ``7 - s`` rows while its rows are due, so 13 for a lane at phase -6 and
+1 for a lane at phase 6.
 
-The FIFO keeps its 16 entries, which leaves 9 entries of margin over the
-bound. We did not shrink it, because the depth costs little in flops and the
-margin keeps the overflow guard out of reach if the timebase moves again.
+The FIFO keeps its 16 entries, 3 above the bound, so the overflow guard stays
+out of reach.
 
-A frame taken at a phase 0 that starts no event has at most row 0 in the
-FIFO when ``cancel`` flushes it in the next clock. The check stays in as a
-guard, and ``a_no_overflow`` and ``a_fifo_never_full`` in ``vy_link_rx``
-state the bound in simulation. ``a_fifo_margin`` checks at elaboration that
-the bound stays below the depth.
+A frame taken at a period start that starts no event has at most row 0 in
+the FIFO when ``cancel`` flushes it in the next clock. The check stays in as
+a guard, and ``a_fifo_rows_bound``, ``a_no_overflow`` and
+``a_fifo_never_full`` in ``vy_link_rx`` state the bound in simulation.
+``a_fifo_margin`` checks at elaboration that the bound stays below the
+depth.
 
 Frame store and release
 -----------------------
@@ -288,18 +304,18 @@ is at their head and are zeroed at release by their verdict.
 ==========  ======================================================
 phase       action
 ==========  ======================================================
-7 to 70     rows 0 to 63 written (bank of the event)
-8 to 71     copy of rows 0 to 63 on ``store_write_o``
-71          verdicts and release tag loaded, read of row 0
-72 to 134   rows 1 to 63 read
-72 to 135   read data of rows 0 to 63 masked into the output register
-73 to 136   rows 0 to 63 on ``row_ctl_o`` and ``row_towers_o``
+9 to 72     rows 0 to 63 written (bank of the event)
+10 to 73    copy of rows 0 to 63 on ``store_write_o``
+73          verdicts and release tag loaded, read of row 0
+74 to 136   rows 1 to 63 read
+74 to 137   read data of rows 0 to 63 masked into the output register
+75 to 138   rows 0 to 63 on ``row_ctl_o`` and ``row_towers_o``
 ==========  ======================================================
 
 The pile-up density estimator reads the rows as they are written, not as
 they are released. For every store write the aligner loads ``store_write_o``
 with the row number and the 1,152 bits of all 36 lanes, so row ``r``, written
-at phase ``7 + r``, is on the port at phase ``8 + r``, one clock after the
+at phase ``9 + r``, is on the port at phase ``10 + r``, one clock after the
 write. ``valid`` is set in exactly those clocks. The copy does not take the
 store's write data unchanged. A lane whose FIFO head does not hold the due
 row (an empty FIFO or another row at the head) gives zero in the copy, while
@@ -309,13 +325,13 @@ differ only in towers that neither the release nor the estimator uses. The
 copy costs 1,159 flops. Only ``valid`` is reset, and the row number and the towers
 load only in a due clock.
 
-Row ``r`` is read at phase ``71 + r`` and leaves at ``73 + r``. The next
-event writes its own row ``r`` at its phase ``7 + r``, which is phase
-``88 + r`` of this event, 17 clocks after the read and 15 after the release.
+Row ``r`` is read at phase ``73 + r`` and leaves at ``75 + r``. The next
+event writes its own row ``r`` at its phase ``9 + r``, which is phase
+``90 + r`` of this event, 17 clocks after the read and 15 after the release.
 One buffer with a read and a write port would therefore be enough. We keep
 two one-port banks by event parity instead. The reads of an event end at
-phase 134, and its bank is written next by the event after next from that
-event's phase 7 (phase 169 of the first), so a bank never sees a read and a
+phase 136, and its bank is written next by the event after next from that
+event's phase 9 (phase 171 of the first), so a bank never sees a read and a
 write in one clock (``a_one_access_per_bank``). ``a_bank_reuse`` checks this
 distance at elaboration.
 
@@ -329,7 +345,7 @@ a due clock, so neither ever shows row 0 again after the last row of an
 event. ``read_busy_q`` marks the clocks in which the counter is live.
 
 The tag carries the expected crossing ID, the event number (released events
-since reset, from 0) and ``active_bank_i`` of phase 72, the clock before row
+since reset, from 0) and ``active_bank_i`` of phase 74, the clock before row
 0, which the interface allows. All three are loaded into the output register
 in that clock and held for rows 1 to 63. ``quality_o`` is loaded in the same
 clock, so it comes with row 0 and holds until the next row 0. Its flags 6 to
@@ -389,13 +405,13 @@ compare them with the head flops.
 
 ``take``, ``due`` and ``due_row`` act in the receiver in the clock they
 arrive, so the aligner forms them in the clock before from its next state.
-This is exact in every clock but a phase 0, because the start of an event
-depends on ``run_i`` and ``resync_i`` in the phase 0 clock itself. The take
-for a phase 0 therefore assumes a start whenever the next state is ``RUN``
-without a stop seen since the last phase 0, or ``ARMED``. When the event does
-not start, ``cancel_q`` is set in the next clock and every receiver flushes
-its FIFO, which holds at most row 0 of a frame taken at that phase 0, and
-drops the rest of that frame. No event owns that period, so no verdict or
+This is exact in every clock but a period start, because the start of an
+event depends on ``run_i`` and ``resync_i`` in the period start clock itself.
+The take for a period start therefore assumes a start whenever the next state
+is ``RUN`` without a stop seen since the last period start, or ``ARMED``. When
+the event does not start, ``cancel_q`` is set in the next clock and every
+receiver flushes its FIFO, which holds at most row 0 of a frame taken at that
+period start, and drops the rest of that frame. No event owns that period, so no verdict or
 counter sees the cancelled frame. ``a_open_expected`` checks that every
 period that does carry an event was assumed, so no frame is missed.
 
@@ -404,17 +420,17 @@ Choices left to the design
 
 * The lock decision is taken in the clock with ``q`` = 402 at the lane input,
   so a failed search starts again at its own ``q`` = 403.
-* A header that reaches the lane input at phase 70 or later is seen after
+* A header that reaches the lane input at phase 72 or later is seen after
   the verdicts are formed, so such a lane is late whatever its header holds.
 * Disabled lanes are received and aligned like the others and zeroed by their
   verdict. Their headers make no lock records.
-* ``lane_enable_i`` and ``slot_i`` are sampled at phase 71 for the verdict.
+* ``lane_enable_i`` and ``slot_i`` are sampled at phase 73 for the verdict.
   The enable is also sampled at the header for lock records and during the
   candidate loop for the counts, and the slot at the header for lock records.
-* The bank of an event is taken at phase 72, the clock before its row 0.
-* A frame whose header is reported at a phase 0 is taken before the aligner
-  knows whether an event starts there, and cancelled in the next clock if
-  none does.
+* The bank of an event is taken at phase 74, the clock before its row 0.
+* A frame whose header is reported at a period start is taken before the
+  aligner knows whether an event starts there, and cancelled in the next
+  clock if none does.
 
 Assertions
 ----------
@@ -427,25 +443,27 @@ assertion                          checks
 ``a_full_push_flags_overflow``     a push into a full FIFO is reported
 ``a_no_overflow``                  no push ever finds the FIFO full without a pop
 ``a_fifo_never_full``              the skew FIFO never holds 16 rows
-``a_fifo_margin``                  at elaboration, the 7-row bound below the depth
+``a_fifo_rows_bound``              the skew FIFO never holds more than 13 rows
+``a_fifo_margin``                  at elaboration, the 13-row bound below the depth
 ``a_no_pop_empty``                 the FIFO is never popped empty
-``a_release_phase``                row ``r`` leaves exactly at phase ``73 + r``
-``a_release_after_start``          every started event releases row 0 73 clocks later
+``a_release_phase``                row ``r`` leaves exactly at phase ``75 + r``
+``a_release_after_start``          every started event releases row 0 79 clocks after
+                                   its period start
 ``a_rows_consecutive``             rows 0 to 63 back to back
 ``a_one_stats_per_event``          one ``link_stats_o`` pulse per released event
 ``a_quality_stable``               ``quality_o`` stable over the rows of an event
 ``a_locked_until_stop``            ``locked_o`` stays high until RUN clear or RESYNC
-``a_fifos_empty_at_period_start``  no row of an earlier period is left at phase 0
+``a_fifos_empty_at_period_start``  no row of an earlier period is left at the period start
 ``a_one_access_per_bank``          no read and write of one bank in one clock
 ``a_used_contiguous``              FIFO occupancy bits set from entry 0 up
 ``a_late_fifo_empty``              a late lane has an empty FIFO at its due rows
 ``a_take_in_period``               registered ``take`` equals that of the clock,
-                                   phase 0 aside
+                                   period start aside
 ``a_open_expected``                every period with an event was assumed open
-``a_cancel_after_no_start``        ``cancel`` only after a phase 0 without event
+``a_cancel_after_no_start``        ``cancel`` only after a period start without event
 ``a_status_copy``, ``a_due_copy``  output flops equal the state they stand for
-``a_trailer_at_verdict``           at elaboration, a trailer at phase 69 reaches the
-                                   verdict at phase 71
+``a_trailer_at_verdict``           at elaboration, a trailer at phase 71 reaches the
+                                   verdict at phase 73
 ``a_rows_before_verdict``          at elaboration, the last due row before the verdict
 ``a_bank_reuse``                   at elaboration, the reads of an event end before
                                    the event after next writes its bank
@@ -458,11 +476,12 @@ assertion                          checks
 =================================  =================================================
 
 The aligner's other elaboration checks (``a_header_in_period``,
-``a_row0_after_skew``, ``a_verdict_phase``, ``a_release_phase_read``,
-``a_release_after_rows``, ``a_rows_within_event``, ``a_rows_fill_row_w``)
-tie the phases of the package to the pipeline of the unit, so a change of
-``SKEW_MAX``, ``FRAME_WORDS`` or the row count that the logic cannot follow
-fails every simulation at time 0.
+``a_budget_in_span``, ``a_span_on_time``, ``a_row0_after_skew``,
+``a_verdict_phase``, ``a_release_phase_read``, ``a_release_after_rows``,
+``a_release_ends_next_period``, ``a_rows_within_event``,
+``a_rows_fill_row_w``) tie the phases of the package to the pipeline of the
+unit, so a change of the lane budget, the on-time limits, ``FRAME_WORDS`` or
+the row count that the logic cannot follow fails every simulation at time 0.
 
 Formal proof
 ------------
@@ -479,37 +498,46 @@ them.
 The harness counts the clocks since the last two event starts. From these
 ages it states:
 
-* row ``r`` of an event leaves exactly at age ``73 + r``, with ``first`` and
+* row ``r`` of an event leaves exactly at age ``79 + r``, with ``first`` and
   ``last`` on rows 0 and 63, and no row leaves at any other time, so every
   started event is released once and whole, across RUN clear and RESYNC,
-* a released row leaves at phase ``(73 + r) mod 81``,
+* a released row leaves at ``phase_q`` = ``(79 + r) mod 81``,
 * ``link_stats_o.valid`` pulses exactly with row 0,
 * two event starts are at least 81 clocks apart,
-* ``locked_o`` stays high until a stop takes effect at phase 0,
+* ``locked_o`` stays high until a stop takes effect at a period start,
 * ``locked_o`` and ``searching_o`` follow the state,
 * the tag of row 0 carries ``active_bank_i`` of the clock before it, and
   every later row of the event repeats it,
-* ``due`` is set exactly at phases 7 to 70 of an event, with ``due_row`` =
-  phase - 7, and is the same for every lane,
-* ``take`` of lane 0 is set at every phase 0 that starts an event and equals
-  the take of the current clock at every other phase,
-* ``cancel`` is set exactly in the clock after a phase 0 whose take started
-  no event.
+* ``due`` is set exactly at ``phase_q`` 13 to 76 of an event, with
+  ``due_row`` = ``phase_q`` - 13, and is the same for every lane,
+* ``take`` of lane 0 is set at every period start that starts an event and
+  equals the take of the current clock at every other phase,
+* ``cancel`` is set exactly in the clock after a period start whose take
+  started no event,
+* every read of the frame store comes at ages 77 to 140 of an event, from
+  that event's bank and at row ``age - 77``,
+* the bank being written is that of the latest event, and the event before
+  it has the other bank.
+
+The rows of an event are written at ages 13 to 76 and the next event writes
+the other bank, so the last two properties mean that every read finds the
+row that its own event wrote.
 
 Further assertions tie the phase counter, the arrival flag, the state and
 the read pipeline to the ages, which makes the properties inductive. The
 ``prove`` task passes by k-induction with k = 4, which is a proof for every
-depth (4 s on a shared 8-core machine). The ``cover`` task reaches a cancel
-(step 5), the release of row 0 (step 77) and a release during the drain
-after a stop (step 86) within a depth of 90 (148 s), which shows that the
+depth (1 s on a shared 8-core machine). The ``cover`` task reaches a cancel
+(step 5), the release of row 0 (step 83) and a release during the drain
+after a stop (step 86) within a depth of 90 (47 s), which shows that the
 assumptions leave the properties work to do. Each task has its own time
 limit (``timeout`` in the ``.sby`` file): 120 s for ``prove`` and 900 s for
 ``cover``. A task that reaches its limit ends as TIMEOUT and ``sby`` exits
 with 8, which fails ``make formal``. ``make formal`` runs it, and so does
 ``sby -f aligner.sby`` in its folder. It reads internal names of
 ``vy_aligner`` (``event_start``, ``state_q``, ``phase_q``, ``phase_zero_q``,
-``stop_request``, ``arrival_q`` and the read registers) and the state of the
-tracker of lane 0, which must be kept in step with them.
+``stop_request``, ``arrival_q``, ``write_bank_q``, the read registers and the
+read port of the frame store) and the state of the tracker of lane 0, which
+must be kept in step with them.
 
 The proof in ``formal/link_fifo`` shows the skew FIFO bound at full size. Lane
 0 has its real receiver with free ``tvalid``, ``tdata`` and ``tlast`` in every
@@ -519,7 +547,7 @@ lock search are free as in the timing proof. The harness asserts that
 ``overflow`` is never raised and that the FIFO is never full, together with
 invariants that tie the FIFO count, the head row and the order of the rows
 in it to the phase, and the receiver's word index to the rows already
-pushed. The count bound it proves is the 7 rows of *Skew FIFO bound*
+pushed. The count bound it proves is the 13 rows of *Skew FIFO bound*
 (``ROWS_HELD_MAX``), which implies that the FIFO is never full. Outside the
 due rows of an event the FIFO is empty, except in the clock of a
 ``cancel``, when it holds at most one row. The invariants compare row sums
@@ -528,12 +556,12 @@ wrapped sum admits unreachable states that break the induction.
 
 The ``prove`` task passes by k-induction with k = 4, a proof for every
 depth. The ``cover`` task reaches a cancel with a row in the FIFO at step 5
-and a FIFO holding 7 rows at step 11. Its depth is 12, the least that
-reaches step 11, so a change that makes either trace longer fails the task
+and a FIFO holding 13 rows at step 17. Its depth is 18, the least that
+reaches step 17, so a change that makes either trace longer fails the task
 at once instead of searching further. Both tasks give the solver the FIFO
 storage as plain registers (the engine option ``--nomem``), which is how the
-FIFO is built. On the same machine the prove task took 6 s and the cover
-task 12 s, and their time limits are 120 s and 180 s. Besides the internal
+FIFO is built. On the same machine the prove task took 2 s and the cover
+task 3 s, and their time limits are 120 s and 180 s. Besides the internal
 names of the timing proof it reads ``keep_q``, ``parse_q``, ``index_q`` and
 ``header_q`` of the receiver, the FIFO occupancy bits and storage, and the
 lane state of lane 0.
@@ -550,10 +578,11 @@ The receivers and the aligner have their own testbench in
 ``dv/tests/unit/aligner`` (*Veery-L1T unit verification*, section
 *Aligner*). The top-level tests run them again:
 
-* ``dv/tests/top/link``: skew limits, the trailer deadline, missing frames,
-  a wrong crossing ID in mid-run, frame errors, RUN set at every phase, the
-  lock with jitter, late, bad-CRC and wrong-ID lanes, disabled lanes, ORBIT,
-  and the lock without enabled lanes,
+* ``dv/tests/top/link``: the on-time limits on both sides of phase 0, the
+  trailer deadline, missing frames, a wrong crossing ID in mid-run, frame
+  errors, RUN set at every phase, the lock with jitter during the search,
+  with a lane absent from the search and with late, bad-CRC and wrong-ID
+  lanes, disabled lanes, ORBIT, and the lock without enabled lanes,
 * ``dv/tests/top/run_control``: RESYNC and RUN clear at each release row, and
   a reset in mid-traffic,
 * ``dv/tests/top/hardening``: lanes that break the protocol, during the

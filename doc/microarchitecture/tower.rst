@@ -341,7 +341,7 @@ Pile-up density estimator
 -------------------------
 
 ``vy_rho`` measures ``RHO`` of every event on the raw rows as the aligner
-writes them into its frame store, so the value is ready at phase 80, before
+writes them into its frame store, so the value is ready at phase 82, before
 the conditioned rows reach the jet finder and the clusters. It does not see
 the released rows at all. It reads only the control word of row 0 of the
 release, for the event tag, the bank and the moment at which the verdicts are
@@ -354,13 +354,13 @@ port                dir  type                      use
 ``store_write_i``   in   ``store_write_t``         registered copy of each frame store write
 ``row_ctl_i``       in   ``row_ctl_t``             release stream, only ``valid``, ``first`` and the tag
 ``link_stats_i``    in   ``link_stats_t``          lane verdicts, valid with row 0 of the release
-``rho_o``           out  ``rho_t``                 ``valid`` one clock at phase 80, other fields held
+``rho_o``           out  ``rho_t``                 ``valid`` one clock at phase 82, other fields held
 ==================  ===  ========================  ==================================================
 
 Store write copy
 ~~~~~~~~~~~~~~~~
 
-The aligner writes row ``r`` at phase ``7 + r`` and drives ``store_write_o``
+The aligner writes row ``r`` at phase ``9 + r`` and drives ``store_write_o``
 from flops in the clock after, with the row number and all 72 towers. The
 copy holds zero for every lane whose due row is not at its FIFO head. The
 frame store itself takes the stale head word of such a lane, which is
@@ -390,7 +390,7 @@ and the next event's row 0 arrives 15 clocks after that read.
 Sum and reciprocal
 ~~~~~~~~~~~~~~~~~~
 
-At row 0 of the release (phase 73) the unit takes the tag, one good bit per
+At row 0 of the release (phase 75) the unit takes the tag, one good bit per
 lane (verdict good) and ``RHO_CAP`` of the tag's bank. ``vy_rho_sum`` drops
 the counts of the lanes that are not good, adds the rest per threshold into
 ``C_t`` and forms
@@ -412,21 +412,21 @@ Pipeline
 =======  ==========================================================  ================================
 phase    work                                                        widest carry chain
 =======  ==========================================================  ================================
-8 + r    copy of row ``r`` arrives, ``e``, 16 compares per tower,    7-bit count add
-         count update (counted rows 4 to 59 at phases 12 to 67)
-73       release of row 0: tag, good bits and cap captured           none
-74       ``vy_rho_sum`` stage 1: good lanes masked, 36 counts per    none (carry-save, 8 levels)
+10 + r   copy of row ``r`` arrives, ``e``, 16 compares per tower,    7-bit count add
+         count update (counted rows 4 to 59 at phases 14 to 69)
+75       release of row 0: tag, good bits and cap captured           none
+76       ``vy_rho_sum`` stage 1: good lanes masked, 36 counts per    none (carry-save, 8 levels)
          threshold reduced to a sum and a carry row, ``G`` counted
-75       stage 2: ``C_t`` for the 16 thresholds, ``R(G)`` looked up   12-bit add
-76       stage 3: ``C_1`` to ``C_cap`` summed, ``C_(cap+1)`` picked   16-bit add, 12x4 product
+77       stage 2: ``C_t`` for the 16 thresholds, ``R(G)`` looked up   12-bit add
+78       stage 3: ``C_1`` to ``C_cap`` summed, ``C_(cap+1)`` picked   16-bit add, 12x4 product
          and multiplied by the cap
-77       stage 4: ``RHO_SUM``                                        16-bit subtract
-78       three 16x10 partial products                                26-bit product adds
-79       partial products added, bits 39:24 kept                     30-bit add above bit 10
-80       ``rho_o.valid``
+79       stage 4: ``RHO_SUM``                                        16-bit subtract
+80       three 16x10 partial products                                26-bit product adds
+81       partial products added, bits 39:24 kept                     30-bit add above bit 10
+82       ``rho_o.valid``
 =======  ==========================================================  ================================
 
-``SUM_LATENCY`` of ``vy_rho_sum`` is 4 (start at phase 74, sum at 78). The
+``SUM_LATENCY`` of ``vy_rho_sum`` is 4 (start at phase 76, sum at 80). The
 tag and ``G`` are held in the capture registers and drive ``rho_o`` directly,
 because the next capture comes 81 clocks later.
 
@@ -494,7 +494,7 @@ assertion                          checks
 ``a_rho_bound``                    ``RHO`` at most 15.0
 ``a_rho_zero_without_lanes``       ``RHO`` is 0 when ``G`` is 0
 ``a_latency_budget``               at elaboration, capture, ``SUM_LATENCY`` and the two product
-                                   stages add up to phase 80
+                                   stages add up to phase 82
 ``a_recip_ends``                   at elaboration, ``R(1)`` and ``R(36)`` as specified
 ``a_next_row0_after_rho``          at elaboration, the next row 0 comes after the sum is formed
 =================================  ==============================================================

@@ -32,13 +32,13 @@ the event:
 ==========================================================  =====  ===========
 point                                                       phase  from list
 ==========================================================  =====  ===========
-event list (``PHASE_LIST``)                                 166    0
-pair codes and dEta on ``pairs_o``                          174    8
-masses, sums with ``MHT_PHI`` and ``DPHI_MHT``, trijet      177    11
+event list (``PHASE_LIST``)                                 168    0
+pair codes and dEta on ``pairs_o``                          176    8
+masses, sums with ``MHT_PHI`` and ``DPHI_MHT``, trijet      179    11
 window counts (``PHASE_MASS``)
-largest trijet code                                         179    13
-menu result                                                 180    14
-decision                                                    183    17
+largest trijet code                                         181    13
+menu result                                                 182    14
+decision                                                    185    17
 ==========================================================  =====  ===========
 
 The largest trijet code is needed only by the record, which is written after
@@ -476,9 +476,9 @@ bits are zero. The three fields are captured at different clocks:
 =====================  =========================  =====
 field                  captured at                phase
 =====================  =========================  =====
-trijet window counts   ``trijets_valid_i``        177
-``MHT_PHI``            ``sums_valid_i``           177
-largest trijet code    ``trijet_max_valid_i``     179
+trijet window counts   ``trijets_valid_i``        179
+``MHT_PHI``            ``sums_valid_i``           179
+largest trijet code    ``trijet_max_valid_i``     181
 =====================  =========================  =====
 
 The record keeps neither the triplet codes nor ``DPHI_MHT``, so the capture
@@ -504,14 +504,14 @@ Record fields of RHO and G
 
 Word 9 carries ``RHO`` of the event in bits 47:32 and ``G`` in bits 53:48,
 beside ``MHT_Y`` in bits 20:0. Both come on ``rho_i``, a one-clock pulse at
-phase 80 with the event tag. The record is written after the decision at
-phase 183, and the next event's pulse arrives at phase 161 of this one, so a
+phase 82 with the event tag. The record is written after the decision at
+phase 185, and the next event's pulse arrives at phase 163 of this one, so a
 single register would hand the next event's values to this record.
 
 ``vy_jet_out_rho`` therefore keeps the pulses in two entries indexed by the
 lowest bit of the event number. Each entry holds the whole ``rho_t`` (valid,
-tag, ``RHO`` and ``G``). The entry of an event is written at its phase 80 and
-written again by the event two on, at its phase 242, so it is intact at the
+tag, ``RHO`` and ``G``). The entry of an event is written at its phase 82 and
+written again by the event two on, at its phase 244, so it is intact at the
 decision. The decision reads the entry of its own tag, and ``rho_q`` and
 ``good_q`` take the values with the other decision fields. Word 9 is then
 written from them like any other field, 22 clocks after the allocation, and
@@ -520,9 +520,9 @@ the drop rule and the fill order are unchanged.
 =============  ========================  =====
 step           signal                    phase
 =============  ========================  =====
-store          ``rho_i.valid``           80
-read by tag    ``decision_i.valid``      183
-next write     ``rho_i.valid`` (N + 2)   242
+store          ``rho_i.valid``           82
+read by tag    ``decision_i.valid``      185
+next write     ``rho_i.valid`` (N + 2)   244
 =============  ========================  =====
 
 The entries reset to not valid. After a reset no decision can name an event
@@ -676,8 +676,8 @@ past.
 
 ``daq_busy_i`` passes through ``vy_sync2``. The decision uses the synchronized
 level in clock 3, which is ``daq_busy_i`` as sampled by the rising edge that
-ends the ``menu_valid_i`` clock (phase 180 of the event, three clocks before
-the decision at phase 183).
+ends the ``menu_valid_i`` clock (phase 182 of the event, three clocks before
+the decision at phase 185).
 
 The decision carries ``eligible`` for every event, accepted or not. The veto
 bits are set only for an event with at least one fired item that was not
