@@ -172,13 +172,13 @@ file                              lines            branches         points not r
 ``rtl/trig/vy_trigger_rule.sv``   100% (6/6)       83.3% (5/6)      an age already at its maximum
 ================================  ===============  ===============  =================================================
 
-Of the 334 cover points, 333 were hit and one is excluded:
+The test plan holds 342 cover points, and one of them is excluded:
 
 =======================================  ============================================================
 point                                    reason for the exclusion
 =======================================  ============================================================
 ``vy_aligner_cover.c_verdict_overflow``  No lane input, legal or broken, fills the 16-word skew FIFO.
-                                         A lane holds at most 7 rows of the frame it takes, which
+                                         A lane holds at most 13 rows of the frame it takes, which
                                          the skew FIFO proof of ``make formal`` shows for every input
                                          sequence. The verdict logic stays as a guard.
 =======================================  ============================================================

@@ -6,7 +6,9 @@ had only the requirements and the plan. Each finding below is a concrete case
 that broke the plan, worked through step by step. The specification carries
 every fix, and the last column names the tests that cover it (test directory
 under ``dv/tests`` and test name). The lock cases of the second review are
-labelled (a) to (d), and the verification notes refer to them so.
+labelled (a) to (d), and the verification notes refer to them so. Phases and
+latencies in a finding are those of the plan that was reviewed, and the
+specification gives the current timebase.
 
 First review
 ------------
@@ -35,8 +37,9 @@ First review
      - A resync while event k releases row 27 restarts the phases, so rows go
        downstream twice or row 55 never comes and event k has no decision.
      - high
-     - RUN clear and RESYNC act at the next phase 0. Every started event is
-       released and decided, and a new search waits for the last release.
+     - RUN clear and RESYNC act at the next period start. Every started
+       event is released and decided, and a new search waits for the last
+       release.
      - ``top/run_control`` test_resync_at_release_rows,
        test_run_clear_at_release_rows, ``unit/aligner``
        test_stop_at_release_rows
@@ -154,7 +157,10 @@ Review of later changes
 -----------------------
 
 A read of the lock search before release worked a register write through the
-candidate loop. The finding and its fix went through the same table.
+candidate loop (L1). The lock placement was later worked through with lanes
+that move inside their 7-clock span after the search and with a lane absent
+from the search (L2). Both findings and their fixes went through the same
+table.
 
 .. list-table::
    :header-rows: 1
@@ -179,6 +185,25 @@ candidate loop. The finding and its fix went through the same table.
      - ``top/run_changes`` test_enable_off_before_close_moves_lock,
        test_enable_on_by_close_counts, test_no_lane_enabled_at_close,
        test_enable_off_fails_search_orbit_retaken
+   * - L2
+     - (1) Every lane sends its headers 2 clocks early (the jitter limit)
+       while the search runs, and at skews 0 to 4 once locked. Phase 0
+       falls on the early headers, so the 14 lanes at skew 3 or 4 are late
+       in every event. (2) One lane runs 4 clocks ahead of the other 35 and
+       is disabled, or sends a bad CRC, during the whole search. Phase 0
+       falls on the other lanes, so the headers of that lane come 4 clocks
+       before it and are discarded as excess in every event.
+     - high
+     - Records hold the period start of the lane, ``h = (q - 4) mod 81``,
+       and a record belongs to a candidate within 6 clocks. A lane is on
+       time with its header from phase -6 to 6 around the lock, so a lane
+       that keeps to its span is on time whatever the search saw. The
+       pipeline after the lanes runs 2 clocks later (row ``r`` due at
+       ``9 + r``, release at 75, L = 120).
+     - ``unit/aligner`` test_jitter_during_search,
+       test_lane_absent_from_search, ``top/link``
+       test_lock_on_jitter_then_skews, test_lock_without_disabled_lane,
+       test_lock_without_crc_bad_lane
 
 Version 1.1 review
 ------------------

@@ -23,8 +23,18 @@ Targets
 -------
 
 Every figure of the requirements that the tests measure is met (see the
-README). Every unit meets setup at the slow corner and hold at the fast
-corner after layout (``make pnr``, see *Layout results*).
+README), with the latency taken from the trailer at the lock as below. Every
+unit meets setup at the slow corner and hold at the fast corner after layout
+(``make pnr``, see *Layout results*).
+
+- The decision comes 120 clocks after the trailer of the lanes at the lock
+  (phase 65), but 118 to 124 clocks after the nominal trailer of a lane
+  without skew. Where it falls in that range depends on where in their span
+  of 7 clocks the lock saw the headers, and it is 124 when the lock saw them
+  4 clocks late. The requirement of at most 120 clocks from the nominal
+  trailer is therefore met only from the trailer at the lock. Meeting it from
+  every nominal position would need 4 clocks taken out of the pipeline, which
+  was not done.
 
 - The whole top is not laid out in one piece, and we have not tried it. At
   about 1,179,000 cells it is three times the largest unit laid out here, so
@@ -154,7 +164,7 @@ Weaknesses
   earlier ones.
 - The overflow verdict of a lane is proved unreachable for every lane input
   (``make formal``), and its logic is kept as a guard. No test reaches it.
-- An ``ARM`` that completes at phase 73 of an event, or any ``ARM`` written
+- An ``ARM`` that completes at phase 75 of an event, or any ``ARM`` written
   during a capture, stops the capture after the rows already stored. The
   buffer then holds rows of two events with ``CAPTURED`` clear, as the
   interface states. A design that left the buffer untouched in that case
@@ -230,11 +240,6 @@ Weaknesses
   waived before, is now proved by the record output proof.
 - The equivalence of the routed units (``make equiv``, outside CI) reports
   only the finding kinds that decide the proof.
-- A lock taken while every enabled lane arrives 2 clocks early (the jitter
-  limit) places phase 0 on those early headers. A lane that later arrives at
-  the skew limit is then 6 clocks late and is zeroed. This follows the lock
-  rule of the specification, and was the same in version 1.1 with its larger
-  skew limit.
 - The clock that the shared top-level testbench's register write returns can
   be one clock after the clock in which ``pready_o`` is high, in a test that
   runs after the first test of its module. Tests that need the exact clock

@@ -144,7 +144,7 @@ as top, for which there is no make target), because a settings port fed a
 cost operands at the tick. The jet finder, calibration, pair masses, sums and
 sorter were restructured inside their stages (three-way row maximum,
 carry-save products with the final adds a clock later, split compares), with
-the latency unchanged at 118 clocks.
+the latency unchanged.
 
 The first run of ``make synth`` missed the clock in the pair-mass engine by
 341 ps under ideal clocks. The 24x18 mantissa multiply reduced its partial

@@ -39,8 +39,9 @@ The lane driver records the clock of every word it delivers. After the run
 the model parses these words, predicts the lock, and then checks, for every
 decision seen:
 
-* the decision comes at phase 183 of its event (L = 118 after the nominal
-  trailer at phase 65) and the events of one run are exactly 81 clocks apart,
+* the decision comes at phase 185 of its event (L = 120 after the trailer
+  at the lock, phase 65) and the events of one run are exactly 81 clocks
+  apart,
 * a run stopped by a ``RUN`` clear ends with the last event started before
   the clear reached the aligner, and a run cut by ``RESYNC`` or an error is
   followed only by a new lock,
@@ -77,11 +78,13 @@ checked too. The event number of the first event after reset is 0.
 
 The testbench library ``dv/tests/top/vytb`` holds the geometry and timebase
 of the specification in one place: 64 rows of 72 phi, frames of 66 words,
-a skew limit of 4 and jitter of 2 clocks, release of row 0 at phase 73 and
-of row 63 at 136, busy sampled at phase 180 and the decision at phase 183.
-Unless a test says otherwise the lanes send at skews 0 to 4. Before it
-compares anything, the run check makes sure that the model has the same
-rows, frame length, skew limit and phases, and fails the test if not.
+a lane budget of 2 clocks of jitter and 4 of skew, headers on time from 6
+clocks before phase 0 to 6 after it, the period start 4 clocks before phase
+0, release of row 0 at phase 75 and of row 63 at 138, busy sampled at phase
+182 and the decision at phase 185. Unless a test says otherwise the lanes
+send at skews 0 to 4. Before it compares anything, the run check makes sure
+that the model has the same rows, frame length, lane budget, on-time limits
+and phases, and fails the test if not.
 
 Where the testbench cannot know a clock exactly, the model takes a range and
 the test passes only if the design lands inside it:
@@ -90,9 +93,9 @@ the test passes only if the design lands inside it:
   ``RUN`` write as the testbench sees it. A search that finds no majority
   restarts anywhere from ``q`` = 324 to 405, which the specification leaves
   open. After ``RESYNC`` the next search starts 1 clock before to 3 clocks
-  after the end of the last release (phase 136 of the last started event).
+  after the end of the last release (phase 138 of the last started event).
 * A ``RESYNC`` or ``RUN`` clear that reaches the aligner within a clock of a
-  phase 0 may or may not let that event start.
+  period start may or may not let that event start.
 * An enable write that completes at ``q`` = 322 or 323 of a search may count
   or not, so the model allows the lock of either reading. Every search, a
   restart included, takes ORBIT at ``q`` = 0, the enables at ``q`` = 323 and
@@ -119,12 +122,17 @@ noted.
 =================================================  ==============  ================================================================
 test                                               ci seeds        checks
 =================================================  ==============  ================================================================
-link ``test_skew_limits``                          ci 1            lanes at skew 0 and exactly 4 good, a lane at 5 late in every
-                                                                   event (DR4), STATUS searching and locked before RUN, during
-                                                                   the search and once locked
-link ``test_trailer_deadline``                     ci 1            trailers at phase 69 complete the frame, trailers at phase 70
-                                                                   make the lane late with every row on time, and a gap among
-                                                                   the rows makes a lane late once a row misses its clock
+link ``test_skew_limits``                          ci 1            lanes at skew 0 and exactly 6 from the search on good, a lane
+                                                                   at 7 late in every event (DR4), STATUS searching and locked
+                                                                   before RUN, during the search and once locked
+link ``test_early_limit``                          ci 1            lanes moved after the lock to 6 clocks before phase 0 good, a
+                                                                   lane moved to 7 clocks before it late in every event, its
+                                                                   frames excess of the event before, and all counters
+link ``test_trailer_deadline``                     ci 1            trailers at phase 71 complete the frame, trailers at phase 72
+                                                                   make the lane late with every row on time, and gaps in rows
+                                                                   0, 20 and 63 leave a lane good while every row ``r`` is at
+                                                                   the FIFO head by phase 9 + ``r`` and make it late once a row
+                                                                   misses that clock by one
 link ``test_missing_frames``                       ci 1            a lane that never sends is late, a lane that misses one event is
                                                                    good at the next
 link ``test_wrong_crossing_id_mid_run``            ci 1            one lane with a wrong crossing ID from mid-run has a header
@@ -139,8 +147,9 @@ link ``test_run_at_every_phase``                   ci 1            RUN set at ph
                                                                    phases and about 20 events after each lock.
 link ``test_bad_crc_while_searching``              ci 1            every lane has a bad CRC in both search windows, the first
                                                                    search fails, the next one locks, lanes good (DR1)
-link ``test_lock_with_jitter``                     ci 1            headers jitter by up to 2 clocks during the search, the lock
-                                                                   follows the winner's header
+link ``test_lock_with_jitter``                     ci 1            headers jitter by up to 2 clocks around skews 0 to 2 in every
+                                                                   event, search included: the lock takes the earliest header,
+                                                                   every lane good in every event
 link ``test_lock_one_lane_far_late``               ci 1            lock case (a): one enabled lane 40 clocks late
 link ``test_lock_earliest_lane_bad_crc``           ci 1            lock case (b): the earliest lane has a CRC error in every frame
 link ``test_lock_first_lane_wrong_crossing_id``    ci 1            lock case (c): lane 0 first with a wrong crossing ID and a good
@@ -149,7 +158,24 @@ link ``test_lock_first_lane_misses_search_frame``  ci 1            lock case (d)
                                                                    misses a frame in window A
 link ``test_disabled_lanes_and_orbit``             ci 1            disabled lanes (some sending off-phase or bad frames) read as
                                                                    disabled, the crossing ID wraps at ORBIT = 1,000
-link ``test_no_lane_enabled``                      ci 1            lock at q = 405 with crossing ID 0, events run zeroed
+link ``test_no_lane_enabled``                      ci 1            first period start at q = 405 (phase 0 at 409) with crossing
+                                                                   ID 0, events run zeroed
+link ``test_lock_on_jitter_then_skews``            ci 1            every lane 2 clocks early from the RUN write until LOCKED reads
+                                                                   1, then at its static skew (lane mod 5): phase 0 two clocks
+                                                                   before the nominal header, every decision at phase 185 of it
+                                                                   with the crossing ID of its slot, every lane good in every
+                                                                   event, quality words without lane bits or link flags, no late
+                                                                   count in LANE_ERR, all counters
+link ``test_lock_without_disabled_lane``           ci 1            lanes 0, 35 and 17 in turn (the third one 6 + seed mod 28 on
+                                                                   the long seeds) at the nominal header, the other 35 lanes 4
+                                                                   clocks later, and that lane disabled until LOCKED reads 1:
+                                                                   phase 0 on the 35 lanes, every decision at phase 185 of it,
+                                                                   that lane good with its header at phase -4 from the first
+                                                                   event that takes the enable write, quality words as built,
+                                                                   no late count in LANE_ERR, all counters
+link ``test_lock_without_crc_bad_lane``            ci 1            the same lanes with one CRC bit flipped in every frame until
+                                                                   LOCKED reads 1: that lane crc before and good from its first
+                                                                   clean frame on, with the checks above
 run_control ``test_resync_at_release_rows``        ci 1            RESYNC at release rows 0, 3, 14, 27 and 63 (every third row
                                                                    long), then once more during the following search: every
                                                                    started event decided once, nothing more, and a new lock (DR2)
@@ -160,7 +186,7 @@ run_control ``test_reset_mid_traffic``             ci 1            reset in mid-
                                                                    a run that matches the model with the written LUT (DR3), every
                                                                    event carrying an isolated seed in row 27, the row whose bin
                                                                    the LUT writes cover
-e2e ``test_latency_every_event``                   ci 1            L = 118 on every event, clean, with lane errors, with
+e2e ``test_latency_every_event``                   ci 1            L = 120 on every event, clean, with lane errors, with
                                                                    saturated and parity-error towers, and with a 9x9 window near
                                                                    1,022 whose raw ET saturates the calibration (DR7)
 e2e ``test_throughput_back_to_back``               ci 1            events every 81 clocks at 20 % backpressure, one decision and
@@ -170,8 +196,8 @@ e2e ``test_record_drops``                          ci 1            75 % backpres
 e2e ``test_random_traffic``                        ci 1            random skews, jitter from -2, gaps on time and late, every frame
                                                                    error kind, parity, saturation, DAQ busy, backpressure, all
                                                                    counters, then COUNTER_CLEAR (14 events, 300 long)
-e2e ``test_busy_sampling``                         ci 1            one-clock busy pulses at phases 177 to 182, only those in
-                                                                   phase 180 veto the event
+e2e ``test_busy_sampling``                         ci 1            one-clock busy pulses at phases 179 to 184, only those in
+                                                                   phase 182 veto the event
 e2e ``test_thresholds_under_traffic``              ci 1            four commits of new settings under traffic, every event
                                                                    matches one whole settings set (DR10)
 e2e ``test_commit_storm``                          ci 1            twelve commits as fast as the block takes them: each waits
@@ -191,18 +217,18 @@ spy ``test_spy_rearm_while_reading``               ci 1            ARM again in 
                                                                    the next capture holds the new event
 spy ``test_spy_read_after_reset``                  ci 1            an SPY_DATA read in the first clock after reset completes,
                                                                    SPY_STATUS and SPY_EVENT read 0, SPY_ADDR advances
-control ``test_counter_clear_in_flight``           ci 1            COUNTER_CLEAR at phases 30, 110 and 173 of an event (eight
+control ``test_counter_clear_in_flight``           ci 1            COUNTER_CLEAR at phases 32, 112 and 175 of an event (eight
                                                                    phases long), each in a run with lane errors, parity,
                                                                    saturation, masks set and released in every event and
                                                                    dropped records: every counter matches the model's totals
                                                                    from the clear on, by the counting phases of the interface
-control ``test_lane_enable_while_locked``          ci 1            lane enables written while locked before and after phase 72
+control ``test_lane_enable_while_locked``          ci 1            lane enables written while locked before and after phase 74
                                                                    of events, a lane of the upper word, every lane off for one
-                                                                   event: verdicts follow the values at phase 72, lock kept
+                                                                   event: verdicts follow the values at phase 74, lock kept
 control ``test_slot_while_locked``                 ci 1            SLOT written at phase 40 of the event whose frames first
-                                                                   carry it, after phase 72, to a wrong value for two events and
+                                                                   carry it, after phase 74, to a wrong value for two events and
                                                                    back at phase 2 among the headers: verdicts follow SLOT at
-                                                                   phase 72 on every lane, lock kept
+                                                                   phase 74 on every lane, lock kept
 control ``test_resync_during_search``              ci 1            RESYNC at q 40, 120, 200, 300 and 370 of successive searches
                                                                    (every 37 long), STATUS shows SEARCHING and not LOCKED in
                                                                    every read, the lock follows the last restart
@@ -211,29 +237,31 @@ control ``test_spy_read_while_armed``              ci 1            ARM with MODE
                                                                    started in it old or new words, and after CAPTURED the new
                                                                    capture
 control ``test_commit_copy_at_release_start``      ci 1            COMMIT with the other bank free, completing so that the copy
-                                                                   falls at phase 73 of an event (its row 0 release) and at 72, 74
-                                                                   and 71, with seed and menu thresholds that a marked tower tells
-                                                                   apart: the event keeps the old bank for a copy at 72 to 74 and
-                                                                   takes the new one at 71, every later event takes the new one,
+                                                                   falls at phase 75 of an event (its row 0 release) and at 74, 76
+                                                                   and 73, with seed and menu thresholds that a marked tower tells
+                                                                   apart: the event keeps the old bank for a copy at 74 to 76 and
+                                                                   takes the new one at 73, every later event takes the new one,
                                                                    and every record and decision matches the model with that bank
 hardening ``test_stuck_valid_random_words``        ci 1            tvalid held high with random words on three lanes (ending on
-                                                                   tlast, ending without it after a good frame, and at skew 4
-                                                                   from phase 70): the other 35 lanes good, touched events not
-                                                                   good, the lane good again at the first clean frame after a
-                                                                   tlast (four repeats long)
+                                                                   tlast, ending without it after a good frame, and on a lane at
+                                                                   skew 6 right after its trailer at phase 71): the other 35
+                                                                   lanes good, touched events not good, the lane good again at
+                                                                   the first clean frame after a tlast (four repeats long)
 hardening ``test_back_to_back_frames``             ci 1            well-formed frames with no gap, crossing IDs running per frame
                                                                    or per window: good, header and late as the rules give, a
-                                                                   longer run judged by the touch rule
+                                                                   longer run judged by the touch rule (every event whose window
+                                                                   from phase -6 to 74 holds one of its words)
 hardening ``test_over_long_frame``                 ci 1            frames of 400 and 100 words (the queued frame goes out late),
-                                                                   and of 70 words with word 65 at phase 69 (length) and phase 70
-                                                                   (late), and a frame late from row 9 that ends by phase 69
+                                                                   and of 70 words with word 65 at phase 71 (length) and phase 72
+                                                                   (late), and a frame late from row 9 that ends by phase 71
                                                                    (length wins over late)
-hardening ``test_two_frames_in_one_event``         ci 1            a repeated frame (the next four frames late behind it, the
-                                                                   gap between frames being 15 clocks), the next event's frame
-                                                                   right behind the frame of its event, a short
-                                                                   frame then a good one, a frame at phase -3, a lone word with
-                                                                   tlast at phase -2 (length) and at -3 (excess): excess frames
-                                                                   count in no verdict or counter
+hardening ``test_two_frames_in_one_event``         ci 1            a repeated frame of event k (the frames of k+1 to k+3 late
+                                                                   behind it and that of k+4 at phase 6 and good, the gap between
+                                                                   frames being 15 clocks), the next event's frame right behind
+                                                                   the frame of its event, a short frame then a good one, a frame
+                                                                   at phase -7 (excess of the event before, its own event late),
+                                                                   a lone word with tlast at phase -6 (length) and at -7
+                                                                   (excess): excess frames count in no verdict or counter
 hardening ``test_missing_tlast_many_words``        ci 1            tlast dropped on three frames, and 250 words that stop without
                                                                    tlast: the first clean frame is lost, the next one good
 hardening ``test_broken_lanes_during_search``      ci 1            random words on one lane and frames back to back on another
@@ -245,10 +273,12 @@ hardening ``test_random_broken_lanes``             ci 1            broken stretc
                                                                    so from the spy buffer and all counters
 =================================================  ==============  ================================================================
 
-The long suite runs ``dv/tests/top/long``, which holds the link,
-run_control, e2e and spy modules with the plusarg ``+vy_long``,
-``dv/tests/top/control/long``, ``dv/tests/top/hardening/long`` and
-``dv/tests/top/clusters/long`` (below).
+The long suite runs ``dv/tests/top/long``, which holds both link modules
+(``test_top_link.py`` and ``test_top_link_search.py``), run_control, e2e and
+spy with the plusarg ``+vy_long``, ``dv/tests/top/control/long``,
+``dv/tests/top/hardening/long`` and ``dv/tests/top/clusters/long`` (below).
+The three lock tests of ``test_top_link_search.py`` take no more slots in the
+long suite, only other seeds.
 
 The tests below, of register and table writes that meet events, searches and
 captures in flight, run in the ci suite on seed 1 and in the long suite on
@@ -266,7 +296,7 @@ run_changes ``test_orbit_write_waits_for_next_search``      ORBIT written while 
                                                             the new value, every lane good, all counters
 run_changes ``test_lane_enable_during_search``              three enable writes before ``q`` = 321, the upper word included:
                                                             the search locks on the lanes enabled at ``q`` = 323, and events
-                                                            take the enables at phase 72
+                                                            take the enables at phase 74
 run_changes ``test_slot_during_search``                     SLOT written between the search windows as the senders move to
                                                             it, four lanes a frame early: no restart, every lane good with
                                                             the new SLOT, all counters
@@ -275,8 +305,9 @@ run_changes ``test_enable_off_before_close_moves_lock``     six lanes of a 20-la
                                                             16 of 30
 run_changes ``test_enable_on_by_close_counts``              lanes disabled at every header and enabled at ``q`` 290 count, a
                                                             disable at 345 does not: the larger group locks with 20 of 36
-run_changes ``test_no_lane_enabled_at_close``               every lane off at ``q`` 300 and on at 345: lock at ``q`` = 405
-                                                            with crossing ID 0, every lane a header verdict afterwards
+run_changes ``test_no_lane_enabled_at_close``               every lane off at ``q`` 300 and on at 345: first period start at
+                                                            ``q`` = 405 (phase 0 at 409) with crossing ID 0, every lane a
+                                                            header verdict afterwards
 run_changes ``test_enable_off_fails_search_orbit_retaken``  16 against 16 of 32 lanes gives no majority, the restart takes
                                                             ORBIT 1,000 and all enables, crossing IDs wrap at 1,000, and
                                                             ORBIT written during the restart is held
@@ -302,37 +333,37 @@ run_changes ``test_slot_write_at_header_clock``             SLOT written to comp
                                                             search each: the search compares SLOT as it is in the clock of each
                                                             header, so it locks at once when the write completes by that clock
                                                             and restarts otherwise, as the model gives, and both outcomes occur
-run_changes ``test_enable_and_slot_writes_at_phase_72``     while locked, one lane (7 or 33 by seed) disabled and enabled again,
+run_changes ``test_enable_and_slot_writes_at_phase_74``     while locked, one lane (7 or 33 by seed) disabled and enabled again,
                                                             then SLOT set wrong and right again, each write completing at one of
-                                                            phases 69 to 74 of an event (66 to 77 long): a write by phase 70
-                                                            applies to that event, one from phase 73 on to the next, and one at
-                                                            phase 71 or 72 to either, which the model tells from the record,
+                                                            phases 71 to 76 of an event (68 to 79 long): a write by phase 72
+                                                            applies to that event, one from phase 75 on to the next, and one at
+                                                            phase 73 or 74 to either, which the model tells from the record,
                                                             lock kept
-clears ``test_counter_clear_at_counting_phases``            COUNTER_CLEAR at phases 21, 22, 25, 27, 56, 72, 80, 81 and 88 of the
+clears ``test_counter_clear_at_counting_phases``            COUNTER_CLEAR at phases 23, 24, 27, 29, 58, 74, 82, 83 and 90 of the
                                                             fifth event of a run, on the first phase, inside and one clock
                                                             past the counting range of every group, with every lane verdict,
                                                             parity, saturation, masks set and released, all four veto causes
                                                             and a dropped record in flight: every counter as the model from
                                                             the clear on
 clears ``test_counter_clear_at_every_counting_phase``       COUNTER_CLEAR at every phase of the counting range of every group
-                                                            (lane phases 72 to 80, tower 137 to 168, decision 183 to 186, drop
-                                                            184 to 188 of their events), eight of them on the ci seed and the
+                                                            (lane phases 74 to 82, tower 139 to 170, decision 185 to 188, drop
+                                                            186 to 190 of their events), eight of them on the ci seed and the
                                                             rest shared among the four long seeds, each in a run as above: every
                                                             counter as the model from the clear on, the boundary event counted
                                                             whole or not at all in each group, and the phases at which each
                                                             group kept or cleared it reported
-clears ``test_spy_reads_across_capture``                    SPY_DATA reads started at phases 55 to 148 of the captured event,
+clears ``test_spy_reads_across_capture``                    SPY_DATA reads started at phases 57 to 150 of the captured event,
                                                             ARM and ARM with MODE in turn: reads done before the release
                                                             return the previous capture, reads after CAPTURED the new one,
                                                             reads in between old or new and never old again, each answered
                                                             within one event, SPY_ADDR advancing once per read
 tables ``test_lut_writes_race_events``                      one LUT entry written 19 times (multiplier, offset, both, and the
-                                                            multiplier twice back to back) at phases 30 to 174: each row sees
+                                                            multiplier twice back to back) at phases 32 to 176: each row sees
                                                             the old or new word in stream order, events released after a
                                                             write see it, every write shows in some event, records as the
                                                             model for the content seen
 tables ``test_mask_writes_race_events``                     four mask words (all three word positions) toggled alone and in
-                                                            groups at phases 40 to 160, towers above threshold under toggled
+                                                            groups at phases 42 to 162, towers above threshold under toggled
                                                             and held bits: the same rule per row, words read back
 tables ``test_back_to_back_writes_and_reads``               a LUT and a mask word written twice back to back and read back at
                                                             once, LUT and mask words read while their rows pass (last value
@@ -350,8 +381,8 @@ tables ``test_mask_burst_at_every_phase``                   four mask words over
                                                             of rows by turns and the rows of a burst in falling or rising order:
                                                             the same rules, each burst seen whole by the events released after
                                                             it, the words read back at the end
-tables ``test_hot_clear_at_conditioning_start``             HOT_CLEAR at 16 phases from 40 to 102 of events (every phase from 40
-                                                            to 119 long), across the clocks at which conditioning can start, and
+tables ``test_hot_clear_at_conditioning_start``             HOT_CLEAR at 16 phases from 42 to 104 of events (every phase from 42
+                                                            to 121 long), across the clocks at which conditioning can start, and
                                                             once twice back to back, with a tower firing in every event: each
                                                             clear taken by the first event to start its conditioning after it,
                                                             one start offset for every clear, the next event conditioned without
@@ -420,7 +451,7 @@ clusters ``test_zeroed_masked_and_hot_seeds``          ci 1      CRC errors on t
                                                                  tower under seeds: zeroed towers carry no ET and no em bit,
                                                                  their neighbours become the seeds, all counters
 clusters ``test_isolation_writes_race_events``         ci 1      one entry of each table written, 19 writes in all and some back
-                                                                 to back, at phases 30 to 182 while rows of its eta bin pass (a
+                                                                 to back, at phases 32 to 184 while rows of its eta bin pass (a
                                                                  cluster in each): the race check below, at least five events
                                                                  with a write in flight for each kind, every write but the first
                                                                  of a back-to-back pair bound to be seen by some event, the last
@@ -437,7 +468,7 @@ clusters ``test_reset_mid_traffic_with_candidates``    ci 1      reset in mid-ev
 clusters ``test_random_full_occupancy``                ci 1      towers above zero on every lane in every event, random fraction
                                                                  codes, fine-grain bits, seed thresholds, em rule, conditions,
                                                                  tables and menus that mix e/γ and tau terms with jet, HT, MHT
-                                                                 and mass terms: every decision at L = 118, 81 clocks apart,
+                                                                 and mass terms: every decision at L = 120, 81 clocks apart,
                                                                  every record of 60 words back to back with ``tready`` high, all
                                                                  counters (14 events, 200 long)
 =====================================================  ========  ================================================================
@@ -494,313 +525,333 @@ the trijet, energy-sums, menu, record-output and register-block unit tests
 under Verilator. The top-level tests named for them have not been run under
 Verilator yet.
 
-=================================  ==================================================  ================================================
-point                              hit when                                            expected from
-=================================  ==================================================  ================================================
-``c_verdict_good``                 an event has a good lane                            every top-level test
-``c_verdict_disabled``             an event has a disabled lane                        link ``test_disabled_lanes_and_orbit``
-``c_verdict_length``               an event has a length verdict                       link ``test_frame_errors``
-``c_verdict_header``               an event has a header verdict                       link ``test_frame_errors``
-``c_verdict_crc``                  an event has a CRC verdict                          link ``test_frame_errors``
-``c_verdict_overflow``             an event has an overflow verdict                    none: excluded, no lane input reaches it
-``c_verdict_late``                 an event has a late verdict                         link ``test_missing_frames``
-``c_wrong_bcid_mid_run``           locked, a lane good in one event has a header       link ``test_wrong_crossing_id_mid_run``
-                                   verdict in the next with marker, lane number and
-                                   slot right
-``c_lock_no_lane``                 ``locked`` rises with no lane enabled               link ``test_no_lane_enabled``
-``c_lock_retry``                   a search ends without a majority                    link ``test_bad_crc_while_searching``
-``c_lock_lane_far_late``           lock case (a): a valid record lags the winner's     link ``test_lock_one_lane_far_late``
-                                   phase 0 by 13 to 40 clocks
-``c_lock_earliest_lane_bad``       lock case (b): the first header of window A is not  link ``test_lock_earliest_lane_bad_crc``
-                                   a valid record
-``c_lock_earliest_lane_outvoted``  lock case (c): the first header of window A is a    link ``test_lock_first_lane_wrong_crossing_id``
-                                   valid record at another h than the winner's
-``c_lock_lane_window_b_only``      lock case (d): a lane has a valid window-B record   unit/aligner ``test_lock_cases``, spy (not link
-                                   and no header in window A                           ``test_lock_first_lane_misses_search_frame``,
-                                                                                       whose lane still has a header in window A)
-``c_hot_mask_set``                 an auto-mask bit is set                             unit/tower_cond, e2e
-                                                                                       ``test_hot_tower_and_manual_mask``
-``c_hot_released_quiet``           an auto-mask bit is released with no clear request  unit/tower_cond, corners
-                                   in the three events before, so the tower went       ``test_hot_tower_goes_quiet``
-                                   quiet
-``c_hot_released_by_clear``        an auto-mask bit is released by ``HOT_CLEAR``       e2e ``test_hot_tower_and_manual_mask``
-``c_auto_masked_event``            an event carries the auto_masked flag               e2e ``test_hot_tower_and_manual_mask``
-``c_em_had_frac_below_max``        a row has a tower with a fraction code below        unit/tower_cond, every top-level test directory
-                                   ``EG_HAD_FRAC_MAX``, on a good lane, with even
-                                   parity and not vetoed by its fine-grain bit
-``c_em_had_frac_at_max``           the same with the code at the maximum               unit/tower_cond ``test_em_bit``, clusters
-                                                                                       ``test_em_bit_fraction_and_fine_grain``, e2e
-``c_em_had_frac_above_max``        a row has a tower with a fraction code above the    unit/tower_cond ``test_em_bit``, clusters
-                                   maximum, on a good lane and with even parity        ``test_em_bit_fraction_and_fine_grain``
-``c_em_fine_grain_veto_on``        ``EG_FG_VETO`` set and a row has a tower with the   unit/tower_cond ``test_em_bit``, clusters
-                                   fine-grain bit and a code at most the maximum, on   ``test_em_bit_fraction_and_fine_grain``
-                                   a good lane and with even parity
-``c_em_fine_grain_veto_off``       the same with ``EG_FG_VETO`` clear                  unit/tower_cond ``test_em_bit``, clusters
-                                                                                       ``test_em_bit_fraction_and_fine_grain``, e2e
-``c_capture_next_event``           a capture with ``MODE`` clear                       spy ``test_spy_next_and_chosen_event``
-``c_capture_chosen_bcid``          a capture with ``MODE`` set                         spy ``test_spy_next_and_chosen_event``
-``c_jet_straddles_phi0``           a candidate at phi 0 to 3 or 68 to 71               unit/jet_finder, corners
-``c_jet_eta_first_row``            a candidate in row 0                                unit/jet_finder, corners
-``c_jet_eta_last_row``             a candidate in row 63                               unit/jet_finder, corners
-``c_tie_phi_earlier_wins``         a candidate whose tower at the next phi has the     unit/jet_finder, corners
-                                   same ET
-``c_tie_eta_earlier_wins``         a candidate whose tower in the next row has the     unit/jet_finder, corners
-                                   same ET
-``c_wsum_first_row``               the 9x9 sums of centre row 0 leave, not all zero    unit/jet_finder, every top-level test directory
-``c_wsum_last_row``                the same for centre row 63, which the flush rows    unit/jet_finder, every top-level test directory
-                                   of the window unit complete
-``c_clus_row_first``               an e/γ or tau candidate in row 4                    unit/cluster ``test_geometry``, clusters
-                                                                                       ``test_ties_phi_wrap_and_edge_rows``
-``c_clus_row_last``                the same in row 59                                  unit/cluster ``test_geometry``, clusters
-                                                                                       ``test_ties_phi_wrap_and_edge_rows``
-``c_clus_wraps_phi``               the same at phi 0 or 71                             unit/cluster ``test_geometry``, clusters
-                                                                                       ``test_ties_phi_wrap_and_edge_rows``
-``c_clus_tie_phi_earlier_wins``    an e/γ or tau candidate whose tower at the next     unit/cluster ``test_geometry``, clusters
-                                   phi has the same ET                                 ``test_ties_phi_wrap_and_edge_rows``
-``c_clus_tie_eta_earlier_wins``    the same with its tower in the next row             unit/cluster ``test_geometry``, clusters
-                                                                                       ``test_ties_phi_wrap_and_edge_rows``
-``c_clus_eg_and_tau_one_seed``     a seed is both an e/γ and a tau candidate           unit/cluster, every top-level test directory
-``c_clus_tau_only``                a seed is a tau candidate and not an e/γ one        unit/cluster ``test_geometry``, clusters
-                                                                                       ``test_em_bit_fraction_and_fine_grain``
-``c_clus_eg_saturated``            a saturated e/γ candidate                           unit/cluster ``test_isolation_edges``, clusters
-                                                                                       ``test_saturated_candidates``
-``c_clus_tau_saturated``           a saturated tau candidate                           unit/cluster ``test_isolation_edges``, clusters
-                                                                                       ``test_saturated_candidates``
-``c_clus_eg_not_isolated``         an e/γ candidate without the isolation flag         unit/cluster ``test_isolation_edges``, clusters
-                                                                                       ``test_isolation_at_threshold``
-``c_clus_tau_not_isolated``        a tau candidate without the isolation flag          unit/cluster ``test_isolation_edges``, clusters
-                                                                                       ``test_tau_isolation_above_16_bits``
-``c_clus_eg_sat_iso``              a saturated e/γ candidate with the isolation flag   unit/cluster ``test_isolation_edges``
-``c_clus_eg_sat_not_iso``          a saturated e/γ candidate without it                unit/cluster ``test_isolation_edges``
-``c_clus_tau_sat_iso``             a saturated tau candidate with the isolation flag   unit/cluster ``test_isolation_edges``
-``c_clus_tau_sat_not_iso``         a saturated tau candidate without it                unit/cluster ``test_isolation_edges``
-``c_iso_write_during_rows``        an isolation table write is acknowledged in a       unit/cluster ``test_writes_during_events``,
-                                   clock in which a conditioned row enters             clusters ``test_isolation_writes_race_events``
-``c_iso_read``                     an isolation table read is acknowledged             unit/cluster ``test_table_access``, clusters
-                                                                                       ``test_isolation_writes_race_events``
-``c_row_all_slots``                a row enters the candidate sorter with all 36       unit/cand_sort ``test_directed``, clusters
-                                   slots valid                                         ``test_many_seeds_and_list_ties``
-``c_more_than_list``               a list leaves with a found count above 12           unit/cand_sort, clusters
-                                                                                       ``test_many_seeds_and_list_ties``
-``c_tie_across_rows``              neighbouring list entries of equal ET from two      unit/cand_sort, clusters
-                                   rows                                                ``test_many_seeds_and_list_ties``,
-                                                                                       ``test_ties_phi_wrap_and_edge_rows``
-``c_tie_in_row``                   neighbouring list entries of equal ET from one row  unit/cand_sort ``test_directed``, clusters
-                                                                                       ``test_many_seeds_and_list_ties``
-``c_found_saturated``              row 63 of an event enters with more than 1,023      unit/cand_sort ``test_directed`` only
-                                   candidates in the event
-``c_found_max_out``                a list leaves with the found count 1,023            unit/cand_sort ``test_directed`` only
-``c_calib_clamp_high``             an unsaturated candidate calibrates to 65,535 with  unit/jet_calib, e2e ``test_latency_every_event``
-                                   the flag
-``c_calib_clamp_zero``             a candidate above 0 calibrates to 0                 unit/jet_calib
-``c_calib_saturated_bypass``       a saturated candidate leaves with 65,535 and the    unit/jet_calib, every top-level test directory
-                                   flag
-``c_m2_saturated_at_max_deta``     a pair code of all ones at dEta 95                  unit/pair_mass, corners
-``c_windowW_m2_at_low``            a pair code equals ``M2_LOW`` inside the dEta cut   unit/pair_mass, corners
-                                                                                       ``test_window_limits_and_jet_edges``
-``c_windowW_m2_at_high``           a pair code equals a programmed ``M2_HIGH`` (not    unit/pair_mass, corners
-                                   all ones) inside the dEta cut                       ``test_window_limits_and_jet_edges``
-``c_windowW_deta_at_low``          a pair inside the mass limits has dEta              unit/pair_mass, corners
-                                   ``DETA_LOW``, programmed above 0                    ``test_window_limits_and_jet_edges``
-``c_windowW_deta_at_high``         a pair inside the mass limits has dEta              unit/pair_mass, corners
-                                   ``DETA_HIGH``, programmed below 95                  ``test_window_limits_and_jet_edges``
-``c_jet_term_passes``              an item's jet term holds and every other enabled    unit/menu
-                                   term of the item holds
-``c_jet_term_fails``               an item's jet term fails and every other enabled    unit/menu
-                                   term of the item holds
-``c_ht_term_passes``               the same for the HT term                            unit/menu
-``c_ht_term_fails``                the same for the HT term                            unit/menu
-``c_mht_term_passes``              the same for the MHT term                           unit/menu
-``c_mht_term_fails``               the same for the MHT term                           unit/menu
-``c_mass_term_passes``             the same for the mass term                          unit/menu
-``c_mass_term_fails``              the same for the mass term                          unit/menu
-``c_veto_term_passes``             the same for the veto term                          unit/menu
-``c_veto_term_fails``              the same for the veto term                          unit/menu
-``c_eg_term_passes``               the same for the e/γ term                           unit/menu, every clusters test
-``c_eg_term_fails``                the same for the e/γ term                           unit/menu, every clusters test
-``c_tau_term_passes``              the same for the tau term                           unit/menu, every clusters test
-``c_tau_term_fails``               the same for the tau term                           unit/menu, every clusters test
-``c_prescale_holds``               a true item is held back by its prescaler           unit/menu
-``c_prescale_wraps``               a prescaler passes after holding, its count having  unit/menu
-                                   wrapped past the ratio
-``c_prescale_ratio_below_one``     a true item has a ratio below 256                   unit/menu
-``c_veto_busy``                    a vetoed event has the busy cause                   unit/throttle, e2e ``test_busy_sampling``
-``c_veto_rule``                    a vetoed event has the rule cause                   unit/throttle, corners
-``c_veto_global``                  a vetoed event has the global-bucket cause          unit/throttle, corners
-``c_veto_no_item``                 a vetoed event has the no-eligible-item cause       unit/throttle
-``c_itemNN_empty``                 an accept leaves the bucket at 0                    unit/throttle, corners
-                                                                                       ``test_buckets_empty_full_and_clamped``
-``c_global_empty``                 the same for the global bucket                      unit/throttle, corners
-                                                                                       ``test_buckets_empty_full_and_clamped``
-``c_itemNN_at_depth``              the credit brings the bucket to its depth           unit/throttle, corners
-                                                                                       ``test_buckets_empty_full_and_clamped``
-``c_global_at_depth``              the same for the global bucket                      unit/throttle, corners
-                                                                                       ``test_buckets_empty_full_and_clamped``
-``c_itemNN_clamps``                the credit would take the bucket above its depth    unit/throttle, corners
-                                                                                       ``test_buckets_empty_full_and_clamped``
-``c_global_clamps``                the same for the global bucket                      unit/throttle, corners
-                                                                                       ``test_buckets_empty_full_and_clamped``
-``c_ruleR_at_limit``               a rule veto with rule R (0 to 3) the only rule      corners ``test_rules_at_limit``, rules 0 and 1
-                                   enabled and its limit above 0                       also unit/throttle
-``c_record_dropped``               a record is dropped                                 e2e ``test_record_drops``
-``c_drop_bit_sent``                a record goes out with the drop bit                 e2e ``test_record_drops``
-``c_eg_found_full``                word 0 of a record is taken with the e/γ found      unit/jet_out only:
-                                   count 1,023                                         ``candidate_words_and_found_counts`` and the
-                                                                                       random lists of its other tests
-``c_tau_found_full``               the same for the tau found count                    unit/jet_out only:
-                                                                                       ``candidate_words_and_found_counts`` and the
-                                                                                       random lists of its other tests
-``c_commit_waits``                 a ``COMMIT`` write waits for the pending copy       e2e ``test_commit_storm``
-``c_commit_under_traffic``         the settings bank switches while an event is in     e2e ``test_thresholds_under_traffic``
-                                   flight
-``c_iso_table_write``              the isolation table port of the register block      unit/ctrl ``isolation_windows``,
-                                   acknowledges a write                                ``table_windows_mixed``, clusters
-                                                                                       ``test_isolation_writes_race_events``
-``c_iso_table_read``               the same for a read                                 unit/ctrl ``isolation_windows``,
-                                                                                       ``table_windows_mixed``, clusters
-                                                                                       ``test_reset_mid_traffic_with_candidates``
-``c_item_cluster_write``           an ``ITEM_CLUSTER`` write completes without         unit/ctrl, every clusters test
-                                   PSLVERR
-``c_eg_cond_write``                the same for an ``EG_COND`` write                   unit/ctrl, every clusters test
-``c_tau_cond_write``               the same for a ``TAU_COND`` write                   unit/ctrl, every clusters test
-``c_lane_jitter_early_good``       a lane 2 clocks early is good                       unit/aligner, link ``test_skew_limits``
-``c_lane_skew_limit_good``         a lane 4 clocks late, its trailer at phase 69, is   unit/aligner, link ``test_skew_limits``
-                                   good
-``c_lane_past_skew_limit_late``    a lane 5 clocks late is zeroed as late              unit/aligner, link ``test_skew_limits``
-``c_forward_auto_masked``          a tower of a forward row is auto-masked             unit/tower_cond, forward
-                                                                                       ``test_forward_tower_conditioning``
-``c_forward_parity_error``         a tower of a forward row has a parity error         unit/tower_cond, forward
-                                                                                       ``test_forward_tower_conditioning``
-``c_forward_saturated``            a tower of a forward row is saturated               unit/tower_cond, forward
-                                                                                       ``test_forward_tower_conditioning``
-``c_forward_zeroed_lane``          a forward row arrives with a zeroed lane            unit/tower_cond, forward
-                                                                                       ``test_forward_tower_conditioning``
-``c_capture_last_row_read``        software reads a row-63 word of a finished capture  spy, forward ``test_spy_full_capture``
-``c_mask_window_last_row``         a mask-window access to row 63                      unit/ctrl ``row_windows_every_row``
-``c_hot_window_last_row``          a hot-tower window read of row 63                   unit/ctrl ``row_windows_every_row``
-``c_seed_row_write``               a ``SEED_ROW_MIN`` or ``SEED_ROW_MAX`` write        unit/ctrl ``seed_row_registers``, forward
-                                                                                       ``test_seed_row_range_edges``
-``c_spy_addr_wrap``                ``SPY_ADDR`` wraps from 8,191 to 0                  unit/ctrl
-``c_jet_forward_negative``         a jet in rows 0 to 3                                unit/jet_finder, forward
-                                                                                       ``test_forward_rows_and_phi_wrap``
-``c_jet_forward_positive``         a jet in rows 60 to 63                              unit/jet_finder, forward
-                                                                                       ``test_forward_rows_and_phi_wrap``
-``c_jet_row_3``                    a jet in row 3                                      unit/jet_finder, forward
-                                                                                       ``test_forward_rows_and_phi_wrap``
-``c_jet_row_4``                    a jet in row 4                                      unit/jet_finder, forward
-                                                                                       ``test_forward_rows_and_phi_wrap``
-``c_jet_row_59``                   a jet in row 59                                     unit/jet_finder, forward
-                                                                                       ``test_forward_rows_and_phi_wrap``
-``c_jet_row_60``                   a jet in row 60                                     unit/jet_finder, forward
-                                                                                       ``test_forward_rows_and_phi_wrap``
-``c_jet_refused_by_seed_rows``     a centre passes every jet test but the seed-row     unit/jet_finder, forward
-                                   range                                               ``test_dr17_forward_jets_fill_list``
-``c_jet_single_seed_row``          a jet with ``SEED_ROW_MIN`` equal to                unit/jet_finder, forward
-                                   ``SEED_ROW_MAX``                                    ``test_seed_row_range_edges``
-``c_clus_eg_refused_forward``      a forward tower passes the seed test and the e/γ    unit/cluster, forward
-                                   threshold and is refused as forward                 ``test_forward_cluster_seeds``
-``c_clus_tau_refused_forward``     the same for a tau seed                             unit/cluster, forward
-                                                                                       ``test_forward_cluster_seeds``
-``c_valid_pair_at_max_deta``       a valid pair at dEta 95                             unit/pair_mass, forward
-                                                                                       ``test_dEta95_saturated_and_largest``
-``c_forward_central_pair``         a valid pair of a forward and a central jet         unit/pair_mass, forward
-                                                                                       ``test_random_forward_masses``
-``c_deta_not_row_difference``      a valid pair whose dEta differs from its row        unit/pair_mass, forward
-                                   difference                                          ``test_random_forward_masses``
-``c_window_counts_wide_deta``      a window with a dEta cut below 95 counts a pair     unit/pair_mass, forward
-                                   with dEta above 55                                  ``test_window_deta_cuts``
-``c_octantO``                      a nonzero MHT has its ``MHT_PHI`` in octant O       unit/energy_sums ``mht_phi_boundaries``,
-                                                                                       ``mht_phi_random_directions``
-``c_below_diagonal``               a nonzero MHT whose folded vector lies below the    unit/energy_sums
-                                   diagonal (y < x)
-``c_on_or_above_diagonal``         the same on or above the diagonal                   unit/energy_sums
-``c_positive_x_axis``              an MHT with ``MHT_X`` above 0 and ``MHT_Y`` 0       unit/energy_sums ``mht_phi_axes_and_diagonals``
-``c_positive_y_axis``              the same on the positive y axis                     unit/energy_sums ``mht_phi_axes_and_diagonals``
-``c_negative_x_axis``              the same on the negative x axis                     unit/energy_sums ``mht_phi_axes_and_diagonals``
-``c_negative_y_axis``              the same on the negative y axis                     unit/energy_sums ``mht_phi_axes_and_diagonals``
-``c_diagonal``                     a nonzero MHT with ``MHT_X`` and ``MHT_Y`` of       unit/energy_sums ``mht_phi_axes_and_diagonals``
-                                   equal magnitude
-``c_zero_vector_with_jets``        ``MHT_X`` and ``MHT_Y`` are both 0 in an event      unit/energy_sums ``mht_phi_axes_and_diagonals``,
-                                   with a valid jet                                    topo ``test_topo_dr18_back_to_back``
-``c_dphi_zero``                    a valid jet lies in the ``MHT_PHI`` column          unit/energy_sums ``dphi_mht_wrap``
-``c_dphi_largest``                 a valid jet lies 36 columns from ``MHT_PHI``        unit/energy_sums ``dphi_mht_wrap``, topo
-                                                                                       ``test_topo_dr18_back_to_back``
-``c_jet_wrapped_across_column0``   a valid jet more than 36 columns from ``MHT_PHI``,  unit/energy_sums ``dphi_mht_wrap``, topo
-                                   so its angle wraps                                  ``test_topo_lead_modes_and_wrap``
-``c_trijet_normalize_by_0``        a valid triplet whose aligned sum is below 2^18     unit/trijet, topo ``test_topo_trijet_random``
-                                   keeps the largest exponent
-``c_trijet_normalize_by_1``        the same with a sum of 2^18 to 2^19 - 1, which      unit/trijet, topo ``test_topo_trijet_random``
-                                   adds 1
-``c_trijet_normalize_by_2``        the same with a sum of 2^19 or more, which adds 2   unit/trijet ``test_trijet_saturation``,
-                                                                                       ``test_trijet_random``
-``c_trijet_term_dropped``          a valid triplet has a pair code with set mantissa   unit/trijet ``test_trijet_alignment_shifts``
-                                   bits shifted 18 or more places
-``c_trijet_saturated``             a valid triplet has a pair code of all ones         unit/trijet ``test_trijet_saturation``, topo
-                                                                                       ``test_topo_trijet_forward``
-``c_trijet_exponent_overflow``     a valid triplet's exponent passes 62, so its code   unit/trijet only: ``test_trijet_saturation``,
-                                   is all ones                                         ``test_trijet_largest_code`` (real jets reach 61
-                                                                                       at most)
-``c_trijet_windowT_counts``        trijet window T counts a triplet                    unit/trijet, topo
-                                                                                       ``test_topo_trijet_window_edges``
-``c_trijet_window_counts_all``     a trijet window counts all 20 triplets              unit/trijet ``test_trijet_window_edges``, topo
-                                                                                       ``test_topo_trijet_window_edges``
-``c_trijet_under_three_jets``      a list has one or two valid jets among its first    unit/trijet ``test_trijet_few_jets``, topo
-                                   six                                                 ``test_topo_dr18_back_to_back``
-``c_trijet_max_of_last_jet``       the largest trijet code is above the code of every  unit/trijet ``test_trijet_largest_code``
-                                   triplet without jet 5
-``c_jet_mhtC_counts``              jet-MHT condition C counts a jet                    unit/menu ``jet_mht_lead_and_modes``, topo
-                                                                                       ``test_topo_lead_modes_and_wrap``
-``c_jet_mht_lead_zero``            a jet-MHT condition with ``LEAD`` 0 has a jet       unit/menu ``jet_mht_lead_and_modes``, topo
-                                   inside its other cuts                               ``test_topo_lead_modes_and_wrap``
-``c_jet_mht_lead_above_list``      a jet-MHT condition with ``LEAD`` above 12 has      unit/menu ``jet_mht_lead_and_modes``, topo
-                                   list entry 11 inside its cuts                       ``test_topo_lead_modes_and_wrap``
-``c_trijet_term_passes``           an item's trijet term holds and every other         unit/menu ``trijet_term_minimum``, topo
-                                   enabled term of the item holds                      ``test_topo_trijet_window_edges``
-``c_trijet_term_fails``            an item's trijet term fails and every other         unit/menu ``trijet_term_minimum``, topo
-                                   enabled term of the item holds                      ``test_topo_trijet_window_edges``
-``c_jet_mht_at_least_passes``      the same for a jet-MHT term with                    unit/menu ``jet_mht_lead_and_modes``, topo
-                                   ``JET_MHT_AT_MOST`` clear                           ``test_topo_lead_modes_and_wrap``
-``c_jet_mht_at_least_fails``       the same for a jet-MHT term with                    unit/menu ``jet_mht_lead_and_modes``, topo
-                                   ``JET_MHT_AT_MOST`` clear                           ``test_topo_lead_modes_and_wrap``
-``c_jet_mht_at_most_passes``       the same with ``JET_MHT_AT_MOST`` set               unit/menu ``jet_mht_lead_and_modes``, topo
-                                                                                       ``test_topo_lead_modes_and_wrap``
-``c_jet_mht_at_most_fails``        the same with ``JET_MHT_AT_MOST`` set               unit/menu ``jet_mht_lead_and_modes``, topo
-                                                                                       ``test_topo_lead_modes_and_wrap``
-``c_jet_mht_at_least_below_mht``   an enabled jet-MHT term with ``JET_MHT_AT_MOST``    unit/menu ``jet_mht_needs_mht_threshold``, topo
-                                   clear whose count passes and whose MHT threshold    ``test_topo_dr18_back_to_back``
-                                   fails
-``c_jet_mht_at_most_below_mht``    the same with ``JET_MHT_AT_MOST`` set               unit/menu ``jet_mht_needs_mht_threshold``, topo
-                                                                                       ``test_topo_dr18_back_to_back``
-``c_trijet_windowT_fires``         an item with a trijet term on window T fires        unit/menu ``trijet_term_minimum``, topo
-                                                                                       ``test_topo_trijet_window_edges``
-``c_new_terms_alone_fire``         an item fires whose only enabled terms are trijet   unit/menu, topo ``test_topo_items_terms``
-                                   or jet-MHT terms
-``c_trijet_count_sent``            word 59 is taken with a window count above 0        unit/jet_out, topo
-                                                                                       ``test_topo_latency_and_throughput``
-``c_mht_phi_sent``                 word 59 is taken with ``MHT_PHI`` above 0           unit/jet_out, topo
-                                                                                       ``test_topo_latency_and_throughput``
-``c_item_topo_write``              an ``ITEM_TOPO`` write completes without PSLVERR    unit/ctrl
-                                                                                       ``topology_register_resets_and_masks``, topo
-                                                                                       ``test_topo_items_terms``
-``c_trijet_window_write``          the same for a trijet window register               unit/ctrl
-                                                                                       ``topology_register_resets_and_masks``, topo
-                                                                                       ``test_topo_trijet_window_edges``
-``c_jet_mht_write``                the same for ``JET_MHT_COND`` or ``JET_MHT_RANGE``  unit/ctrl
-                                                                                       ``topology_register_resets_and_masks``, topo
-                                                                                       ``test_topo_dr18_back_to_back``
-``c_stage_top_unmapped``           an access from 0x18E0 to 0x1FFF, past the last      unit/ctrl only: ``topology_unmapped_holes``,
-                                   jet-MHT register, ends with PSLVERR (a hole at      ``slave_errors``
-                                   0x18E0 to 0x18FF or 0x1C00 to 0x1FFF, or an
-                                   unaligned address in the area tables)
-``c_pu_mode_commit``               a commit makes a bank active whose ``PU_MODE``      unit/ctrl only: ``rho_settings_banks``
-                                   differs from that of the other bank
-``c_rho_cap_max_commit``           a commit makes a bank active with ``RHO_CAP`` 15    unit/ctrl only: ``rho_settings_banks``,
-                                                                                       ``rho_commit_under_traffic``
-``c_rho_jet_area_max_commit``      a commit makes a bank active with a                 unit/ctrl only: ``rho_settings_banks``
-                                   ``RHO_JET_AREA`` entry of 0xFFFF
-``c_rho_eg_area_max_commit``       the same for a ``RHO_EG_AREA`` entry                unit/ctrl only: ``rho_settings_banks``
-``c_rho_tau_area_max_commit``      the same for a ``RHO_TAU_AREA`` entry               unit/ctrl only: ``rho_settings_banks``
-=================================  ==================================================  ================================================
+====================================  ==================================================  ================================================
+point                                 hit when                                            expected from
+====================================  ==================================================  ================================================
+``c_verdict_good``                    an event has a good lane                            every top-level test
+``c_verdict_disabled``                an event has a disabled lane                        link ``test_disabled_lanes_and_orbit``
+``c_verdict_length``                  an event has a length verdict                       link ``test_frame_errors``
+``c_verdict_header``                  an event has a header verdict                       link ``test_frame_errors``
+``c_verdict_crc``                     an event has a CRC verdict                          link ``test_frame_errors``
+``c_verdict_overflow``                an event has an overflow verdict                    none: excluded, no lane input reaches it
+``c_verdict_late``                    an event has a late verdict                         link ``test_missing_frames``
+``c_wrong_bcid_mid_run``              locked, a lane good in one event has a header       link ``test_wrong_crossing_id_mid_run``
+                                      verdict in the next with marker, lane number and
+                                      slot right
+``c_lock_no_lane``                    ``locked`` rises with no lane enabled               link ``test_no_lane_enabled``
+``c_lock_retry``                      a search ends without a majority                    link ``test_bad_crc_while_searching``
+``c_lock_lane_far_late``              lock case (a): a valid record lags the winner's     link ``test_lock_one_lane_far_late``
+                                      by 7 to 40 clocks
+``c_lock_earliest_lane_bad``          lock case (b): the first header of window A is not  link ``test_lock_earliest_lane_bad_crc``
+                                      a valid record
+``c_lock_earliest_lane_outvoted``     lock case (c): the first header of window A is a    link ``test_lock_first_lane_wrong_crossing_id``
+                                      valid record at another h than the winner's
+``c_lock_lane_window_b_only``         lock case (d): a lane has a valid window-B record   unit/aligner ``test_lock_cases``, spy (not link
+                                      and no header in window A                           ``test_lock_first_lane_misses_search_frame``,
+                                                                                          whose lane still has a header in window A)
+``c_lock_full_span``                  a valid record lags the winner's by exactly 6       link ``test_skew_limits``,
+                                      clocks                                              ``test_lock_with_jitter``, unit/aligner
+                                                                                          ``test_skew_limits_and_tag``
+``c_lock_record_block_start``         a valid record from the first 4 clocks of an        link ``test_run_at_every_phase``, unit/aligner
+                                      81-clock block of ``q`` lags the winner's by 0      ``test_run_at_many_clocks``
+                                      to 6 clocks
+``c_lock_lane_disabled``              a lane outside the search enables has headers in    link ``test_lock_without_disabled_lane``,
+                                      both windows, with some lane enabled                ``test_disabled_lanes_and_orbit``, unit/aligner
+                                                                                          ``test_lane_absent_from_search``
+``c_lock_lane_frames_bad``            an enabled lane has good headers in both windows    link ``test_lock_without_crc_bad_lane``,
+                                      and no frame of them ends good by ``q`` = 324       ``test_lock_earliest_lane_bad_crc``,
+                                                                                          unit/aligner ``test_lane_absent_from_search``
+``c_hot_mask_set``                    an auto-mask bit is set                             unit/tower_cond, e2e
+                                                                                          ``test_hot_tower_and_manual_mask``
+``c_hot_released_quiet``              an auto-mask bit is released with no clear request  unit/tower_cond, corners
+                                      in the three events before, so the tower went       ``test_hot_tower_goes_quiet``
+                                      quiet
+``c_hot_released_by_clear``           an auto-mask bit is released by ``HOT_CLEAR``       e2e ``test_hot_tower_and_manual_mask``
+``c_auto_masked_event``               an event carries the auto_masked flag               e2e ``test_hot_tower_and_manual_mask``
+``c_em_had_frac_below_max``           a row has a tower with a fraction code below        unit/tower_cond, every top-level test directory
+                                      ``EG_HAD_FRAC_MAX``, on a good lane, with even
+                                      parity and not vetoed by its fine-grain bit
+``c_em_had_frac_at_max``              the same with the code at the maximum               unit/tower_cond ``test_em_bit``, clusters
+                                                                                          ``test_em_bit_fraction_and_fine_grain``, e2e
+``c_em_had_frac_above_max``           a row has a tower with a fraction code above the    unit/tower_cond ``test_em_bit``, clusters
+                                      maximum, on a good lane and with even parity        ``test_em_bit_fraction_and_fine_grain``
+``c_em_fine_grain_veto_on``           ``EG_FG_VETO`` set and a row has a tower with the   unit/tower_cond ``test_em_bit``, clusters
+                                      fine-grain bit and a code at most the maximum, on   ``test_em_bit_fraction_and_fine_grain``
+                                      a good lane and with even parity
+``c_em_fine_grain_veto_off``          the same with ``EG_FG_VETO`` clear                  unit/tower_cond ``test_em_bit``, clusters
+                                                                                          ``test_em_bit_fraction_and_fine_grain``, e2e
+``c_capture_next_event``              a capture with ``MODE`` clear                       spy ``test_spy_next_and_chosen_event``
+``c_capture_chosen_bcid``             a capture with ``MODE`` set                         spy ``test_spy_next_and_chosen_event``
+``c_jet_straddles_phi0``              a candidate at phi 0 to 3 or 68 to 71               unit/jet_finder, corners
+``c_jet_eta_first_row``               a candidate in row 0                                unit/jet_finder, corners
+``c_jet_eta_last_row``                a candidate in row 63                               unit/jet_finder, corners
+``c_tie_phi_earlier_wins``            a candidate whose tower at the next phi has the     unit/jet_finder, corners
+                                      same ET
+``c_tie_eta_earlier_wins``            a candidate whose tower in the next row has the     unit/jet_finder, corners
+                                      same ET
+``c_wsum_first_row``                  the 9x9 sums of centre row 0 leave, not all zero    unit/jet_finder, every top-level test directory
+``c_wsum_last_row``                   the same for centre row 63, which the flush rows    unit/jet_finder, every top-level test directory
+                                      of the window unit complete
+``c_clus_row_first``                  an e/γ or tau candidate in row 4                    unit/cluster ``test_geometry``, clusters
+                                                                                          ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_row_last``                   the same in row 59                                  unit/cluster ``test_geometry``, clusters
+                                                                                          ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_wraps_phi``                  the same at phi 0 or 71                             unit/cluster ``test_geometry``, clusters
+                                                                                          ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_tie_phi_earlier_wins``       an e/γ or tau candidate whose tower at the next     unit/cluster ``test_geometry``, clusters
+                                      phi has the same ET                                 ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_tie_eta_earlier_wins``       the same with its tower in the next row             unit/cluster ``test_geometry``, clusters
+                                                                                          ``test_ties_phi_wrap_and_edge_rows``
+``c_clus_eg_and_tau_one_seed``        a seed is both an e/γ and a tau candidate           unit/cluster, every top-level test directory
+``c_clus_tau_only``                   a seed is a tau candidate and not an e/γ one        unit/cluster ``test_geometry``, clusters
+                                                                                          ``test_em_bit_fraction_and_fine_grain``
+``c_clus_eg_saturated``               a saturated e/γ candidate                           unit/cluster ``test_isolation_edges``, clusters
+                                                                                          ``test_saturated_candidates``
+``c_clus_tau_saturated``              a saturated tau candidate                           unit/cluster ``test_isolation_edges``, clusters
+                                                                                          ``test_saturated_candidates``
+``c_clus_eg_not_isolated``            an e/γ candidate without the isolation flag         unit/cluster ``test_isolation_edges``, clusters
+                                                                                          ``test_isolation_at_threshold``
+``c_clus_tau_not_isolated``           a tau candidate without the isolation flag          unit/cluster ``test_isolation_edges``, clusters
+                                                                                          ``test_tau_isolation_above_16_bits``
+``c_clus_eg_sat_iso``                 a saturated e/γ candidate with the isolation flag   unit/cluster ``test_isolation_edges``
+``c_clus_eg_sat_not_iso``             a saturated e/γ candidate without it                unit/cluster ``test_isolation_edges``
+``c_clus_tau_sat_iso``                a saturated tau candidate with the isolation flag   unit/cluster ``test_isolation_edges``
+``c_clus_tau_sat_not_iso``            a saturated tau candidate without it                unit/cluster ``test_isolation_edges``
+``c_iso_write_during_rows``           an isolation table write is acknowledged in a       unit/cluster ``test_writes_during_events``,
+                                      clock in which a conditioned row enters             clusters ``test_isolation_writes_race_events``
+``c_iso_read``                        an isolation table read is acknowledged             unit/cluster ``test_table_access``, clusters
+                                                                                          ``test_isolation_writes_race_events``
+``c_row_all_slots``                   a row enters the candidate sorter with all 36       unit/cand_sort ``test_directed``, clusters
+                                      slots valid                                         ``test_many_seeds_and_list_ties``
+``c_more_than_list``                  a list leaves with a found count above 12           unit/cand_sort, clusters
+                                                                                          ``test_many_seeds_and_list_ties``
+``c_tie_across_rows``                 neighbouring list entries of equal ET from two      unit/cand_sort, clusters
+                                      rows                                                ``test_many_seeds_and_list_ties``,
+                                                                                          ``test_ties_phi_wrap_and_edge_rows``
+``c_tie_in_row``                      neighbouring list entries of equal ET from one row  unit/cand_sort ``test_directed``, clusters
+                                                                                          ``test_many_seeds_and_list_ties``
+``c_found_saturated``                 row 63 of an event enters with more than 1,023      unit/cand_sort ``test_directed`` only
+                                      candidates in the event
+``c_found_max_out``                   a list leaves with the found count 1,023            unit/cand_sort ``test_directed`` only
+``c_calib_clamp_high``                an unsaturated candidate calibrates to 65,535 with  unit/jet_calib, e2e ``test_latency_every_event``
+                                      the flag
+``c_calib_clamp_zero``                a candidate above 0 calibrates to 0                 unit/jet_calib
+``c_calib_saturated_bypass``          a saturated candidate leaves with 65,535 and the    unit/jet_calib, every top-level test directory
+                                      flag
+``c_m2_saturated_at_max_deta``        a pair code of all ones at dEta 95                  unit/pair_mass, corners
+``c_windowW_m2_at_low``               a pair code equals ``M2_LOW`` inside the dEta cut   unit/pair_mass, corners
+                                                                                          ``test_window_limits_and_jet_edges``
+``c_windowW_m2_at_high``              a pair code equals a programmed ``M2_HIGH`` (not    unit/pair_mass, corners
+                                      all ones) inside the dEta cut                       ``test_window_limits_and_jet_edges``
+``c_windowW_deta_at_low``             a pair inside the mass limits has dEta              unit/pair_mass, corners
+                                      ``DETA_LOW``, programmed above 0                    ``test_window_limits_and_jet_edges``
+``c_windowW_deta_at_high``            a pair inside the mass limits has dEta              unit/pair_mass, corners
+                                      ``DETA_HIGH``, programmed below 95                  ``test_window_limits_and_jet_edges``
+``c_jet_term_passes``                 an item's jet term holds and every other enabled    unit/menu
+                                      term of the item holds
+``c_jet_term_fails``                  an item's jet term fails and every other enabled    unit/menu
+                                      term of the item holds
+``c_ht_term_passes``                  the same for the HT term                            unit/menu
+``c_ht_term_fails``                   the same for the HT term                            unit/menu
+``c_mht_term_passes``                 the same for the MHT term                           unit/menu
+``c_mht_term_fails``                  the same for the MHT term                           unit/menu
+``c_mass_term_passes``                the same for the mass term                          unit/menu
+``c_mass_term_fails``                 the same for the mass term                          unit/menu
+``c_veto_term_passes``                the same for the veto term                          unit/menu
+``c_veto_term_fails``                 the same for the veto term                          unit/menu
+``c_eg_term_passes``                  the same for the e/γ term                           unit/menu, every clusters test
+``c_eg_term_fails``                   the same for the e/γ term                           unit/menu, every clusters test
+``c_tau_term_passes``                 the same for the tau term                           unit/menu, every clusters test
+``c_tau_term_fails``                  the same for the tau term                           unit/menu, every clusters test
+``c_prescale_holds``                  a true item is held back by its prescaler           unit/menu
+``c_prescale_wraps``                  a prescaler passes after holding, its count having  unit/menu
+                                      wrapped past the ratio
+``c_prescale_ratio_below_one``        a true item has a ratio below 256                   unit/menu
+``c_veto_busy``                       a vetoed event has the busy cause                   unit/throttle, e2e ``test_busy_sampling``
+``c_veto_rule``                       a vetoed event has the rule cause                   unit/throttle, corners
+``c_veto_global``                     a vetoed event has the global-bucket cause          unit/throttle, corners
+``c_veto_no_item``                    a vetoed event has the no-eligible-item cause       unit/throttle
+``c_itemNN_empty``                    an accept leaves the bucket at 0                    unit/throttle, corners
+                                                                                          ``test_buckets_empty_full_and_clamped``
+``c_global_empty``                    the same for the global bucket                      unit/throttle, corners
+                                                                                          ``test_buckets_empty_full_and_clamped``
+``c_itemNN_at_depth``                 the credit brings the bucket to its depth           unit/throttle, corners
+                                                                                          ``test_buckets_empty_full_and_clamped``
+``c_global_at_depth``                 the same for the global bucket                      unit/throttle, corners
+                                                                                          ``test_buckets_empty_full_and_clamped``
+``c_itemNN_clamps``                   the credit would take the bucket above its depth    unit/throttle, corners
+                                                                                          ``test_buckets_empty_full_and_clamped``
+``c_global_clamps``                   the same for the global bucket                      unit/throttle, corners
+                                                                                          ``test_buckets_empty_full_and_clamped``
+``c_ruleR_at_limit``                  a rule veto with rule R (0 to 3) the only rule      corners ``test_rules_at_limit``, rules 0 and 1
+                                      enabled and its limit above 0                       also unit/throttle
+``c_record_dropped``                  a record is dropped                                 e2e ``test_record_drops``
+``c_drop_bit_sent``                   a record goes out with the drop bit                 e2e ``test_record_drops``
+``c_eg_found_full``                   word 0 of a record is taken with the e/γ found      unit/jet_out only:
+                                      count 1,023                                         ``candidate_words_and_found_counts`` and the
+                                                                                          random lists of its other tests
+``c_tau_found_full``                  the same for the tau found count                    unit/jet_out only:
+                                                                                          ``candidate_words_and_found_counts`` and the
+                                                                                          random lists of its other tests
+``c_commit_waits``                    a ``COMMIT`` write waits for the pending copy       e2e ``test_commit_storm``
+``c_commit_under_traffic``            the settings bank switches while an event is in     e2e ``test_thresholds_under_traffic``
+                                      flight
+``c_iso_table_write``                 the isolation table port of the register block      unit/ctrl ``isolation_windows``,
+                                      acknowledges a write                                ``table_windows_mixed``, clusters
+                                                                                          ``test_isolation_writes_race_events``
+``c_iso_table_read``                  the same for a read                                 unit/ctrl ``isolation_windows``,
+                                                                                          ``table_windows_mixed``, clusters
+                                                                                          ``test_reset_mid_traffic_with_candidates``
+``c_item_cluster_write``              an ``ITEM_CLUSTER`` write completes without         unit/ctrl, every clusters test
+                                      PSLVERR
+``c_eg_cond_write``                   the same for an ``EG_COND`` write                   unit/ctrl, every clusters test
+``c_tau_cond_write``                  the same for a ``TAU_COND`` write                   unit/ctrl, every clusters test
+``c_lane_jitter_early_good``          a lane 2 clocks early is good                       unit/aligner, e2e ``test_random_traffic``
+``c_lane_skew_limit_good``            a lane 4 clocks late, its trailer at phase 69, is   unit/aligner, every top-level test at skews
+                                      good                                                0 to 4
+``c_lane_past_skew_limit_late``       a lane 7 clocks late is zeroed as late              unit/aligner, link ``test_skew_limits``
+``c_lane_on_time_early_good``         a lane 6 clocks early is good                       unit/aligner, link ``test_early_limit``
+``c_lane_on_time_late_good``          a lane 6 clocks late, its trailer at phase 71, is   unit/aligner, link ``test_skew_limits``
+                                      good
+``c_lane_past_early_limit_late``      a lane with a header 7 clocks before phase 0 and    unit/aligner ``test_frame_errors``, link
+                                      no frame of the event is late                       ``test_early_limit``
+``c_lane_good_after_absent_search``   a lane disabled at the lock decision, or with a     unit/aligner ``test_lane_absent_from_search``,
+                                      CRC error in a frame of the search, is good after   link ``test_lock_without_disabled_lane``,
+                                      the lock                                            ``test_lock_without_crc_bad_lane``
+``c_forward_auto_masked``             a tower of a forward row is auto-masked             unit/tower_cond, forward
+                                                                                          ``test_forward_tower_conditioning``
+``c_forward_parity_error``            a tower of a forward row has a parity error         unit/tower_cond, forward
+                                                                                          ``test_forward_tower_conditioning``
+``c_forward_saturated``               a tower of a forward row is saturated               unit/tower_cond, forward
+                                                                                          ``test_forward_tower_conditioning``
+``c_forward_zeroed_lane``             a forward row arrives with a zeroed lane            unit/tower_cond, forward
+                                                                                          ``test_forward_tower_conditioning``
+``c_capture_last_row_read``           software reads a row-63 word of a finished capture  spy, forward ``test_spy_full_capture``
+``c_mask_window_last_row``            a mask-window access to row 63                      unit/ctrl ``row_windows_every_row``
+``c_hot_window_last_row``             a hot-tower window read of row 63                   unit/ctrl ``row_windows_every_row``
+``c_seed_row_write``                  a ``SEED_ROW_MIN`` or ``SEED_ROW_MAX`` write        unit/ctrl ``seed_row_registers``, forward
+                                                                                          ``test_seed_row_range_edges``
+``c_spy_addr_wrap``                   ``SPY_ADDR`` wraps from 8,191 to 0                  unit/ctrl
+``c_jet_forward_negative``            a jet in rows 0 to 3                                unit/jet_finder, forward
+                                                                                          ``test_forward_rows_and_phi_wrap``
+``c_jet_forward_positive``            a jet in rows 60 to 63                              unit/jet_finder, forward
+                                                                                          ``test_forward_rows_and_phi_wrap``
+``c_jet_row_3``                       a jet in row 3                                      unit/jet_finder, forward
+                                                                                          ``test_forward_rows_and_phi_wrap``
+``c_jet_row_4``                       a jet in row 4                                      unit/jet_finder, forward
+                                                                                          ``test_forward_rows_and_phi_wrap``
+``c_jet_row_59``                      a jet in row 59                                     unit/jet_finder, forward
+                                                                                          ``test_forward_rows_and_phi_wrap``
+``c_jet_row_60``                      a jet in row 60                                     unit/jet_finder, forward
+                                                                                          ``test_forward_rows_and_phi_wrap``
+``c_jet_refused_by_seed_rows``        a centre passes every jet test but the seed-row     unit/jet_finder, forward
+                                      range                                               ``test_dr17_forward_jets_fill_list``
+``c_jet_single_seed_row``             a jet with ``SEED_ROW_MIN`` equal to                unit/jet_finder, forward
+                                      ``SEED_ROW_MAX``                                    ``test_seed_row_range_edges``
+``c_clus_eg_refused_forward``         a forward tower passes the seed test and the e/γ    unit/cluster, forward
+                                      threshold and is refused as forward                 ``test_forward_cluster_seeds``
+``c_clus_tau_refused_forward``        the same for a tau seed                             unit/cluster, forward
+                                                                                          ``test_forward_cluster_seeds``
+``c_valid_pair_at_max_deta``          a valid pair at dEta 95                             unit/pair_mass, forward
+                                                                                          ``test_dEta95_saturated_and_largest``
+``c_forward_central_pair``            a valid pair of a forward and a central jet         unit/pair_mass, forward
+                                                                                          ``test_random_forward_masses``
+``c_deta_not_row_difference``         a valid pair whose dEta differs from its row        unit/pair_mass, forward
+                                      difference                                          ``test_random_forward_masses``
+``c_window_counts_wide_deta``         a window with a dEta cut below 95 counts a pair     unit/pair_mass, forward
+                                      with dEta above 55                                  ``test_window_deta_cuts``
+``c_octantO``                         a nonzero MHT has its ``MHT_PHI`` in octant O       unit/energy_sums ``mht_phi_boundaries``,
+                                                                                          ``mht_phi_random_directions``
+``c_below_diagonal``                  a nonzero MHT whose folded vector lies below the    unit/energy_sums
+                                      diagonal (y < x)
+``c_on_or_above_diagonal``            the same on or above the diagonal                   unit/energy_sums
+``c_positive_x_axis``                 an MHT with ``MHT_X`` above 0 and ``MHT_Y`` 0       unit/energy_sums ``mht_phi_axes_and_diagonals``
+``c_positive_y_axis``                 the same on the positive y axis                     unit/energy_sums ``mht_phi_axes_and_diagonals``
+``c_negative_x_axis``                 the same on the negative x axis                     unit/energy_sums ``mht_phi_axes_and_diagonals``
+``c_negative_y_axis``                 the same on the negative y axis                     unit/energy_sums ``mht_phi_axes_and_diagonals``
+``c_diagonal``                        a nonzero MHT with ``MHT_X`` and ``MHT_Y`` of       unit/energy_sums ``mht_phi_axes_and_diagonals``
+                                      equal magnitude
+``c_zero_vector_with_jets``           ``MHT_X`` and ``MHT_Y`` are both 0 in an event      unit/energy_sums ``mht_phi_axes_and_diagonals``,
+                                      with a valid jet                                    topo ``test_topo_dr18_back_to_back``
+``c_dphi_zero``                       a valid jet lies in the ``MHT_PHI`` column          unit/energy_sums ``dphi_mht_wrap``
+``c_dphi_largest``                    a valid jet lies 36 columns from ``MHT_PHI``        unit/energy_sums ``dphi_mht_wrap``, topo
+                                                                                          ``test_topo_dr18_back_to_back``
+``c_jet_wrapped_across_column0``      a valid jet more than 36 columns from ``MHT_PHI``,  unit/energy_sums ``dphi_mht_wrap``, topo
+                                      so its angle wraps                                  ``test_topo_lead_modes_and_wrap``
+``c_trijet_normalize_by_0``           a valid triplet whose aligned sum is below 2^18     unit/trijet, topo ``test_topo_trijet_random``
+                                      keeps the largest exponent
+``c_trijet_normalize_by_1``           the same with a sum of 2^18 to 2^19 - 1, which      unit/trijet, topo ``test_topo_trijet_random``
+                                      adds 1
+``c_trijet_normalize_by_2``           the same with a sum of 2^19 or more, which adds 2   unit/trijet ``test_trijet_saturation``,
+                                                                                          ``test_trijet_random``
+``c_trijet_term_dropped``             a valid triplet has a pair code with set mantissa   unit/trijet ``test_trijet_alignment_shifts``
+                                      bits shifted 18 or more places
+``c_trijet_saturated``                a valid triplet has a pair code of all ones         unit/trijet ``test_trijet_saturation``, topo
+                                                                                          ``test_topo_trijet_forward``
+``c_trijet_exponent_overflow``        a valid triplet's exponent passes 62, so its code   unit/trijet only: ``test_trijet_saturation``,
+                                      is all ones                                         ``test_trijet_largest_code`` (real jets reach 61
+                                                                                          at most)
+``c_trijet_windowT_counts``           trijet window T counts a triplet                    unit/trijet, topo
+                                                                                          ``test_topo_trijet_window_edges``
+``c_trijet_window_counts_all``        a trijet window counts all 20 triplets              unit/trijet ``test_trijet_window_edges``, topo
+                                                                                          ``test_topo_trijet_window_edges``
+``c_trijet_under_three_jets``         a list has one or two valid jets among its first    unit/trijet ``test_trijet_few_jets``, topo
+                                      six                                                 ``test_topo_dr18_back_to_back``
+``c_trijet_max_of_last_jet``          the largest trijet code is above the code of every  unit/trijet ``test_trijet_largest_code``
+                                      triplet without jet 5
+``c_jet_mhtC_counts``                 jet-MHT condition C counts a jet                    unit/menu ``jet_mht_lead_and_modes``, topo
+                                                                                          ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_lead_zero``               a jet-MHT condition with ``LEAD`` 0 has a jet       unit/menu ``jet_mht_lead_and_modes``, topo
+                                      inside its other cuts                               ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_lead_above_list``         a jet-MHT condition with ``LEAD`` above 12 has      unit/menu ``jet_mht_lead_and_modes``, topo
+                                      list entry 11 inside its cuts                       ``test_topo_lead_modes_and_wrap``
+``c_trijet_term_passes``              an item's trijet term holds and every other         unit/menu ``trijet_term_minimum``, topo
+                                      enabled term of the item holds                      ``test_topo_trijet_window_edges``
+``c_trijet_term_fails``               an item's trijet term fails and every other         unit/menu ``trijet_term_minimum``, topo
+                                      enabled term of the item holds                      ``test_topo_trijet_window_edges``
+``c_jet_mht_at_least_passes``         the same for a jet-MHT term with                    unit/menu ``jet_mht_lead_and_modes``, topo
+                                      ``JET_MHT_AT_MOST`` clear                           ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_at_least_fails``          the same for a jet-MHT term with                    unit/menu ``jet_mht_lead_and_modes``, topo
+                                      ``JET_MHT_AT_MOST`` clear                           ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_at_most_passes``          the same with ``JET_MHT_AT_MOST`` set               unit/menu ``jet_mht_lead_and_modes``, topo
+                                                                                          ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_at_most_fails``           the same with ``JET_MHT_AT_MOST`` set               unit/menu ``jet_mht_lead_and_modes``, topo
+                                                                                          ``test_topo_lead_modes_and_wrap``
+``c_jet_mht_at_least_below_mht``      an enabled jet-MHT term with ``JET_MHT_AT_MOST``    unit/menu ``jet_mht_needs_mht_threshold``, topo
+                                      clear whose count passes and whose MHT threshold    ``test_topo_dr18_back_to_back``
+                                      fails
+``c_jet_mht_at_most_below_mht``       the same with ``JET_MHT_AT_MOST`` set               unit/menu ``jet_mht_needs_mht_threshold``, topo
+                                                                                          ``test_topo_dr18_back_to_back``
+``c_trijet_windowT_fires``            an item with a trijet term on window T fires        unit/menu ``trijet_term_minimum``, topo
+                                                                                          ``test_topo_trijet_window_edges``
+``c_new_terms_alone_fire``            an item fires whose only enabled terms are trijet   unit/menu, topo ``test_topo_items_terms``
+                                      or jet-MHT terms
+``c_trijet_count_sent``               word 59 is taken with a window count above 0        unit/jet_out, topo
+                                                                                          ``test_topo_latency_and_throughput``
+``c_mht_phi_sent``                    word 59 is taken with ``MHT_PHI`` above 0           unit/jet_out, topo
+                                                                                          ``test_topo_latency_and_throughput``
+``c_item_topo_write``                 an ``ITEM_TOPO`` write completes without PSLVERR    unit/ctrl
+                                                                                          ``topology_register_resets_and_masks``, topo
+                                                                                          ``test_topo_items_terms``
+``c_trijet_window_write``             the same for a trijet window register               unit/ctrl
+                                                                                          ``topology_register_resets_and_masks``, topo
+                                                                                          ``test_topo_trijet_window_edges``
+``c_jet_mht_write``                   the same for ``JET_MHT_COND`` or ``JET_MHT_RANGE``  unit/ctrl
+                                                                                          ``topology_register_resets_and_masks``, topo
+                                                                                          ``test_topo_dr18_back_to_back``
+``c_stage_top_unmapped``              an access from 0x18E0 to 0x1FFF, past the last      unit/ctrl only: ``topology_unmapped_holes``,
+                                      jet-MHT register, ends with PSLVERR (a hole at      ``slave_errors``
+                                      0x18E0 to 0x18FF or 0x1C00 to 0x1FFF, or an
+                                      unaligned address in the area tables)
+``c_pu_mode_commit``                  a commit makes a bank active whose ``PU_MODE``      unit/ctrl only: ``rho_settings_banks``
+                                      differs from that of the other bank
+``c_rho_cap_max_commit``              a commit makes a bank active with ``RHO_CAP`` 15    unit/ctrl only: ``rho_settings_banks``,
+                                                                                          ``rho_commit_under_traffic``
+``c_rho_jet_area_max_commit``         a commit makes a bank active with a                 unit/ctrl only: ``rho_settings_banks``
+                                      ``RHO_JET_AREA`` entry of 0xFFFF
+``c_rho_eg_area_max_commit``          the same for a ``RHO_EG_AREA`` entry                unit/ctrl only: ``rho_settings_banks``
+``c_rho_tau_area_max_commit``         the same for a ``RHO_TAU_AREA`` entry               unit/ctrl only: ``rho_settings_banks``
+====================================  ==================================================  ================================================
 
 The directed tests in ``dv/tests/top/corners`` reach the points that the
 other tests leave. Each runs the usual top-level check of every decision and
@@ -935,8 +986,8 @@ seed now takes its counter-limit test from a module of its own, the
 throttle bench gained a test of rule limits out of range, and the candidate
 sorter bench takes its limits from the model. We ran those three again on
 the final tree (``dv/sim/run_suite.py --suite long`` with the three
-directories named): 6 runs and 55 tests, all passing, so the long suite now
-holds 525 tests.
+directories named): 6 runs and 55 tests, all passing, so the long suite then
+held 525 tests.
 
 =======================  =======  ============  =======================
 directory                seeds    result        wall time of one seed
@@ -1110,12 +1161,13 @@ Not covered
 * The overflow verdict, which no lane input, legal or broken, reaches (the
   skew FIFO proof of ``make formal``). The hardening tests check that it never
   appears.
-* Stops within a clock of a phase 0 at the top level. The aligner unit test
-  ``stop_at_phase0`` stops runs exactly at a phase 0. Release starts in the
-  clock of a settings copy and one clock on either side are run by control
-  ``test_commit_copy_at_release_start``.
-* Jitter during the lock search is covered by one directed test only. The
-  other searches see the lanes at their plain skews.
+* Stops within a clock of a period start at the top level. The aligner unit
+  test ``stop_at_period_start`` stops runs exactly at a period start. Release
+  starts in the clock of a settings copy and one clock on either side are run
+  by control ``test_commit_copy_at_release_start``.
+* Jitter during the lock search is covered at the top level by two directed
+  tests only (``test_lock_with_jitter`` and ``test_lock_on_jitter_then_skews``).
+  The other searches see the lanes at their plain skews.
 * Counter saturation at the top level. Every counter is proved to saturate
   or wrap at its limit at reduced widths (``make formal``), and the unit
   test of the register block reaches the 16-bit lane counter limit in the
@@ -1223,7 +1275,7 @@ test                                                             checks
                                                                  worst relative error is logged (14 events, 260 long)
 ``test_top_forward_towers.test_forward_tower_conditioning``      hot towers in rows 2 and 61, a stuck saturation bit in row 63,
                                                                  manual masks in rows 0, 1, 62 and 63, parity errors in forward
-                                                                 rows, a lane with CRC errors and a lane 5 clocks late, a
+                                                                 rows, a lane with CRC errors and a lane 7 clocks late, a
                                                                  ``HOT_CLEAR`` under traffic: all counters, the hot-tower memory
                                                                  and mask words of forward rows read back (30 events, 90 long)
 ``test_top_forward_towers.test_forward_cluster_seeds``           forward seeds of 200, a central tower beside a larger forward
@@ -1243,7 +1295,7 @@ test                                                             checks
                                                                  different third of the buckets (the global one in two of them)
                                                                  one byte below the rule and the rest exactly at it
 ``test_top_forward_readout.test_latency_and_throughput``         clean, full-forward, saturated, CRC-error and late-lane events:
-                                                                 every decision at L = 118, one every 81 clocks, one record
+                                                                 every decision at L = 120, one every 81 clocks, one record
                                                                  each and none dropped (20 events, 150 long)
 ``test_top_forward_v11.test_v11_menu_converted``                 DR16: see below
 ===============================================================  ===============================================================
@@ -1366,7 +1418,7 @@ test                                                             checks
                                                                  an MHT threshold committed under traffic (10 commits, 20
                                                                  long): every event matches one whole settings set by the bank
                                                                  rule, none goes back to an older set, four or more sets used
-``test_top_topo_record.test_topo_latency_and_throughput``        L = 118 on every event, one decision every 81 clocks and one
+``test_top_topo_record.test_topo_latency_and_throughput``        L = 120 on every event, one decision every 81 clocks and one
                                                                  record of 60 words back to back each, none dropped, with trijet
                                                                  and jet-MHT items firing, an event with a saturated forward jet
                                                                  in its triplets and one with every forward tower at 1,022 (24
@@ -1463,7 +1515,7 @@ test                                                checks
                                                     it alone
 ``test_rho_commit_under_traffic`` (``rho/jets``)    ``RHO_CAP``, ``PU_MODE`` and the three area tables committed 10
                                                     times under traffic (20 long), every event on one whole set
-``test_rho_latency_and_throughput``                 L = 118 and one event every 81 clocks in ρ mode, 60-word records
+``test_rho_latency_and_throughput``                 L = 120 and one event every 81 clocks in ρ mode, 60-word records
                                                     back to back, format 4
 ``test_rho_two_records_held``                       the drop rule with ``jet_tready_i`` held low, the records either
                                                     side of the drops with their own ``RHO``

@@ -283,7 +283,7 @@ actually took go to ``link.py``, which gives the lock, the lane verdicts and
 the released towers.
 
 ``alignbench.py`` wraps the model for the bench. The rules for headers and
-length errors after phase 69 are in ``link.py`` itself.
+length errors after phase 71 are in ``link.py`` itself.
 
 Checks
 ~~~~~~
@@ -293,17 +293,18 @@ Every output is compared in every clock from the end of reset:
 =========================  ===================================================================
 output                     rule
 =========================  ===================================================================
-``row_ctl_o``              row ``r`` of every event exactly at phase 73 + ``r``, with the first
+``row_ctl_o``              row ``r`` of every event exactly at phase 75 + ``r``, with the first
                            and last flags, and no row in any other clock
 tag                        crossing ID of the lock advancing by 9 modulo ``ORBIT``, event
                            number counting released events from 0 after reset, bank equal to
                            ``active_bank_i`` in the clock of row 0 or the one before
 ``row_towers_o``           the frame words of every good lane, zero for every other lane
 ``quality_o``              lane bits and flags 5:0 from the verdicts, in the clock of every row
-``link_stats_o``           one pulse per event from phase 72 to 152 carrying the 36 verdicts,
+``link_stats_o``           one pulse per event from phase 74 to 154 carrying the 36 verdicts,
                            at the same phase for every event
-``searching_o``            high from the first clock of a search to phase 0 of the first event
-``locked_o``               high from the clock after phase 0 of the first event
+``searching_o``            high from the first clock of a search to the period start of the
+                           first event
+``locked_o``               high from the clock after the period start of the first event
 ``lane_tready_o``          low in every clock of reset, all ones in every other clock
 =========================  ===================================================================
 
@@ -312,8 +313,8 @@ accepts ``searching_o`` rising 0 to 4 clocks after RUN, ``INIT_DONE`` and the
 end of the last release all allow it, and falling at most 4 clocks after a
 RUN clear during a search. A failed search restarts at a clock the
 specification leaves open, and the bench accepts any restart from ``q`` =
-324 to 410 that yields the lock seen. An event whose phase 0 falls in the
-first clock of a stop may start or not.
+324 to 410 that yields the lock seen. An event whose period start falls in
+the first clock of a stop may start or not.
 
 The harness also asserts that ``tready`` is high outside reset, that no row
 or statistics pulse is valid in reset, that a release is 64 back-to-back rows
@@ -325,58 +326,73 @@ Tests
 ===========================  =====================================================================
 test                         stimulus
 ===========================  =====================================================================
-``skew_limits_and_tag``      lanes at skews -2, -1, 0 and 4 good and 5 late (DR4), ``ORBIT`` 1,000
-                             with a wrap, a bank change in every event, RUN before ``INIT_DONE``,
-                             one lane sending its crossing ID plus ``ORBIT``, and two events after
-                             the lanes stop
+``skew_limits_and_tag``      lanes at skews -6, -1, 0 and 6 good and 7 late from the search on
+                             (DR4), ``ORBIT`` 1,000 with a wrap, a bank change in every event, RUN
+                             before ``INIT_DONE``, one lane sending its crossing ID plus ``ORBIT``,
+                             and two events after the lanes stop
 ``frame_errors``             CRC, marker, lane number, slot, crossing ID, short and long frames,
                              missing ``tlast``, a stray word, a missing frame, a row one clock late,
-                             a header 3 clocks early, a wrong header at phase 69 and at phase 70,
-                             and a trailer or length error at phase 70
+                             a header 7 clocks early, a wrong header at phase 71 and at phase 72,
+                             and a trailer or length error at phase 72
 ``run_at_many_clocks``       RUN set at 8 clocks of a skewed event stream (every other clock in
                              the long suite), each run stopped after a few events, and a search
                              stopped by RUN clear (DR1)
 ``lock_cases``               one lane 40 clocks late, the earliest lane with a bad CRC, a first
                              lane with a wrong crossing ID, a lane missing its frame in window A,
                              no majority in the first search, disabled lanes, ``ORBIT`` 9, and
-                             no lane enabled (lock at ``q`` = 405 with crossing ID 0)
-``stop_at_release_rows``     RUN clear and RESYNC at release rows 0, 7, 8, 9, 31, 55 and 63 (every
+                             no lane enabled (first period start at ``q`` = 405, phase 0 at 409,
+                             crossing ID 0)
+``stop_at_release_rows``     RUN clear and RESYNC at release rows 0, 1, 2, 3, 31, 55 and 63 (every
                              row in the long suite), each with one release per started event and,
                              for RESYNC, a new lock after the last release (DR2)
 ``run_clear_and_set_again``  RUN cleared at phase 10 and set again at phase 40 of an event
-``stop_at_phase0``           RUN cleared for one clock at the first phase 0 of a lock and at a
-                             later phase 0, and RESYNC at a phase 0, with two lanes at skew -2
-                             whose headers come at phase 0: no event starts at these phase 0s, one
-                             search follows each stop, and every lane is good after each new lock,
-                             so no row taken at such a phase 0 is left in a skew FIFO
+``stop_at_period_start``     RUN cleared for one clock at the first period start of a lock and at
+                             a later period start, and RESYNC at a period start, with two lanes
+                             at skew -6 whose headers leave their receivers at the period start:
+                             no event starts at these period starts, one search follows each
+                             stop, and every lane is good after each new lock, so no row taken
+                             at such a period start is left in a skew FIFO
 ``reset_mid_traffic``        reset during a release, a word on every lane in the first clock
                              after it, idle until RUN, then a lock with event numbers from 0
 ``random_traffic``           jitter of up to 2 clocks within skews -2 to 4, random frame errors
-                             (lanes 5 to 12 clocks late among them) on 2 % of the frames,
+                             (lanes 7 to 14 clocks late among them) on 2 % of the frames,
                              random bank changes, RUN clears, RESYNCs and resets (6 actions, 40 in
                              the long suite)
 ``resync_during_search``     RESYNC at q 30, 100, 190, 280 and 350 of successive searches (every 23
                              in the long suite): each restart is taken after the delay of the RUN
                              start, ``searching_o`` stays high in every clock, the lock and every
                              row follow the last restart
-``enable_while_locked``      ``lane_enable_i`` changed at phase 70 (applies to the event), 73, 74,
-                             76 and 80 (the next event), a lane of the upper word, every lane off
+``enable_while_locked``      ``lane_enable_i`` changed at phase 72 (applies to the event), 75, 76,
+                             78 and 80 (the next event), a lane of the upper word, every lane off
                              for one event, lock kept
 ``slot_while_locked``        ``slot_i`` changed at phase 40 of the event whose frames first carry
-                             it, at phases 70 and 73, and at phase 5 among the headers: verdicts
-                             follow ``slot_i`` at phase 72 on every lane, lock kept
-``skew_limit_every_row``     lanes 4 clocks late (on time in every row) and 5 late (zeroed as
-                             late), lanes 2 clocks early, lanes that jump between 4 late and 2
-                             early from event to event in both orders, and lanes whose row 0,
-                             a middle row or row 63 reaches its due clock exactly or one clock
-                             after it, with row 0 of every event released at phase 73 and row
-                             63 at phase 136 (10 events, 18 long)
+                             it, at phases 72 and 75, and at phase 5 among the headers: verdicts
+                             follow ``slot_i`` at phase 74 on every lane, lock kept
+``skew_limit_every_row``     after 4 events with every lane at skew 0 for the lock, lanes 6
+                             clocks late (on time in every row) and 7 late (zeroed as late),
+                             lanes 6 clocks early, lanes that jump between 6 late and 6 early
+                             from event to event in both orders, and lanes whose row 0, a middle
+                             row or row 63 reaches its due clock exactly or one clock after it,
+                             with row 0 of every event released at phase 75 and row 63 at phase
+                             138 (12 events, 20 long)
 ``frame_store_reuse``        after 8 events with every lane at skew 0 for the lock, events back
-                             to back with every lane 2 clocks early, every lane 4
+                             to back with every lane 6 clocks early, every lane 6
                              late, every lane jumping between the two from event to event, and
                              the lanes split between the two by parity and swapped, so that the
                              next event writes each row of the 64-row frame store as soon as
                              the limits allow after its release (15 events, 45 long)
+``jitter_during_search``     RUN set once ``INIT_DONE`` is, the other controls at their reset
+                             values, every lane 2 clocks early until ``locked_o`` is seen high and
+                             then at its static skew of lane mod 5: phase 0 two clocks before the
+                             nominal header, every lane good in every event, crossing IDs across
+                             the ``ORBIT`` wrap, at least 4 events after the lock
+                             (``test_aligner_search.py``)
+``lane_absent_from_search``  lanes 0, 17 and 35 in turn at the nominal header and the other 35
+                             lanes 4 clocks later, that lane disabled until ``locked_o`` is seen
+                             high, or sending its frames with one CRC bit flipped until then (six
+                             runs): phase 0 on the 35 lanes, that lane good with its header at
+                             phase -4 in every event once enabled, or from its first clean frame
+                             on (``test_aligner_search.py``)
 ``event_number_wrap``        long suite only (``dv/tests/unit/aligner/wrap``, seed 11): no lane
                              enabled, 65,544 events, row 0 of every event and every row of the 12
                              events around the wrap, event number from 65,535 to 0
@@ -385,13 +401,19 @@ test                         stimulus
 Results
 ~~~~~~~
 
-The ci suite runs seeds 1 and 2 (``make test``). The long suite
-(``dv/tests/unit/aligner/long``, ``+vy_long``) runs seeds 11 and 12 and took
-about 4.5 minutes a seed in the ``make test-long`` of version 1.0, where
+The test files hold 16 tests, 14 in ``test_aligner.py`` and 2 in
+``test_aligner_search.py``. The ci suite runs all 16 on seeds 1 and 2
+(``make test``), the long suite (``dv/tests/unit/aligner/long``,
+``+vy_long``) runs them on seeds 11 and 12, and ``dv/tests/unit/aligner/wrap``
+runs the one test of ``test_aligner_wrap.py`` on seed 11. These are counts of
+the test files, not of a run.
+
+The long suite took about 4.5 minutes a seed in the ``make test-long`` of
+version 1.0, where
 every test of that version passed on all four seeds with no assertion
 message. The RTL of version 1.0 showed ``link_stats_o`` at phase 73 and
 ``searching_o`` rising 1 clock after RUN and 1 or 2 clocks after the end of a
-release. ``stop_at_phase0`` was added in version 1.1. On version 1.1 all
+release. ``stop_at_period_start`` was added in version 1.1. On version 1.1 all
 12 tests passed on both long seeds with no assertion message (see *Run
 times* in the verification notes).
 
@@ -409,8 +431,8 @@ million clocks, ``make test-long`` of version 1.0) on a loaded machine. Its
 directory sets a time limit of 90 minutes.
 
 ``run_clear_and_set_again`` found that a RUN clear undone before the next
-phase 0 was lost, so the events went on with the old lock. The aligner now
-holds the clear until that phase 0, as it does a RESYNC.
+event start was lost, so the events went on with the old lock. The aligner
+now holds the clear until the next period start, as it does a RESYNC.
 
 Not covered:
 
@@ -535,7 +557,15 @@ back.
 against cases worked by hand from the specification: an enable turned off at
 ``q`` 321, 322 or 325, a lane disabled at its headers and enabled by
 ``q`` = 323, no lane enabled at ``q`` = 323, SLOT changed between two headers
-and ORBIT taken again at a restart. ``dv/model/tests/test_spy_clear_model.py``
+and ORBIT taken again at a restart. It also checks the record of a header
+(``h`` and ``b`` at the period start), headers on both sides of an 81-clock
+block, lanes spread over the 7 clocks of the lane budget (lock on the earliest
+header, every lane good) and over 8 clocks, the on-time limits of -6 and 6
+around the lock, the 13-row bound of the skew FIFO, the timebase against the
+package, and the two lock cases of L2 (*Veery-L1T design review*, section
+*Review of later changes*): jitter during the search, and a lane disabled or
+with CRC errors during it.
+``dv/model/tests/test_spy_clear_model.py``
 checks the spy buffer word image, the figures each event adds to the counters
 and the counter values allowed after a ``COUNTER_CLEAR``, against values
 worked by hand from the specification.
@@ -546,8 +576,8 @@ geometry:
 * ``u(r)`` rebuilt from the row widths, and dEta of every row pair (the row
   difference for two central rows, 95 for rows 0 and 63),
 * the 66-word frame with its CRC over 260 bytes, length errors at word 65,
-  lanes 2 clocks early and 4 late on time, 3 early and 5 late late, a trailer
-  after phase 69 late, and the lock with lanes 4 and 5 clocks apart,
+  lanes from 6 clocks early to 6 late on time, 7 early and 7 late late, a
+  trailer after phase 71 late, and the lock with lanes 6 and 7 clocks apart,
 * conditioning and zero suppression over 4,608 towers, forward rows included,
 * the seed-row range at reset, on a single row, empty (minimum above
   maximum), at the boundaries 3/4 and 59/60, with the rows outside it still
@@ -678,7 +708,7 @@ Throttle (``dv/tests/unit/throttle``):
 * ``busy_every_clock_near_decision`` drives DAQ busy clock by clock from 5
   clocks before to 5 after each decision: one-clock pulses and one-clock gaps
   at every offset, both alternating patterns and 60 random ones (300 long).
-  The model takes busy from the clock three before the decision, phase 172 at
+  The model takes busy from the clock three before the decision, phase 182 at
   the top level, so a wrong sampling clock changes the accepts.
 * ``reset_restarts_buckets`` resets after one accept under a rule of one
   accept in 300 events. The next accept must come 124 events after the
@@ -751,7 +781,7 @@ Energy sums, menu, record output and register block:
   largest code and ``MHT_PHI``. The candidate tests drive found counts of 0,
   1, 11, 12 and 1,023 with empty, partly filled and full lists of extreme
   entries and read word 0 and ``tlast`` on word 59 alone, move each list pulse
-  between phase 155 and the jet list while the record before is still being
+  between phase 157 and the jet list while the record before is still being
   written, and with tready high require no drop and one slot hold for every
   record, above 60 and below 162 clocks. One test requires the slot to be held
   exactly 122 clocks from the decision to the handshake of word 59, and word 0
@@ -812,7 +842,10 @@ register block benches gained the candidate tests in version 1.1, and the
 calibration bench gained ``write_between_rows`` with the table write ports.
 The energy sums, menu, record output and register block benches gained the
 tests of version 1.3, which are described with their results in section
-*Trijets, MHT direction and jet-MHT conditions* below. Every back-half test
+*Trijets, MHT direction and jet-MHT conditions* below, and the record output
+and register block benches gained the pile-up density tests of version 1.4.
+The tests column counts the test functions of each bench's ci test file, not
+the tests of a run. Every back-half test
 passed on the ci seed in the CI run of version 1.1 and on the long seeds on
 the RTL of that release. The long seeds of every back-half bench but the jet
 sorter's also passed on version 1.1 before the table write ports (see
@@ -828,8 +861,8 @@ unit                tests  ci time (s)       long time (s)
 ``vy_jet_calib``    8      24 (6 tests)      15 (6 tests)
 ``vy_energy_sums``  9      14 (5 tests)      10 (5 tests)
 ``vy_menu``         14     27 (5 tests)      30 (5 tests)
-``vy_jet_out``      12     22 (5 tests)      15 (5 tests)
-``vy_ctrl``         25     36 (13 tests)     45 (13 tests)
+``vy_jet_out``      14     22 (5 tests)      15 (5 tests)
+``vy_ctrl``         28     36 (13 tests)     45 (13 tests)
 ==================  =====  ================  ================
 
 On version 1.2 every back-half test passed on the ci seed 1 and in the long
