@@ -55,8 +55,9 @@ export HOLD_SLACK_MARGIN ?= 10
 # in, and the tower conditioner (-0.6 ps) once its arrays grew to 64 rows, so
 # both are repaired to 20 ps. The candidate unit is repaired to 20 ps as well,
 # because the routed hold slack of its row control delay line input ended at
-# -6.5 ps with 10 ps.
-ifneq ($(filter vy_jet_finder vy_spy vy_jet_out vy_tower_cond vy_cluster,$(DESIGN_NAME)),)
+# -6.5 ps with 10 ps. The aligner kept only 0.1 ps of its 10 ps once its
+# phases counted from the lanes' period start, so it is repaired to 20 ps.
+ifneq ($(filter vy_jet_finder vy_spy vy_jet_out vy_tower_cond vy_cluster vy_aligner,$(DESIGN_NAME)),)
   export HOLD_SLACK_MARGIN = 20
 endif
 ifeq ($(DESIGN_NAME),vy_pair_mass)
