@@ -5,7 +5,7 @@ We lay out Veery-L1T unit by unit in the ASAP7 PDK with the stock
 OpenROAD-flow-scripts, from one configuration and one SDC for every unit.
 ``make pnr`` synthesizes each unit at the slow corner, then places, builds
 the clock tree, routes and extracts it, and prints the table below. ``make
-pnr UNIT=name`` runs one unit. The whole top (1,179,290 cells and 42 macros
+pnr UNIT=name`` runs one unit. The whole top (1,150,130 cells and 42 macros
 after synthesis, ``make synth``) is not laid out in one piece, and we did not
 try it. The largest unit, ``vy_pair_mass``, took 46.3 minutes on four cores
 with other runs sharing the machine (load average about 24 on 8 cores). The
@@ -91,23 +91,37 @@ Six units were laid out for version 1.4, one ``make pnr UNIT=name`` each,
 one after another on four cores (``PNR_THREADS=4``): the new ``vy_rho`` and
 the five units whose RTL changed (``vy_aligner``, ``vy_jet_out``,
 ``vy_cluster``, ``vy_jet_finder`` and ``vy_ctrl``). All six ran in one clean
-copy of the committed tree at commit 8f24b69, whose RTL is that of a5fd0a3,
-the last RTL commit of the version. The copy had ``vy_rho`` added to the unit
-lists of the flow, and nothing else changed. The candidate unit was then
-laid out again with ``vy_cluster`` added to the 20 ps hold repair list of
-``syn/config.mk`` (``make pnr UNIT=vy_cluster BUILD=build-pnr
-PNR_THREADS=3``, on three cores). That run read the work tree at commit
-352a05f, whose RTL is also that of a5fd0a3, and the only change outside the
-documents was that of the configuration. The table gives it in place of
-the first run. The other eleven units were not laid out again. Their own RTL
-files have not changed since version 1.3, and they use no type, constant or
-function that the two changed packages added or changed (the estimator's
-types and settings, the record format, the version ID and the new
-registers), so their rows are the version 1.3 and 1.2 runs (*History*). ``scripts/layout_report.py``, which fails on a missing
-figure or a missed target, printed the table of each run. It passed for five
-units, failed for the first ``vy_cluster`` run on its hold slack and passed
-for the second. It has not been run over all 17, because the eleven older
-summaries are not kept in the build folder of this version.
+copy of the committed tree at commit 8f24b69, whose RTL is that of a5fd0a3.
+The copy had ``vy_rho`` added to the unit lists of the flow, and nothing
+else changed. The candidate unit was then laid out again with ``vy_cluster``
+added to the 20 ps hold repair list of ``syn/config.mk`` (``make pnr
+UNIT=vy_cluster BUILD=build-pnr PNR_THREADS=3``, on three cores). That run
+read the work tree at commit 352a05f, whose RTL is also that of a5fd0a3, and
+the only change outside the documents was that of the configuration. The
+table gives it in place of the first run. The other eleven units were not
+laid out again for version 1.4. Their own RTL files had not changed since
+version 1.3, and they use no type, constant or function that the two
+changed packages added or changed (the estimator's types and settings, the
+record format, the version ID and the new registers).
+
+The lock change (commit 8cf00f0) changed the RTL of the link and constants
+of the package. The lane receiver and the aligner were laid out again from
+it in one ``make pnr UNIT="vy_link_rx vy_aligner"`` on four cores, in the
+work tree before the commit was made. The lane receiver came out with the
+figures of its version 1.2 run. The aligner met every target, but with
+0.1 ps of hold slack at the fast corner, so it was added to the 20 ps list of
+``syn/config.mk`` and laid out once more (``make pnr UNIT=vy_aligner``,
+*History*). The table gives that run. The other fifteen units were not laid
+out again. Their netlists synthesized from the RTL before the change were
+proved equal to the RTL of 8cf00f0 (*Sign-off runs*), so the change does not
+reach them, and their rows stand: five from the earlier runs of version 1.4,
+four from version 1.3 and six from version 1.2 (*History*).
+``scripts/layout_report.py``, which fails on a missing figure or a missed
+target, printed the table of each run. It failed for the first
+``vy_cluster`` run on its hold slack and passed for every other run,
+including the aligner's run with 0.1 ps. It has not been run over all 17,
+because the fifteen older summaries are not kept in the build folder of the
+lock change.
 
 Cells are counted after layout without fillers and taps, so they include the
 clock tree, the port buffers and the hold buffers. Area is that of those
@@ -115,16 +129,19 @@ cells and the macros. Pins are those of the routed layout, one a port bit
 and two for the supplies. Minutes are wall time, synthesis included, with
 other runs sharing the machine.
 
-The checksums kept beside each of the six netlists (``final/rtl_sha256.txt``)
-match every RTL file of commit 8f24b69, and those of the second candidate
-run match the RTL of the work tree at 352a05f, which is the same. The
-column "version" gives the version whose run the row comes from.
+The checksums kept beside each of the six netlists of version 1.4
+(``final/rtl_sha256.txt``) match every RTL file of commit 8f24b69, and those
+of the second candidate run match the RTL of the work tree at 352a05f, which
+is the same. Those beside the two netlists of the lock change match every
+RTL file of commit 8cf00f0. The column "version" gives the version whose run
+the row comes from, and the rows of ``vy_link_rx`` and ``vy_aligner`` are
+the runs of the lock change.
 
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
 unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes  version
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
-``vy_link_rx``      4,107    109     0       533         +1,024.6       +8.9          0    0         1.2      1.2
-``vy_aligner``      50,180   5,092   10      21,416      +948.9         +1.8          0    0         1.7      1.4
+``vy_link_rx``      4,107    109     0       533         +1,024.6       +8.9          0    0         0.7      1.4
+``vy_aligner``      47,902   5,092   10      21,292      +683.3         +6.6          0    0         1.3      1.4
 ``vy_tower_cond``   84,229   3,854   6       19,703      +882.2         +10.6         0    0         5.9      1.2
 ``vy_rho``          42,660   1,370   0       5,436       +694.2         +8.9          0    0         1.9      1.4
 ``vy_spy``          10,713   1,429   5       8,749       +931.5         +4.6          0    0         4.2      1.2
@@ -142,47 +159,55 @@ unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC
 ``vy_cand_sort``    73,262   1,306   0       9,284       +1,233.0       +7.8          0    0         9.5      1.2
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
 
-The minutes of the six new runs split into synthesis and layout as follows.
-The machine was shared with simulations of other work, at load averages
-from under 1 to 13 on its 8 cores, and each run was alone among the
-layouts. The second candidate run started at a five-minute load average of
-1.9. The same unit can take several times as long from one run to the next
-(``vy_ctrl`` took 6.8 minutes in version 1.3 and 27.2 minutes in its first
-run of that version, see *History*).
+The minutes of the version 1.4 runs in the table split into synthesis and
+layout as follows. The machine was shared with simulations of other work,
+at load averages from under 1 to 13 on its 8 cores, and from 5 to 10 in the
+runs of the lock change. Each earlier run was alone among the layouts, and
+the synthesis of the top ran beside the second aligner run. The second
+candidate run started at a five-minute load average of 1.9. The same unit
+can take several times as long from one run to the next (``vy_ctrl`` took
+6.8 minutes in version 1.3 and 27.2 minutes in its first run of that
+version, see *History*).
 
 ==================  =====  ===============  ==============
 unit                cores  synthesis (s)    layout (s)
 ==================  =====  ===============  ==============
+``vy_link_rx``      4      1                43
+``vy_aligner``      4      3                77
 ``vy_rho``          4      9                105
-``vy_aligner``      4      3                98
 ``vy_jet_out``      4      3                82
 ``vy_cluster``      3      9                163
 ``vy_jet_finder``   4      13               258
 ``vy_ctrl``         4      12               209
 ==================  =====  ===============  ==============
 
-The other two corners are met as well. In the six new runs setup at the fast
-corner is met by at least 1,262.8 ps (``vy_rho``). Hold at the slow corner
-is met by 28.2 ps in the second candidate run and by at least 4.2 ps in the
-other five, whose own figures at that corner are not kept in this version's
-build folder, so the exact minimum is not given. The version 1.3 runs met
-them by at least 1,040.2 ps and 40.2 ps, and the version 1.2 runs by
-1,171 ps and 24.2 ps.
+The other two corners are met as well. In the runs of the lock change, setup
+at the fast corner is met by +1,248.8 ps in the aligner and +1,425.8 ps in
+the lane receiver, and hold at the slow corner by +46.0 ps and +60.5 ps. In
+the earlier runs of version 1.4 setup at the fast corner is met by at least
+1,262.8 ps (``vy_rho``). Hold at the slow corner is met by 28.2 ps in the
+second candidate run and by at least 4.2 ps in the other four, whose own
+figures at that corner are not kept in the build folder, so the exact
+minimum is not given. The version 1.3 runs met them by at least 1,040.2 ps
+and 40.2 ps, and the version 1.2 runs by 1,171 ps and 24.2 ps.
 
 The tightest setup figure is that of the trijet unit (+274.1 ps). Its worst
 path starts at a window setting port, after the 924 ps input delay, and runs
 through the bank select and a window's 24-bit code compare into the window
-count. The estimator follows at +694.2 ps. The tightest figures are otherwise
-the hold slacks at the fast corner of ``vy_aligner`` (+1.8 ps), ``vy_ctrl``
-and ``vy_spy`` (+4.6 ps), ``vy_jet_finder`` (+6.7 ps) and ``vy_cluster``
-(+7.2 ps). The flow repairs hold to a 10 ps margin on the estimated wires,
-and the extracted wires take part of that margin back. ``vy_jet_finder``,
-``vy_spy``, ``vy_jet_out``, ``vy_tower_cond`` and ``vy_cluster`` are
-repaired to a 20 ps margin, because their input registers, macro address
-pins and row control delay line sit right behind the ports, and
-``vy_pair_mass`` to 30 ps (see *History*). The worst hold path of the
-candidate unit still runs from a row control port (``row_ctl_i[30]``)
-through a rebuffer and two hold buffers into ``u_ctl_delay.stage_q[30]``.
+count. The sums (+503.6 ps), the menu (+553.1 ps) and the pair-mass engine
+(+566.4 ps) follow. The tightest figures are otherwise the hold slacks at
+the fast corner of ``vy_ctrl`` and ``vy_spy`` (+4.6 ps), ``vy_aligner``
+(+6.6 ps), ``vy_jet_finder`` (+6.7 ps) and ``vy_cluster`` (+7.2 ps). The
+flow repairs hold to a 10 ps margin on the estimated wires, and the
+extracted wires take part of that margin back. ``vy_jet_finder``,
+``vy_spy``, ``vy_jet_out``, ``vy_tower_cond``, ``vy_cluster`` and
+``vy_aligner`` are repaired to a 20 ps margin, because their input
+registers, macro address and data pins and row control delay line sit right
+behind the ports, and ``vy_pair_mass`` to 30 ps (see *History*). The worst
+hold path of the candidate unit still runs from a row control port
+(``row_ctl_i[30]``) through a rebuffer and two hold buffers into
+``u_ctl_delay.stage_q[30]``, and that of the aligner from a lane port
+(``rx_i[64]``) into a data pin of a frame-store macro.
 
 For the equivalence check, each unit leaves its routed netlist without SDC,
 the synthesized netlist, the intermediate stages of synthesis and the
@@ -238,7 +263,7 @@ table.
 * For version 1.2 every unit was laid out again at 64 rows. With the 10 ps
   repair margin ``vy_jet_out`` missed hold at the fast corner by 3.7 ps and
   ``vy_tower_cond`` by 0.6 ps. Both met it with the margin raised to 20 ps,
-  at +10.4 ps and +10.6 ps. The table gives those runs for the ten units not
+  at +10.4 ps and +10.6 ps. The table gives those runs for the six units not
   laid out again since.
 * For version 1.3 the trijet unit is new, and the menu, the pair-mass
   engine, the sums, the record output and the register block were laid out
@@ -270,3 +295,13 @@ table.
   2,718 to 4,820, of the aligner from 3,933 to 5,092 with the registered
   frame-store write that feeds the estimator, and of the register block
   from 16,361 to 22,515.
+* After the lock change of version 1.4 the lane receiver and the aligner were
+  laid out again. The lane receiver gave the same figures as in version 1.2.
+  The aligner met every target with the 10 ps repair margin, at 45,814 cells,
+  21,121 um², +722.5 ps of setup slack and +0.1 ps of hold slack at the fast
+  corner, on the path from ``lane_enable_i[0]`` into
+  ``u_lock.search_enable_q[0]``, in 2.2 minutes (4 s of synthesis and 125 s
+  of layout). The table gives its run with the 20 ps margin. The aligner's
+  run of version 1.4 before the lock change gave 50,180 cells, 21,416 um²,
+  +948.9 ps of setup slack and +1.8 ps of hold slack at the fast corner in
+  1.7 minutes (3 s of synthesis and 98 s of layout).

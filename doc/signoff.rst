@@ -35,24 +35,66 @@ time-out or a crash fails the unit. The wall budget is 900 s unless a unit
 is given a larger one, as seven units are. The table gives the budget of
 each unit in the run.
 
-The six units laid out for version 1.4 (*Layout results*) were proved in
-one run of ``make equiv`` with ``EQUIV_UNITS`` set to the six, one unit at a
-time, with ``EQUIV_NETLISTS`` at their routed netlists
-(``BUILD/pnr/U/final/U.v``). The run was made in the clean copy of the
-committed tree that the layouts read (commit 8f24b69, whose RTL is that of
-a5fd0a3), so the reference was written from the RTL that was laid out, and
-the summary gives every unit's RTL as synthesized. The candidate unit was
-then laid out again with its hold repaired to a 20 ps margin (*Layout
-results*), and its new routed netlist was proved in a run of its own
-(``make equiv BUILD=build-pnr EQUIV_UNITS=vy_cluster``) in the work tree at
-commit 352a05f, whose RTL is the same. Its row gives that run. The netlist
-of its first layout, which missed hold, was proved in the six-unit run
-(163,249 cells in 49 s), and that of the trial with the margin set in the
-environment in 52 s. Neither is in the table.
+The six units laid out for version 1.4 before the lock change (*Layout
+results*) were proved in one run of ``make equiv`` with ``EQUIV_UNITS`` set
+to the six, one unit at a time, with ``EQUIV_NETLISTS`` at their routed
+netlists (``BUILD/pnr/U/final/U.v``). The run was made in the clean copy of
+the committed tree that the layouts read (commit 8f24b69, whose RTL is that
+of a5fd0a3), so the reference was written from the RTL that was laid out,
+and the summary gives every unit's RTL as synthesized. The candidate unit
+was then laid out again with its hold repaired to a 20 ps margin (*Layout
+results*), and its new routed netlist was proved in a run of its own (``make
+equiv BUILD=build-pnr EQUIV_UNITS=vy_cluster``) in the work tree at commit
+352a05f, whose RTL is the same. Its row gives that run. The netlist of its
+first layout, which missed hold, was proved in the six-unit run (163,249
+cells in 49 s), and that of the trial with the margin set in the environment
+in 52 s. Neither is in the table, nor is the aligner's netlist of that run
+(50,190 cells in 9 s).
 
-The other eleven units were not laid out again (*Layout results*), so their
-rows are the ``make equiv`` runs of version 1.3 or 1.2, on RTL that is the
-same for those units.
+After the lock change the lane receiver and the aligner were laid out again
+(*Layout results*), and their routed netlists were proved in one run of
+``make equiv`` with ``EQUIV_UNITS="vy_link_rx vy_aligner"``, one unit at a
+time. The reference was written from the RTL of commit 8cf00f0 in the work
+tree that the layouts read, before that commit was made, and the summary
+gives both units' RTL as synthesized. Their rows give that run.
+
+The other fifteen units were not laid out again. To show that the lock
+change does not reach them, every unit but the aligner was synthesized from
+the RTL before the change (commit e9eabd8, ``make equiv-units``), and those
+netlists were proved equal to the RTL of 8cf00f0 in one run of ``make
+equiv`` with ``EQUIV_NETLISTS`` at them, two units at a time. The same
+netlists were also proved equal to the RTL they came from, in a second run
+in a clean copy of e9eabd8, so the step does not rest on synthesis. All 16
+were proved in both runs. Cells are those of the synthesized netlists, times
+are wall times on 2 threads a unit, and every unit had the budget that it
+has in the table of routed netlists below.
+
+==================  =======  ======  ===================  ======================
+unit                cells    result  time, this RTL (s)   time, RTL before (s)
+==================  =======  ======  ===================  ======================
+``vy_link_rx``      2,615    proved  1                    2
+``vy_tower_cond``   55,630   proved  32                   25
+``vy_rho``          35,545   proved  21                   33
+``vy_spy``          2,517    proved  2                    3
+``vy_jet_finder``   128,445  proved  65                   48
+``vy_jet_calib``    32,256   proved  19                   31
+``vy_jet_sort``     35,704   proved  21                   26
+``vy_energy_sums``  33,741   proved  24                   37
+``vy_pair_mass``    272,573  proved  114                  98
+``vy_trijet``       21,258   proved  6                    10
+``vy_menu``         32,831   proved  28                   43
+``vy_throttle``     17,608   proved  9                    19
+``vy_jet_out``      40,527   proved  16                   18
+``vy_ctrl``         140,481  proved  50                   42
+``vy_cluster``      114,710  proved  64                   48
+``vy_cand_sort``    54,944   proved  32                   22
+==================  =======  ======  ===================  ======================
+
+Each routed netlist of these fifteen units was proved equal to the RTL it
+was laid out from, and that RTL had not changed for the unit up to the lock
+change (*Layout results*). Their rows are therefore the ``make equiv`` runs
+of version 1.4 before the lock change, 1.3 or 1.2, and they stand for the
+RTL of 8cf00f0.
 
 Cells are the instances of the routed netlist, macros included, so a unit
 with macros counts that many more than in *Layout results*. Times are wall
@@ -62,8 +104,8 @@ gate-level test among them).
 ==================  =======  ======  ========  ==========  =========  =======
 unit                cells    result  time (s)  budget (s)  note       version
 ==================  =======  ======  ========  ==========  =========  =======
-``vy_link_rx``      4,107    proved  8         900                    1.2
-``vy_aligner``      50,190   proved  9         3,600       undefined  1.4
+``vy_link_rx``      4,107    proved  1         900                    1.4
+``vy_aligner``      47,912   proved  15        3,600       undefined  1.4
 ``vy_tower_cond``   84,235   proved  96        3,600                  1.2
 ``vy_rho``          42,660   proved  15        900                    1.4
 ``vy_spy``          10,718   proved  5         900                    1.2
@@ -81,8 +123,8 @@ unit                cells    result  time (s)  budget (s)  note       version
 ``vy_cand_sort``    73,262   proved  53        900                    1.2
 ==================  =======  ======  ========  ==========  =========  =======
 
-All 17 units are proved (``make equiv``), six of them in this version's
-runs.
+All 17 units are proved (``make equiv``), the lane receiver and the aligner
+on the RTL of the lock change.
 
 Units marked "undefined" have a place where the RTL leaves a value as ``x``:
 an explicit ``x`` constant (aligner, output buffer, control block, candidate
@@ -102,7 +144,7 @@ time, both proved.
 Gate-level test of the top
 --------------------------
 
-The netlist of ``make synth`` (1,179,290 cells and 42 macros) runs on the
+The netlist of ``make synth`` (1,150,130 cells and 42 macros) runs on the
 simulator with the ASAP7 functional cell models, without timing, and with
 the macro models of ``rtl/common/macro_models``. The harness of the
 top-level tests (``dv/tests/top/tb/vy_tb_top.sv``) is used unchanged with the
@@ -122,32 +164,34 @@ as the RTL suite does. It is in neither the ci nor the long suite.
 
 A netlist clock takes from about a third of a second to over a second of
 wall time through the cocotb interface, depending on the other runs sharing
-the machine (1,971 clocks in 709 s of test time in this run, 2,502 s in that
-of version 1.3), so the test skips the read-back of the counters. The start
-from unknown state, which runs without that interface, takes 3 s in all.
+the machine (1,973 clocks in 672 s of test time in this run, 709 s in the
+run before the lock change and 2,502 s in that of version 1.3), so the test
+skips the read-back of the counters. The start from unknown state, which
+runs without that interface, takes 3 s in all.
 
 ========================  =====================================================
-netlist                   synthesized from the final RTL of this version
-                          (commit 8f24b69, RTL of a5fd0a3, 1,179,290 cells,
-                          42 macros)
+netlist                   synthesized from the RTL of commit 8cf00f0
+                          (1,150,130 cells, 42 macros)
 events sent, decided      11 sent, 7 decided after the lock at clock 991
 lane errors               in 5 of the 7 decided events (CRC, header, length
                           and late verdicts)
 records                   7 kept and none dropped at 30 % backpressure, as
                           the model predicts for the 60-word record of
-                          format 4, the last at clock 1,850
+                          format 4, the last at clock 1,852
 result                    pass, every decision and record as the model
-wall time                 729 s (``make gls``, both runs), with the
-                          equivalence checks, one trial layout and other
-                          simulations sharing the machine
+wall time                 689 s (``make gls``), with the equivalence check
+                          of the lock change and other simulations sharing
+                          the machine
 ========================  =====================================================
 
-The netlist of version 1.3 (1,066,750 cells) passed the same test with 7
-decided events and 7 records of 60 words, none dropped. That of version 1.2
-(1,025,739 cells) passed it with 7 records of 59 words and none dropped,
-that of version 1.1 (1,011,280 cells) with 6 records kept and 1 dropped, and
-that of version 1.0 (778,067 cells) with 7 records of 47 words and none
-dropped.
+The netlist of version 1.4 before the lock change (1,179,290 cells) passed
+the same test with 7 decided events, lane errors in 5 of them, and 7 records
+of 60 words, none dropped. The netlist of version 1.3 (1,066,750 cells)
+passed the same test with 7 decided events and 7 records of 60 words, none
+dropped. That of version 1.2 (1,025,739 cells) passed it with 7 records of
+59 words and none dropped, that of version 1.1 (1,011,280 cells) with 6
+records kept and 1 dropped, and that of version 1.0 (778,067 cells) with 7
+records of 47 words and none dropped.
 
 Start from unknown state
 ------------------------
@@ -172,7 +216,7 @@ must read unknown, which shows that the run really started from unknown
 state.
 
 ========================  =====================================================
-netlist                   synthesized from the final RTL of this version
+netlist                   synthesized from the RTL of commit 8cf00f0
 clocks checked            600 after the release, none with an unknown control
                           output
 ``STATUS``                known on every read, ``INIT_DONE`` set
@@ -189,11 +233,12 @@ reads known and the run fails as no X start.
 Not run
 -------
 
-* The eleven units whose RTL did not change in version 1.4 were neither
-  laid out nor proved again. Their figures are those of version 1.3 or 1.2.
-* The gate-level runs were not repeated after the candidate unit's second
-  layout. They run on the synthesized netlist of the top, not on the
-  routed units.
+* The fifteen units other than the lane receiver and the aligner were not
+  laid out again after the lock change, and their routed netlists were not
+  proved against the RTL of 8cf00f0 directly, only through the netlists
+  synthesized from the RTL before the change.
+* The aligner's netlist of its first layout after the lock change, with
+  the 10 ps hold repair margin, was not proved.
 * The top is not proved equal to its RTL as a whole, only unit by unit. The
   36 lane receivers are proved as one ``vy_link_rx`` with ``LANE`` at 0, as
   it is laid out, and the parameter is not proved for the other lanes.

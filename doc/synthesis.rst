@@ -21,21 +21,22 @@ Totals
 =============================================  ===================
 figure                                         value
 =============================================  ===================
-cells                                          1,179,290
+cells                                          1,150,130
 registers                                      213,797
-area                                           238,593 um²
+area                                           237,509 um²
 macros (``fakeram7_64x256``)                   42
 setup slack, estimate of the layout            +5 ps
-worst setup slack, ideal clocks                +48.2 ps
+worst setup slack, ideal clocks                +99.3 ps
 total negative setup slack, ideal clocks       0
-worst hold slack, fast corner, ideal clocks    -43.7 ps
-total negative hold slack, fast corner         -1,737,878 ps
+worst hold slack, fast corner, ideal clocks    -40.5 ps
+total negative hold slack, fast corner         -1,750,161 ps
 =============================================  ===================
 
-The run took 153 s of wall time (198 s of CPU time, 3,826 MB at its peak),
-and ``make synth`` 191 s with the hold timing and the summary. It read a
-clean copy of the tree at commit 8f24b69, whose RTL is that of a5fd0a3, the
-last RTL commit of version 1.4. No layout ran beside it.
+The run took 185 s of CPU time and 3,860 MB at its peak. Its wall time was
+not recorded. It read the work tree with the RTL of commit 8cf00f0, the lock
+change of version 1.4, before that commit was made. No RTL file changed
+between the run and the commit. The second layout of the aligner and
+simulations of other work ran beside it.
 
 Hold is timed under ideal clocks and without wires, before any hold repair,
 so nearly every short path misses by part of the 50 ps clock uncertainty
@@ -71,37 +72,46 @@ before hold repair.
 ==================  ==============  =========  =============  ================
 instance            setup WC (ps)   endpoints  hold BC (ps)   hold failing
 ==================  ==============  =========  =============  ================
-``g_lane`` (x36)    48              26,028     -27.7          22,040
-``u_menu``          68              1,922      -14.9          1,097
-``u_rho``           216             4,779      -15.0          1,582
-``u_energy_sums``   220             3,795      -28.3          2,311
-``u_pair_mass``     351             32,137     -28.3          12,571
-``u_jet_finder``    368             36,248     -38.8          25,571
-``u_cluster``       368             23,200     -28.3          13,603
-``u_trijet``        537             2,480      -19.2          232
-``u_jet_sort``      600             4,344      -28.3          2,205
-``u_aligner``       659             7,422      -38.9          4,557
-``u_throttle``      672             3,237      -19.2          1,429
-``u_tower_cond``    732             11,315     -40.5          9,461
-``u_tau_sort``      798             5,905      -28.3          3,244
-``u_eg_sort``       834             5,905      -28.3          2,988
-``u_jet_out``       837             11,651     -17.1          11,313
-``u_ctrl``          898             37,544     -31.4          19,677
-``u_spy``           904             1,386      -43.7          1,297
-``u_jet_calib``     959             4,172      -28.3          1,432
+``u_menu``          99              1,922      -15.0          1,107
+``u_rho``           166             4,779      -16.6          1,665
+``g_lane`` (x36)    190             26,028     -27.7          22,623
+``u_energy_sums``   236             3,795      -28.3          2,294
+``u_jet_finder``    347             36,248     -38.8          26,012
+``u_cluster``       352             23,200     -28.3          14,043
+``u_trijet``        386             2,480      -19.2          280
+``u_pair_mass``     415             32,137     -28.3          12,730
+``u_jet_out``       678             11,651     -17.1          11,389
+``u_jet_sort``      695             4,344      -28.3          2,231
+``u_aligner``       699             7,422      -38.9          4,225
+``u_throttle``      703             3,237      -19.2          1,453
+``u_eg_sort``       777             5,905      -28.3          3,074
+``u_tower_cond``    830             11,315     -40.5          9,499
+``u_ctrl``          840             37,544     -31.4          20,996
+``u_tau_sort``      873             5,905      -28.3          3,176
+``u_jet_calib``     919             4,172      -28.3          1,424
+``u_spy``           996             1,386      -37.9          1,299
 ==================  ==============  =========  =============  ================
 
-The output ports meet hold without repair (at least +9.4 ps), and the reset
+The output ports meet hold without repair (at least +9.3 ps), and the reset
 synchronizer misses by 19.2 ps like the other short register paths.
 
-The worst register under ideal clocks is now in a lane receiver
-(+48.2 ps), whose RTL has not changed since version 1.2, and the menu
-follows at +67.6 ps. Both have far more at the slow corner once laid out
-(+1,024.6 ps and +553.1 ps, ``make pnr``, *Layout results*). Where a path
-has room, synthesis picks smaller and slower cells, so such a path can come
-out close to the clock. We take the routed figure as the one that counts.
-The estimate of the layout has its worst path in the tower conditioner (the
-eta scale product), at +5 ps. Version 1.3 gave +45.1 ps under ideal clocks
+The worst register under ideal clocks is in the menu (+99.3 ps, the
+prescaler accumulator of item 12), and the estimator follows at
++166.4 ps. Both have far more at the slow corner once laid out (+553.1 ps
+and +694.2 ps, ``make pnr``, *Layout results*). Where a path has room,
+synthesis picks smaller and slower cells, so such a path can come out close
+to the clock. We take the routed figure as the one that counts. The
+estimate of the layout has its worst path in the tower conditioner (the eta
+scale product), at +5 ps.
+
+The run of version 1.4 before the lock change gave 1,179,290 cells, the
+same 213,797 registers, +48.2 ps under ideal clocks (in a lane receiver)
+and +5 ps by the estimate. The lock change touched only the link. Its
+routed units differ by 2,278 cells in the aligner and not at all in the
+lane receiver, so the rest of the 29,160 cells between the two runs was not
+traced to a unit. The lane receivers went from +48.2 ps to +189.8 ps under
+ideal clocks, although their RTL is proved equal to that before the change
+(*Sign-off runs*). Version 1.3 gave +45.1 ps under ideal clocks
 (in the menu) and +10 ps by the estimate, and version 1.2 gave +37.1 ps
 under ideal clocks and +6 ps by the estimate, and version 1.1 +35.4 ps under
 ideal clocks and +13 ps by the estimate. The run before the settings
@@ -119,8 +129,8 @@ and the register block, whose RTL changed. Version 1.4 adds about 112,500.
 The new estimator takes 35,545 by its own synthesis in ``make pnr`` (4,807
 registers). By the routed counts of *Layout results* the register block grew
 by about 52,000 cells with the banked settings of the estimator and the
-isolation and jet areas, the aligner by about 14,500 and the candidate unit
-by about 11,300.
+isolation and jet areas, the aligner by about 14,500 (in its layout before
+the lock change) and the candidate unit by about 11,300.
 
 The run of ``make synth`` on the RTL just before the ``ID`` register took its
 version 1.3 value gave 1,066,310 cells, +77.4 ps under ideal clocks (again in
