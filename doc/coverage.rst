@@ -127,9 +127,11 @@ tested there.
 Results
 -------
 
-The ci suite ran under Verilator 5.052 in one ``make coverage`` run on the
-final RTL of version 1.4 (``JOBS=4``, with simulations of the long suite
-sharing the 8 cores), and every test passed.
+The ci suite ran under Verilator 5.052 in the ``make coverage`` stage of the
+CI run of the current tree (commit 7553b14, on the shared pool of 8 slots,
+with simulations of the long suite sharing the 8 cores), and every test
+passed. The totals and the files below are the same as on the RTL before the
+lock placement changed.
 
 ==========  =================  =================
 total       covered            points
@@ -172,7 +174,8 @@ file                              lines            branches         points not r
 ``rtl/trig/vy_trigger_rule.sv``   100% (6/6)       83.3% (5/6)      an age already at its maximum
 ================================  ===============  ===============  =================================================
 
-The test plan holds 342 cover points, and one of them is excluded:
+Of the 342 cover points, 341 were hit in the coverage run of the CI of the
+current tree and one is excluded:
 
 =======================================  ============================================================
 point                                    reason for the exclusion

@@ -37,38 +37,45 @@ unit meets setup at the slow corner and hold at the fast corner after layout
   was not done.
 
 - The whole top is not laid out in one piece, and we have not tried it. At
-  about 1,179,000 cells it is three times the largest unit laid out here, so
+  about 1,150,000 cells it is three times the largest unit laid out here, so
   every unit is laid out alone at full size. Paths between units are timed only through the port
   budgets of the SDC (a third of the period on each side), not through real
   wires.
 - The hold margin at the fast corner is thin in several routed units:
-  ``vy_aligner`` (+1.8 ps), ``vy_ctrl`` and ``vy_spy`` (+4.6 ps) and
-  ``vy_jet_finder`` (+6.7 ps), and ``vy_cluster`` (+7.2 ps). The jet
-  finder, the spy buffer, the record output, the tower conditioner and the
-  candidate unit reach it only with a
+  ``vy_ctrl`` and ``vy_spy`` (+4.6 ps), ``vy_aligner`` (+6.6 ps),
+  ``vy_jet_finder`` (+6.7 ps) and ``vy_cluster`` (+7.2 ps). The jet
+  finder, the spy buffer, the record output, the tower conditioner, the
+  candidate unit and the aligner reach it only with a
   repair margin of 20 ps instead of 10 ps, and the pair-mass engine with
   30 ps (``syn/config.mk``). With 10 ps the record output missed by 3.7 ps
   and the tower conditioner by 0.6 ps in the layouts of version 1.2.
   The candidate unit missed by 6.5 ps with 10 ps in its first layout of
-  version 1.4, and its netlist of the 20 ps run is proved. The gate-level
-  runs were not repeated after that layout.
-- The CI run (``.ci/run``) has not been run on the final tree of version
-  1.4. Its figures in the README are those of version 1.3.
+  version 1.4, and its netlist of the 20 ps run is proved. The aligner kept
+  +0.1 ps with 10 ps once its phases counted from the lanes' period start,
+  and +6.6 ps with 20 ps. The gate-level runs use the synthesized netlist of
+  the top and do not depend on these layouts.
+- The CI run (``.ci/run``) of the current tree ran once, on the 8-core
+  machine with the long suite and equivalence runs beside it (904 s, *CI
+  run*). It was not run on an idle machine nor held to two CPUs, where
+  version 1.3 took 4,127 s.
 - Synthesis of the whole top reports hold at the fast corner before any
-  repair, with ideal clocks and no wires (worst -43.7 ps, ``make synth``).
+  repair, with ideal clocks and no wires (worst -40.5 ps, ``make synth``).
   The repair is made in layout, which the top has not had.
 - Synthesis of the whole top meets the clock by only +5 ps by its estimate of
-  the layout, and by +48.2 ps under ideal clocks (``make synth``). The margin
-  moves by tens of picoseconds from one synthesis run to the next (the RTL of
-  version 1.3 gave +10 ps and +45.1 ps, and an earlier run on it +21 ps and
+  the layout, and by +99.3 ps under ideal clocks (``make synth``). The margin
+  moves by tens of picoseconds from one synthesis run to the next (the RTL
+  of version 1.4 before the lock change gave +5 ps and +48.2 ps, that of
+  version 1.3 +10 ps and +45.1 ps, and an earlier run on it +21 ps and
   +77.4 ps), and every unit has at least +274 ps after its own layout.
 - The trijet unit has the least setup margin of the laid-out units
   (+274.1 ps at the slow corner), on a path from a window limit of the
   settings port, through the bank select and a 24-bit code compare, into a
   window count. The path starts after the input delay of the SDC.
-- The six units changed or added in version 1.4 were laid out and proved
-  again. The eleven others keep their layouts of version 1.3 or 1.2, because
-  their own files and the package fields they read did not change.
+- The lane receiver and the aligner were laid out and proved again on this
+  RTL. The fifteen others keep their layouts of version 1.4, 1.3 or 1.2. The
+  package constants of the timebase changed, so the netlists of the previous
+  RTL of all sixteen units other than the aligner were proved equal to this
+  RTL (*Sign-off runs*).
 - Every output of every laid-out unit comes from a register, a macro or a
   constant, by a trace of each output bit of the elaborated RTL of each unit
   back through buffers and inverters, made with Yosys and not kept as a make
@@ -78,7 +85,8 @@ unit meets setup at the slow corner and hold at the fast corner after layout
   run on the RTL of version 1.2 for every unit, and again on the RTL of
   version 1.3 for the six units that version changed or added, with the same
   three exceptions and no other. It was not run on the RTL of version 1.4,
-  so the estimator and the five units it changed are not traced. It was not
+  so the estimator and the five units it changed are not traced, nor on the
+  link of this RTL, whose outputs come from the same registers as before. It was not
   run on the synthesized or routed unit netlists, nor on the glue of the top.
 - The bank copy strobe and the active bank bit drive the load enables of
   the bank flops (about 10,800 before version 1.4, and about 6,150 more for

@@ -1072,7 +1072,17 @@ not yet started. The scheduler keeps the wall and CPU seconds of each job.
 A job that ends in an error, or never starts because what it waits for
 never ends, takes a failed result, so the run fails.
 
-We ran the whole CI of this version on a clean clone with an empty
+The CI of the current tree (commit 7553b14) ran once on a clean clone with
+an empty ``HOME`` on the 8-core machine, while ``make test-long`` with
+``JOBS=5`` and equivalence runs shared it. It passed in 904 s: lint and
+elaboration ended at 72 s, the proofs at 318 s, the tests at 455 s, the
+mutants at 664 s and coverage at 904 s, with 4,260 s of user CPU time. It
+passed 350 tests, 286 model checks and one expected failure, all 20 proof
+configurations, coverage of 93.7% of lines and 97.5% of branches with 341 of
+342 cover points, and the 111 mutant rows (87 caught, 22 proved equivalent,
+2 waived). It was not run held to two CPUs, and not on an idle machine.
+
+We ran the whole CI of version 1.3 on a clean clone with an empty
 ``HOME`` on the idle 8-core machine, and once held to two CPUs with
 ``taskset -c 6,7 bash .ci/run``, where ``nproc`` reports 2 and the pool has
 two slots. The run prints the time at which each stage ends.
