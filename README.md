@@ -11,8 +11,8 @@ the two jets and the 20 trijet masses of the six hardest, finds the MHT
 direction and every listed jet's angle to it, finds electron, photon and tau
 candidates and keeps the 12 hardest of each kind, measures the event's
 pile-up density RHO to correct jets and isolation in the same event, forms 32
-trigger items and throttles accepts with byte-based leaky buckets, at one fixed latency
-whatever the input.
+trigger items and throttles accepts with byte-based leaky buckets, at one
+fixed latency whatever the input.
 
 The `ID` register reads 0x56590104 ("VY", version 1.4). The rows are numbered
 0 to 63 since version 1.2, so settings written for version 1.1 must be
@@ -20,7 +20,9 @@ converted as *Veery-L1T interface*, section *Converting version 1.1
 settings*, gives. Word 0 of every record carries the format number 4 of the
 60-word record, whose word 9 holds the event's `RHO` and G since version 1.4.
 With the settings of the estimator at reset every result is that of version
-1.3.
+1.3, except for the timebase: a lane is on time with its header from 6 clocks
+before to 6 clocks after the lock, and every phase from the lane verdicts on
+comes 2 clocks later (decision at phase 185, L = 120).
 
 ## Block diagram
 
