@@ -68,8 +68,8 @@ phase -6 leaves its receiver.
 ==========================  ===========  ==========================================
 point                       phase        note
 ==========================  ===========  ==========================================
-period start                -4           77 of the event before
 earliest on-time header     -6
+period start                -4           77 of the event before
 header at the lock          0
 latest on-time header       6
 trailer at the lock         65           latency reference for L
@@ -87,9 +87,10 @@ decision                    185          L = 120 clocks after phase 65
 The decision comes 120 clocks after the trailer of the lanes at the lock, in
 every event of a run. A lane without skew has its nominal header from phase
 -4 to phase 2, wherever its span put the headers that the lock saw, so the
-decision comes 118 to 124 clocks after that lane's nominal trailer. The lock
-at 0 gives 120, a lock on headers at the jitter limit (phase 0 two clocks
-before nominal) gives 118, and a lock on headers 4 clocks late gives 124.
+decision comes 118 to 124 clocks after that lane's nominal trailer. A lock
+on nominal headers gives 120, a lock on headers at the jitter limit (phase 0
+two clocks before nominal) gives 118, and a lock on headers 4 clocks late
+gives 124.
 
 Lanes and frames
 ----------------
