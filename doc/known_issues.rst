@@ -109,13 +109,10 @@ Not built or not run
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
-- ``make test-long`` has not been run whole on the RTL of version 1.4. Its
-  long directories of the units that version changed or added and of the
-  top-level pile-up tests ran on the final RTL in one invocation of the suite
-  runner (``unit/rho``, ``unit/cluster``, ``unit/jet_finder``,
-  ``unit/jet_out`` and ``top/rho``, 15 of 15 runs clean), not the other long
-  directories, which include the long top-level runs of every earlier
-  feature.
+- ``make test-long`` passed whole on the RTL and tests of the current tree
+  (71 of 71 runs, 770 tests) in one invocation with ``JOBS=5``, while the CI
+  run and equivalence runs shared the machine (43 minutes). It was not
+  repeated on an idle machine.
 - ``make test-long`` passed whole on the RTL of version 1.3 (66 of 66 runs,
   663 tests), in one invocation while the CI run and other work shared the
   machine. The run of version 1.2 earlier in the same session, under a load

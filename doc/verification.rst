@@ -1027,6 +1027,14 @@ for the four seeds of ``top/long``, 870 s and 879 s for ``unit/pair_mass/long``,
 a load average of about 25, ran 60 of 62 runs clean and passed 538 tests;
 seeds 13 and 14 of ``top/long`` reached the 3,600 s wall limit there.
 
+On the RTL and tests of the current tree, with the lanes on time from phase
+-6 to 6 and both lock cases in ``unit/aligner/long`` and ``top/long``, we ran
+``make test-long`` whole in one invocation with ``JOBS=5``, while the CI run
+shared the 8-core machine for its first 15 minutes: all 71 runs were clean
+and all 770 tests passed, in 43 minutes. The longest runs took 1,602 s for
+the event-number wrap of the aligner, 947 s to 1,072 s for the four seeds of
+``top/long`` and 377 s and 383 s for ``top/forward/long``.
+
 CI run
 ------
 

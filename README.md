@@ -161,7 +161,7 @@ named beside it.
 | cover points of the test plan | every point hit | 341 of 342 hit, the overflow verdict excluded because it is proved unreachable; all 37 cover properties inside the RTL reached | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 20 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 13 rows for any lane input, every frame-store read in its own event's bank, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, the pair compares of the candidate sorter, the trijet sum at a reduced width against the specified rule, the MHT direction at a 12-bit component width, the reset values of the trijet valids, the jet-MHT dPhi bound and the staging read register never reaching an output, the capped sum of the pile-up estimator at 2 lanes, 4 rows and 4 thresholds against the sum of ET at or below the cap over the good lanes, and the RHO that every valid candidate slot reads coming from a pulse since reset | `make formal` |
 | mutants | 30 one-line faults, each caught or proved equivalent | 111 rows (56 control, 55 data): 87 caught, 22 proved equivalent (seven on a miter of design and mutant, fifteen by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | not run whole on version 1.4 (*Known issues*). The long directories of the units changed or added by version 1.4 and of the top-level pile-up tests ran 15 of 15 runs clean on the final RTL (unit/rho, unit/cluster, unit/jet_finder, unit/jet_out, top/rho). Version 1.3 ran 66 of 66 runs clean, 663 tests, in 84 minutes with `JOBS=6` | `make test-long` |
+| long random suite | every seed passes | 71 of 71 runs clean, 770 tests, in 43 minutes with `JOBS=5` on the RTL and tests of this tree, with the CI run sharing the machine for its first 15 minutes | `make test-long` |
 | synthesis of the whole top | 2,772 ps at the slow corner | met: +99.3 ps under ideal clocks, +5 ps by the layout estimate; 1,150,130 cells, 42 SRAM macros; fast-corner hold before repair -40.5 ps (*Synthesis results*) | `make synth` |
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 17 units: worst setup +274.1 ps (slow, trijet unit), worst hold +4.6 ps (fast, spy buffer and register block); the two units of the link laid out again on this RTL, the fifteen others as laid out for version 1.4, 1.3 or 1.2, their logic proved unchanged (*Layout results*, *Sign-off runs*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 17 of 17 proved: the routed lane receiver and aligner of this RTL in runs of this version, and the netlists of the previous RTL of the other 16 units proved equal to this RTL, so their routed netlists, proved equal to that RTL before, stand (*Sign-off runs*) | `make equiv` |
