@@ -148,7 +148,7 @@ module vy_link_lock_cover
   `VY_COVER(c_lock_earliest_lane_outvoted, decide_o && lock_o && earliest_outvoted)
   `VY_COVER(c_lock_lane_window_b_only, decide_o && lock_o && b_only_lane)
 
-  // MENDED LOCK
+  // LOCK SPAN AND ABSENT LANES
   `VY_COVER(c_lock_full_span, decide_o && lock_o && span_lane)
   `VY_COVER(c_lock_record_block_start, decide_o && lock_o && block_start_lane)
   `VY_COVER(c_lock_lane_disabled, decide_o && lock_o && search_enable_q != '0 && disabled_lane)
