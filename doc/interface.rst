@@ -69,14 +69,15 @@ specification's section *Broken lanes*).
 Decision
 --------
 
-``dec_valid_o`` is high for one clock per event, at phase 185 of the event
-(120 clocks after the trailer at the lock, see *Veery-L1T functional
-specification*, sections *Event timebase* and *Outputs*). ``dec_accept_o``,
+``dec_valid_o`` is high for one clock per event, at phase 181 of the event
+(L clocks after its nominal trailer, with L at most 120 and the same for every
+event of a run, see *Veery-L1T functional specification*, sections *Event
+timebase* and *Outputs*). ``dec_accept_o``,
 ``dec_bcid_o`` and ``dec_items_o`` are valid only in that clock. ``dec_items_o`` carries the
 fired items, after prescale and ``ITEM_MASK``, whether or not the event was
 accepted. ``daq_busy_i`` passes a two-flop synchronizer before the throttle
 uses it. The throttle takes busy for an event from the level of
-``daq_busy_i`` at the rising edge that ends the event's phase 182, three
+``daq_busy_i`` at the rising edge that ends the event's phase 178, three
 clocks before its decision pulse (see the specification's section
 *Throttle*). Its level in any other clock has no effect on that event.
 
@@ -312,8 +313,8 @@ counters                                           figures of the event        p
 =================================================  ==========================  ==========
 ``LANE_ERR`` (0x0400 to 0x0870)                    lane verdicts               74 to 82
 tower counters (0x0900 to 0x090C)                  conditioning                139 to 170
-decision counters (0x0910, 0x0914, 0x0920 on)      decision                    185 to 188
-``RECORDS_DROPPED`` (0x0918)                       room check of its record    186 to 190
+decision counters (0x0910, 0x0914, 0x0920 on)      decision                    181 to 184
+``RECORDS_DROPPED`` (0x0918)                       room check of its record    182 to 186
 =================================================  ==========================  ==========
 
 A ``COUNTER_CLEAR`` that completes by the first phase of a range therefore
@@ -324,7 +325,7 @@ between groups, for example clear its lane errors and count its decision.
 
 In this design each group takes an event's figures in one fixed clock. A
 clear that completes at or before phase 75 (``LANE_ERR``), 142 (tower
-counters), 185 (decision counters) or 187 (``RECORDS_DROPPED``) leaves the
+counters), 181 (decision counters) or 183 (``RECORDS_DROPPED``) leaves the
 event's figures counted in that group, and one that completes a clock later
 clears them.
 
@@ -651,13 +652,13 @@ clock before its row 0 release (its phase 74). An event whose release starts
 in the copy clock or in the clock after it therefore keeps the old bank, and
 every event whose release starts later carries the new one.
 
-Since an event is released 81 clocks after the one before and decided 110
+Since an event is released 81 clocks after the one before and decided 106
 clocks after its own release, at most two events are in flight. The last
 event that can carry the old bank starts its release in the clock after the
-copy and is decided 110 clocks later, so the old bank is free again no later
-than 112 clocks after the copy. A commit whose ``COMMIT`` write completes
+copy and is decided 106 clocks later, so the old bank is free again no later
+than 108 clocks after the copy. A commit whose ``COMMIT`` write completes
 after that is copied in the next clock, and an earlier one waits at most
-until 113 clocks after the copy before it.
+until 109 clocks after the copy before it.
 
 Resets
 ------
@@ -782,7 +783,7 @@ lane enable or ``SLOT`` write during a search  the search goes on. It uses the e
                                                specification's section *Lock*)
 live register write and an event in flight     the new value is out from the clock in which the write completes.
                                                Units take it where the specification says.
-``daq_busy_i`` and a decision                  only the level at the edge that ends phase 182 of the event counts
+``daq_busy_i`` and a decision                  only the level at the edge that ends phase 178 of the event counts
                                                (see *Decision*)
 two decisions and one free slot                the first record takes the slot, the second is dropped
 room check and a slot being emptied            a slot is free from the clock after its word 59 handshake, so a

@@ -11,7 +11,7 @@ angle of every listed jet to it, finds electron, photon and tau candidates and
 keeps the 12 hardest of each kind, forms 32 trigger items, and throttles
 accepts with byte-based leaky buckets. Every stage after
 the link receivers is a fixed pipeline without stall, so the decision for
-every event leaves a constant number of clocks after the trailer at the lock.
+every event leaves a constant number of clocks after its nominal trailer.
 Errors change data and flags, never timing.
 
 This note gives every rule and number that the reference model and the tests
@@ -72,7 +72,8 @@ earliest on-time header     -6
 period start                -4           77 of the event before
 header at the lock          0
 latest on-time header       6
-trailer at the lock         65           latency reference for L
+trailer at the lock         65
+nominal trailer             61 to 67     latency reference for L
 latest on-time trailer      71
 row ``r`` due               9 + r        ``1 + r + 6 + 2``
 lane verdicts final         74
@@ -81,16 +82,26 @@ release of row ``r``        75 + r       rows 0 to 63 at 75 to 138
 pair masses and sums        179          with ``MHT_PHI``, ``DPHI_MHT`` and the
                                          trijet window counts
 largest trijet code         181
-decision                    185          L = 120 clocks after phase 65
+decision                    181          L = 114 to 120 clocks after the
+                                         nominal trailer
 ==========================  ===========  ==========================================
 
-The decision comes 120 clocks after the trailer of the lanes at the lock, in
-every event of a run. A lane without skew has its nominal header from phase
--4 to phase 2, wherever its span put the headers that the lock saw, so the
-decision comes 118 to 124 clocks after that lane's nominal trailer. A lock
-on nominal headers gives 120, a lock on headers at the jitter limit (phase 0
-two clocks before nominal) gives 118, and a lock on headers 4 clocks late
-gives 124.
+The nominal header of an event lies from phase -4 to phase 2, because the
+header that won the lock came from 2 clocks before its nominal header to 4
+clocks after it. The decision at phase 181 therefore comes L clocks after
+the nominal trailer, with L the same for every event of a run and at most 120.
+A lock on headers 4 clocks late gives L = 120, a lock on nominal headers
+gives 116, and a lock on headers at the jitter limit (phase 0 two clocks
+before nominal) gives 114. L changes only when the chip locks again.
+
+These figures hold when every lane keeps its headers inside its span during
+the search. A lane whose headers fall outside its span during the search
+only can win the lock with an earlier header, by up to 6 clocks more, so L
+can then be as low as 108. While more than half of the lanes taking part keep
+to their spans, no lock puts L above 120. A lock taken with no lane enabled
+(section *Lock*) is tied to no header. Lanes enabled after it are timed
+against its phase 0, so their L lies from 108 to 126, and software must write
+``RESYNC`` once it has enabled the lanes to bring L within 120.
 
 Lanes and frames
 ----------------
@@ -927,7 +938,7 @@ when
 * the global level is at least the cost,
 * every enabled trigger rule allows it, and
 * ``daq_busy_i`` is low at the decision. The level used is the one sampled
-  at the rising edge that ends phase 182, three clocks before the decision
+  at the rising edge that ends phase 178, three clocks before the decision
   pulse, taken through the two-flop synchronizer.
 
 On accept the cost is taken from the global bucket and from every eligible
@@ -956,8 +967,8 @@ first reached the cost.
 Outputs
 -------
 
-Every event gives one decision pulse at phase 185 (``L`` = 120) with the
-accept bit, the crossing ID and the fired items.
+Every event gives one decision pulse at phase 181 (``L`` at most 120, see
+*Event timebase*) with the accept bit, the crossing ID and the fired items.
 
 Every event also gives one record of 60 words of 64 bits on the jet output
 stream, ``tlast`` on the last word:
