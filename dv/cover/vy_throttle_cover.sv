@@ -7,9 +7,9 @@ module vy_throttle_cover
     input logic                     clk_i,
     input logic                     rst_ni,
     input throttle_settings_t [1:0] settings_i,
-    input logic                     menu_valid_i,
-    input event_tag_t               menu_tag_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input cond_event_t              cond_event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input decision_t                decision_o
 );
 
@@ -27,17 +27,18 @@ module vy_throttle_cover
 
   // BUCKET LEVELS
   // Levels are rebuilt from the settings, the cost and the decisions: the
-  // credit is added once per event and the cost taken on accept from the
-  // global bucket and from every eligible item's bucket.
+  // credit is added in the clock after every event pulse and the cost taken
+  // on accept from the global bucket and from every eligible item's bucket.
+  logic tick_q;
   bucket_cfg_t [N_BUCKETS-1:0] bucket_cfg;
   logic [COST_W-1:0] cost;
   logic [COST_W-1:0] cost_q;
   logic [N_BUCKETS-1:0][LEVEL_W-1:0] level_q;
   logic [N_BUCKETS-1:0] charged;
 
-  assign bucket_cfg = settings_i[menu_tag_i.bank].bucket;
-  assign cost = COST_W'(settings_i[menu_tag_i.bank].cost_base)
-      + COST_W'(settings_i[menu_tag_i.bank].cost_per_tower) * COST_W'(cond_event_i.zs_count);
+  assign bucket_cfg = settings_i[cond_event_i.tag.bank].bucket;
+  assign cost = COST_W'(settings_i[cond_event_i.tag.bank].cost_base)
+      + COST_W'(settings_i[cond_event_i.tag.bank].cost_per_tower) * COST_W'(cond_event_i.zs_count);
   assign charged = (decision_o.valid && decision_o.accept) ? {1'b1, decision_o.eligible} : '0;
 
   // Cover points inside a generate loop merge into one in the coverage
@@ -54,14 +55,14 @@ module vy_throttle_cover
     assign credited = SUM_W'(level_q[b]) + SUM_W'(bucket_cfg[b].credit);
     assign clamp = credited > SUM_W'(bucket_cfg[b].depth);
     assign empty[b] = charged[b] && level_q[b] == LEVEL_W'(cost_q);
-    assign at_depth[b] = menu_valid_i && bucket_cfg[b].depth != '0
+    assign at_depth[b] = tick_q && bucket_cfg[b].depth != '0
         && (clamp || credited == SUM_W'(bucket_cfg[b].depth));
-    assign clamps[b] = menu_valid_i && clamp;
+    assign clamps[b] = tick_q && clamp;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         level_q[b] <= '0;
-      end else if (menu_valid_i) begin
+      end else if (tick_q) begin
         level_q[b] <= clamp ? bucket_cfg[b].depth : LEVEL_W'(credited);
       end else if (charged[b]) begin
         level_q[b] <= (level_q[b] >= LEVEL_W'(cost_q)) ? level_q[b] - LEVEL_W'(cost_q) : '0;
@@ -173,9 +174,13 @@ module vy_throttle_cover
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tick_q <= 1'b0;
       cost_q <= '0;
-    end else if (menu_valid_i) begin
-      cost_q <= cost;
+    end else begin
+      tick_q <= cond_event_i.valid;
+      if (tick_q) begin
+        cost_q <= cost;
+      end
     end
   end
 

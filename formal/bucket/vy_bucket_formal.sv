@@ -49,16 +49,26 @@ module vy_bucket_formal #(
   end
 
   // STIMULUS AS THE THROTTLE DRIVES IT
-  // Credit and depth stay fixed. The charge comes at most once, in the clock
-  // after its tick, and only when the bucket holds the cost. The cost is free.
+  // Credit and depth stay fixed. An event is open from its tick to its
+  // charge, and the charge comes at most once per event, in any clock after
+  // its tick and before the next one, and only when the bucket holds the
+  // cost. Ticks come at any time and the cost is free.
   logic [CREDIT_BITS-1:0] credit_q;
   logic [ LEVEL_BITS-1:0] depth_q;
   logic                   tick_q = 1'b0;
+  logic                   open_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
     credit_q <= credit_i;
     depth_q  <= depth_i;
     tick_q   <= tick_i;
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (tick_i) begin
+      open_q <= 1'b1;
+    end else if (charge_i) begin
+      open_q <= 1'b0;
+    end
   end
 
   always_comb begin
@@ -69,7 +79,7 @@ module vy_bucket_formal #(
     end
     assume (!(tick_i && charge_i));
     if (charge_i) begin
-      assume (tick_q && enough);
+      assume (open_q && enough);
     end
   end
 
@@ -124,17 +134,19 @@ module vy_bucket_formal #(
         assert (sum_t'(level) + recent_sum[j] <= sum_t'(credit_i) * sum_t'(j + 1) + sum_t'(depth_i));
         assert (charged_q[j] <= sum_t'(COST_MAX));
       end
-      if (tick_q) begin
+      if (open_q) begin
         assert (charged_q[0] == '0);
       end
     end
   end
 
   // COVERS
-  // The window bound is met tightly only after refills, so show both.
+  // The window bound is met tightly only after refills, so show both. The
+  // throttle charges two or more clocks after the tick, so show that too.
   always_comb begin
     if (!first_q && rst_ni) begin
       cover (charge_i && cost_i != '0 && level == depth_i);
+      cover (charge_i && cost_i != '0 && !tick_q);
       cover (window_sum > sum_t'(depth_i) && depth_i != '0 && charge_q);
     end
   end

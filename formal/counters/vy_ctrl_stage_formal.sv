@@ -16,7 +16,7 @@ module vy_ctrl_stage_formal
 );
 
   localparam logic [7:0] AGE_NONE = 8'hFF;
-  localparam int unsigned DECIDE_AGE = PHASE_DECISION - PHASE_RELEASE;  // 110
+  localparam int unsigned DECIDE_AGE = PHASE_DECISION - PHASE_RELEASE;  // 106
 
   logic [31:0] rdata;
   logic commit_pending;
@@ -75,7 +75,7 @@ module vy_ctrl_stage_formal
 
   // EVENTS AS THE PIPELINE RUNS THEM
   // Releases start at least 81 clocks apart with the active bank of their
-  // row 0 clock or the clock before, and each is decided 110 clocks later
+  // row 0 clock or the clock before, and each is decided 106 clocks later
   // with its own bank. The staging writes follow the APB rule that no write
   // meets a pending commit.
   logic [7:0] age0_q;

@@ -80,8 +80,8 @@ package vy_pkg;
   localparam int unsigned LAT_PAIR_CODES = 8;  // event list to the registered pair codes
   localparam int unsigned LAT_TRIJET = LAT_PAIR - LAT_PAIR_CODES;  // pair codes to trijet counts
   localparam int unsigned LAT_TRIJET_MAX = 2;  // trijet counts to the largest trijet code
-  localparam int unsigned LAT_MENU = 3;
-  localparam int unsigned LAT_THROTTLE = 3;  // menu result to decision port
+  localparam int unsigned LAT_MENU = 1;
+  localparam int unsigned LAT_THROTTLE = 1;  // menu result to decision port
 
   localparam int unsigned LAT_WSUM = 8;  // conditioned row c in to the 9x9 sums of centre row c out
   localparam int unsigned LAT_CLUSTER = LAT_WSUM + 1;  // conditioned row in to candidate slots out
@@ -96,9 +96,13 @@ package vy_pkg;
   localparam int unsigned PHASE_CLUS_LIST = PHASE_CLUS_ROW0 + LAT_CLUS_SORT_ROW + N_ROWS - 1 +
       LAT_SORT_MERGE;
   localparam int unsigned PHASE_MASS = PHASE_LIST + LAT_PAIR;  // 179
-  localparam int unsigned PHASE_MENU = PHASE_MASS + LAT_MENU;  // 182
-  localparam int unsigned PHASE_DECISION = PHASE_MENU + LAT_THROTTLE;  // 185
-  localparam int unsigned LATENCY_L = PHASE_DECISION - PHASE_TRAILER;  // 120
+  localparam int unsigned PHASE_MENU = PHASE_MASS + LAT_MENU;  // 180
+  localparam int unsigned PHASE_DECISION = PHASE_MENU + LAT_THROTTLE;  // 181
+
+  // The nominal trailer lies from phase 65 - SKEW_MAX to 65 + JITTER_MAX,
+  // wherever in its span the lock saw the headers.
+  localparam int unsigned LATENCY_L_MIN = PHASE_DECISION - PHASE_TRAILER - JITTER_MAX;  // 114
+  localparam int unsigned LATENCY_L_MAX = PHASE_DECISION - PHASE_TRAILER + SKEW_MAX;  // 120
 
   // FRAME FORMAT
   localparam int unsigned MARKER_W = 8;

@@ -493,9 +493,9 @@ module vy_l1t_top
   // INVARIANTS
   localparam int unsigned RELEASE_TO_DECISION = PHASE_DECISION - PHASE_RELEASE;
 
-  `VY_ASSERT_INIT(a_latency_within_target, LATENCY_L <= 120)
+  `VY_ASSERT_INIT(a_latency_within_target, LATENCY_L_MAX <= 120)
   `VY_ASSERT_INIT(a_candidates_before_jets, PHASE_CLUS_LIST <= PHASE_LIST)
-  `VY_ASSERT_INIT(a_trijet_max_before_decision, PHASE_MASS + LAT_TRIJET_MAX < PHASE_DECISION)
+  `VY_ASSERT_INIT(a_trijet_max_by_decision, PHASE_MASS + LAT_TRIJET_MAX <= PHASE_DECISION)
   `VY_ASSERT(a_no_tready_in_reset, !rst_n |-> lane_tready_o == '0, clk_i, 1'b1)
 
 `ifdef VY_ASSERTIONS_ON

@@ -21,34 +21,23 @@ module vy_bucket
     output logic enough_o
 );
 
-  localparam int unsigned LOW_BITS = LEVEL_BITS / 2;
-  localparam int unsigned HIGH_BITS = LEVEL_BITS - LOW_BITS;
+  logic [LEVEL_BITS-1:0] level_q;
+  logic [LEVEL_BITS-1:0] cost;
 
+  assign cost = LEVEL_BITS'(cost_i);
+
+  // TICK
   logic [  LEVEL_BITS:0] filled;
   logic [LEVEL_BITS-1:0] ticked;
-  logic [LEVEL_BITS-1:0] cost;
-  logic [LEVEL_BITS-1:0] level_q;
 
   assign filled = {1'b0, level_q} + (LEVEL_BITS + 1)'(credit_i);
   assign ticked = (filled > (LEVEL_BITS + 1)'(depth_i)) ? LEVEL_BITS'(depth_i)
                                                         : filled[LEVEL_BITS-1:0];
-  assign cost = LEVEL_BITS'(cost_i);
 
   // CHARGE
-  // The charge comes late from the accept and synthesis gates the cost with
-  // it ahead of the subtract, so the subtract is split in two halves, the
-  // upper one formed for both borrows and picked by the lower one.
-  logic [LOW_BITS:0] drained_low;
-  logic [HIGH_BITS-1:0] drained_high;
-  logic [HIGH_BITS-1:0] drained_high_borrow;
   logic [LEVEL_BITS-1:0] drained;
 
-  assign drained_low = {1'b0, level_q[LOW_BITS-1:0]} - {1'b0, cost[LOW_BITS-1:0]};
-  assign drained_high = level_q[LEVEL_BITS-1:LOW_BITS] - cost[LEVEL_BITS-1:LOW_BITS];
-  assign drained_high_borrow = level_q[LEVEL_BITS-1:LOW_BITS] + ~cost[LEVEL_BITS-1:LOW_BITS];
-  assign drained = {
-    drained_low[LOW_BITS] ? drained_high_borrow : drained_high, drained_low[LOW_BITS-1:0]
-  };
+  assign drained = level_q - cost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,16 +50,7 @@ module vy_bucket
   end
 
   // ENOUGH
-  // The compare is split in two halves that are decided side by side, which
-  // keeps it off a full-width carry chain on the way to the accept.
-  logic high_above;
-  logic high_equal;
-  logic low_covered;
-
-  assign high_above  = level_q[LEVEL_BITS-1:LOW_BITS] > cost[LEVEL_BITS-1:LOW_BITS];
-  assign high_equal  = level_q[LEVEL_BITS-1:LOW_BITS] == cost[LEVEL_BITS-1:LOW_BITS];
-  assign low_covered = level_q[LOW_BITS-1:0] >= cost[LOW_BITS-1:0];
-  assign enough_o    = high_above || (high_equal && low_covered);
+  assign enough_o = level_q >= cost;
 
   // ASSERTIONS
 `ifdef VY_ASSERTIONS_ON

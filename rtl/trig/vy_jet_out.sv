@@ -563,7 +563,8 @@ module vy_jet_out
 
   `VY_ASSERT(a_candidates_held_while_fill, candidates_in_use |-> !(eg_valid_i || tau_valid_i))
 
-  // The largest trijet code of an event comes after its counts and before its decision.
+  // The largest trijet code of an event comes after its counts and no later
+  // than its decision. Its word is written after the allocation clock.
   logic trijet_max_due_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -576,7 +577,7 @@ module vy_jet_out
     end
   end
 
-  `VY_ASSERT(a_trijet_max_before_decision, decision_i.valid |-> !trijet_max_due_q)
+  `VY_ASSERT(a_trijet_max_by_decision, decision_i.valid |-> !trijet_max_due_q || trijet_max_valid_i)
 `endif
 
 endmodule

@@ -147,7 +147,7 @@ module vy_menu
     end
   end
 
-  // STAGE 1: ITEM TERMS
+  // ITEM TERMS
   typedef struct packed {
     logic jet;
     logic ht;
@@ -160,17 +160,15 @@ module vy_menu
     logic jet_mht;
   } item_terms_t;
 
-  item_cfg_t   [ N_ITEMS-1:0]                  item_cfg;
-  logic        [ QFLAG_W-1:0]                  flags;
-  item_terms_t [ N_ITEMS-1:0]                  term_used;
-  item_terms_t [ N_ITEMS-1:0]                  term_holds;
-  logic        [ N_ITEMS-1:0][JET_COUNT_W-1:0] item_jet_mht_count;
-  logic        [ N_ITEMS-1:0]                  item_mht_pass;
-  logic        [ N_ITEMS-1:0]                  jet_mht_term;
-  logic        [ N_ITEMS-1:0]                  item_true;
-  logic        [ N_ITEMS-1:0]                  item_true_q;
-  event_tag_t                                  stage1_tag_q;
-  logic        [LAT_MENU-1:0]                  stage_valid_q;
+  item_cfg_t   [N_ITEMS-1:0]                  item_cfg;
+  logic        [QFLAG_W-1:0]                  flags;
+  item_terms_t [N_ITEMS-1:0]                  term_used;
+  item_terms_t [N_ITEMS-1:0]                  term_holds;
+  logic        [N_ITEMS-1:0][JET_COUNT_W-1:0] item_jet_mht_count;
+  logic        [N_ITEMS-1:0]                  item_mht_pass;
+  logic        [N_ITEMS-1:0]                  jet_mht_term;
+  logic        [N_ITEMS-1:0]                  item_true;
+  logic        [N_ITEMS-1:0]                  item_true_q;
 
   assign item_cfg = settings_i[masses_tag_i.bank].item;
   assign flags    = cond_event_i.quality.flags;
@@ -217,66 +215,63 @@ module vy_menu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
-      item_true_q   <= '0;
-      stage1_tag_q  <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[LAT_MENU-2:0], masses_valid_i};
-      if (masses_valid_i) begin
-        item_true_q  <= item_true;
-        stage1_tag_q <= masses_tag_i;
-      end
+      item_true_q <= '0;
+    end else if (masses_valid_i) begin
+      item_true_q <= item_true;
     end
   end
 
-  // STAGE 2: PRESCALERS
-  // Each ratio is loaded with the item terms, from the same bank.
-  logic       [N_ITEMS-1:0] passed;
-  event_tag_t               stage2_tag_q;
+  // PRESCALERS
+  // Each excess is loaded with the jet list from the bank of its tag, so the
+  // pass bits come from registers in the clock of the masses. The
+  // accumulators follow a clock later, from the registered item bits.
+  item_cfg_t [N_ITEMS-1:0] list_item_cfg;
+  logic      [N_ITEMS-1:0] pass;
+  logic                    menu_valid_q;
+
+  assign list_item_cfg = settings_i[list_tag_i.bank].item;
 
   for (genvar i = 0; i < N_ITEMS; i++) begin : g_item
     vy_prescaler u_prescaler (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .load_i (masses_valid_i),
-        .ratio_i(item_cfg[i].prescale),
-        .event_i(stage_valid_q[0]),
-        .true_i (item_true_q[i]),
-        .pass_o (passed[i])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .load_i  (list_valid_i),
+        .ratio_i (list_item_cfg[i].prescale),
+        .update_i(menu_valid_q),
+        .true_i  (item_true_q[i]),
+        .pass_o  (pass[i])
     );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage2_tag_q <= '0;
-    end else if (stage_valid_q[0]) begin
-      stage2_tag_q <= stage1_tag_q;
-    end
-  end
-
-  // STAGE 3: MASK
+  // FIRED ITEMS
+  logic       [N_ITEMS-1:0] passed;
   logic       [N_ITEMS-1:0] item_mask;
   logic       [N_ITEMS-1:0] fired_q;
   event_tag_t               menu_tag_q;
 
-  assign item_mask = settings_i[stage2_tag_q.bank].item_mask;
+  assign passed    = item_true & pass;
+  assign item_mask = settings_i[masses_tag_i.bank].item_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fired_q    <= '0;
-      menu_tag_q <= '0;
-    end else if (stage_valid_q[1]) begin
-      fired_q    <= passed & ~item_mask;
-      menu_tag_q <= stage2_tag_q;
+      menu_valid_q <= 1'b0;
+      fired_q      <= '0;
+      menu_tag_q   <= '0;
+    end else begin
+      menu_valid_q <= masses_valid_i;
+      if (masses_valid_i) begin
+        fired_q    <= passed & ~item_mask;
+        menu_tag_q <= masses_tag_i;
+      end
     end
   end
 
-  assign menu_valid_o = stage_valid_q[2];
+  assign menu_valid_o = menu_valid_q;
   assign menu_tag_o   = menu_tag_q;
   assign menu_fired_o = fired_q;
 
   // ASSERTIONS
-  `VY_ASSERT_INIT(a_menu_depth, LAT_MENU == 3)
+  `VY_ASSERT_INIT(a_menu_depth, LAT_MENU == 1)
   `VY_ASSERT(a_sums_with_masses, masses_valid_i == sums_valid_i)
   `VY_ASSERT(a_sums_tag, masses_valid_i |-> sums_tag_i == masses_tag_i)
   `VY_ASSERT(a_trijets_with_masses, masses_valid_i == trijets_valid_i)
@@ -286,6 +281,10 @@ module vy_menu
   `VY_ASSERT(a_tau_tag, masses_valid_i |-> tau_tag_q == masses_tag_i)
   `VY_ASSERT(a_cond_event_tag, masses_valid_i |-> cond_event_i.tag == masses_tag_i)
   `VY_ASSERT(a_list_spacing, list_valid_i |=> !list_valid_i [* LAT_PAIR - 1])
+  // A list in the clock of the masses would reload the excess under the
+  // accumulator update of the event.
+  `VY_ASSERT(a_list_ahead_of_masses, masses_valid_i |-> !list_valid_i)
+  `VY_ASSERT(a_masses_spacing, masses_valid_i |=> !masses_valid_i)
   `VY_ASSERT(a_menu_latency, masses_valid_i |-> ##LAT_MENU menu_valid_o)
   `VY_ASSERT(a_menu_from_masses, menu_valid_o |-> $past(masses_valid_i, LAT_MENU))
   `VY_ASSERT(a_fired_were_true, menu_valid_o |-> (menu_fired_o & ~$past(item_true, LAT_MENU)) == '0)

@@ -7,20 +7,20 @@ module vy_prescaler
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  load_i,   // one clock per event, before event_i
-    input logic [PRESCALE_W-1:0] ratio_i,  // 8 fraction bits, read on load_i
-    input logic                  event_i,  // one clock per event
-    input logic                  true_i,
+    input logic                  load_i,    // one clock per event, before its event clock
+    input logic [PRESCALE_W-1:0] ratio_i,   // 8 fraction bits, read on load_i
+    input logic                  update_i,  // the clock after the event clock
+    input logic                  true_i,    // item true in the event, read on update_i
 
-    output logic pass_o
+    output logic pass_o  // a true item passes in this event clock
 );
 
   localparam logic [PRESCALE_W-1:0] RATIO_ONE = PRESCALE_W'(256);
   localparam int unsigned WHOLE_W = PRESCALE_W - 8;
 
   // RATIO LESS ONE
-  // The ratio is taken a clock ahead from the event's bank, which holds still
-  // while the event is in flight, so the event clock has a single subtract.
+  // The ratio is taken with the jet list from the event's bank, which holds
+  // still while the event is in flight, so the event clock reads registers only.
   logic                  below_one;
   logic [PRESCALE_W-1:0] excess;
   logic [PRESCALE_W-1:0] excess_q;  // max(ratio, 256) - 256
@@ -41,7 +41,6 @@ module vy_prescaler
   logic                  pass;
   logic [  PRESCALE_W:0] remainder;
   logic [PRESCALE_W-1:0] acc_q;
-  logic                  pass_q;
 
   // acc + 256 >= ratio is acc >= excess, and acc + 256 - ratio is
   // acc - excess.
@@ -49,24 +48,24 @@ module vy_prescaler
   assign pass      = acc_q >= excess_q;
   assign remainder = {1'b0, acc_q} - {1'b0, excess_q};
 
+  // The update follows the event clock, in which neither the accumulator
+  // nor the excess changes, so it sees the pass bit that the event used.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q  <= '0;
-      pass_q <= 1'b0;
-    end else if (event_i) begin
-      pass_q <= true_i && pass;
-      if (true_i) begin
-        acc_q <= pass ? remainder[PRESCALE_W-1:0] : advanced[PRESCALE_W-1:0];
-      end
+      acc_q <= '0;
+    end else if (update_i && true_i) begin
+      acc_q <= pass ? remainder[PRESCALE_W-1:0] : advanced[PRESCALE_W-1:0];
     end
   end
 
-  assign pass_o = pass_q;
+  assign pass_o = pass;
 
   // ASSERTIONS
   // The accumulator stays below the larger of the old and new ratio, so
   // neither update can overflow it.
-  `VY_ASSERT(a_held_fits, event_i && true_i && !pass |-> !advanced[PRESCALE_W])
-  `VY_ASSERT(a_remainder_fits, event_i && true_i && pass |-> !remainder[PRESCALE_W])
+  `VY_ASSERT(a_held_fits, update_i && true_i && !pass |-> !advanced[PRESCALE_W])
+  `VY_ASSERT(a_remainder_fits, update_i && true_i && pass |-> !remainder[PRESCALE_W])
+  `VY_ASSERT(a_update_spacing, update_i |=> !update_i)
+  `VY_ASSERT(a_excess_held, update_i |-> !$past(load_i))
 
 endmodule

@@ -16,7 +16,7 @@ module vy_throttle
     input event_tag_t               menu_tag_i,
     input logic       [N_ITEMS-1:0] menu_fired_i,
 
-    // Only the tag and the zero-suppressed count are read.
+    // Only the valid pulse, the tag and the zero-suppressed count are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input cond_event_t cond_event_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,6 +27,8 @@ module vy_throttle
 );
 
   localparam int unsigned GLOBAL = N_BUCKETS - 1;
+  localparam int unsigned TICK_LEAD = 3;  // event pulse to the earliest menu result
+  localparam int unsigned RESULT_GAP = 5;  // menu result to the next one
 
   // DAQ BUSY
   logic busy;
@@ -38,13 +40,11 @@ module vy_throttle
       .sync_o (busy)
   );
 
-  // STAGE 1: EVENT CAPTURE AND SETTINGS
-  // The settings the later stages use are taken here from the event's bank,
-  // which holds still while the event is in flight. The cost then follows
-  // from registers in stage 2, ahead of its first use in stage 3.
-  logic        [                 1:0] stage_valid_q;
-  event_tag_t                         tag_q;
-  logic        [         N_ITEMS-1:0] fired_q;
+  // EVENT CAPTURE
+  // The conditioner's pulse names the event long before its menu result.
+  // Its bank holds still while the event is in flight, so the settings taken
+  // here are those the decision and the charge of the event need.
+  logic                               tick_q;
   logic        [     COST_BASE_W-1:0] cost_base_q;
   logic        [COST_PER_TOWER_W-1:0] cost_per_tower_q;
   logic        [      ZS_COUNT_W-1:0] zs_count_q;
@@ -53,29 +53,25 @@ module vy_throttle
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q    <= '0;
-      tag_q            <= '0;
-      fired_q          <= '0;
+      tick_q           <= 1'b0;
       cost_base_q      <= '0;
       cost_per_tower_q <= '0;
       zs_count_q       <= '0;
       bucket_cfg_q     <= '0;
       rule_cfg_q       <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[0], menu_valid_i};
-      if (menu_valid_i) begin
-        tag_q            <= menu_tag_i;
-        fired_q          <= menu_fired_i;
-        cost_base_q      <= settings_i[menu_tag_i.bank].cost_base;
-        cost_per_tower_q <= settings_i[menu_tag_i.bank].cost_per_tower;
+      tick_q <= cond_event_i.valid;
+      if (cond_event_i.valid) begin
+        cost_base_q      <= settings_i[cond_event_i.tag.bank].cost_base;
+        cost_per_tower_q <= settings_i[cond_event_i.tag.bank].cost_per_tower;
         zs_count_q       <= cond_event_i.zs_count;
-        bucket_cfg_q     <= settings_i[menu_tag_i.bank].bucket;
-        rule_cfg_q       <= settings_i[menu_tag_i.bank].rule;
+        bucket_cfg_q     <= settings_i[cond_event_i.tag.bank].bucket;
+        rule_cfg_q       <= settings_i[cond_event_i.tag.bank].rule;
       end
     end
   end
 
-  // STAGE 2: EVENT COST
+  // EVENT COST
   logic [COST_W-1:0] cost;
   logic [COST_W-1:0] cost_q;
 
@@ -84,31 +80,26 @@ module vy_throttle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cost_q <= '0;
-    end else if (stage_valid_q[0]) begin
+    end else if (tick_q) begin
       cost_q <= cost;
     end
   end
 
-  // STAGES 2 AND 3: BUCKET TICK, THEN DECISION AND CHARGE
-  logic                     tick;
-  logic                     decide;
-  logic [    N_BUCKETS-1:0] enough;
-  logic [    N_BUCKETS-1:0] charge;
-  logic [      N_RULES-1:0] allow;
-  logic [      N_ITEMS-1:0] eligible;
-  logic                     global_ok;
-  logic                     rules_ok;
-  logic                     accept;
-  logic [N_VETO_CAUSES-1:0] veto;
+  // BUCKETS AND RULES
+  decision_t                 decision_q;
+  logic                      charge_event;
+  logic      [N_BUCKETS-1:0] charge;
+  logic      [N_BUCKETS-1:0] enough;
+  logic      [  N_RULES-1:0] allow;
 
-  assign tick   = stage_valid_q[0];
-  assign decide = stage_valid_q[1];
+  assign charge_event = decision_q.valid && decision_q.accept;
+  assign charge = charge_event ? {1'b1, decision_q.eligible} : '0;
 
   for (genvar b = 0; b < N_BUCKETS; b++) begin : g_bucket
     vy_bucket u_bucket (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .tick_i  (tick),
+        .tick_i  (tick_q),
         .credit_i(bucket_cfg_q[b].credit),
         .depth_i (bucket_cfg_q[b].depth),
         .cost_i  (cost_q),
@@ -121,41 +112,60 @@ module vy_throttle
     vy_trigger_rule u_rule (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .tick_i  (tick),
-        .accept_i(decide && accept),
+        .tick_i  (tick_q),
+        .accept_i(charge_event),
         .cfg_i   (rule_cfg_q[n]),
         .allow_o (allow[n])
     );
   end
 
-  assign eligible  = fired_q & enough[N_ITEMS-1:0];
-  assign global_ok = enough[GLOBAL];
-  assign rules_ok  = &allow;
-  assign accept    = (eligible != '0) && global_ok && rules_ok && !busy;
-  assign charge    = (decide && accept) ? {1'b1, eligible} : '0;
+  // SETTLED CHECKS
+  // The bucket compares and the rule check are registered in every clock.
+  // They settle two clocks after the tick, well before the menu result, and
+  // keep the compares out of the accept clock, which starts at the menu port.
+  logic [N_BUCKETS-1:0] enough_q;
+  logic                 rules_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enough_q   <= '0;
+      rules_ok_q <= 1'b0;
+    end else begin
+      enough_q   <= enough;
+      rules_ok_q <= &allow;
+    end
+  end
+
+  // ACCEPT
+  logic [      N_ITEMS-1:0] eligible;
+  logic                     global_ok;
+  logic                     accept;
+  logic [N_VETO_CAUSES-1:0] veto;
+
+  assign eligible  = menu_fired_i & enough_q[N_ITEMS-1:0];
+  assign global_ok = enough_q[GLOBAL];
+  assign accept    = (eligible != '0) && global_ok && rules_ok_q && !busy;
 
   always_comb begin
     veto = '0;
-    if ((fired_q != '0) && !accept) begin
+    if ((menu_fired_i != '0) && !accept) begin
       veto[VETO_BUSY]    = busy;
-      veto[VETO_RULE]    = !rules_ok;
+      veto[VETO_RULE]    = !rules_ok_q;
       veto[VETO_GLOBAL]  = !global_ok;
       veto[VETO_NO_ITEM] = eligible == '0;
     end
   end
 
   // DECISION
-  decision_t decision_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decision_q <= '0;
     end else begin
-      decision_q.valid <= decide;
-      if (decide) begin
-        decision_q.tag      <= tag_q;
+      decision_q.valid <= menu_valid_i;
+      if (menu_valid_i) begin
+        decision_q.tag      <= menu_tag_i;
         decision_q.accept   <= accept;
-        decision_q.fired    <= fired_q;
+        decision_q.fired    <= menu_fired_i;
         decision_q.eligible <= eligible;
         decision_q.veto     <= veto;
       end
@@ -165,9 +175,33 @@ module vy_throttle
   assign decision_o = decision_q;
 
   // ASSERTIONS
-  `VY_ASSERT_INIT(a_throttle_depth, LAT_THROTTLE == 3)
-  `VY_ASSERT(a_event_spacing, menu_valid_i |=> !menu_valid_i)
-  `VY_ASSERT(a_cond_event_tag, menu_valid_i |-> cond_event_i.tag == menu_tag_i)
+`ifdef VY_ASSERTIONS_ON
+  // An event is open from its pulse to its charge, in the clock of its
+  // decision. Its tag is kept for the check of the menu result.
+  logic       open_q;
+  event_tag_t ticked_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= 1'b0;
+      ticked_tag_q <= '0;
+    end else if (cond_event_i.valid) begin
+      open_q       <= 1'b1;
+      ticked_tag_q <= cond_event_i.tag;
+    end else if (decision_o.valid) begin
+      open_q <= 1'b0;
+    end
+  end
+
+  `VY_ASSERT(a_menu_needs_event, menu_valid_i |-> open_q)
+  `VY_ASSERT(a_ticked_tag, menu_valid_i |-> menu_tag_i == ticked_tag_q)
+  `VY_ASSERT(a_checks_settled, menu_valid_i |-> enough_q == enough && rules_ok_q == &allow)
+  `VY_ASSERT(a_menu_after_tick, cond_event_i.valid |-> !menu_valid_i [* TICK_LEAD])
+  `VY_ASSERT(a_event_after_charge, cond_event_i.valid |-> !open_q)
+  `VY_ASSERT(a_result_spacing, menu_valid_i |=> !menu_valid_i [* (RESULT_GAP - 1)])
+`endif
+
+  `VY_ASSERT_INIT(a_throttle_depth, LAT_THROTTLE == 1)
   `VY_ASSERT(a_one_decision, menu_valid_i |-> ##LAT_THROTTLE decision_o.valid)
   `VY_ASSERT(a_decision_from_menu, decision_o.valid |-> $past(menu_valid_i, LAT_THROTTLE))
   `VY_ASSERT(a_decision_tag, decision_o.valid |-> decision_o.tag == $past(menu_tag_i, LAT_THROTTLE))
