@@ -619,9 +619,13 @@ unit                rule checked on every event
                     exactly 8 clocks after it and unchanged at the masses
 ``vy_trijet``       codes and window counts exactly 11 clocks after the list (pair codes
                     driven 8 clocks after it), the largest code 2 clocks after the counts
-``vy_menu``         fired items exactly 3 clocks after the masses, each candidate list
-                    pulse 0 to 11 clocks before the jet list of its event
-``vy_throttle``     decision exactly 3 clocks after the menu result
+``vy_menu``         fired items exactly 1 clock after the masses, each candidate list
+                    pulse 0 to 11 clocks before the jet list of its event, the ratios of
+                    the jet list clock and the mask of the masses clock
+``vy_throttle``     decision exactly 1 clock after the menu result, with the settings,
+                    zero-suppressed count and tick of the event pulse 3 or more clocks
+                    before it, and busy as sampled by the edge 3 clocks before the
+                    decision pulse
 ``vy_jet_out``      record written in the clock after the decision, word 0 no earlier
                     than 3 clocks after it, AXI4-Stream payload held until its
                     handshake, candidate lists and found counts taken at their pulses
@@ -686,6 +690,15 @@ Sorting (``dv/tests/unit/jet_sort``):
 
 Throttle (``dv/tests/unit/throttle``):
 
+Every event starts with the conditioner's event pulse (``cond_event_i.valid``
+for one clock, tag and zero-suppressed count held until the next pulse). The
+model takes the settings of the event's bank as they are in the pulse clock.
+Unless a test says otherwise, the menu result follows 38 clocks after the
+pulse and the next pulse 42 clocks after the decision, as at phases 142, 180
+and 181 of the chip. The bench refuses to drive a menu result less than 3
+clocks after its pulse or a pulse less than 1 clock after the decision before,
+which are the port rules of *Throttle* in the microarchitecture notes.
+
 * ``steady_125`` checks the accepts of the unit itself at events 124, 249
   and so on, 125 apart, for cost 1,500, credit 12 and depth 1,511 (DR6).
 * ``depth_and_credit_edges`` covers a depth below the cost, a global bucket
@@ -708,12 +721,36 @@ Throttle (``dv/tests/unit/throttle``):
 * ``busy_every_clock_near_decision`` drives DAQ busy clock by clock from 5
   clocks before to 5 after each decision: one-clock pulses and one-clock gaps
   at every offset, both alternating patterns and 60 random ones (300 long).
-  The model takes busy from the clock three before the decision, phase 182 at
+  The model takes busy from the clock three before the decision, phase 178 at
   the top level, so a wrong sampling clock changes the accepts.
+* ``busy_between_edges`` changes busy a quarter or three eighths of a clock
+  away from the edges around the sampling edge (the edge that ends the clock
+  three before the decision pulse): half-clock pulses and gaps around each
+  edge from two before to two after it, pulses inside a clock that touch no
+  edge, one change a quarter clock either side of the sampling edge, and 24
+  random trains (48 long). Each wave runs with the menu result 3 and 38
+  clocks after the pulse. The expected level is read off the driven wave
+  just before the sampling edge.
 * ``reset_restarts_buckets`` resets after one accept under a rule of one
-  accept in 300 events. The next accept must come 124 events after the
-  release, which needs empty buckets and an empty rule history, and a menu
-  result in flight at the reset must give no decision.
+  accept in 300 events. A menu result driven in the clock in which the reset
+  asserts must give no decision. An accept on the other bank (free bucket,
+  no rule) is then cut by a reset in its decision clock, before its charge
+  and history shift. The next accept must come 124 events after the last
+  release, which needs empty buckets and an empty rule history.
+* ``minimum_pulse_distances`` runs 800 events (3,000 long) with the menu
+  result 3 clocks after the pulse and the next pulse 1 clock after the
+  decision, each alone and both together, one clock further, at the chip
+  distances and at random ones, with random buckets, rules, busy, items and
+  bank rewrites between events.
+* ``back_to_back_minimum_spacing`` sends events 5 clocks apart, the closest
+  the port rules allow: 400 events of cost 1,500, credit 12 and depth 1,511
+  (accepts at exactly 124, 249 and 374), 200 events under rules (1, 2),
+  (2, 3) and (3, 5) with free buckets, and 500 random events (1,500 long).
+* ``settings_changed_after_pulse`` rewrites the other bank in every clock
+  from the pulse to the clock after the decision, and in the second half of
+  its 120 events (300 long) also the event's own bank from the clock after the
+  pulse. Menu result distances are 3, 4, 12 and 38 clocks and gaps 1, 2 and
+  20 clocks. The decision must follow the bank as it was in the pulse clock.
 
 Calibration (``dv/tests/unit/jet_calib``):
 
@@ -770,7 +807,22 @@ Energy sums, menu, record output and register block:
   candidate terms with jet, HT, MHT, mass and veto terms in random menus,
   and move each list pulse from 0 to 11 clocks before the jet list, with
   lists that change from event to event so that a menu holding the lists of
-  another event fires wrongly.
+  another event fires wrongly. The bench drives each jet list 11 clocks
+  before its masses and takes the prescale ratios of the event's bank in the
+  list clock and the rest of the menu, ``ITEM_MASK`` included, in the masses
+  clock. ``ratio_commit_on_other_bank`` rewrites the other bank (ratios, mask
+  and terms) in every clock from the list to the masses of 300 events (800
+  long), and the next event takes that bank 4 times in 5.
+  ``own_bank_ratio_after_list`` rewrites the ratios of the event's own bank
+  in every clock after the list and its mask in every clock up to the masses
+  (100 events, 300 long). ``events_at_minimum_spacing`` drives the closest
+  spacing of *Trigger menu* in the microarchitecture notes: jet lists 11
+  clocks apart, each 1 to 11 clocks ahead of its masses, the next list often
+  in the clock after the masses before it, so masses come as close as 2
+  clocks apart, with candidate lists between the masses before and the jet
+  list (600 events, 1,800 long). These three tests use menus whose items are
+  mostly always true with ratios from 0 to 2,048 and require more than 1,000
+  passes and 1,000 held-back true items (300 in the own-bank test).
 * ``vy_jet_out``: records with tready held high (60 words on 60 clocks),
   random backpressure at several duty cycles, a long stall that drops records,
   tready released so that word 59 is taken in the clocks around the next
@@ -857,13 +909,51 @@ unit                tests  ci time (s)       long time (s)
 ==================  =====  ================  ================
 ``vy_pair_mass``    6      32 (4 tests)      240 (4 tests)
 ``vy_jet_sort``     4      19                55
-``vy_throttle``     9      52 (8 tests)      85 (8 tests)
+``vy_throttle``     13     52 (8 tests)      85 (8 tests)
 ``vy_jet_calib``    8      24 (6 tests)      15 (6 tests)
 ``vy_energy_sums``  9      14 (5 tests)      10 (5 tests)
-``vy_menu``         14     27 (5 tests)      30 (5 tests)
+``vy_menu``         17     27 (5 tests)      30 (5 tests)
 ``vy_jet_out``      14     22 (5 tests)      15 (5 tests)
 ``vy_ctrl``         28     36 (13 tests)     45 (13 tests)
 ==================  =====  ================  ================
+
+On the one-clock menu and throttle (``LAT_MENU`` and ``LAT_THROTTLE`` of 1,
+decision at phase 181) the menu bench passed 17 of 17 tests and the throttle
+bench 13 of 13 on ci seed 1, in 58 s and 73 s, and both passed every test on
+long seeds 2 and 3, in 165 s and 181 s for the menu and 354 s and 286 s for
+the throttle, on a shared machine. Both runs were on RTL that was still
+being edited beside them, but neither suite saw the tree change while it ran.
+The new tests of both units, ``reset_restarts_buckets``,
+``busy_every_clock_near_decision`` and ``prescaler_ratios`` also passed under
+Verilator on seed 1. The other back-half benches were not run again for this
+change.
+
+We showed that each new test can fail on a copy of the tree outside the
+repository, with the unit renamed and wrapped by a module that disturbs its
+ports, or with a wrong expectation in the copied test:
+
+* the event pulse delayed by one clock into the throttle fails
+  ``minimum_pulse_distances``, ``back_to_back_minimum_spacing`` and
+  ``settings_changed_after_pulse``, and the menu result 2 clocks after the
+  pulse in the bench fails them too,
+* ``daq_busy_i`` delayed by one clock, or the model sampling busy 2 or 4
+  clocks before the decision, fails ``busy_every_clock_near_decision`` and
+  ``busy_between_edges``,
+* settings taken at the menu result instead of the pulse fail
+  ``settings_changed_after_pulse``, and a model whose charge lands after the
+  next tick fails ``back_to_back_minimum_spacing``,
+* the bank bit of ``list_tag_i`` inverted into the menu fails every menu test
+  that was run, ratios of the other bank in the expectation fail
+  ``ratio_commit_on_other_bank``, and ratios of the masses clock or the mask
+  of the list clock fail ``own_bank_ratio_after_list``,
+* the jet list delayed by one clock into the menu fails
+  ``own_bank_ratio_after_list`` and ``events_at_minimum_spacing``.
+
+A pulse in the decision clock (a gap of 0, outside the port rule) fired the
+RTL assertion ``a_event_after_charge`` but changed no decision in
+``minimum_pulse_distances`` or ``back_to_back_minimum_spacing``, as
+*Throttle* in the microarchitecture notes says. The gap of 1 is therefore
+held by that assertion, not by these tests.
 
 On version 1.2 every back-half test passed on the ci seed 1 and in the long
 suite on seeds 2 and 3 (the register block on seed 2, with its long-only
@@ -886,8 +976,9 @@ rounding of the cos table at dPhi 1.
 Not covered by these tests:
 
 * DAQ busy changing near the decision is covered by
-  ``busy_every_clock_near_decision`` only. The other unit tests hold busy
-  steady from 8 clocks before each menu result.
+  ``busy_every_clock_near_decision`` and ``busy_between_edges`` only. The
+  other unit tests hold busy steady from 8 clocks before each menu result,
+  or from the event pulse when that is closer.
 * Saturation of the 32-bit counters. The 16-bit lane counter limit runs in
   the long suite, and every counter limit is proved at reduced widths
   (``make formal``).

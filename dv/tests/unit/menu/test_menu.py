@@ -15,7 +15,7 @@ from vytb import svpack
 PKG = svpack.package()
 EVENT_CLKS = 81
 LAT_LIST_TO_MASS = 11
-LAT_MENU = 3
+LAT_MENU = 1
 ET_MAX = 0xFFFF
 QFLAGS_USED = 0x1FF
 # The candidate lists pulse at most this many clocks before the jet list of their event
@@ -29,6 +29,13 @@ N_TRIJET_WINDOWS = PKG.params["N_TRIJET_WINDOWS"]
 N_JET_MHT = PKG.params["N_JET_MHT_CONDS"]
 DPHI_MAX = 36
 TRIJET_MIN_MAX = (1 << PKG.params["TRIJET_COUNT_W"]) - 1
+SETTINGS_T = "menu_settings_t"
+BANK_W = svpack.unit_settings(SETTINGS_T).width
+
+
+def bank_value(settings):
+    """Bits of one bank of the settings port."""
+    return pack_unit_banks(SETTINGS_T, settings, Settings()) & ((1 << BANK_W) - 1)
 
 
 def random_list(r):
@@ -94,15 +101,18 @@ class Bench:
         self.fail = Failures(dut._log)
         self.r = rng("driver")
         self.banks = [Settings(), Settings()]
+        self.bank_values = [bank_value(s) for s in self.banks]
         self.expected = {}
         self.checked = 0
         self.fired = [0] * 32
         self.results = []
         self.watcher = cocotb.start_soon(self.monitor())
 
-    def program(self, bank, settings):
+    def program(self, bank, settings, value=None):
+        """Settings of one bank from this clock on; value is its packed form when the caller has it."""
         self.banks[bank] = settings
-        self.dut.settings_i.value = pack_unit_banks("menu_settings_t", *self.banks)
+        self.bank_values[bank] = bank_value(settings) if value is None else value
+        self.dut.settings_i.value = (self.bank_values[1] << BANK_W) | self.bank_values[0]
 
     async def monitor(self):
         dut = self.dut
@@ -129,11 +139,14 @@ class Bench:
         for i in range(32):
             self.fired[i] += (got >> i) & 1
 
-    async def event(self, jets, sums, masses, flags, bank=None, eg=None, tau=None, leads=None, trijets=None):
+    async def event(self, jets, sums, masses, flags, bank=None, eg=None, tau=None, leads=None, trijets=None,
+                    between=None):
         """One event. eg and tau are candidate lists (Candidate or None entries), and leads gives the
         clocks by which each list pulse comes before the jet list (CAND_LEAD by default). Without
         candidate ports only an event with no candidate lists can be driven. trijets (codes and window
-        counts) comes with the masses, random when not given."""
+        counts) comes with the masses, random when not given. between(offset, bank) is called in every
+        clock from the jet list (offset 0) to the masses (offset 11), before the masses are driven.
+        The prescale ratios are those of the event's bank in the clock of the jet list."""
         dut = self.dut
         r = self.r
         trijets = trijets if trijets is not None else random_trijets(r)
@@ -164,9 +177,23 @@ class Bench:
         dut.list_valid_i.value = 1
         dut.list_tag_i.value = tag
         dut.list_i.value = pack_jet_list(jets)
+        if between is not None:
+            between(0, bank)
+        ratios = [item.prescale for item in self.banks[bank].item]
         await RisingEdge(dut.clk_i)
         dut.list_valid_i.value = 0
-        await skip(dut, LAT_LIST_TO_MASS - 1)
+        if between is None:
+            await skip(dut, LAT_LIST_TO_MASS - 1)
+        else:
+            for offset in range(1, LAT_LIST_TO_MASS + 1):
+                if offset > 1:
+                    await RisingEdge(dut.clk_i)
+                between(offset, bank)
+        settings = self.banks[bank]
+        if ratios != [item.prescale for item in settings.item]:
+            settings = settings.copy()
+            for item, ratio in zip(settings.item, ratios):
+                item.prescale = ratio
         dut.sums_valid_i.value = 1
         dut.sums_tag_i.value = tag
         dut.sums_i.value = pack_sums(sums)
@@ -176,11 +203,11 @@ class Bench:
         dut.trijets_valid_i.value = 1
         dut.trijets_tag_i.value = tag
         dut.trijets_i.value = pack_trijets(trijets.codes, trijets.win_count)
-        result = self.model.event(jets, sums, masses, flags, self.banks[bank], eg_list=drive.get("eg"),
+        result = self.model.event(jets, sums, masses, flags, settings, eg_list=drive.get("eg"),
                                   tau_list=drive.get("tau"), trijets=trijets)
-        self.fail.check(result.jet_mht_counts == rule_jet_mht_counts(jets, sums.dphi_mht, self.banks[bank]),
+        self.fail.check(result.jet_mht_counts == rule_jet_mht_counts(jets, sums.dphi_mht, settings),
                         f"test: model jet-MHT counts {result.jet_mht_counts}, rule "
-                        f"{rule_jet_mht_counts(jets, sums.dphi_mht, self.banks[bank])}")
+                        f"{rule_jet_mht_counts(jets, sums.dphi_mht, settings)}")
         self.expected[cycle_now() + LAT_MENU] = (tag, result.fired, result.true, self.checked + len(self.expected))
         self.results.append(result)
         await RisingEdge(dut.clk_i)
@@ -762,4 +789,208 @@ async def topology_terms_combined(dut):
     await bench.finish()
     dut._log.info(f"items with a trijet or jet-MHT term true {outcomes.true} times, false {outcomes.false} times")
     bench.fail.check(outcomes.true > 100 and outcomes.false > 100, "test: combined terms not met both ways")
+    bench.fail.done()
+
+
+# PRESCALE RATIOS AND MASK AROUND THE JET LIST
+def ratio_menu(r):
+    """A menu with most items always true, small and varied ratios and a sparse mask, so that a ratio or
+    mask of the wrong bank changes the fired items within a few events."""
+    s = random_menu(r)
+    for item in s.item:
+        if r.random() < 0.75:
+            item.use_jet = item.use_ht = item.use_mht = item.use_mass = 0
+            item.use_veto, item.veto_mask = 1, 0
+        item.prescale = r.choice([0, 256, 257, 300, 384, 512, 640, 700, 1000, r.randint(256, 2048)])
+    s.item_mask = r.choice([0, 1 << r.randint(0, 31), r.getrandbits(32) & r.getrandbits(32)])
+    return s
+
+
+class Passes:
+    """How often true items passed their prescaler and how often they were held back."""
+
+    def __init__(self):
+        self.passed = self.held = 0
+
+    def add(self, result):
+        self.passed += bin(result.passed).count("1")
+        self.held += bin(result.true & ~result.passed).count("1")
+
+
+@cocotb.test()
+async def ratio_commit_on_other_bank(dut):
+    """Jet list and masses 11 clocks apart as in the chip, with the other bank rewritten in every clock
+    from the list to the masses (ratios, mask and terms), as a commit may do; the next event usually
+    takes the bank that was rewritten."""
+    bench = await setup(dut)
+    r = rng("ratio_commit")
+    pool = [ratio_menu(r) for _ in range(16)]
+    packed = [bank_value(s) for s in pool]
+
+    def commit_other(offset, bank):
+        chosen = r.randrange(len(pool))
+        bench.program(1 - bank, pool[chosen], packed[chosen])
+
+    bench.program(0, pool[0], packed[0])
+    bench.program(1, pool[1], packed[1])
+    passes = Passes()
+    bank = 0
+    for _ in range(800 if long_run() else 300):
+        bank = 1 - bank if r.random() < 0.8 else bank
+        jets = random_list(r)
+        sums, masses = random_results(r)
+        result = await bench.event(jets, sums, masses, flags_of(r) & QFLAGS_USED, bank, between=commit_other)
+        passes.add(result)
+    await bench.finish()
+    dut._log.info(f"true items passed {passes.passed} times and were held back {passes.held} times")
+    bench.fail.check(passes.passed > 1000 and passes.held > 1000, "test: prescalers not met both ways")
+    bench.fail.done()
+
+
+@cocotb.test()
+async def own_bank_ratio_after_list(dut):
+    """The event's own ratios rewritten in every clock after the jet list and its mask in every clock up
+    to the masses: the ratios of the list clock and the mask of the masses clock count."""
+    bench = await setup(dut)
+    r = rng("own_ratio")
+    base = [ratio_menu(r), ratio_menu(r)]
+    bench.program(0, base[0])
+    bench.program(1, base[1])
+    passes = Passes()
+
+    def rewrite_own(offset, bank):
+        s = bench.banks[bank].copy()
+        if offset > 0:
+            for item in s.item:
+                item.prescale = r.choice([0, 256, 300, 512, 1000, r.randint(256, 4096)])
+        s.item_mask = r.choice([0, r.getrandbits(32), 1 << r.randint(0, 31)])
+        bench.program(bank, s)
+
+    for _ in range(300 if long_run() else 100):
+        bank = r.randint(0, 1)
+        jets = random_list(r)
+        sums, masses = random_results(r)
+        result = await bench.event(jets, sums, masses, flags_of(r) & QFLAGS_USED, bank, between=rewrite_own)
+        passes.add(result)
+    await bench.finish()
+    dut._log.info(f"true items passed {passes.passed} times and were held back {passes.held} times")
+    bench.fail.check(passes.passed > 300 and passes.held > 300, "test: prescalers not met both ways")
+    bench.fail.done()
+
+
+# EVENTS AT THE CLOSEST SPACING
+LIST_SPACING_MIN = 11  # jet list to the next jet list
+MASSES_SPACING_MIN = 2  # masses to the next masses
+
+
+def spacing_schedule(r, count, first):
+    """Clocks of the jet list and the masses of count events, from clock first on: lists 11 apart, each 1
+    to 11 clocks ahead of its masses, and the next list at the earliest in the clock after the masses."""
+    events = []
+    list_at = first
+    for _ in range(count):
+        masses_at = list_at + r.choice([1, 1, 2, 5, 10, 10, 11, 11])
+        events.append((list_at, masses_at))
+        list_at = max(list_at + LIST_SPACING_MIN, masses_at + 1) + r.choice([0, 0, 0, 1, 4])
+    for (list_a, masses_a), (list_b, masses_b) in zip(events, events[1:]):
+        assert list_b - list_a >= LIST_SPACING_MIN and masses_b - masses_a >= MASSES_SPACING_MIN
+        assert list_a < masses_a < list_b
+    return events
+
+
+def spacing_menu(r, jets, eg, tau):
+    """Prescaler-heavy menus and random menus with candidate terms."""
+    if r.random() < 0.5:
+        return ratio_menu(r)
+    return edge_settings(r, eg, tau, base=random_menu(r, jets))
+
+
+async def drive_schedule(bench, r, schedule):
+    """Drive the events of a schedule clock by clock, each with random lists and results, its candidate
+    lists after the masses before it and no later than its jet list, and its conditioner word from the
+    clock after the masses before it."""
+    dut = bench.dut
+    start_clock = cycle_now()
+    actions = {}
+    events = []
+    previous_masses = None
+    for list_at, masses_at in schedule:
+        e = dict(jets=random_list(r), trijets=random_trijets(r), flags=flags_of(r) & QFLAGS_USED,
+                 bank=r.randint(0, 1), eg=random_candidates(r), tau=random_candidates(r))
+        e["sums"], e["masses"] = random_results(r)
+        e["tag"] = pack_tag(r.getrandbits(12), r.getrandbits(16), e["bank"])
+        room = CAND_LEAD if previous_masses is None else min(CAND_LEAD, list_at - previous_masses - 1)
+        cond_at = list_at - room if previous_masses is None else previous_masses + 1
+        actions.setdefault(cond_at, []).append(("cond", e))
+        for kind in KINDS:
+            actions.setdefault(list_at - r.randint(0, room), []).append((kind, e))
+        actions.setdefault(list_at, []).append(("list", e))
+        actions.setdefault(masses_at, []).append(("masses", e))
+        events.append(e)
+        previous_masses = masses_at
+    assert min(actions) >= 0
+    passes = Passes()
+    for clock in range(max(actions) + 1):
+        if clock > 0:
+            await RisingEdge(dut.clk_i)
+        for name in ("eg_valid_i", "tau_valid_i", "list_valid_i", "sums_valid_i", "masses_valid_i",
+                     "trijets_valid_i"):
+            getattr(dut, name).value = 0
+        for what, e in actions.get(clock, []):
+            if what == "cond":
+                dut.cond_event_i.value = pack_cond_event(e["tag"], e["flags"], r.getrandbits(36),
+                                                         r.randint(0, N_TOWERS))
+            elif what in KINDS:
+                getattr(dut, f"{what}_valid_i").value = 1
+                getattr(dut, f"{what}_tag_i").value = e["tag"]
+                getattr(dut, f"{what}_list_i").value = clusters.list_value(e[what])
+            elif what == "list":
+                dut.list_valid_i.value = 1
+                dut.list_tag_i.value = e["tag"]
+                dut.list_i.value = pack_jet_list(e["jets"])
+            else:
+                for port in ("sums", "masses", "trijets"):
+                    getattr(dut, f"{port}_valid_i").value = 1
+                    getattr(dut, f"{port}_tag_i").value = e["tag"]
+                dut.sums_i.value = pack_sums(e["sums"])
+                dut.masses_i.value = pack_masses(e["masses"])
+                dut.trijets_i.value = pack_trijets(e["trijets"].codes, e["trijets"].win_count)
+                result = bench.model.event(e["jets"], e["sums"], e["masses"], e["flags"], bench.banks[e["bank"]],
+                                           eg_list=e["eg"], tau_list=e["tau"], trijets=e["trijets"])
+                bench.expected[cycle_now() + LAT_MENU] = (e["tag"], result.fired, result.true,
+                                                          bench.checked + len(bench.expected))
+                passes.add(result)
+    await RisingEdge(dut.clk_i)
+    for name in ("eg_valid_i", "tau_valid_i", "list_valid_i", "sums_valid_i", "masses_valid_i",
+                 "trijets_valid_i"):
+        getattr(dut, name).value = 0
+    dut._log.info(f"{len(events)} events in {cycle_now() - start_clock} clocks")
+    return passes
+
+
+@cocotb.test()
+async def events_at_minimum_spacing(dut):
+    """Jet lists 11 clocks apart, each 1 to 11 clocks ahead of its masses, the next list often in the
+    clock after the masses before it, so that the list loads the ratios while the prescalers update and
+    masses come 2 clocks apart; candidate lists between the masses before and the jet list, and
+    prescaler-heavy and random menus in both banks."""
+    bench = await setup(dut, candidates=True)
+    r = rng("minimum_spacing")
+    passed = held = tight = 0
+    for _ in range(30 if long_run() else 10):
+        jets = random_list(r)
+        eg, tau = random_candidates(r), random_candidates(r)
+        bench.program(0, spacing_menu(r, jets, eg, tau))
+        bench.program(1, spacing_menu(r, jets, eg, tau))
+        await RisingEdge(dut.clk_i)
+        schedule = spacing_schedule(r, 60, CAND_LEAD + 1)
+        tight += sum(1 for (_, masses_at), (list_at, _) in zip(schedule, schedule[1:]) if list_at == masses_at + 1)
+        passes = await drive_schedule(bench, r, schedule)
+        passed, held = passed + passes.passed, held + passes.held
+        await skip(dut, 4)
+    await bench.finish()
+    dut._log.info(f"true items passed {passed} times and were held back {held} times, "
+                  f"{tight} lists in the clock after the masses before")
+    bench.fail.check(tight > 50, f"test: {tight} lists in the clock after the masses before")
+    bench.fail.check(passed > 1000 and held > 1000, "test: prescalers not met both ways")
     bench.fail.done()
