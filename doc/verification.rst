@@ -39,9 +39,9 @@ The lane driver records the clock of every word it delivers. After the run
 the model parses these words, predicts the lock, and then checks, for every
 decision seen:
 
-* the decision comes at phase 185 of its event (L = 120 after the trailer
-  at the lock, phase 65) and the events of one run are exactly 81 clocks
-  apart,
+* the decision comes at phase 181 of its event (116 clocks after the
+  trailer at the lock, phase 65) and the events of one run are exactly 81
+  clocks apart,
 * a run stopped by a ``RUN`` clear ends with the last event started before
   the clear reached the aligner, and a run cut by ``RESYNC`` or an error is
   followed only by a new lock,
@@ -81,10 +81,19 @@ of the specification in one place: 64 rows of 72 phi, frames of 66 words,
 a lane budget of 2 clocks of jitter and 4 of skew, headers on time from 6
 clocks before phase 0 to 6 after it, the period start 4 clocks before phase
 0, release of row 0 at phase 75 and of row 63 at 138, busy sampled at phase
-182 and the decision at phase 185. Unless a test says otherwise the lanes
+178 and the decision at phase 181. Unless a test says otherwise the lanes
 send at skews 0 to 4. Before it compares anything, the run check makes sure
-that the model has the same rows, frame length, lane budget, on-time limits
-and phases, and fails the test if not.
+that the model has the same rows, frame length, lane budget, on-time limits,
+phases and latency bounds, and fails the test if not.
+
+L is taken from the nominal trailer, 65 clocks after the nominal header of
+the event. The lock tests and ``test_latency_every_event`` know the nominal
+header of every event from the sender's grid, so they also check L directly.
+They find each decision's event by its crossing ID and take L as the
+decision clock minus that event's nominal trailer. L must be the same for
+every decision of the run and lie from 114 to 120. This check uses neither
+the model nor the decision phase of the testbench, so it fails on a design
+whose decision comes late even if the phase constants were wrong as well.
 
 Where the testbench cannot know a clock exactly, the model takes a range and
 the test passes only if the design lands inside it:
@@ -149,33 +158,51 @@ link ``test_bad_crc_while_searching``              ci 1            every lane ha
                                                                    search fails, the next one locks, lanes good (DR1)
 link ``test_lock_with_jitter``                     ci 1            headers jitter by up to 2 clocks around skews 0 to 2 in every
                                                                    event, search included: the lock takes the earliest header,
-                                                                   every lane good in every event
-link ``test_lock_one_lane_far_late``               ci 1            lock case (a): one enabled lane 40 clocks late
-link ``test_lock_earliest_lane_bad_crc``           ci 1            lock case (b): the earliest lane has a CRC error in every frame
+                                                                   every lane good in every event, L constant and at most 120
+                                                                   (115 on seed 1)
+link ``test_lock_one_lane_far_late``               ci 1            lock case (a): one enabled lane 40 clocks late, L constant and
+                                                                   at most 120 (116)
+link ``test_lock_earliest_lane_bad_crc``           ci 1            lock case (b): the earliest lane has a CRC error in every
+                                                                   frame, L constant and at most 120 (117)
 link ``test_lock_first_lane_wrong_crossing_id``    ci 1            lock case (c): lane 0 first with a wrong crossing ID and a good
-                                                                   CRC
+                                                                   CRC, L constant and at most 120 (118)
 link ``test_lock_first_lane_misses_search_frame``  ci 1            lock case (d): lane 0 at skew 0, the others at 2 to 4, lane 0
-                                                                   misses a frame in window A
+                                                                   misses a frame in window A, L constant and at most 120 (116)
 link ``test_disabled_lanes_and_orbit``             ci 1            disabled lanes (some sending off-phase or bad frames) read as
                                                                    disabled, the crossing ID wraps at ORBIT = 1,000
 link ``test_no_lane_enabled``                      ci 1            first period start at q = 405 (phase 0 at 409) with crossing
                                                                    ID 0, events run zeroed
 link ``test_lock_on_jitter_then_skews``            ci 1            every lane 2 clocks early from the RUN write until LOCKED reads
                                                                    1, then at its static skew (lane mod 5): phase 0 two clocks
-                                                                   before the nominal header, every decision at phase 185 of it
-                                                                   with the crossing ID of its slot, every lane good in every
-                                                                   event, quality words without lane bits or link flags, no late
-                                                                   count in LANE_ERR, all counters
+                                                                   before the nominal header, every decision at phase 181 of it
+                                                                   with the crossing ID of its slot, L = 114 for every event,
+                                                                   one decision for every slot from the lock on, every lane good
+                                                                   in every event, quality words without lane bits or link
+                                                                   flags, no late count in LANE_ERR, all counters
 link ``test_lock_without_disabled_lane``           ci 1            lanes 0, 35 and 17 in turn (the third one 6 + seed mod 28 on
                                                                    the long seeds) at the nominal header, the other 35 lanes 4
                                                                    clocks later, and that lane disabled until LOCKED reads 1:
-                                                                   phase 0 on the 35 lanes, every decision at phase 185 of it,
-                                                                   that lane good with its header at phase -4 from the first
-                                                                   event that takes the enable write, quality words as built,
-                                                                   no late count in LANE_ERR, all counters
+                                                                   phase 0 on the 35 lanes, every decision at phase 181 of it,
+                                                                   L = 120 for every event, that lane good with its header at
+                                                                   phase -4 from the first event that takes the enable write,
+                                                                   quality words as built, no late count in LANE_ERR, all
+                                                                   counters
 link ``test_lock_without_crc_bad_lane``            ci 1            the same lanes with one CRC bit flipped in every frame until
                                                                    LOCKED reads 1: that lane crc before and good from its first
                                                                    clean frame on, with the checks above
+link ``test_latency_lane_disabled_in_search``      ci 1            default settings and RUN as soon as ``INIT_DONE`` is set, lane
+                                                                   17 at the nominal header and the other 35 lanes 4 clocks later,
+                                                                   clean frames back to back, lane 17 disabled until LOCKED reads
+                                                                   1: phase 0 on the late headers, every decision the same number
+                                                                   of clocks after the nominal trailer and at most 120 (120), at
+                                                                   phase 181, one decision for every slot from the lock on, every
+                                                                   lane good in every event, quality words clean, all counters.
+                                                                   It fails with L = 124 on the tree before the decision moved.
+link ``test_latency_lane_crc_bad_in_search``       ci 1            the same with lane 17 enabled and one CRC bit flipped in every
+                                                                   frame until LOCKED reads 1: the same checks, and lane 17 crc in
+                                                                   the first event decided alone, because its frame starts at
+                                                                   phase -4, before LOCKED rises. It also fails with L = 124
+                                                                   before the change.
 run_control ``test_resync_at_release_rows``        ci 1            RESYNC at release rows 0, 3, 14, 27 and 63 (every third row
                                                                    long), then once more during the following search: every
                                                                    started event decided once, nothing more, and a new lock (DR2)
@@ -186,7 +213,9 @@ run_control ``test_reset_mid_traffic``             ci 1            reset in mid-
                                                                    a run that matches the model with the written LUT (DR3), every
                                                                    event carrying an isolated seed in row 27, the row whose bin
                                                                    the LUT writes cover
-e2e ``test_latency_every_event``                   ci 1            L = 120 on every event, clean, with lane errors, with
+e2e ``test_latency_every_event``                   ci 1            decision 116 clocks after the trailer at the lock and L from
+                                                                   the nominal trailer constant and at most 120, on every event,
+                                                                   clean, with lane errors, with
                                                                    saturated and parity-error towers, and with a 9x9 window near
                                                                    1,022 whose raw ET saturates the calibration (DR7)
 e2e ``test_throughput_back_to_back``               ci 1            events every 81 clocks at 20 % backpressure, one decision and
@@ -196,8 +225,8 @@ e2e ``test_record_drops``                          ci 1            75 % backpres
 e2e ``test_random_traffic``                        ci 1            random skews, jitter from -2, gaps on time and late, every frame
                                                                    error kind, parity, saturation, DAQ busy, backpressure, all
                                                                    counters, then COUNTER_CLEAR (14 events, 300 long)
-e2e ``test_busy_sampling``                         ci 1            one-clock busy pulses at phases 179 to 184, only those in
-                                                                   phase 182 veto the event
+e2e ``test_busy_sampling``                         ci 1            one-clock busy pulses at phases 175 to 180, only those in
+                                                                   phase 178 veto the event
 e2e ``test_thresholds_under_traffic``              ci 1            four commits of new settings under traffic, every event
                                                                    matches one whole settings set (DR10)
 e2e ``test_commit_storm``                          ci 1            twelve commits as fast as the block takes them: each waits
@@ -277,7 +306,7 @@ The long suite runs ``dv/tests/top/long``, which holds both link modules
 (``test_top_link.py`` and ``test_top_link_search.py``), run_control, e2e and
 spy with the plusarg ``+vy_long``, ``dv/tests/top/control/long``,
 ``dv/tests/top/hardening/long`` and ``dv/tests/top/clusters/long`` (below).
-The three lock tests of ``test_top_link_search.py`` take no more slots in the
+The five tests of ``test_top_link_search.py`` take no more slots in the
 long suite, only other seeds.
 
 The tests below, of register and table writes that meet events, searches and
@@ -339,15 +368,15 @@ run_changes ``test_enable_and_slot_writes_at_phase_74``     while locked, one la
                                                             applies to that event, one from phase 75 on to the next, and one at
                                                             phase 73 or 74 to either, which the model tells from the record,
                                                             lock kept
-clears ``test_counter_clear_at_counting_phases``            COUNTER_CLEAR at phases 23, 24, 27, 29, 58, 74, 82, 83 and 90 of the
+clears ``test_counter_clear_at_counting_phases``            COUNTER_CLEAR at phases 19, 20, 23, 25, 58, 74, 82, 83 and 90 of the
                                                             fifth event of a run, on the first phase, inside and one clock
                                                             past the counting range of every group, with every lane verdict,
                                                             parity, saturation, masks set and released, all four veto causes
                                                             and a dropped record in flight: every counter as the model from
                                                             the clear on
 clears ``test_counter_clear_at_every_counting_phase``       COUNTER_CLEAR at every phase of the counting range of every group
-                                                            (lane phases 74 to 82, tower 139 to 170, decision 185 to 188, drop
-                                                            186 to 190 of their events), eight of them on the ci seed and the
+                                                            (lane phases 74 to 82, tower 139 to 170, decision 181 to 184, drop
+                                                            182 to 186 of their events), eight of them on the ci seed and the
                                                             rest shared among the four long seeds, each in a run as above: every
                                                             counter as the model from the clear on, the boundary event counted
                                                             whole or not at all in each group, and the phases at which each
@@ -468,7 +497,7 @@ clusters ``test_reset_mid_traffic_with_candidates``    ci 1      reset in mid-ev
 clusters ``test_random_full_occupancy``                ci 1      towers above zero on every lane in every event, random fraction
                                                                  codes, fine-grain bits, seed thresholds, em rule, conditions,
                                                                  tables and menus that mix e/γ and tau terms with jet, HT, MHT
-                                                                 and mass terms: every decision at L = 120, 81 clocks apart,
+                                                                 and mass terms: every decision at phase 181, 81 clocks apart,
                                                                  every record of 60 words back to back with ``tready`` high, all
                                                                  counters (14 events, 200 long)
 =====================================================  ========  ================================================================
@@ -875,6 +904,34 @@ corners ``test_hot_tower_goes_quiet``                           ci 1      a towe
                                                                           quiet: the mask is released once its count falls to the release
                                                                           level, and all counters match
 ==============================================================  ========  ================================================================
+
+Decision at phase 181
+---------------------
+
+The decision moved from phase 185 to phase 181 with the one-clock menu and
+throttle. We ran the following on the tree with that RTL, all on seed 1
+unless noted:
+
+* the model checks (``python3 -m pytest dv/model/tests -q``): 286 passed and
+  the one expected failure of *Known issues*,
+* the ci suite of ``top/link`` and ``top/e2e``: 29 of 29 tests passed,
+* the ci suite of ``top/clears``, ``clusters``, ``control``, ``corners``,
+  ``forward`` (five directories), ``rho`` (three), ``run_changes``,
+  ``run_control``, ``tables`` and ``topo`` (four): 19 runs, 79 of 79 tests
+  passed,
+* the ci suite of ``top/hardening`` and ``top/spy``: 10 of 10 tests passed,
+* the two latency tests of ``test_top_link_search.py`` on seeds 11 and 12,
+  without ``+vy_long``: both passed.
+
+Before the RTL change we ran the two latency tests on a work tree of the
+commit before it, with the new test module, testbench library and model
+copied in. Both failed, with every decision 124 clocks after the nominal
+trailer. With the old decision phase put back into the copied library and
+model, L = 124 was the only failure left apart from the geometry check,
+which then found the model's latency bounds at 118 and 124.
+
+We have not run the long suite, the gate-level test, the coverage target or
+the mutants on this change.
 
 Run times
 ---------
@@ -1313,7 +1370,7 @@ test                                                             checks
                                                                  different third of the buckets (the global one in two of them)
                                                                  one byte below the rule and the rest exactly at it
 ``test_top_forward_readout.test_latency_and_throughput``         clean, full-forward, saturated, CRC-error and late-lane events:
-                                                                 every decision at L = 120, one every 81 clocks, one record
+                                                                 every decision at phase 181, one every 81 clocks, one record
                                                                  each and none dropped (20 events, 150 long)
 ``test_top_forward_v11.test_v11_menu_converted``                 DR16: see below
 ===============================================================  ===============================================================
@@ -1436,7 +1493,7 @@ test                                                             checks
                                                                  an MHT threshold committed under traffic (10 commits, 20
                                                                  long): every event matches one whole settings set by the bank
                                                                  rule, none goes back to an older set, four or more sets used
-``test_top_topo_record.test_topo_latency_and_throughput``        L = 120 on every event, one decision every 81 clocks and one
+``test_top_topo_record.test_topo_latency_and_throughput``        decision at phase 181 on every event, one every 81 clocks and one
                                                                  record of 60 words back to back each, none dropped, with trijet
                                                                  and jet-MHT items firing, an event with a saturated forward jet
                                                                  in its triplets and one with every forward tower at 1,022 (24
@@ -1533,7 +1590,7 @@ test                                                checks
                                                     it alone
 ``test_rho_commit_under_traffic`` (``rho/jets``)    ``RHO_CAP``, ``PU_MODE`` and the three area tables committed 10
                                                     times under traffic (20 long), every event on one whole set
-``test_rho_latency_and_throughput``                 L = 120 and one event every 81 clocks in ρ mode, 60-word records
+``test_rho_latency_and_throughput``                 decision at phase 181 and one event every 81 clocks in ρ mode, 60-word records
                                                     back to back, format 4
 ``test_rho_two_records_held``                       the drop rule with ``jet_tready_i`` held low, the records either
                                                     side of the drops with their own ``RHO``

@@ -116,7 +116,8 @@ def test_timebase_constants():
     assert link.ON_TIME_EARLY == 6 and link.ON_TIME_LATE == 6 and link.PERIOD_LEAD == 4
     assert link.PHASE_ROW0_DUE == 9 and link.COMPLETE_BY == 71
     assert link.PHASE_VERDICT == 74 and link.PHASE_RELEASE == 75 and link.PHASE_LAST_RELEASE == 138
-    assert link.PHASE_RHO == 82 and link.PHASE_DECISION == 185 and link.LATENCY_L == 120
+    assert link.PHASE_RHO == 82 and link.PHASE_DECISION == 181 and link.LATENCY_AT_LOCK == 116
+    assert link.LATENCY_L_MIN == 114 and link.LATENCY_L_MAX == 120
     assert link.PHASE_TRAILER == 65
     # row r due at 9 + r: a lane 6 clocks late brings row 63 at phase 70, pushed at 72
     frame = link.parse_lane(0, lane_frame_beats(PHASE0 + 6))[0]

@@ -252,6 +252,11 @@ def bad_lanes(verdicts):
     return {lane: verdict for lane, verdict in enumerate(verdicts) if verdict != towers.GOOD}
 
 
+def nominal_trailer(n):
+    """Clock of the trailer of a clean frame sent at the nominal header of slot n."""
+    return BASE + 81 * n + frames.FRAME_WORDS - 1
+
+
 @pytest.mark.parametrize("moved", (FIRST_SLOT, FIRST_SLOT + 1))
 def test_case_jitter_during_search(case_raws, moved):
     """Every lane 2 clocks early until LOCKED, then lane l at its static skew l mod 5. Phase 0
@@ -264,7 +269,9 @@ def test_case_jitter_during_search(case_raws, moved):
     assert lock.first_event == BASE + 81 * FIRST_SLOT - 2 and lock.first_bcid == BCID0 + 45
     for n, verdicts in case_events(lane_frames, lock, case_raws).items():
         assert bad_lanes(verdicts) == {}, f"slot {n}"
-    assert lock.first_event + link.PHASE_DECISION == BASE + 81 * FIRST_SLOT - 2 + 185
+    assert lock.first_event + link.PHASE_DECISION == BASE + 81 * FIRST_SLOT - 2 + 181
+    # the nominal header is 2 clocks after phase 0, so L from the nominal trailer is 114
+    assert lock.first_event + link.PHASE_DECISION - nominal_trailer(FIRST_SLOT) == link.LATENCY_L_MIN == 114
 
 
 @pytest.mark.parametrize("absent", CASE_LANES)
@@ -278,6 +285,7 @@ def test_case_lane_disabled_during_search(case_raws, absent):
     lock = link.predict_lock(lane_frames, Q0, SLOT, enable)
     assert lock.locked and lock.count == N_LANES - 1 and lock.lanes == enable.initial
     assert lock.first_event == BASE + 81 * FIRST_SLOT + 4 and lock.first_bcid == BCID0 + 45
+    assert lock.first_event + link.PHASE_DECISION - nominal_trailer(FIRST_SLOT) == link.LATENCY_L_MAX == 120
     # LOCKED rises at phase -3 and the enable write completes by phase 7
     enable.log(lock.first_event + 7, ALL)
     for n, verdicts in case_events(lane_frames, lock, case_raws, enable).items():
@@ -295,6 +303,7 @@ def test_case_lane_bad_crc_during_search(case_raws, absent, moved):
     lock = link.predict_lock(lane_frames, Q0, SLOT, ALL)
     assert lock.locked and lock.count == N_LANES - 1
     assert lock.first_event == BASE + 81 * FIRST_SLOT + 4 and lock.first_bcid == BCID0 + 45
+    assert lock.first_event + link.PHASE_DECISION - nominal_trailer(FIRST_SLOT) == link.LATENCY_L_MAX == 120
     for n, verdicts in case_events(lane_frames, lock, case_raws).items():
         assert bad_lanes(verdicts) == ({} if n >= moved else {absent: towers.CRC}), f"slot {n}"
 
@@ -310,6 +319,7 @@ def test_header_limits_around_the_lock(case_raws, offset, verdict):
     lane_frames = case_frames(case_raws, start_of)
     lock = link.predict_lock(lane_frames, Q0, SLOT, ALL)
     assert lock.locked and lock.count == N_LANES and lock.first_event == BASE + 81 * FIRST_SLOT
+    assert lock.first_event + link.PHASE_DECISION - nominal_trailer(FIRST_SLOT) == link.LATENCY_AT_LOCK == 116
     for n, verdicts in case_events(lane_frames, lock, case_raws).items():
         assert bad_lanes(verdicts) == ({} if verdict == towers.GOOD else {7: verdict}), f"slot {n}"
 
@@ -361,7 +371,8 @@ def test_timebase_matches_package(tmp_path):
         "FRAME_WORDS": frames.FRAME_WORDS, "PHASE_TRAILER": link.PHASE_TRAILER,
         "PHASE_ROW0_DUE": link.PHASE_ROW0_DUE, "PHASE_VERDICT": link.PHASE_VERDICT,
         "PHASE_RELEASE": link.PHASE_RELEASE, "PHASE_RHO": link.PHASE_RHO,
-        "PHASE_DECISION": link.PHASE_DECISION, "LATENCY_L": link.LATENCY_L,
+        "PHASE_DECISION": link.PHASE_DECISION, "LATENCY_L_MIN": link.LATENCY_L_MIN,
+        "LATENCY_L_MAX": link.LATENCY_L_MAX,
         "LOCK_WINDOW_A": link.WINDOW_A, "LOCK_WINDOW_B": link.WINDOW_B, "LOCK_RECORD_END": link.RECORD_END,
         "LOCK_START_MIN": link.START_MIN, "BCID_STEP": frames.BCID_STEP, "ORBIT_DEFAULT": frames.ORBIT_DEFAULT,
     }

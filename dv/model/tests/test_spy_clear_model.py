@@ -163,9 +163,13 @@ def test_counted_after_clear_boundaries():
     assert regs.counted_after_clear(1000, 1083, "lane") is False
     assert regs.counted_after_clear(1000, 1139, "tower") is True
     assert regs.counted_after_clear(1000, 1171, "tower") is False
-    assert regs.counted_after_clear(1000, 1188, "decision") is None
-    assert regs.counted_after_clear(1000, 1189, "decision") is False
-    assert regs.counted_after_clear(1000, 1190, "drop") is None
+    assert regs.counted_after_clear(1000, 1181, "decision") is True
+    assert regs.counted_after_clear(1000, 1182, "decision") is None
+    assert regs.counted_after_clear(1000, 1184, "decision") is None
+    assert regs.counted_after_clear(1000, 1185, "decision") is False
+    assert regs.counted_after_clear(1000, 1182, "drop") is True
+    assert regs.counted_after_clear(1000, 1186, "drop") is None
+    assert regs.counted_after_clear(1000, 1187, "drop") is False
 
 
 def test_clear_between_counting_ranges():
@@ -206,8 +210,8 @@ def test_clear_event_without_figures_is_not_open():
 
 
 def test_clear_two_open_events():
-    # clock 187: A at phase 187 (decision and drop open), B at phase 106 (lane cleared)
-    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (187,))
+    # clock 183: A at phase 183 (decision and drop open), B at phase 102 (lane cleared)
+    options, open_events = regs.allowed_after_clear([EVENT_A, EVENT_B], (183,))
     assert open_events["decision"] == [0] and open_events["drop"] == [0]
     assert sorted(nonzero(values).get(0x0910, 0) for values in options["decision"]) == [1, 2]
     assert sorted(nonzero(values).get(0x0918, 0) for values in options["drop"]) == [0, 1]

@@ -527,8 +527,8 @@ def settings_from_staging(words):
 COUNT_PHASES = {
     "lane": (74, 82),
     "tower": (139, 170),
-    "decision": (185, 188),
-    "drop": (186, 190),
+    "decision": (181, 184),
+    "drop": (182, 186),
 }
 
 

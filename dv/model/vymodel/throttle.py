@@ -8,7 +8,7 @@ VETO_GLOBAL = 2
 VETO_NO_ITEM = 3
 
 # DAQ busy counts at the level it had in the clock three before the decision
-# pulse (phase 182), which the rising edge ending that clock samples into the
+# pulse (phase 178), which the rising edge ending that clock samples into the
 # synchronizer.
 BUSY_SAMPLE_LEAD = 3
 

@@ -85,10 +85,10 @@ async def wait_new_decision(tb, count, budget=2000):
 # COUNTER CLEAR AT THE COUNTING PHASES
 # Every clear lands at a phase of event E4, the fifth event of a run. E4 counts
 # its lane errors at phases 74 to 82, E3 its towers at 139 to 170 (58 to 89 of
-# E4), and E2 its decision at 185 to 188 and its room check at 186 to 190
-# (23 to 28 of E4). Each group is hit on its first phase, inside its range and
+# E4), and E2 its decision at 181 to 184 and its room check at 182 to 186
+# (19 to 24 of E4). Each group is hit on its first phase, inside its range and
 # one clock after its last phase.
-CLEAR_PHASES = [23, 24, 27, 29, 58, 74, 82, 83, 90]
+CLEAR_PHASES = [19, 20, 23, 25, 58, 74, 82, 83, 90]
 RANGE_EVENT = {"lane": 4, "tower": 3, "decision": 2, "drop": 2}
 RUN_EVENTS = 6                  # E0 to E5 decided, RUN cleared at phase 30 of E5
 
@@ -264,7 +264,7 @@ async def clear_at_phases(dut, phases):
 # sample and the long seeds share the rest, so that together they hit every phase.
 EVERY_PHASE = sorted({first + offset - EVENT_CLKS * (4 - RANGE_EVENT[group])
                       for group, (first, last) in regs.COUNT_PHASES.items() for offset in range(last - first + 1)})
-CI_SAMPLE = [25, 26, 28, 60, 73, 77, 79, 89]
+CI_SAMPLE = [21, 22, 24, 60, 73, 77, 79, 89]
 LONG_CFG = Path(__file__).resolve().parent / "long" / "test.cfg"
 
 

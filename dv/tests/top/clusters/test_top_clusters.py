@@ -12,7 +12,7 @@ from vymodel.mass import m2_code
 from vymodel.settings import ClusCond, Settings
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, seed, spread_skews
-from vytb.top import (EVENT_CLKS, LATENCY_L, N_LANES, N_PHI, N_ROWS, PHASE_DECISION, PHASE_TRAILER, RELEASE_ROW0,
+from vytb.top import (EVENT_CLKS, LATENCY_AT_LOCK, N_LANES, N_PHI, N_ROWS, PHASE_DECISION, PHASE_TRAILER, RELEASE_ROW0,
                       LaneFrame, assert_clean, check_counters, check_run, commit_bank_options, wait_decisions)
 
 # Candidates are seeded in the central rows alone. The cluster maps below place
@@ -990,7 +990,7 @@ def random_plan(seed_value, n_events):
 def random_verify(plan, result, bench):
     seen = bench.decisions.seen
     latencies = {dec.cycle - (exp.phase0 + PHASE_TRAILER) for dec, exp in zip(seen, result.expected)}
-    assert latencies == {LATENCY_L}, f"latencies {latencies}"
+    assert latencies == {LATENCY_AT_LOCK}, f"latencies {latencies}"
     assert len(result.segments) == 1 and all(b.cycle - a.cycle == EVENT_CLKS for a, b in zip(seen, seen[1:]))
     assert all(int((exp.front.cond.et > 0).sum()) == N_ROWS * N_PHI for exp in sent_expected(result, bench))
     counts = found_counts(result)
@@ -1005,7 +1005,8 @@ def random_verify(plan, result, bench):
 async def test_random_full_occupancy(dut):
     """Towers on every lane in every event, random em bits, thresholds and isolation tables, menus
     that combine e/gamma and tau terms with jets, HT, MHT and mass windows: every event decided at
-    L = 120 one per 81 clocks, and every record leaves back to back with tready high."""
+    phase 181 (116 clocks after the trailer at the lock) one per 81 clocks, and every record leaves
+    back to back with tready high."""
     plan = random_plan(seed(), 200 if LONG else 14)
     run = ClusterRun(dut, plan.n_events, backpressure=0.0)
     await run.start(plan.settings[0], plan.iso)

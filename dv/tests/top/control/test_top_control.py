@@ -37,7 +37,7 @@ async def check_counters_after_clear(tb, result, clear_done):
     return errors, got, splits
 
 
-CLEAR_PHASES = [7, 32, 52, 112, 130, 175, 184, 189] if LONG else [32, 112, 175]
+CLEAR_PHASES = [7, 32, 52, 112, 130, 175, 180, 185] if LONG else [32, 112, 175]
 
 
 @cocotb.test()

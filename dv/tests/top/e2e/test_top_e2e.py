@@ -6,7 +6,7 @@ import vytb  # noqa: F401
 from vymodel import frames, regs, towers
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, spread_skews
-from vytb.top import (EVENT_CLKS, FRAME_WORDS, JITTER_MAX, LATENCY_L, N_LANES, N_PHI, N_ROWS, PHASE_BUSY,
+from vytb.top import (EVENT_CLKS, FRAME_WORDS, JITTER_MAX, LATENCY_AT_LOCK, N_LANES, N_PHI, N_ROWS, PHASE_BUSY,
                       PHASE_DECISION, PHASE_TRAILER, RELEASE_ROW0, SKEW_MAX, LaneFrame, assert_clean,
                       check_counter_clear, check_counters, check_run, commit_bank_options,
                       commit_under_traffic)
@@ -64,7 +64,9 @@ class RandomLanes:
 
 @cocotb.test()
 async def test_latency_every_event(dut):
-    """L on every event for clean, corrupt and saturated events, records back to back (DR7)."""
+    """L on every event for clean, corrupt and saturated events, records back to back (DR7): the decision 116
+    clocks after the trailer at the lock and L clocks after the nominal trailer, L at most 120 and the same for
+    every event."""
     sc = Scenario(dut, backpressure=0.0)
     await sc.start(menu_settings())
     skews = spread_skews(sc.rng)
@@ -79,8 +81,9 @@ async def test_latency_every_event(dut):
     await sc.run_at(0, 40)
     result = await sc.finish()
     latencies = {dec.cycle - (exp.phase0 + PHASE_TRAILER) for dec, exp in zip(sc.tb.decisions.seen, result.expected)}
-    dut._log.info(f"L over {len(result.expected)} events: {sorted(latencies)}")
-    assert latencies == {LATENCY_L}, f"latency {latencies}"
+    dut._log.info(f"latency from the trailer at the lock over {len(result.expected)} events: {sorted(latencies)}")
+    assert latencies == {LATENCY_AT_LOCK}, f"latency {latencies}"
+    sc.check_nominal_latency()
     assert not any(result.dropped), "record dropped without backpressure"
     flags = [exp.front.quality_flags for exp in result.expected]
     assert any(f & towers.QF_SATURATED for f in flags) and any(f & towers.QF_CRC for f in flags)
@@ -277,7 +280,8 @@ async def test_hot_tower_and_manual_mask(dut):
 
 @cocotb.test()
 async def test_busy_sampling(dut):
-    """DAQ busy counts only where it is high in phase 182 of the event, three clocks before the decision."""
+    """One-clock busy pulses at phases 175 to 180: busy counts only where it is high in phase 178 of the event,
+    three clocks before the decision."""
     sc = Scenario(dut, backpressure=0.0)
     settings = menu_settings()
     for bucket in settings.bucket:

@@ -8,7 +8,7 @@ from vymodel.geometry import N_PHI, N_TOWERS
 from vymodel.settings import GLOBAL_BUCKET
 from vytb.clock import cycle
 from vytb.scenario import LONG, seed, spread_skews
-from vytb.top import (EVENT_CLKS, LATENCY_L, ON_TIME_LATE, PHASE_TRAILER, RELEASE_ROW0, LaneFrame, assert_clean,
+from vytb.top import (EVENT_CLKS, LATENCY_AT_LOCK, ON_TIME_LATE, PHASE_TRAILER, RELEASE_ROW0, LaneFrame, assert_clean,
                       check_run, split_segments)
 
 LEAD_IN = 8
@@ -175,8 +175,8 @@ def latency_shapes(rng):
 
 @cocotb.test()
 async def test_latency_and_throughput(dut):
-    """L = 120 (decision at phase 185) on clean, corrupt, late, saturated and full-forward events, one event
-    every 81 clocks, one decision and one record each, none dropped."""
+    """Decision at phase 181, 116 clocks after the trailer at the lock, on clean, corrupt, late, saturated
+    and full-forward events, one event every 81 clocks, one decision and one record each, none dropped."""
     n = 150 if LONG else 20
     runs = Sessions(dut, budget=6000 + 81 * (n + 30))
     rng = np.random.default_rng(seed() * 37 + 11)
@@ -198,8 +198,8 @@ async def test_latency_and_throughput(dut):
     tb = runs.sc.tb
     events = sent(result)
     latencies = {dec.cycle - (exp.phase0 + PHASE_TRAILER) for dec, exp in zip(tb.decisions.seen, result.expected)}
-    dut._log.info(f"L over {len(result.expected)} events: {sorted(latencies)}")
-    assert latencies == {LATENCY_L}, f"latency {latencies}"
+    dut._log.info(f"latency from the trailer at the lock over {len(result.expected)} events: {sorted(latencies)}")
+    assert latencies == {LATENCY_AT_LOCK}, f"latency {latencies}"
     assert len(split_segments(tb.decisions.seen)) == 1, "decisions not one event apart"
     steps = {b.cycle - a.cycle for a, b in zip(tb.decisions.seen, tb.decisions.seen[1:])}
     assert steps == {EVENT_CLKS}, f"decision spacing {steps}"

@@ -223,6 +223,7 @@ async def test_lock_with_jitter(dut):
     dut._log.info(f"lock count {result.lock.count}, verdicts of the first event "
                   f"{[towers.VERDICT_NAMES[v] for v in result.expected[0].verdicts]}")
     expect_verdicts(result, lambda e, exp, lane: GOOD if sender_index(sc, exp) < 16 else None)
+    sc.check_nominal_latency()
 
 
 @cocotb.test()
@@ -237,6 +238,7 @@ async def test_lock_one_lane_far_late(dut):
     result = await sc.finish()
     expect_verdicts(result, lambda e, exp, lane: (LATE if lane == 17 else GOOD)
                     if sender_index(sc, exp) < 11 else None)
+    sc.check_nominal_latency()
 
 
 @cocotb.test()
@@ -251,6 +253,7 @@ async def test_lock_earliest_lane_bad_crc(dut):
     result = await sc.finish()
     expect_verdicts(result, lambda e, exp, lane: (towers.CRC if lane == 6 else GOOD)
                     if sender_index(sc, exp) < 12 else None)
+    sc.check_nominal_latency()
 
 
 @cocotb.test()
@@ -265,6 +268,7 @@ async def test_lock_first_lane_wrong_crossing_id(dut):
     result = await sc.finish()
     expect_verdicts(result, lambda e, exp, lane: (towers.HEADER if lane == 0 else GOOD)
                     if sender_index(sc, exp) < 12 else None)
+    sc.check_nominal_latency()
 
 
 @cocotb.test()
@@ -283,6 +287,7 @@ async def test_lock_first_lane_misses_search_frame(dut):
                   f"{sc.phase0(missing) - t_run})")
     result = await sc.finish()
     expect_verdicts(result, lambda e, exp, lane: GOOD if sender_index(sc, exp) < 12 else None)
+    sc.check_nominal_latency()
 
 
 @cocotb.test()

@@ -7,7 +7,7 @@ from vymodel import link, regs, towers
 from vytb.clock import cycle, watchdog
 from vytb.scenario import menu_settings, physics_towers, seed
 from vytb.top import (ALL_LANES, EVENT_CLKS, JITTER_MAX, N_LANES, PHASE_DECISION, SKEW_MAX, LaneFrame, TopBench,
-                      check_counters, check_run)
+                      check_counters, check_run, nominal_latency)
 
 GOOD = towers.GOOD
 NAMES = towers.VERDICT_NAMES
@@ -17,6 +17,7 @@ BCID0 = 3100
 LATE_KIND = 4             # LANE_ERR counter of late verdicts
 RUN_BUDGET = 30000        # clocks of one run, reset and initialization included
 ABSENT_LANES = (0, 35, 17) if seed() == 1 else (0, 35, 6 + seed() % 28)
+LATENCY_LANE = 17         # the one lane at its nominal header in the latency cases
 
 
 class GridSender:
@@ -76,8 +77,8 @@ async def stop_after_frames(tb, sender):
 
 
 def check_timing(tb, sender, offset):
-    """Every decision at phase 185 of an event whose phase 0 lies offset clocks from its slot's
-    nominal header, with that slot's crossing ID, one event after another."""
+    """Every decision at PHASE_DECISION of an event whose phase 0 lies offset clocks from its
+    slot's nominal header, with that slot's crossing ID, one event after another."""
     errors = []
     decisions = [dec for dec in tb.decisions.seen if sender.slot_of(dec.cycle - PHASE_DECISION) < sender.slots]
     if not decisions:
@@ -90,6 +91,29 @@ def check_timing(tb, sender, offset):
             errors.append(f"decision {index} at clock {dec.cycle} with crossing ID {dec.bcid}, expected clock "
                           f"{want} (slot {n}) with crossing ID {sender.bcid(n)}")
     return errors
+
+
+def check_latency(dut, tb, sender):
+    """Every decision L clocks after the nominal trailer of the slot its crossing ID names, L the
+    same for every event and inside the specified range. Returns L by decision and the errors."""
+    headers = {sender.bcid(n): sender.nominal(n) for n in range(sender.slots)}
+    latencies, errors = nominal_latency(tb.decisions.seen, headers)
+    dut._log.info(f"decisions {sorted(set(latencies))} clocks after the nominal trailer")
+    return latencies, errors
+
+
+def check_events(tb, sender):
+    """Exactly one decision for every slot from the first decided one to the last, found by crossing
+    ID alone, so that no event is lost or decided twice."""
+    slot_of_bcid = {sender.bcid(n): n for n in range(sender.slots)}
+    slots = [slot_of_bcid.get(dec.bcid) for dec in tb.decisions.seen]
+    if not slots:
+        return ["no decision"]
+    if None in slots:
+        return [f"decisions with crossing IDs {[dec.bcid for dec in tb.decisions.seen]}, not all sent"]
+    if slots != list(range(slots[0], sender.slots)):
+        return [f"decisions of slots {slots}, expected one for each slot from {slots[0]} to {sender.slots - 1}"]
+    return []
 
 
 def check_intent(sender, result, wanted):
@@ -136,6 +160,8 @@ async def finish(dut, tb, sender, result_args, offset, wanted, lane_bits_of):
     if not result.errors:
         checks["counters"] = await check_counters(tb, result)
     checks["decision timing"] = check_timing(tb, sender, offset)
+    checks["latency"] = check_latency(dut, tb, sender)[1]
+    checks["events"] = check_events(tb, sender)
     checks["verdicts"] = check_intent(sender, result, wanted)
     checks["quality words"] = record_errors(tb, sender, result, lane_bits_of)
     checks["late counters"] = [f"lane {lane}: LANE_ERR late counter reads {count}" for lane, count in enumerate(late)
@@ -158,7 +184,8 @@ async def finish(dut, tb, sender, result_args, offset, wanted, lane_bits_of):
 async def test_lock_on_jitter_then_skews(dut):
     """Every lane sends its frames 2 clocks early from the RUN write until LOCKED reads 1 and at
     its static skew (lane mod 5, 0 to 4) from then on: phase 0 falls 2 clocks before the
-    nominal header, every lane is good in every event and decisions come at phase 185 of it."""
+    nominal header, every lane is good in every event and decisions come at PHASE_DECISION of
+    it, 114 clocks after the nominal trailer."""
     tb = TopBench(dut, seed(), backpressure=0.0)
     cocotb.start_soon(watchdog(dut.clk_i, RUN_BUDGET, "lock case"))
     rng = tb.rng
@@ -254,3 +281,84 @@ async def test_lock_without_crc_bad_lane(dut):
     """A lane 4 clocks ahead of the others, with a CRC error in every frame it sends until
     LOCKED reads 1, is good from its first clean frame on, with its header at phase -4."""
     await absent_lanes(dut, disabled=False)
+
+
+# DECISION LATENCY ON A LATE LOCK
+async def late_lock_latency(dut, disabled):
+    """Default settings and RUN as soon as INIT_DONE is set. Lane LATENCY_LANE sends at the
+    nominal header and the other 35 lanes 4 clocks after it, so the lock falls on the late
+    headers. During the search the lane is disabled or flips a CRC bit in every frame."""
+    tb = TopBench(dut, seed(), backpressure=0.0)
+    cocotb.start_soon(watchdog(dut.clk_i, RUN_BUDGET, "latency case"))
+    lane = LATENCY_LANE
+    await tb.reset()
+    await tb.wait_init()
+    locked = False
+    bad = set()
+
+    def lane_frame(n, other):
+        if other != lane:
+            return LaneFrame(skew=SKEW_MAX)
+        if not disabled and not locked:
+            bad.add(n)
+            return LaneFrame(error="crc")
+        return LaneFrame()
+    sender = GridSender(tb, tb.rng, cycle() + 30, lane_frame)
+
+    # registers of the search
+    addr, shift = (regs.LANE_ENABLE_HI, 32) if lane >= 32 else (regs.LANE_ENABLE_LO, 0)
+    enable = link.Register(ALL_LANES)
+    slot = link.Register(tb.slot)
+    if disabled:
+        without = ALL_LANES & ~(1 << lane)
+        enable.log(await tb.write(addr, without >> shift & 0xFFFFFFFF), without)
+    await tb.set_run(1)
+    seen = await wait_locked(tb)
+    locked = True
+    enabled_at = None
+    if disabled:
+        enabled_at = await tb.write(addr, ALL_LANES >> shift & 0xFFFFFFFF)
+        enable.log(enabled_at, ALL_LANES)
+    dut._log.info(f"lane {lane} {'disabled' if disabled else 'with CRC errors'} in the search, LOCKED read at "
+                  f"clock {seen}" + (f", enabled at {enabled_at}" if disabled else f", bad frames in slots "
+                                     f"{sorted(bad)}"))
+
+    # The frame of the first event starts at its phase -4, before LOCKED can rise, so with CRC
+    # errors that event alone keeps one.
+    def wanted(n, other):
+        return towers.CRC if other == lane and n in bad else GOOD
+
+    def lane_bits_of(n):
+        if wanted(n, lane) == GOOD:
+            return 0, 0
+        return 1 << lane, towers.QF_LANE_ERROR | towers.QF_CRC
+    result_args = {"enable": enable, "slot": slot, "prepare_model": events_take(enable, slot)} if disabled else {}
+    errors = await finish(dut, tb, sender, result_args, SKEW_MAX, wanted, lane_bits_of)
+
+    slot_of_bcid = {sender.bcid(n): n for n in range(sender.slots)}
+    first = slot_of_bcid.get(tb.decisions.seen[0].bcid) if tb.decisions.seen else None
+    kept_bad = sorted(n for n in bad if first is not None and n >= first)
+    if kept_bad not in ([], [first]):
+        text = f"slots {kept_bad} decided with a CRC error on lane {lane}, expected the first ({first}) at most"
+        dut._log.error(text)
+        errors.append(text)
+    return errors
+
+
+@cocotb.test()
+async def test_latency_lane_disabled_in_search(dut):
+    """Lane 17 at its nominal header, the other 35 lanes 4 clocks later, lane 17 disabled until
+    LOCKED reads 1, default settings: every decision comes the same number of clocks, at most
+    120, after the nominal trailer, every lane is good in every event and every event from the
+    lock on is decided once."""
+    errors = await late_lock_latency(dut, disabled=True)
+    assert not errors, f"{len(errors)} mismatches"
+
+
+@cocotb.test()
+async def test_latency_lane_crc_bad_in_search(dut):
+    """As test_latency_lane_disabled_in_search, with lane 17 enabled and one CRC bit flipped in
+    every frame it sends until LOCKED reads 1: the same latency checks, and only the first event
+    decided keeps a CRC error on lane 17."""
+    errors = await late_lock_latency(dut, disabled=False)
+    assert not errors, f"{len(errors)} mismatches"

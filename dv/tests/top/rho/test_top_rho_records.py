@@ -9,7 +9,7 @@ from rho.rho_bench import (EG, KIND_NAMES, RHO_ONE, TAU, RhoRuns, candidate_at, 
 from vymodel import towers
 from vymodel.geometry import N_PHI
 from vytb.scenario import LONG, seed, spread_skews
-from vytb.top import (EVENT_CLKS, LATENCY_L, PHASE_TRAILER, LaneFrame, assert_clean, check_counters, check_run,
+from vytb.top import (EVENT_CLKS, LATENCY_AT_LOCK, PHASE_TRAILER, LaneFrame, assert_clean, check_counters, check_run,
                       split_segments)
 
 CRC_LANE = 21             # phi 42 and 43
@@ -221,8 +221,9 @@ async def test_rho_alternating_isolation(dut):
 # L, THROUGHPUT AND THE RECORD
 @cocotb.test()
 async def test_rho_latency_and_throughput(dut):
-    """L = 120 and one event every 81 clocks in RHO mode with a level that changes from event to event, every
-    record of 60 words back to back with format 4 and its own RHO and G, none dropped."""
+    """Decision 116 clocks after the trailer at the lock and one event every 81 clocks in RHO mode with a
+    level that changes from event to event, every record of 60 words back to back with format 4 and its
+    own RHO and G, none dropped."""
     n = 120 if LONG else 24
     rng = np.random.default_rng(seed() * 307 + 5)
     s = rho_settings(cap=int(rng.integers(8, 16)), pu_mode=1)
@@ -235,8 +236,8 @@ async def test_rho_latency_and_throughput(dut):
     result = await runs.run(s, lambda k: words[k], n, lane_frame=alternating_frames(skews), record_timing=True)
     tb = runs.sc.tb
     latencies = {dec.cycle - (exp.phase0 + PHASE_TRAILER) for dec, exp in zip(tb.decisions.seen, result.expected)}
-    dut._log.info(f"L over {len(result.expected)} events: {sorted(latencies)}")
-    assert latencies == {LATENCY_L}, f"latency {latencies}"
+    dut._log.info(f"latency from the trailer at the lock over {len(result.expected)} events: {sorted(latencies)}")
+    assert latencies == {LATENCY_AT_LOCK}, f"latency {latencies}"
     assert len(split_segments(tb.decisions.seen)) == 1, "decisions not one event apart"
     steps = {b.cycle - a.cycle for a, b in zip(tb.decisions.seen, tb.decisions.seen[1:])}
     assert steps == {EVENT_CLKS}, f"decision spacing {steps}"

@@ -7,7 +7,7 @@ from topo.topo_bench import (CODE_SATURATED, FORWARD_ROWS, JET_MHT_ALONE, TRIJET
                              random_jets, topo_settings, trijets_of)
 from vymodel.record import REC_WORDS
 from vytb.scenario import LONG, seed, spread_skews
-from vytb.top import (EVENT_CLKS, LATENCY_L, PHASE_TRAILER, LaneFrame, assert_clean, check_counters, check_run,
+from vytb.top import (EVENT_CLKS, LATENCY_AT_LOCK, PHASE_TRAILER, LaneFrame, assert_clean, check_counters, check_run,
                       split_segments)
 
 
@@ -23,8 +23,9 @@ def special_shapes():
 
 @cocotb.test()
 async def test_topo_latency_and_throughput(dut):
-    """L = 120 and one event every 81 clocks with trijet and jet-MHT items firing; every record has 60 words
-    back to back, format 4 and word 59 as the model, none dropped."""
+    """Decision 116 clocks after the trailer at the lock and one event every 81 clocks with trijet and
+    jet-MHT items firing; every record has 60 words back to back, format 4 and word 59 as the model, none
+    dropped."""
     n = 150 if LONG else 24
     rng = np.random.default_rng(seed() * 911 + 23)
     patterns = [random_jets(rng, int(rng.integers(3, 11))) for _ in range(n)]
@@ -37,8 +38,8 @@ async def test_topo_latency_and_throughput(dut):
                             record_timing=True)
     tb = runs.sc.tb
     latencies = {dec.cycle - (exp.phase0 + PHASE_TRAILER) for dec, exp in zip(tb.decisions.seen, result.expected)}
-    dut._log.info(f"L over {len(result.expected)} events: {sorted(latencies)}")
-    assert latencies == {LATENCY_L}, f"latency {latencies}"
+    dut._log.info(f"latency from the trailer at the lock over {len(result.expected)} events: {sorted(latencies)}")
+    assert latencies == {LATENCY_AT_LOCK}, f"latency {latencies}"
     assert len(split_segments(tb.decisions.seen)) == 1, "decisions not one event apart"
     steps = {b.cycle - a.cycle for a, b in zip(tb.decisions.seen, tb.decisions.seen[1:])}
     assert steps == {EVENT_CLKS}, f"decision spacing {steps}"

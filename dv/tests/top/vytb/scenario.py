@@ -8,7 +8,8 @@ from vymodel import frames, towers
 from vymodel.mass import m2_code
 from vymodel.settings import Settings
 from vytb.clock import cycle, watchdog
-from vytb.top import EVENT_CLKS, N_LANES, N_PHI, N_ROWS, SKEW_MAX, TopBench, assert_clean, check_counters, check_run
+from vytb.top import (EVENT_CLKS, N_LANES, N_PHI, N_ROWS, SKEW_MAX, TopBench, assert_clean, check_counters, check_run,
+                      nominal_latency)
 
 LONG = vytb.long_run()
 SLOT = 5
@@ -149,6 +150,20 @@ class Scenario:
         """Set RUN so that the write completes near phase `phase` of sender event `event`."""
         await self.tb.wait_cycle(self.phase0(event) + phase - 6)
         return await self.tb.set_run(1)
+
+    def check_nominal_latency(self, events_after=8):
+        """Every decision L clocks after the nominal trailer of its sender event, L the same for the
+        whole run and inside the specified range. Events decided after the last frames keep the
+        sender's grid, so the map runs events_after events past them."""
+        count = self.n_sent + events_after
+        headers = {(self.bcid0 + 9 * k) % self.tb.orbit: self.phase0(k) for k in range(count)}
+        assert len(headers) == count, "crossing IDs repeat within the run"
+        latencies, errors = nominal_latency(self.tb.decisions.seen, headers)
+        self.dut._log.info(f"decisions {sorted(set(latencies))} clocks after the nominal trailer")
+        for text in errors:
+            self.dut._log.error(text)
+        assert not errors, f"{len(errors)} latency mismatches"
+        return latencies
 
     async def finish(self, counters=False, **check_args):
         await self.tb.drain()

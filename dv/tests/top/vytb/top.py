@@ -31,12 +31,15 @@ LOCK_SPAN = JITTER_MAX + SKEW_MAX
 ON_TIME_EARLY = LOCK_SPAN  # earliest on-time header, in clocks before phase 0
 ON_TIME_LATE = LOCK_SPAN   # latest on-time header, in clocks after phase 0
 PERIOD_LEAD = 4           # period start, in clocks before phase 0
-PHASE_TRAILER = 65        # trailer at the lock, the latency reference
+PHASE_TRAILER = 65        # trailer at the lock
 PHASE_RELEASE = 75        # release of row 0
 RELEASE_LAST = PHASE_RELEASE + N_ROWS - 1
-PHASE_DECISION = 185
+PHASE_DECISION = 181
 PHASE_BUSY = PHASE_DECISION - 3   # DAQ busy sampled at the edge that ends this phase
-LATENCY_L = 120
+LATENCY_AT_LOCK = PHASE_DECISION - PHASE_TRAILER   # 116, decision after the trailer at the lock
+NOMINAL_TRAILER = FRAME_WORDS - 1   # trailer of a clean frame, in clocks after its nominal header
+LATENCY_L_MIN = 114       # L, decision after the nominal trailer, with phase 0 at the jitter limit
+LATENCY_L_MAX = 120       # L with phase 0 on headers SKEW_MAX late
 RECORD_DELAY_MIN = 63     # decision to word 0 of its record, at the earliest
 ALL_LANES = (1 << N_LANES) - 1
 
@@ -810,7 +813,8 @@ def model_geometry_errors():
     pairs += [(name, getattr(link, name, None), value) for name, value in (
         ("SKEW_MAX", SKEW_MAX), ("JITTER_MAX", JITTER_MAX), ("ON_TIME_EARLY", ON_TIME_EARLY),
         ("ON_TIME_LATE", ON_TIME_LATE), ("PERIOD_LEAD", PERIOD_LEAD), ("PHASE_TRAILER", PHASE_TRAILER),
-        ("PHASE_RELEASE", PHASE_RELEASE), ("PHASE_DECISION", PHASE_DECISION), ("LATENCY_L", LATENCY_L))]
+        ("PHASE_RELEASE", PHASE_RELEASE), ("PHASE_DECISION", PHASE_DECISION),
+        ("LATENCY_AT_LOCK", LATENCY_AT_LOCK), ("LATENCY_L_MIN", LATENCY_L_MIN), ("LATENCY_L_MAX", LATENCY_L_MAX))]
     return [f"reference model has {name} {got}, the testbench {want}" for name, got, want in pairs if got != want]
 
 
@@ -838,6 +842,32 @@ def _event_any(model, p0, bcid, event_num, choices, busy, dec, records=None):
 def _verdict_text(verdicts):
     bad = {lane: towers.VERDICT_NAMES[v] for lane, v in enumerate(verdicts) if v}
     return str(bad) if bad else "all good"
+
+
+def nominal_latency(decisions, nominal_headers):
+    """L of every decision, taken from the nominal trailer of the event its crossing ID names.
+
+    nominal_headers maps the crossing ID of every event sent to its nominal header clock. Only
+    decision clocks and crossing IDs are used, so the figures do not rest on PHASE_DECISION.
+    Returns the latencies in decision order and the errors: a crossing ID that no event was
+    sent with, an L outside LATENCY_L_MIN to LATENCY_L_MAX, or an L that changes in the run.
+    """
+    latencies = []
+    errors = []
+    for dec in decisions:
+        header = nominal_headers.get(dec.bcid)
+        if header is None:
+            errors.append(f"decision at clock {dec.cycle} with crossing ID {dec.bcid}, which no event was sent with")
+            continue
+        latencies.append(dec.cycle - (header + NOMINAL_TRAILER))
+    found = sorted(set(latencies))
+    outside = [value for value in found if not LATENCY_L_MIN <= value <= LATENCY_L_MAX]
+    if outside:
+        errors.append(f"decision {outside} clocks after the nominal trailer, expected {LATENCY_L_MIN} to "
+                      f"{LATENCY_L_MAX}")
+    if len(found) > 1:
+        errors.append(f"decision {found} clocks after the nominal trailer, expected one value for the run")
+    return latencies, errors
 
 
 def assert_clean(dut, result, what=""):
