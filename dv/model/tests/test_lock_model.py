@@ -346,6 +346,48 @@ def test_lanes_over_eight_clocks():
         assert bad_lanes(verdicts) == {lane: towers.LATE for lane in (7, 15, 23, 31)}, f"slot {n}"
 
 
+# A LANE OUTSIDE ITS SPAN DURING THE SEARCH
+# Lanes 1 to 35 keep to the jitter limit, 2 clocks before the nominal header. Lane 0 sends
+# `early` clocks before it until slot `moved` and at the jitter limit from then on.
+def out_of_span_frames(raws, early, moved):
+    def start_of(n, lane):
+        return BASE + 81 * n + (-early if lane == 0 and n < moved else -link.JITTER_MAX)
+    return case_frames(raws, start_of)
+
+
+@pytest.mark.parametrize("moved", (FIRST_SLOT, FIRST_SLOT + 1))
+def test_out_of_span_lane_wins_the_lock(case_raws, moved):
+    """Lane 0 at 8 clocks before nominal during the search: its header counts all 36 lanes and
+    wins, phase 0 falls 8 clocks before the nominal header, every lane is good afterwards and L
+    from the nominal trailer is 108, the lowest figure of the specification."""
+    lane_frames = out_of_span_frames(case_raws, 8, moved)
+    records = link.lock_records(lane_frames, Q0, SLOT, ALL)
+    lock = link.predict_lock(lane_frames, Q0, SLOT, ALL)
+    assert lock.locked and lock.count == N_LANES
+    assert {rec.lane for rec in records if rec.h == lock.h} == {0}
+    assert lock.first_event == BASE + 81 * FIRST_SLOT - 8 and lock.first_bcid == BCID0 + 45
+    for n, verdicts in case_events(lane_frames, lock, case_raws).items():
+        assert bad_lanes(verdicts) == {}, f"slot {n}"
+    assert lock.first_event + link.PHASE_DECISION - nominal_trailer(FIRST_SLOT) == 108
+
+
+@pytest.mark.parametrize("moved", (FIRST_SLOT, FIRST_SLOT + 1))
+def test_lane_nine_early_does_not_win(case_raws, moved):
+    """Lane 0 at 9 clocks before nominal during the search: its header counts lane 0 alone, so
+    the lock falls on the other 35 lanes at the jitter limit and L stays at 114. Lane 0 is good
+    once it is back at the jitter limit, and late in slot 5 while it is still 7 clocks before
+    phase 0."""
+    lane_frames = out_of_span_frames(case_raws, 9, moved)
+    records = link.lock_records(lane_frames, Q0, SLOT, ALL)
+    lock = link.predict_lock(lane_frames, Q0, SLOT, ALL)
+    assert lock.locked and lock.count == N_LANES - 1
+    assert 0 not in {rec.lane for rec in records if rec.h == lock.h}
+    assert lock.first_event == BASE + 81 * FIRST_SLOT - 2 and lock.first_bcid == BCID0 + 45
+    for n, verdicts in case_events(lane_frames, lock, case_raws).items():
+        assert bad_lanes(verdicts) == ({0: towers.LATE} if n < moved else {}), f"slot {n}"
+    assert lock.first_event + link.PHASE_DECISION - nominal_trailer(FIRST_SLOT) == 114
+
+
 # SKEW FIFO
 @pytest.mark.parametrize("offset", range(-6, 7))
 def test_skew_fifo_bound(offset):

@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 import vytb  # noqa: F401
-from run_changes.livesearch import ApbLog
+from run_changes.livesearch import ApbLog, ExactWriter
 from vymodel import frames, regs, spy, towers
 from vytb.clock import cycle
 from vytb.scenario import LONG, Scenario, hot_pair_towers, hot_settings, menu_settings, physics_towers, spread_skews
@@ -489,3 +489,175 @@ async def test_commit_copy_at_release_start(dut):
     carried = [(phase, sets.index(by_phase0[p0][0].settings), sets.index(by_phase0[p0 + EVENT_CLKS][0].settings))
                for p0, phase in targets]
     dut._log.info(f"copy phase and the set of the event and of the next one: {carried}")
+
+
+# COMMIT THAT WAITS FOR AN EVENT ON THE OLD BANK
+DECIDED_AFTER_RELEASE = 106   # decision pulse after the event's release start
+COPY_WAIT_MAX = 109           # copy clock to the latest copy of a commit that completes after it
+WAIT_SENT = 22
+
+
+class StatusReader:
+    """STATUS reads that hold the value of a chosen clock. A read holds the value of the second
+    clock of its access phase, 2 clocks before its pready."""
+
+    def __init__(self, tb, ports):
+        self.tb = tb
+        self.ports = ports
+        self.lead = None
+
+    async def read(self):
+        status = await self.tb.read(regs.STATUS)
+        done, write, addr = self.ports.transfers[-1]
+        assert (write, addr) == (0, regs.STATUS), f"APB log out of step: {self.ports.transfers[-1]}"
+        return done - 2, status
+
+    async def measure(self):
+        """Clocks from a read request at a rising edge to its pready, from three reads."""
+        leads = set()
+        for _ in range(3):
+            start = cycle() + 4
+            await self.tb.wait_cycle(start)
+            held, _ = await self.read()
+            leads.add(held + 2 - start)
+        assert len(leads) == 1, f"read completion varies by {sorted(leads)} clocks"
+        self.lead = leads.pop()
+
+    async def until(self, last):
+        """Reads back to back, then one aimed at clock last. Returns (clock held, STATUS) of each."""
+        reads = []
+        while cycle() + 2 * self.lead < last:
+            reads.append(await self.read())
+        assert cycle() <= last + 2 - self.lead, f"reads ran past the request for clock {last}"
+        await self.tb.wait_cycle(last + 2 - self.lead)
+        reads.append(await self.read())
+        assert reads[-1][0] == last, f"STATUS read held clock {reads[-1][0]}, aimed at {last}"
+        return reads
+
+
+def copy_by_rule(done, releases):
+    """Copy clock of a commit whose write completed at done and whose target bank is named by the
+    events released at releases. The copy comes in the clock after the first clock in which the
+    commit is pending and none of those events is in flight, up to its decision pulse included."""
+    return max([done] + [release + DECIDED_AFTER_RELEASE + 1 for release in releases]) + 1
+
+
+def bank_of_release(release, copies, initial):
+    """Bank an event carries: that of the last copy at least 2 clocks before its release."""
+    bank = initial
+    for clock, target, _ in copies:
+        if release >= clock + 2:
+            bank = target
+    return bank
+
+
+def copy_errors(reads, old, new, copy_clock):
+    """COMMIT_PENDING and ACTIVE_BANK of the reads around a copy: pending on the old bank up to the
+    copy clock, done on the new bank in the clock after it."""
+    errors = []
+    for clock, status in reads:
+        pending = bool(status & regs.STATUS_COMMIT_PENDING)
+        bank = int(bool(status & regs.STATUS_ACTIVE_BANK))
+        want = (True, old) if clock <= copy_clock else (False, new)
+        if (pending, bank) != want:
+            errors.append(f"STATUS {status:#x} held at clock {clock}: COMMIT_PENDING {int(pending)} ACTIVE_BANK "
+                          f"{bank}, expected {int(want[0])} and {want[1]} for the copy at {copy_clock}")
+    return errors
+
+
+@cocotb.test()
+async def test_commit_wait_after_copy(dut):
+    """A COMMIT that waits behind a pending one completes 2 clocks after its copy and is itself
+    copied no later than 109 clocks after that copy, once the event that carries the old bank is
+    decided. COMMIT_PENDING reads 1 and ACTIVE_BANK the old bank up to the copy clock. A second
+    pair, with the first copy at phase 74 so that the event released in the next clock keeps the
+    old bank, waits the full 109 clocks."""
+    sc = Scenario(dut, backpressure=0.0, budget=12000)
+    sets = [menu_settings()]
+    sets.append(other_bank_settings(sets[0]))
+    await sc.start(sets[0])
+    tb = sc.tb
+    writer = ExactWriter(tb)
+    reader = StatusReader(tb, writer.log)
+    await writer.measure(regs.COMMIT, 0)
+    await reader.measure()
+    initial = int(bool((await reader.read())[1] & regs.STATUS_ACTIVE_BANK))
+    skews = spread_skews(sc.rng)
+    sc.send(WAIT_SENT, lambda k, lane: LaneFrame(skew=skews[lane]), towers_of=lambda k: marked_towers(sc.rng))
+    await sc.run_at(0, 10)
+    first = await wait_decisions(tb, 1)
+    releases = [first.cycle - DECIDED_AFTER_RELEASE + EVENT_CLKS * k for k in range(2 * WAIT_SENT)]
+    copies = []            # (copy clock, bank, settings)
+    errors = []
+
+    def active():
+        return copies[-1][1] if copies else initial
+
+    def expected_copy(done):
+        """Copy clock by the rule, and the bank it fills."""
+        target = 1 - active()
+        last = copies[-1][0] if copies else done
+        named = [r for r in releases if r <= last + 1 and bank_of_release(r, copies, initial) == target]
+        return copy_by_rule(done, named), target
+
+    async def commit(settings, target_clock=None):
+        if settings is not None:
+            for addr, value in regs.settings_writes(settings, tb.settings):
+                await tb.write(addr, value)
+            tb.settings = settings.copy()
+        if target_clock is None:
+            await tb.write(regs.COMMIT, 1)
+            return writer.log.last_write(regs.COMMIT)
+        return await writer.write(regs.COMMIT, 1, target_clock)
+
+    # first pair: B pends on the bank that A left, C waits behind B
+    done = await commit(sets[1])
+    copies.append((*expected_copy(done), sets[1]))
+    assert copies[-1][0] == done + 1, f"COMMIT at {done} to a free bank, rule gives the copy at {copies[-1][0]}"
+    errors += copy_errors([await reader.read()], None, active(), copies[-1][0])
+    done_b = await commit(sets[0])
+    copy_b, bank_b = expected_copy(done_b)
+    done_c = await commit(None)
+    if done_c != copy_b + 2:
+        errors.append(f"waiting COMMIT completed at {done_c}, expected 2 clocks after the copy at {copy_b} of the "
+                      f"COMMIT at {done_b}")
+    copies.append((copy_b, bank_b, sets[0]))
+    copy_c, bank_c = expected_copy(done_c)
+    assert done_c + 1 < copy_c <= copy_b + COPY_WAIT_MAX, (
+        f"rule gives the copy at {copy_c} for a COMMIT at {done_c} after the copy at {copy_b}")
+    reads_c = await reader.until(copy_c + 1)
+    errors += copy_errors(reads_c, bank_b, bank_c, copy_c)
+    copies.append((copy_c, bank_c, sets[0]))
+
+    # second pair: D copied at phase 74 of an event, E right behind it
+    for addr, value in regs.settings_writes(sets[1], tb.settings):
+        await tb.write(addr, value)
+    tb.settings = sets[1].copy()
+    release = next(r for r in releases if r - 2 > copy_c + COPY_WAIT_MAX and r - 2 - writer.lead > cycle() + 2)
+    done_d = await commit(None, release - 2)
+    copy_d, bank_d = expected_copy(done_d)
+    assert copy_d == release - 1, f"rule gives the copy at {copy_d} for the COMMIT at {done_d}"
+    copies.append((copy_d, bank_d, sets[1]))
+    done_e = await commit(None)
+    copy_e, bank_e = expected_copy(done_e)
+    assert copy_e == copy_d + COPY_WAIT_MAX, f"rule gives the copy at {copy_e} after the copy at {copy_d}"
+    reads_e = await reader.until(copy_e + 1)
+    errors += copy_errors(reads_e, bank_d, bank_e, copy_e)
+    copies.append((copy_e, bank_e, sets[1]))
+    dut._log.info(f"copies at {[clock for clock, _, _ in copies]}: COMMIT C done {done_c - copy_b} clocks after "
+                  f"copy B and copied {copy_c - copy_b} after it, COMMIT E done {done_e - copy_d} clocks after copy D "
+                  f"(phase 74) and copied {copy_e - copy_d} after it; STATUS held at "
+                  f"{[clock - copy_b for clock, _ in reads_c]} clocks after copy B and "
+                  f"{[clock - copy_d for clock, _ in reads_e]} after copy D")
+
+    # every event carries the set of its bank
+    await tb.drain()
+    phase0s = [dec.cycle - PHASE_DECISION for dec in tb.decisions.seen]
+    result = check_run(tb, settings_options=lambda e: [bank_by_rule([(c, s) for c, _, s in copies], sets[0],
+                                                                    phase0s[e])])
+    errors += result.errors
+    if not result.errors and len(result.segments) != 1:
+        errors.append(f"{len(result.segments)} runs of decisions, expected one")
+    for text in errors[:30]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} mismatches"

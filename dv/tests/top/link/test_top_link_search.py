@@ -2,12 +2,12 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import vytb  # noqa: F401
-from run_changes.livesearch import events_take
+from run_changes.livesearch import ApbLog, events_take
 from vymodel import link, regs, towers
 from vytb.clock import cycle, watchdog
 from vytb.scenario import menu_settings, physics_towers, seed
-from vytb.top import (ALL_LANES, EVENT_CLKS, JITTER_MAX, N_LANES, PHASE_DECISION, SKEW_MAX, LaneFrame, TopBench,
-                      check_counters, check_run, nominal_latency)
+from vytb.top import (ALL_LANES, EVENT_CLKS, JITTER_MAX, LATENCY_L_MAX, N_LANES, PERIOD_LEAD, PHASE_DECISION,
+                      SKEW_MAX, LaneFrame, TopBench, check_counters, check_run, nominal_latency, split_segments)
 
 GOOD = towers.GOOD
 NAMES = towers.VERDICT_NAMES
@@ -361,4 +361,181 @@ async def test_latency_lane_crc_bad_in_search(dut):
     every frame it sends until LOCKED reads 1: the same latency checks, and only the first event
     decided keeps a CRC error on lane 17."""
     errors = await late_lock_latency(dut, disabled=False)
+    assert not errors, f"{len(errors)} mismatches"
+
+
+# LANES ENABLED AFTER A LOCK WITH NO LANE
+UNTIED_L_MIN = 108        # L of lanes enabled after a lock taken with no lane enabled
+UNTIED_L_MAX = 126
+UNTIED_LEAD = 6           # header before the lock's phase 0, the earliest on-time header
+PROBE_EVENT = 2           # event of the lock whose record places phase 0
+PROBE_MARGIN = 2          # probe clocks either side of the LOCKED reads
+UNTIED_EVENTS = 6         # events with frames before RESYNC
+UNTIED_SLOTS = 22         # slots with frames, before RESYNC and after it
+LINK_FLAGS = (towers.QF_LANE_ERROR | towers.QF_LATE | towers.QF_CRC | towers.QF_HEADER | towers.QF_LENGTH |
+              towers.QF_OVERFLOW)
+
+
+class LockGrid(GridSender):
+    """Frames on the grid of a lock whose first event has crossing ID 0, from slot `first` on."""
+
+    def __init__(self, tb, rng, base, lane_frame, first, slots):
+        self.first = first
+        super().__init__(tb, rng, base, lane_frame, slots)
+
+    def bcid(self, n):
+        return (link.BCID_STEP * n) % self.tb.orbit
+
+    async def _run(self):
+        for n in range(self.first, self.slots):
+            await self.tb.wait_cycle(self.nominal(n) - QUEUE_LEAD)
+            frames = [self.lane_frame(n, lane) for lane in range(N_LANES)]
+            self.tb.send_event(n, self.nominal(n), self.bcid(n), physics_towers(self.rng), frames)
+
+
+async def status_samples(tb, ports, until, budget):
+    """Read STATUS back to back until until(status) holds. Returns (sample clock, status) of every
+    read, the sample clock being the second clock of its access phase, 2 clocks before pready."""
+    reads = []
+    start = cycle()
+    while cycle() - start < budget:
+        status = await tb.read(regs.STATUS)
+        done, write, addr = ports.transfers[-1]
+        assert (write, addr) == (0, regs.STATUS), f"APB log out of step: {ports.transfers[-1]}"
+        reads.append((done - 2, status))
+        if until(status):
+            return reads
+    raise AssertionError(f"STATUS did not reach the awaited value within {budget} clocks")
+
+
+async def record_of(tb, bcid, budget=2000):
+    start = cycle()
+    while cycle() - start < budget:
+        for _, words in tb.records:
+            if (words[0] >> 44) & 0xFFF == bcid:
+                return words
+        await RisingEdge(tb.dut.clk_i)
+    raise AssertionError(f"no record with crossing ID {bcid} within {budget} clocks")
+
+
+async def probe_phase0(dut, tb, first_low, first_high):
+    """Place phase 0 of the lock from the on-time rule alone. Probe lane i sends the frame of event
+    PROBE_EVENT with its header UNTIED_LEAD clocks before phase 0 of a first event at
+    first_low + i, and the other lanes send nothing. The lanes of headers from phase -6 on are
+    good in its record and the earlier ones late, so the first good lane gives phase 0."""
+    count = first_high - first_low + 1
+    assert count <= N_LANES, f"the LOCKED reads leave {count} clocks open, more than the lanes can probe"
+    base = first_low + EVENT_CLKS * PROBE_EVENT
+    frames = [LaneFrame(skew=lane - UNTIED_LEAD) if lane < count else LaneFrame(error="missing")
+              for lane in range(N_LANES)]
+    await tb.wait_cycle(base - UNTIED_LEAD - QUEUE_LEAD)
+    assert cycle() < base - UNTIED_LEAD - 2, "too late to queue the probe frames"
+    tb.send_event(PROBE_EVENT, base, link.BCID_STEP * PROBE_EVENT, physics_towers(tb.rng), frames)
+    words = await record_of(tb, link.BCID_STEP * PROBE_EVENT)
+    bad = [lane for lane in range(count) if words[1] >> lane & 1]
+    good = [lane for lane in range(count) if lane not in bad]
+    dut._log.info(f"probe of phase 0 from {first_low} to {first_high}: lanes {bad} not good, {good} good")
+    assert good and bad and bad == list(range(good[0])), (
+        f"probe lanes {bad} not good and {good} good, expected the early ones out and the rest good")
+    return first_low + good[0]
+
+
+@cocotb.test()
+async def test_latency_after_lock_without_lanes(dut):
+    """RUN with every lane disabled locks on no header. The lanes, enabled once LOCKED reads 1,
+    send every header 6 clocks before the lock's phase 0 at skew 4, so the nominal header is at
+    phase -10: every lane is good and L is 126 in every event. After RESYNC the chip locks on the
+    lanes' headers, and every decision comes exactly 120 clocks after the nominal trailer."""
+    tb = TopBench(dut, seed(), backpressure=0.0)
+    cocotb.start_soon(watchdog(dut.clk_i, RUN_BUDGET, "lock without lanes"))
+    ports = ApbLog(dut)
+    await tb.reset()
+    await tb.wait_init()
+    await tb.configure(menu_settings(tb.rng), enable=0)
+    enable = link.Register(0)
+    slot = link.Register(tb.slot)
+    await tb.set_run(1)
+
+    # lock with no lane
+    await tb.wait_cycle(cycle() + 300)
+    reads = await status_samples(tb, ports, lambda status: status & regs.STATUS_LOCKED, 600)
+    searching = [(clock, status) for clock, status in reads[:-1]
+                 if status & (regs.STATUS_SEARCHING | regs.STATUS_LOCKED) != regs.STATUS_SEARCHING]
+    assert not searching, f"STATUS {searching[0][1]:#x} at clock {searching[0][0]} before LOCKED"
+    assert not reads[-1][1] & regs.STATUS_SEARCHING, f"STATUS {reads[-1][1]:#x}: LOCKED and SEARCHING both set"
+    assert len(reads) > 1, f"LOCKED set in the first STATUS read, at clock {reads[0][0]}"
+    rise_after, rise_by = reads[-2][0], reads[-1][0]
+    for addr, value, lanes in ((regs.LANE_ENABLE_LO, ALL_LANES & 0xFFFFFFFF, ALL_LANES & 0xFFFFFFFF),
+                               (regs.LANE_ENABLE_HI, ALL_LANES >> 32, ALL_LANES)):
+        await tb.write(addr, value)
+        enable.log(ports.last_write(addr), lanes)
+    tb.enable = ALL_LANES
+
+    # phase 0 from the on-time rule, LOCKED at phase -3
+    first = await probe_phase0(dut, tb, rise_after + 1 + PERIOD_LEAD - 1 - PROBE_MARGIN,
+                               rise_by + PERIOD_LEAD - 1 + PROBE_MARGIN)
+    dut._log.info(f"LOCKED rose after clock {rise_after} and by {rise_by}, the probe puts phase 0 of the first "
+                  f"event at {first}, lanes enabled at {[done for done, _ in enable.writes]}")
+    assert rise_after < first - (PERIOD_LEAD - 1) <= rise_by, (
+        f"phase 0 at {first} from the probe, but LOCKED rose after {rise_after} and by {rise_by}")
+
+    # frames from a slot that the probe's record leaves time for, then RESYNC
+    base = first - UNTIED_LEAD - SKEW_MAX
+    start = next(n for n in range(PROBE_EVENT + 1, UNTIED_SLOTS)
+                 if base + EVENT_CLKS * n - QUEUE_LEAD > cycle() + 2)
+    sender = LockGrid(tb, tb.rng, base, lambda n, lane: LaneFrame(skew=SKEW_MAX), start, start + UNTIED_SLOTS)
+    resync_slot = start + UNTIED_EVENTS - 1
+    await tb.wait_cycle(first + EVENT_CLKS * resync_slot + 30)
+    resync = await tb.write(regs.RESYNC, 1)
+    dut._log.info(f"frames from slot {start}, nominal headers at phase -{UNTIED_LEAD + SKEW_MAX} of the lock, RESYNC "
+                  f"at phase {resync - first - EVENT_CLKS * resync_slot} of slot {resync_slot}")
+    await stop_after_frames(tb, sender)
+
+    # model of both runs
+    result = check_run(tb, enable=enable, slot=slot, prepare_model=events_take(enable, slot))
+    checks = {"model": result.errors}
+    if not result.errors:
+        checks["counters"] = await check_counters(tb, result)
+    segments = split_segments(tb.decisions.seen)
+    checks["runs"] = [] if len(segments) == 2 else [f"{len(segments)} runs of decisions, expected 2"]
+    segments += [[]] * (2 - len(segments))
+    slot_of_bcid = {sender.bcid(n): n for n in range(start, sender.slots)}
+    untied = [dec for dec in segments[0] if dec.bcid in slot_of_bcid]
+    relocked = segments[1]
+    headers = {bcid: sender.nominal(n) for bcid, n in slot_of_bcid.items()}
+
+    # L before and after RESYNC
+    before, checks["L before RESYNC"] = nominal_latency(untied, headers, (UNTIED_L_MIN, UNTIED_L_MAX))
+    after, checks["L after RESYNC"] = nominal_latency(relocked, headers)
+    for name, found, want in (("L before RESYNC", before, UNTIED_L_MAX), ("L after RESYNC", after, LATENCY_L_MAX)):
+        if set(found) != {want}:
+            checks[name].append(f"decisions {sorted(set(found))} clocks after the nominal trailer, expected {want}")
+    dut._log.info(f"L {sorted(set(before))} over {len(before)} events before RESYNC, {sorted(set(after))} over "
+                  f"{len(after)} events after it")
+
+    # one decision per slot, every lane good
+    untied_slots = [slot_of_bcid[dec.bcid] for dec in untied]
+    relocked_slots = [slot_of_bcid.get(dec.bcid) for dec in relocked]
+    checks["events"] = []
+    if untied_slots != list(range(start, start + UNTIED_EVENTS)):
+        checks["events"].append(f"slots {untied_slots} decided before RESYNC, expected {start} to "
+                                f"{start + UNTIED_EVENTS - 1}")
+    if (None in relocked_slots or len(relocked_slots) < 6
+            or relocked_slots != list(range(relocked_slots[0], sender.slots))):
+        checks["events"].append(f"slots {relocked_slots} decided after the new lock, expected 6 or more up to slot "
+                                f"{sender.slots - 1}, one each")
+    checked = set(untied_slots + relocked_slots) - {None}
+    checks["verdicts"] = [f"slot {sender.slot_of(exp.phase0)} lane {lane}: model verdict {NAMES[got]}"
+                          for exp in result.expected if sender.slot_of(exp.phase0) in checked
+                          for lane, got in enumerate(exp.verdicts) if got != GOOD]
+    checks["quality words"] = []
+    for _, words in tb.records:
+        n = slot_of_bcid.get((words[0] >> 44) & 0xFFF)
+        if n in checked and words[1] & (ALL_LANES | LINK_FLAGS << 48):
+            checks["quality words"].append(f"record of slot {n}: quality word {words[1]:#018x}, expected no lane "
+                                           f"bit and no link flag")
+    dut._log.info("mismatches by check: " + ", ".join(f"{name} {len(errors)}" for name, errors in checks.items()))
+    errors = [text for found in checks.values() for text in found]
+    for text in errors[:30]:
+        dut._log.error(text)
     assert not errors, f"{len(errors)} mismatches"

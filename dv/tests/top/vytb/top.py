@@ -844,13 +844,14 @@ def _verdict_text(verdicts):
     return str(bad) if bad else "all good"
 
 
-def nominal_latency(decisions, nominal_headers):
+def nominal_latency(decisions, nominal_headers, bounds=(LATENCY_L_MIN, LATENCY_L_MAX)):
     """L of every decision, taken from the nominal trailer of the event its crossing ID names.
 
     nominal_headers maps the crossing ID of every event sent to its nominal header clock. Only
     decision clocks and crossing IDs are used, so the figures do not rest on PHASE_DECISION.
     Returns the latencies in decision order and the errors: a crossing ID that no event was
-    sent with, an L outside LATENCY_L_MIN to LATENCY_L_MAX, or an L that changes in the run.
+    sent with, an L outside bounds (LATENCY_L_MIN to LATENCY_L_MAX unless given), or an L that
+    changes in the run.
     """
     latencies = []
     errors = []
@@ -861,10 +862,10 @@ def nominal_latency(decisions, nominal_headers):
             continue
         latencies.append(dec.cycle - (header + NOMINAL_TRAILER))
     found = sorted(set(latencies))
-    outside = [value for value in found if not LATENCY_L_MIN <= value <= LATENCY_L_MAX]
+    low, high = bounds
+    outside = [value for value in found if not low <= value <= high]
     if outside:
-        errors.append(f"decision {outside} clocks after the nominal trailer, expected {LATENCY_L_MIN} to "
-                      f"{LATENCY_L_MAX}")
+        errors.append(f"decision {outside} clocks after the nominal trailer, expected {low} to {high}")
     if len(found) > 1:
         errors.append(f"decision {found} clocks after the nominal trailer, expected one value for the run")
     return latencies, errors
