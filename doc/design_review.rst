@@ -480,3 +480,83 @@ five findings below changed the plan before any RTL was written.
        threshold counts.
      - ``top/rho/jets`` test_rho_hard_and_hot_towers, ``unit/rho``
        test_rho_caps, ``formal/rho`` rho_sum
+
+Review of the latency from the nominal trailer
+----------------------------------------------
+
+The latency was worked through from the nominal trailer of a lane, with the
+lock placed as in L2 and one lane absent from the search. The first finding
+changed the menu and the throttle, and nothing before the jet list moved. A
+reviewer who had no part in that change then worked the new timing through
+settings commits, counter clears, busy edges, resets, resynchronization, the
+record output and the bucket proof, and found the other four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR26
+     - One lane sends at its nominal header and the other 35 at skew 4, and
+       that lane is disabled, or sends a bad CRC, during the whole search.
+       Phase 0 falls on the skewed headers, so the trailer of that lane,
+       which is the nominal trailer, comes at phase 61. The decision at
+       phase 185 comes 124 clocks after it.
+     - high
+     - The nominal trailer lies at phase 61 to 67, so the decision must come
+       by phase 181. The menu takes 1 clock, because the prescaler ratio is
+       taken with the jet list and pass and mask are formed with the item
+       terms. The throttle takes 1 clock, because the settings, the tick,
+       the rule ageing and the cost are taken on the conditioner's event
+       pulse and only eligibility and the accept wait for the fired items.
+       The decision comes at phase 181, 114 to 120 clocks after the nominal
+       trailer.
+     - ``top/link`` test_latency_lane_disabled_in_search,
+       test_latency_lane_crc_bad_in_search, ``unit/menu``,
+       ``unit/throttle``
+   * - DR27
+     - A ``COMMIT`` written 2 clocks after a copy is copied 109 clocks after
+       it, but the interface still gave the bank budget of the decision at
+       phase 185 (old bank free 112 clocks after the copy, a waiting commit
+       copied by 113).
+     - medium
+     - The interface gives 106 clocks from release to decision, the old bank
+       free by 108 clocks after the copy and a waiting commit copied by 109.
+     - ``top/control`` test_commit_wait_after_copy, ``formal/counters``
+       inflight
+   * - DR28
+     - ``RUN`` with no lane enabled takes a lock tied to no header. Lanes
+       enabled afterwards with headers at phase -6 and skew 4 are on time,
+       and their decision comes 126 clocks after the nominal trailer.
+     - medium
+     - No timing of the chip can bound L against lanes that the lock never
+       saw. The specification states that L lies from 108 to 126 after such a
+       lock and that software must write ``RESYNC`` once it has enabled the
+       lanes. *Known issues* lists it.
+     - ``top/link`` test_latency_after_lock_without_lanes
+   * - DR29
+     - One lane sends 8 clocks before its nominal header during the search
+       only, and the other 35 at the jitter limit. Its early header wins the
+       lock, and L is 108, below the 114 that the specification gave as the
+       least.
+     - low
+     - The specification gives 114 to 120 for lanes inside their spans
+       during the search, and 108 to 120 when a lane leaves its span during
+       the search only. No lock puts L above 120 while more than half of the
+       lanes keep to their spans.
+     - ``dv/model/tests/test_lock_model.py``
+       test_out_of_span_lane_wins_the_lock,
+       test_lane_nine_early_does_not_win
+   * - DR30
+     - The bucket proof allowed a charge only in the clock after its tick.
+       The throttle now ticks 38 clocks before the decision, so no charge
+       that the throttle makes lay inside the proof.
+     - medium
+     - The proof lets a charge come in any clock after its tick and before
+       the next tick, with the invariant that nothing is charged to an
+       event that is still open.
+     - ``formal/bucket``

@@ -23,18 +23,8 @@ Targets
 -------
 
 Every figure of the requirements that the tests measure is met (see the
-README), with the latency taken from the trailer at the lock as below. Every
-unit meets setup at the slow corner and hold at the fast corner after layout
-(``make pnr``, see *Layout results*).
-
-- The decision comes 120 clocks after the trailer of the lanes at the lock
-  (phase 65), but 118 to 124 clocks after the nominal trailer of a lane
-  without skew. Where it falls in that range depends on where in their span
-  of 7 clocks the lock saw the headers, and it is 124 when the lock saw them
-  4 clocks late. The requirement of at most 120 clocks from the nominal
-  trailer is therefore met only from the trailer at the lock. Meeting it from
-  every nominal position would need 4 clocks taken out of the pipeline, which
-  was not done.
+README). Every unit meets setup at the slow corner and hold at the fast
+corner after layout (``make pnr``, see *Layout results*).
 
 - The whole top is not laid out in one piece, and we have not tried it. At
   about 1,150,000 cells it is three times the largest unit laid out here, so
@@ -71,11 +61,10 @@ unit meets setup at the slow corner and hold at the fast corner after layout
   (+274.1 ps at the slow corner), on a path from a window limit of the
   settings port, through the bank select and a 24-bit code compare, into a
   window count. The path starts after the input delay of the SDC.
-- The lane receiver and the aligner were laid out and proved again on this
-  RTL. The fifteen others keep their layouts of version 1.4, 1.3 or 1.2. The
-  package constants of the timebase changed, so the netlists of the previous
-  RTL of all sixteen units other than the aligner were proved equal to this
-  RTL (*Sign-off runs*).
+- The menu and the throttle were laid out and proved again on this RTL. The
+  fifteen others keep their layouts of version 1.4, 1.3 or 1.2. The package
+  constants of the back end changed, so the netlists of the previous RTL of
+  those fifteen units were proved equal to this RTL (*Sign-off runs*).
 - Every output of every laid-out unit comes from a register, a macro or a
   constant, by a trace of each output bit of the elaborated RTL of each unit
   back through buffers and inverters, made with Yosys and not kept as a make
@@ -137,6 +126,11 @@ Not built or not run
 Weaknesses
 ----------
 
+- A lock taken with no lane enabled is tied to no header, so the lanes
+  enabled after it are timed against a phase 0 that nothing chose. Their L
+  then lies from 108 to 126 clocks after the nominal trailer until software
+  writes ``RESYNC``, as the specification requires. The chip does not search
+  again by itself when lanes are enabled after such a lock.
 - The 32-bit counters reach their limits only in proofs at reduced widths
   (``make formal``). The 16-bit lane error counters are proved there too,
   and their limit is also simulated for one error kind on every lane, in

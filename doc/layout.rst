@@ -114,14 +114,26 @@ figures of its version 1.2 run. The aligner met every target, but with
 *History*). The table gives that run. The other fifteen units were not laid
 out again. Their netlists synthesized from the RTL before the change were
 proved equal to the RTL of 8cf00f0 (*Sign-off runs*), so the change does not
-reach them, and their rows stand: five from the earlier runs of version 1.4,
-four from version 1.3 and six from version 1.2 (*History*).
+reach them.
+
+The decision at phase 181 (commit 95d529f) changed the RTL of the menu and
+the throttle. Both were laid out again from it in one ``make pnr
+UNIT="vy_menu vy_throttle" PNR_THREADS=4``, in the work tree before the
+commit was made, with helpers' simulations sharing the machine, and both
+met every target at the first run. The checksums beside both netlists match
+every RTL file of 95d529f. The other fifteen units were not laid out again.
+Their netlists synthesized from the RTL before the change (c29c434) were
+proved equal to the RTL of 95d529f (*Sign-off runs*), so the change does not
+reach them, and their rows stand: the two units of the lock change, five from
+the earlier runs of version 1.4, three from version 1.3 and five from
+version 1.2 (*History*).
+
 ``scripts/layout_report.py``, which fails on a missing figure or a missed
 target, printed the table of each run. It failed for the first
 ``vy_cluster`` run on its hold slack and passed for every other run,
 including the aligner's run with 0.1 ps. It has not been run over all 17,
-because the fifteen older summaries are not kept in the build folder of the
-lock change.
+because the older summaries are not kept in the build folder of the latest
+run.
 
 Cells are counted after layout without fillers and taps, so they include the
 clock tree, the port buffers and the hold buffers. Area is that of those
@@ -146,8 +158,8 @@ unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC
 ``vy_rho``          42,660   1,370   0       5,436       +694.2         +8.9          0    0         1.9      1.4
 ``vy_spy``          10,713   1,429   5       8,749       +931.5         +4.6          0    0         4.2      1.2
 ``vy_jet_out``      75,390   4,306   0       9,444       +1,165.6       +10.6         0    0         1.4      1.4
-``vy_menu``         46,902   12,265  0       5,317       +553.1         +8.8          0    0         7.9      1.3
-``vy_throttle``     28,057   3,093   0       3,637       +906.1         +8.9          0    0         3.2      1.2
+``vy_menu``         46,564   12,265  0       5,255       +499.2         +7.5          0    0         2.2      1.4
+``vy_throttle``     26,401   3,093   0       3,479       +1,046.5       +9.0          0    0         1.1      1.4
 ``vy_ctrl``         211,561  22,515  0       29,569      +946.7         +4.6          0    0         3.7      1.4
 ``vy_jet_finder``   204,553  4,820   16      51,218      +902.1         +6.7          0    0         4.5      1.4
 ``vy_jet_calib``    40,307   1,592   5       13,104      +863.7         +8.4          0    0         7.0      1.2
@@ -179,9 +191,14 @@ unit                cores  synthesis (s)    layout (s)
 ``vy_cluster``      3      9                163
 ``vy_jet_finder``   4      13               258
 ``vy_ctrl``         4      12               209
+``vy_menu``         4      7                125
+``vy_throttle``     4      2                64
 ==================  =====  ===============  ==============
 
-The other two corners are met as well. In the runs of the lock change, setup
+The other two corners are met as well. In the run of the decision at phase
+181, setup at the fast corner is met by +1,159.6 ps in the menu and
++1,513.5 ps in the throttle, and hold at the slow corner by +60.9 ps and
++58.0 ps. In the runs of the lock change, setup
 at the fast corner is met by +1,248.8 ps in the aligner and +1,425.8 ps in
 the lane receiver, and hold at the slow corner by +46.0 ps and +60.5 ps. In
 the earlier runs of version 1.4 setup at the fast corner is met by at least
@@ -194,7 +211,7 @@ and 40.2 ps, and the version 1.2 runs by 1,171 ps and 24.2 ps.
 The tightest setup figure is that of the trijet unit (+274.1 ps). Its worst
 path starts at a window setting port, after the 924 ps input delay, and runs
 through the bank select and a window's 24-bit code compare into the window
-count. The sums (+503.6 ps), the menu (+553.1 ps) and the pair-mass engine
+count. The menu (+499.2 ps), the sums (+503.6 ps) and the pair-mass engine
 (+566.4 ps) follow. The tightest figures are otherwise the hold slacks at
 the fast corner of ``vy_ctrl`` and ``vy_spy`` (+4.6 ps), ``vy_aligner``
 (+6.6 ps), ``vy_jet_finder`` (+6.7 ps) and ``vy_cluster`` (+7.2 ps). The

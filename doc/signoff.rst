@@ -35,66 +35,52 @@ time-out or a crash fails the unit. The wall budget is 900 s unless a unit
 is given a larger one, as seven units are. The table gives the budget of
 each unit in the run.
 
-The six units laid out for version 1.4 before the lock change (*Layout
-results*) were proved in one run of ``make equiv`` with ``EQUIV_UNITS`` set
-to the six, one unit at a time, with ``EQUIV_NETLISTS`` at their routed
-netlists (``BUILD/pnr/U/final/U.v``). The run was made in the clean copy of
-the committed tree that the layouts read (commit 8f24b69, whose RTL is that
-of a5fd0a3), so the reference was written from the RTL that was laid out,
-and the summary gives every unit's RTL as synthesized. The candidate unit
-was then laid out again with its hold repaired to a 20 ps margin (*Layout
-results*), and its new routed netlist was proved in a run of its own (``make
-equiv BUILD=build-pnr EQUIV_UNITS=vy_cluster``) in the work tree at commit
-352a05f, whose RTL is the same. Its row gives that run. The netlist of its
-first layout, which missed hold, was proved in the six-unit run (163,249
-cells in 49 s), and that of the trial with the margin set in the environment
-in 52 s. Neither is in the table, nor is the aligner's netlist of that run
-(50,190 cells in 9 s).
-
-After the lock change the lane receiver and the aligner were laid out again
+The menu and the throttle were laid out on the RTL of commit 95d529f
 (*Layout results*), and their routed netlists were proved in one run of
-``make equiv`` with ``EQUIV_UNITS="vy_link_rx vy_aligner"``, one unit at a
-time. The reference was written from the RTL of commit 8cf00f0 in the work
-tree that the layouts read, before that commit was made, and the summary
-gives both units' RTL as synthesized. Their rows give that run.
+``make equiv`` with ``EQUIV_UNITS="vy_menu vy_throttle"``, one unit at a
+time, in the work tree at commit 36ea290, whose RTL is that of 95d529f. The
+summary gives both units' RTL as synthesized. Their rows give that run.
 
-The other fifteen units were not laid out again. To show that the lock
-change does not reach them, every unit but the aligner was synthesized from
-the RTL before the change (commit e9eabd8, ``make equiv-units``), and those
-netlists were proved equal to the RTL of 8cf00f0 in one run of ``make
-equiv`` with ``EQUIV_NETLISTS`` at them, two units at a time. The same
-netlists were also proved equal to the RTL they came from, in a second run
-in a clean copy of e9eabd8, so the step does not rest on synthesis. All 16
-were proved in both runs. Cells are those of the synthesized netlists, times
-are wall times on 2 threads a unit, and every unit had the budget that it
-has in the table of routed netlists below.
+The other fifteen units were not laid out again. To show that the change
+does not reach them, each of the fifteen was synthesized from the RTL before
+the change (commit c29c434, ``make equiv-units``), and those netlists were
+proved equal to the RTL of 95d529f in one run of ``make equiv`` with
+``EQUIV_NETLISTS`` at them, two units at a time. The same netlists were also
+proved equal to the RTL they came from, in a second run in a clean copy of
+c29c434, so the step does not rest on synthesis. All 15 were proved in both
+runs. Cells are those of the synthesized netlists, times are wall times on 2
+threads a unit, and every unit had the budget that it has in the table of
+routed netlists below.
 
 ==================  =======  ======  ===================  ======================
 unit                cells    result  time, this RTL (s)   time, RTL before (s)
 ==================  =======  ======  ===================  ======================
-``vy_link_rx``      2,615    proved  1                    2
-``vy_tower_cond``   55,630   proved  32                   25
-``vy_rho``          35,545   proved  21                   33
-``vy_spy``          2,517    proved  2                    3
-``vy_jet_finder``   128,445  proved  65                   48
-``vy_jet_calib``    32,256   proved  19                   31
-``vy_jet_sort``     35,704   proved  21                   26
-``vy_energy_sums``  33,741   proved  24                   37
-``vy_pair_mass``    272,573  proved  114                  98
-``vy_trijet``       21,258   proved  6                    10
-``vy_menu``         32,831   proved  28                   43
-``vy_throttle``     17,608   proved  9                    19
-``vy_jet_out``      40,527   proved  16                   18
-``vy_ctrl``         140,481  proved  50                   42
-``vy_cluster``      114,710  proved  64                   48
-``vy_cand_sort``    54,944   proved  32                   22
+``vy_link_rx``      2,615    proved  3                    4
+``vy_aligner``      29,071   proved  27                   41
+``vy_tower_cond``   55,630   proved  45                   52
+``vy_rho``          35,545   proved  29                   54
+``vy_spy``          2,517    proved  4                    5
+``vy_jet_finder``   128,445  proved  86                   122
+``vy_jet_calib``    32,256   proved  31                   43
+``vy_jet_sort``     35,704   proved  24                   42
+``vy_energy_sums``  33,741   proved  36                   64
+``vy_pair_mass``    272,573  proved  239                  217
+``vy_trijet``       21,258   proved  12                   17
+``vy_jet_out``      40,527   proved  20                   37
+``vy_ctrl``         140,481  proved  100                  103
+``vy_cluster``      114,710  proved  82                   137
+``vy_cand_sort``    54,944   proved  42                   55
 ==================  =======  ======  ===================  ======================
 
 Each routed netlist of these fifteen units was proved equal to the RTL it
-was laid out from, and that RTL had not changed for the unit up to the lock
-change (*Layout results*). Their rows are therefore the ``make equiv`` runs
-of version 1.4 before the lock change, 1.3 or 1.2, and they stand for the
-RTL of 8cf00f0.
+was laid out from: the lane receiver and the aligner on the RTL of the lock
+change (8cf00f0), the others on that of version 1.4 before the lock change,
+1.3 or 1.2. Those units kept their own RTL files into version 1.4 and used
+nothing that its package changes touched (*Layout results*), their netlists
+of the RTL before the lock change were proved equal to the RTL of 8cf00f0,
+and no RTL changed between 8cf00f0 and c29c434. Their rows are therefore the
+``make equiv`` runs of those layouts, and they stand for the RTL of
+95d529f.
 
 Cells are the instances of the routed netlist, macros included, so a unit
 with macros counts that many more than in *Layout results*. Times are wall
@@ -115,16 +101,16 @@ unit                cells    result  time (s)  budget (s)  note       version
 ``vy_energy_sums``  42,701   proved  215       900                    1.3
 ``vy_pair_mass``    351,242  proved  1,270     5,400                  1.3
 ``vy_trijet``       24,729   proved  36        900                    1.3
-``vy_menu``         46,902   proved  224       900                    1.3
-``vy_throttle``     28,057   proved  28        900                    1.2
+``vy_menu``         46,564   proved  18        900                    1.4
+``vy_throttle``     26,401   proved  11        900                    1.4
 ``vy_jet_out``      75,390   proved  11        1,800       undefined  1.4
 ``vy_ctrl``         211,561  proved  41        1,800       undefined  1.4
 ``vy_cluster``      172,344  proved  49        900         undefined  1.4
 ``vy_cand_sort``    73,262   proved  53        900                    1.2
 ==================  =======  ======  ========  ==========  =========  =======
 
-All 17 units are proved (``make equiv``), the lane receiver and the aligner
-on the RTL of the lock change.
+All 17 units are proved (``make equiv``), the menu and the throttle on the
+RTL of this release.
 
 Units marked "undefined" have a place where the RTL leaves a value as ``x``:
 an explicit ``x`` constant (aligner, output buffer, control block, candidate
@@ -144,7 +130,7 @@ time, both proved.
 Gate-level test of the top
 --------------------------
 
-The netlist of ``make synth`` (1,150,130 cells and 42 macros) runs on the
+The netlist of ``make synth`` (1,144,723 cells and 42 macros) runs on the
 simulator with the ASAP7 functional cell models, without timing, and with
 the macro models of ``rtl/common/macro_models``. The harness of the
 top-level tests (``dv/tests/top/tb/vy_tb_top.sv``) is used unchanged with the
@@ -164,27 +150,30 @@ as the RTL suite does. It is in neither the ci nor the long suite.
 
 A netlist clock takes from about a third of a second to over a second of
 wall time through the cocotb interface, depending on the other runs sharing
-the machine (1,973 clocks in 672 s of test time in this run, 709 s in the
-run before the lock change and 2,502 s in that of version 1.3), so the test
+the machine (1,969 clocks in 1,394 s of test time in this run, 672 s in the
+run of the lock change and 2,502 s in that of version 1.3), so the test
 skips the read-back of the counters. The start from unknown state, which
 runs without that interface, takes 3 s in all.
 
 ========================  =====================================================
-netlist                   synthesized from the RTL of commit 8cf00f0
-                          (1,150,130 cells, 42 macros)
+netlist                   synthesized from the RTL of commit 95d529f
+                          (1,144,723 cells, 42 macros)
 events sent, decided      11 sent, 7 decided after the lock at clock 991
 lane errors               in 5 of the 7 decided events (CRC, header, length
                           and late verdicts)
-records                   7 kept and none dropped at 30 % backpressure, as
+records                   6 kept and 1 dropped at 30 % backpressure, as
                           the model predicts for the 60-word record of
-                          format 4, the last at clock 1,852
+                          format 4 with the decision at phase 181, the last
+                          at clock 1,807
 result                    pass, every decision and record as the model
-wall time                 689 s (``make gls``), with the equivalence check
-                          of the lock change and other simulations sharing
-                          the machine
+wall time                 1,422 s (``make gls``), with the long suite and
+                          other simulations sharing the machine
 ========================  =====================================================
 
-The netlist of version 1.4 before the lock change (1,179,290 cells) passed
+The netlist of the lock change (1,150,130 cells) passed the same test with
+7 decided events, lane errors in 5 of them, and 7 records of 60 words, none
+dropped. The decision then came at phase 185. In this run the model, taking
+the decision at phase 181, predicts the one drop from the same stimulus. The netlist of version 1.4 before the lock change (1,179,290 cells) passed
 the same test with 7 decided events, lane errors in 5 of them, and 7 records
 of 60 words, none dropped. The netlist of version 1.3 (1,066,750 cells)
 passed the same test with 7 decided events and 7 records of 60 words, none
@@ -216,13 +205,13 @@ must read unknown, which shows that the run really started from unknown
 state.
 
 ========================  =====================================================
-netlist                   synthesized from the RTL of commit 8cf00f0
+netlist                   synthesized from the RTL of commit 95d529f
 clocks checked            600 after the release, none with an unknown control
                           output
 ``STATUS``                known on every read, ``INIT_DONE`` set
 spare flop and macro      unknown, so the run started from unknown state
 result                    pass
-wall time                 3 s (``make gls``)
+wall time                 4 s (``make gls``)
 ========================  =====================================================
 
 We also checked that the harness can fail. Started without any reset pulse,
@@ -233,10 +222,11 @@ reads known and the run fails as no X start.
 Not run
 -------
 
-* The fifteen units other than the lane receiver and the aligner were not
-  laid out again after the lock change, and their routed netlists were not
-  proved against the RTL of 8cf00f0 directly, only through the netlists
-  synthesized from the RTL before the change.
+* The fifteen units other than the menu and the throttle were not laid out
+  again for the decision at phase 181, and their routed netlists were not
+  proved against the RTL of 95d529f directly, only through the netlists
+  synthesized from the RTL before the change. The routed netlists are not
+  kept on the build machine of this release.
 * The aligner's netlist of its first layout after the lock change, with
   the 10 ps hold repair margin, was not proved.
 * The top is not proved equal to its RTL as a whole, only unit by unit. The

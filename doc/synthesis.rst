@@ -21,22 +21,21 @@ Totals
 =============================================  ===================
 figure                                         value
 =============================================  ===================
-cells                                          1,150,130
-registers                                      213,797
-area                                           237,509 um²
+cells                                          1,144,723
+registers                                      213,677
+area                                           237,014 um²
 macros (``fakeram7_64x256``)                   42
-setup slack, estimate of the layout            +5 ps
-worst setup slack, ideal clocks                +99.3 ps
+setup slack, estimate of the layout            +53 ps
+worst setup slack, ideal clocks                +18.7 ps
 total negative setup slack, ideal clocks       0
-worst hold slack, fast corner, ideal clocks    -40.5 ps
-total negative hold slack, fast corner         -1,750,161 ps
+worst hold slack, fast corner, ideal clocks    -43.7 ps
+total negative hold slack, fast corner         -1,775,436 ps
 =============================================  ===================
 
-The run took 185 s of CPU time and 3,860 MB at its peak. Its wall time was
-not recorded. It read the work tree with the RTL of commit 8cf00f0, the lock
-change of version 1.4, before that commit was made. No RTL file changed
-between the run and the commit. The second layout of the aligner and
-simulations of other work ran beside it.
+The run took 297 s of CPU time and 3,858 MB at its peak. Its wall time was
+not recorded. It read the work tree at commit 36ea290, whose RTL is that of
+95d529f, the decision at phase 181. The long suite and simulations of other
+work ran beside it.
 
 Hold is timed under ideal clocks and without wires, before any hold repair,
 so nearly every short path misses by part of the 50 ps clock uncertainty
@@ -72,39 +71,46 @@ before hold repair.
 ==================  ==============  =========  =============  ================
 instance            setup WC (ps)   endpoints  hold BC (ps)   hold failing
 ==================  ==============  =========  =============  ================
-``u_menu``          99              1,922      -15.0          1,107
-``u_rho``           166             4,779      -16.6          1,665
-``g_lane`` (x36)    190             26,028     -27.7          22,623
-``u_energy_sums``   236             3,795      -28.3          2,294
-``u_jet_finder``    347             36,248     -38.8          26,012
-``u_cluster``       352             23,200     -28.3          14,043
-``u_trijet``        386             2,480      -19.2          280
-``u_pair_mass``     415             32,137     -28.3          12,730
-``u_jet_out``       678             11,651     -17.1          11,389
-``u_jet_sort``      695             4,344      -28.3          2,231
-``u_aligner``       699             7,422      -38.9          4,225
-``u_throttle``      703             3,237      -19.2          1,453
-``u_eg_sort``       777             5,905      -28.3          3,074
-``u_tower_cond``    830             11,315     -40.5          9,499
-``u_ctrl``          840             37,544     -31.4          20,996
-``u_tau_sort``      873             5,905      -28.3          3,176
-``u_jet_calib``     919             4,172      -28.3          1,424
-``u_spy``           996             1,386      -37.9          1,299
+``u_menu``          19              1,830      -12.5          1,117
+``g_lane`` (x36)    191             26,028     -30.7          22,979
+``u_trijet``        230             2,480      -19.2          272
+``u_energy_sums``   235             3,795      -28.3          2,330
+``u_jet_sort``      369             4,344      -28.3          2,287
+``u_cluster``       378             23,200     -28.3          14,012
+``u_jet_finder``    385             36,248     -38.8          26,084
+``u_rho``           399             4,779      -16.6          1,663
+``u_pair_mass``     417             32,137     -28.3          12,822
+``u_aligner``       487             7,422      -39.0          4,174
+``u_tau_sort``      524             5,905      -28.3          3,110
+``u_jet_out``       640             11,651     -18.0          11,206
+``u_tower_cond``    658             11,315     -40.5          9,435
+``u_throttle``      702             3,209      -19.2          1,302
+``u_eg_sort``       739             5,905      -28.3          3,064
+``u_jet_calib``     902             4,172      -28.3          1,441
+``u_ctrl``          918             37,544     -28.5          21,670
+``u_spy``           1,152           1,386      -43.7          1,299
 ==================  ==============  =========  =============  ================
 
 The output ports meet hold without repair (at least +9.3 ps), and the reset
 synchronizer misses by 19.2 ps like the other short register paths.
 
-The worst register under ideal clocks is in the menu (+99.3 ps, the
-prescaler accumulator of item 12), and the estimator follows at
-+166.4 ps. Both have far more at the slow corner once laid out (+553.1 ps
-and +694.2 ps, ``make pnr``, *Layout results*). Where a path has room,
-synthesis picks smaller and slower cells, so such a path can come out close
-to the clock. We take the routed figure as the one that counts. The
-estimate of the layout has its worst path in the tower conditioner (the eta
-scale product), at +5 ps.
+The worst register under ideal clocks is in the menu (+18.7 ps, the
+prescaler accumulator of item 3). Its clock holds the pass compare and the
+subtract of the accumulator, both from registers, and synthesis of the whole
+design builds both as ripple chains because it trades spare time for area.
+The lane receivers follow at +190.5 ps. The menu has far more at the slow
+corner once laid out (+499.2 ps, ``make pnr``, *Layout results*), and so do
+the lane receivers (+1,024.6 ps). Where a path has room, synthesis picks
+smaller and slower cells, so such a path can come out close to the clock. We
+take the routed figure as the one that counts. The estimate of the layout
+has its worst path in the tower conditioner (the eta scale product), at
++53 ps.
 
-The run of version 1.4 before the lock change gave 1,179,290 cells, the
+The run of the RTL before the decision at phase 181 (commit 8cf00f0) gave
+1,150,130 cells, 213,797 registers, +99.3 ps under ideal clocks (in the same
+prescaler accumulator, of item 12) and +5 ps by the estimate. The change
+took 92 registers out of the menu and 28 out of the throttle. The run of
+version 1.4 before the lock change gave 1,179,290 cells, the
 same 213,797 registers, +48.2 ps under ideal clocks (in a lane receiver)
 and +5 ps by the estimate. The lock change touched only the link. Its
 routed units differ by 2,278 cells in the aligner and not at all in the

@@ -203,6 +203,17 @@ link ``test_latency_lane_crc_bad_in_search``       ci 1            the same with
                                                                    the first event decided alone, because its frame starts at
                                                                    phase -4, before LOCKED rises. It also fails with L = 124
                                                                    before the change.
+link ``test_latency_after_lock_without_lanes``     ci 1            RUN with every lane disabled locks on no header, and all lanes
+                                                                   are enabled once LOCKED reads 1. One event, in which lane ``i``
+                                                                   sends its header a clock after lane ``i - 1``, places phase 0
+                                                                   by the on-time limit of -6 in its record, which must agree
+                                                                   with LOCKED rising at phase -3. Then clean frames with the
+                                                                   lock's crossing IDs, every header at phase -6 and at skew 4
+                                                                   (nominal header at phase -10): every lane good and L = 126 for
+                                                                   every event. After RESYNC the chip locks on the lanes' headers:
+                                                                   L = 120 for every event, one decision for every slot before
+                                                                   and after RESYNC, every lane good, quality words clean, all
+                                                                   counters
 run_control ``test_resync_at_release_rows``        ci 1            RESYNC at release rows 0, 3, 14, 27 and 63 (every third row
                                                                    long), then once more during the following search: every
                                                                    started event decided once, nothing more, and a new lock (DR2)
@@ -271,6 +282,14 @@ control ``test_commit_copy_at_release_start``      ci 1            COMMIT with t
                                                                    apart: the event keeps the old bank for a copy at 74 to 76 and
                                                                    takes the new one at 73, every later event takes the new one,
                                                                    and every record and decision matches the model with that bank
+control ``test_commit_wait_after_copy``            ci 1            a COMMIT behind a pending one completes 2 clocks after that
+                                                                   copy and is copied when the event that still carries the old
+                                                                   bank is decided (81 clocks after the copy on seed 1), and a
+                                                                   COMMIT 3 clocks after a copy at phase 74 waits the full 109
+                                                                   clocks. STATUS, read back to back with the last read aimed at
+                                                                   the clock after the copy, shows COMMIT_PENDING and the old
+                                                                   ACTIVE_BANK up to the copy clock of the bank rule and neither
+                                                                   in the clock after, and every event carries the set of its bank
 hardening ``test_stuck_valid_random_words``        ci 1            tvalid held high with random words on three lanes (ending on
                                                                    tlast, ending without it after a good frame, and on a lane at
                                                                    skew 6 right after its trailer at phase 71): the other 35
@@ -306,7 +325,7 @@ The long suite runs ``dv/tests/top/long``, which holds both link modules
 (``test_top_link.py`` and ``test_top_link_search.py``), run_control, e2e and
 spy with the plusarg ``+vy_long``, ``dv/tests/top/control/long``,
 ``dv/tests/top/hardening/long`` and ``dv/tests/top/clusters/long`` (below).
-The five tests of ``test_top_link_search.py`` take no more slots in the
+The six tests of ``test_top_link_search.py`` take no more slots in the
 long suite, only other seeds.
 
 The tests below, of register and table writes that meet events, searches and
@@ -908,9 +927,9 @@ corners ``test_hot_tower_goes_quiet``                           ci 1      a towe
 Decision at phase 181
 ---------------------
 
-The decision moved from phase 185 to phase 181 with the one-clock menu and
-throttle. We ran the following on the tree with that RTL, all on seed 1
-unless noted:
+The decision comes at phase 181 with the one-clock menu and throttle. While
+the tests of that change were written we ran the following on its RTL, all on
+seed 1 unless noted:
 
 * the model checks (``python3 -m pytest dv/model/tests -q``): 286 passed and
   the one expected failure of *Known issues*,
@@ -930,8 +949,40 @@ trailer. With the old decision phase put back into the copied library and
 model, L = 124 was the only failure left apart from the geometry check,
 which then found the model's latency bounds at 118 and 124.
 
-We have not run the long suite, the gate-level test, the coverage target or
-the mutants on this change.
+The review of the change asked for three more checks, against figures of the
+specification and the interface note:
+
+* ``test_latency_after_lock_without_lanes`` (link, in the table above)
+  checks the upper figure of L = 108 to 126 for lanes enabled after a lock
+  taken with no lane, and L = 120 after the ``RESYNC`` that software must
+  then write. The test cannot get phase 0 of such a lock from the decisions
+  without taking the decision phase for granted, so it places phase 0 from
+  the on-time limit of the lanes alone (seed 1: phase 0 at clock 889, LOCKED
+  read low at 882 and high at 887).
+* ``test_out_of_span_lane_wins_the_lock`` and
+  ``test_lane_nine_early_does_not_win`` in
+  ``dv/model/tests/test_lock_model.py`` check the model. With lanes 1 to 35
+  at the jitter limit and lane 0 eight clocks before its nominal header
+  during the search only, the lock falls on lane 0's header with all 36
+  lanes, every lane is good afterwards and L = 108. At nine clocks lane 0
+  counts alone, the lock falls on the other 35 lanes and L stays at 114.
+  The model agrees with the specification.
+* ``test_commit_wait_after_copy`` (control, in the table above) checks the
+  wait of a commit behind a copy. On seed 1 the COMMIT that waited completed
+  2 clocks after the copy and was copied 81 clocks after it, and the COMMIT
+  3 clocks after a copy at phase 74 was copied 109 clocks after that copy.
+
+We ran the ci suite of ``top/link``, ``top/control`` and ``top/e2e`` (37 of
+37 tests passed, the e2e run because it shares the latency helper of the
+testbench library), the model checks (290 passed and the one expected
+failure), and the two new top-level tests alone with ``+vy_long`` on seeds 11
+and 12 (link) and 11 (control): all passed. Each new check was also run in a copy of the tree
+outside the repository with one expected figure changed, and failed there:
+L = 125 before ``RESYNC`` and 119 after it, L = 109 and 113 in the model
+checks, a wait of at most 108 clocks, and copy clocks one clock earlier than
+the bank rule gives (STATUS then shows the commit still pending in the copy
+clock). We did not run the other top-level directories, the unit tests, the
+long suite or the mutants on these additions.
 
 Run times
 ---------

@@ -564,7 +564,12 @@ header, every lane good) and over 8 clocks, the on-time limits of -6 and 6
 around the lock, the 13-row bound of the skew FIFO, the timebase against the
 package, and the two lock cases of L2 (*Veery-L1T design review*, section
 *Review of later changes*): jitter during the search, and a lane disabled or
-with CRC errors during it.
+with CRC errors during it. For DR29 it puts lane 0 8 clocks before its
+nominal header during the search only, which wins the lock with every lane
+good afterwards and L = 108, and 9 clocks before it, which does not (L =
+114). It also checks L from the nominal trailer for locks at the jitter
+limit, on nominal headers and on headers 4 clocks late (114, 116 and 120).
+
 ``dv/model/tests/test_spy_clear_model.py``
 checks the spy buffer word image, the figures each event adds to the counters
 and the counter values allowed after a ``COUNTER_CLEAR``, against values

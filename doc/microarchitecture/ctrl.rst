@@ -195,7 +195,7 @@ aligner, with the inactive bank free. That event keeps the old bank. The
 cover point ``c_copy_at_release_start`` marks the case, and the covers of
 ``spy_addr.sby`` and ``inflight.sby`` reach it. While events follow each
 other every 81 clocks, a copy that waited for a decision cannot land there,
-because it comes 2 clocks after that decision and so 31 clocks after a
+because it comes 2 clocks after that decision and so 27 clocks after a
 release start.
 
 While ``pending`` is set, ``vy_ctrl_apb`` holds a staging write or a
@@ -289,7 +289,7 @@ proof                design and size                         property           
                                                              clock after reset             (step 5)
 ``inflight.sby``     ``vy_ctrl_stage`` at full size,         the count per bank equals     k-induction, k = 3, pass;
                      releases at least 81 clocks apart,      the events in flight, never   cover reaches two events
-                     each decided 110 clocks later           above 2 in all, never 3       in flight (step 83) and a
+                     each decided 106 clocks later           above 2 in all, never 3       in flight (step 83) and a
                                                                                            copy in a release start
                                                                                            clock (step 3)
 ``sat_add.sby``      ``vy_sat_add`` at the product widths    the result equals the plain   k-induction, k = 1, pass;
@@ -325,7 +325,7 @@ product widths the concurrent assertions also compare every counter with its
 reference in every simulation, below the limit.
 The in-flight proof takes the event timing of the specification as an
 assumption: a release at least 81 clocks after the one before, with the
-active bank of its row 0 clock or the clock before, and its decision 110
+active bank of its row 0 clock or the clock before, and its decision 106
 clocks after it with the same bank. Under it the copy of a commit also never
 meets a bank with an event in flight.
 
@@ -355,10 +355,10 @@ slot of a two-slot buffer, if there is one, and writes its word 0, then words
 47 to 59 (the candidate words and the trijet word), then words 1 to 46, one
 per clock. Each slot is a ``vy_ram_1p`` of 60 words of 64 bits, which the
 wrapper keeps in flops. The next event's candidate lists arrive while a
-record is still being written, 53 clocks after the decision
+record is still being written, 57 clocks after the decision
 (``PHASE_CLUS_LIST`` of that event), so the candidate words go first and are
 written within 13 clocks of the decision. Word 59 follows them. The next
-jet list comes 64 clocks after the decision, after the last write at 60.
+jet list comes 68 clocks after the decision, after the last write at 60.
 Assertions check that no result, decision or candidate list arrives while
 the words it feeds are being written. The slots are used as a ring with one write and one read pointer
 bit. With both slots full the record is dropped, ``dropped_o`` pulses once
@@ -493,8 +493,8 @@ assertion                           checks
 ``a_one_port``                      a record slot never sees a read and a write together
 ``a_capture_held_while_fill``       no result, trijet count, largest trijet code or
                                     decision arrives while a slot fills
-``a_trijet_max_before_decision``    no decision while the largest trijet code of
-                                    the event is still due
+``a_trijet_max_by_decision``        no decision before the largest trijet code of
+                                    its event, which may come in the same clock
 ``a_rho_written``                   the ``RHO`` entry read at a decision has been
                                     written since reset
 ``a_rho_tag``                       the ``RHO`` entry read carries the crossing ID and

@@ -9,8 +9,11 @@ the decision. None of them stalls. Each takes its own settings struct of both
 banks from the register block (``mass_settings_t``, ``trijet_settings_t``,
 ``menu_settings_t`` and ``throttle_settings_t``) and reads the bank named in
 its event tag. The pair-mass engine, the trijet unit and the menu need list
-pulses at least 11 clocks apart and the throttle needs menu results at least
-2 clocks apart. The 81-clock event spacing always gives both.
+pulses at least 11 clocks apart. The throttle needs the conditioner's event
+pulse of each event at least 3 clocks before its menu result and at least 1
+clock after the previous decision, so its menu results come at least 5 clocks
+apart (section *Throttle*). The 81-clock event spacing always gives all of
+these.
 
 =================  =========================  ===================  ===================
 unit               starts on                  clocks               result
@@ -19,8 +22,8 @@ unit               starts on                  clocks               result
 ``vy_pair_mass``   ``list_valid_i``           11 (LAT_PAIR)        ``masses_valid_o``
 ``vy_trijet``      ``pairs_valid_i``          3 (LAT_TRIJET)       ``trijets_valid_o``
 ``vy_trijet``      ``trijets_valid_o``        2 (LAT_TRIJET_MAX)   ``max_valid_o``
-``vy_menu``        ``masses_valid_i``         3 (LAT_MENU)         ``menu_valid_o``
-``vy_throttle``    ``menu_valid_i``           3                    ``decision_o.valid``
+``vy_menu``        ``masses_valid_i``         1 (LAT_MENU)         ``menu_valid_o``
+``vy_throttle``    ``menu_valid_i``           1 (LAT_THROTTLE)     ``decision_o.valid``
 =================  =========================  ===================  ===================
 
 Every result is a one-clock valid pulse, and its data is held until the next
@@ -34,16 +37,15 @@ point                                                       phase  from list
 ==========================================================  =====  ===========
 event list (``PHASE_LIST``)                                 168    0
 pair codes and dEta on ``pairs_o``                          176    8
-masses, sums with ``MHT_PHI`` and ``DPHI_MHT``, trijet      179    11
-window counts (``PHASE_MASS``)
+masses, sums, ``MHT_PHI``, ``DPHI_MHT``, trijet counts      179    11
+menu result (``PHASE_MENU``)                                180    12
 largest trijet code                                         181    13
-menu result                                                 182    14
-decision                                                    185    17
+decision (``PHASE_DECISION``)                               181    13
 ==========================================================  =====  ===========
 
-The largest trijet code is needed only by the record, which is written after
-the decision, so it may come two clocks after the masses without moving the
-menu or ``L``.
+Only the record needs the largest trijet code. The code comes in the same
+clock as the decision, and the record writes its word after the decision, so
+it holds back neither the menu nor the decision.
 
 Pair-mass engine
 ----------------
@@ -482,10 +484,11 @@ largest trijet code    ``trijet_max_valid_i``     181
 =====================  =========================  =====
 
 The record keeps neither the triplet codes nor ``DPHI_MHT``, so the capture
-grows by 51 flops. The decision comes four clocks after the largest code.
-``a_trijet_max_before_decision`` of ``vy_jet_out`` checks in simulation that
-no decision arrives while a largest code is due, and the top checks the
-order of the phases at elaboration.
+grows by 51 flops. The largest code comes in the same clock as the decision
+and is captured at the end of it, and word 59 is written after the
+allocation. ``a_trijet_max_by_decision`` of ``vy_jet_out`` checks in
+simulation that no decision comes before the largest code of its event, and
+the top checks the order of the phases at elaboration.
 
 The output buffer still holds two whole records. Each slot is 60 words of 64
 bits (3,840 bits), which is below the 4,096 bits at which the RAM wrapper
@@ -505,7 +508,7 @@ Record fields of RHO and G
 Word 9 carries ``RHO`` of the event in bits 47:32 and ``G`` in bits 53:48,
 beside ``MHT_Y`` in bits 20:0. Both come on ``rho_i``, a one-clock pulse at
 phase 82 with the event tag. The record is written after the decision at
-phase 185, and the next event's pulse arrives at phase 163 of this one, so a
+phase 181, and the next event's pulse arrives at phase 163 of this one, so a
 single register would hand the next event's values to this record.
 
 ``vy_jet_out_rho`` therefore keeps the pulses in two entries indexed by the
@@ -521,7 +524,7 @@ the drop rule and the fill order are unchanged.
 step           signal                    phase
 =============  ========================  =====
 store          ``rho_i.valid``           82
-read by tag    ``decision_i.valid``      185
+read by tag    ``decision_i.valid``      181
 next write     ``rho_i.valid`` (N + 2)   244
 =============  ========================  =====
 
@@ -570,12 +573,23 @@ the same clock as ``sums_valid_i`` and ``trijets_valid_i``.
 =====  ==================================================================
 clock  work
 =====  ==================================================================
+list   jet-count conditions, jet-MHT list masks, prescale ratios loaded
+       from the bank of ``list_tag_i``
 1      jet-MHT counts, item terms from jet, e/γ, tau and jet-MHT counts,
        ``HT_PASS``, ``MHT_PASS``, pair and trijet window counts and the
-       quality flags of ``cond_event_i``, prescale ratios loaded
-2      fractional prescalers (``vy_prescaler``, one per item)
-3      item mask, output register
+       quality flags of ``cond_event_i``, AND with the prescaler pass bits
+       and the inverted item mask, output register
+2      accumulator update of the prescalers (``vy_prescaler``, one per
+       item), beside ``menu_valid_o``
 =====  ==================================================================
+
+The unit needs these rules on its ports, which the chip meets with a list 11
+clocks ahead of its masses and the next list 70 clocks after them:
+
+* jet lists at least 11 clocks apart (``a_list_spacing``)
+* the jet list of an event at least one clock ahead of its masses, and no
+  list in a masses clock (``a_list_tag``, ``a_list_ahead_of_masses``)
+* masses pulses at least 2 clocks apart (``a_masses_spacing``)
 
 Jet-MHT conditions
 ~~~~~~~~~~~~~~~~~~
@@ -606,12 +620,27 @@ The nine enable bits and the nine terms of each item are packed side by side,
 and the item is true when at least one enable is set and every enabled term
 holds.
 
-The longest path from ``sums_i`` runs through a dPhi compare, the count, the
-item compare and the AND into ``item_true_q``. In the designer's
-synthesis of the menu alone, a build-folder run with a script of its own
-shortly before the commit and not repeated for these notes, it kept 470 ps
-of slack, and the worst path stayed on the jet-condition count behind the
-list port (384 ps).
+The longest path of the masses clock runs from ``sums_i`` through a dPhi
+compare, the count, the item compare and the AND with the pass and mask bits
+into ``fired_q``. The pass bits come from registers, so only that AND was
+added to it. We synthesized the menu alone at the slow corner with the
+synthesis script of ``tools/`` (top ``vy_menu``, ideal clocks), once for the
+one-clock menu and once for the three-clock menu before it. The table gives
+the setup slack:
+
+==========================================  =========  ============
+path                                        one clock  three clocks
+==========================================  =========  ============
+jet-condition count behind the list port    358 ps     384 ps
+masses clock into ``item_true_q``           424 ps     470 ps
+masses clock into ``fired_q``               425 ps     (clock 3)
+whole unit, layout estimate of synthesis    144 ps     166 ps
+==========================================  =========  ============
+
+The worst path is still the jet-condition count behind the list port. It
+lost 26 ps because the bank bit of ``list_tag_i`` now also selects the 32
+ratios. The layout of the unit met setup by 499.2 ps at the slow corner
+(*Layout results*).
 
 The prescaler adds 256 to its 24-bit accumulator on every event in which
 its item is true, and passes when the sum reaches the ratio (at least 256).
@@ -620,50 +649,97 @@ old and the new ratio, so a ratio lowered by a commit cannot overflow it.
 The item then passes on consecutive true events until the accumulator
 drops below the new ratio. Accumulators clear only at reset.
 
-Each prescaler loads ``excess = max(RATIO, 256) - 256`` in clock 1, from
-the bank of the event, together with the item terms. The bank does not change
-while the event is in flight, so this is the ratio that clock 2 used to read.
-With it, ``acc + 256 >= ratio`` becomes ``acc >= excess`` and the remainder
-becomes ``acc - excess``, so clock 2 starts from registers and holds one
-24-bit compare and one subtract. Reading the ratio in clock 2 put the bank
-select, the clamp and a 25-bit carry chain behind the settings port.
+Each prescaler loads ``excess = max(RATIO, 256) - 256`` on
+``list_valid_i`` from the bank of ``list_tag_i``, which is the bank of the
+event. With it, ``acc + 256 >= ratio`` becomes ``acc >= excess`` and the
+remainder becomes ``acc - excess``. The pass bit ``acc_q >= excess_q`` is
+ready from registers when the masses come, and clock 1 registers
+``item_true & pass & ~ITEM_MASK`` with the mask of the bank of
+``masses_tag_i``. The ratio of the list clock and the mask of the masses
+clock count for the event. The bank holds still while the event is in
+flight, so the fired bits are those of the three-clock menu.
+
+In clock 2 the accumulator of every item that was true (``item_true_q``)
+takes ``acc - excess`` if it passed and ``acc + 256`` if not. Neither the
+accumulator nor the excess changes in clock 1, so the update sees the pass
+bit that the event used. ``a_update_spacing`` and ``a_excess_held`` of the
+prescaler check this.
 
 Throttle
 --------
 
 The throttle has 33 ``vy_bucket`` instances (items 0 to 31, the global bucket
-last) and four ``vy_trigger_rule`` instances.
+last) and four ``vy_trigger_rule`` instances. Everything that does not depend
+on the fired items is done on the conditioner's event pulse
+(``cond_event_i.valid``), long before the menu result, so the decision leaves
+one clock after ``menu_valid_i``. The phases are those of the chip.
 
-=====  ==================================================================
-clock  work
-=====  ==================================================================
-1      capture fired items and tag, ``COST_BASE``, ``COST_PER_TOWER``,
-       ``zs_count``, and the bucket and rule settings of the event's bank
-2      tick of every bucket: ``level = min(level + CREDIT, DEPTH)``,
-       ageing of the rule histories, event cost
-       ``COST_BASE + COST_PER_TOWER * zs_count``
-3      eligibility, rule check, busy, accept, and the charge of the global
-       bucket and of every eligible item bucket on accept
-4      decision register (``decision_o.valid``)
-=====  ==================================================================
+===========  =====  ==========================================================
+clock        phase  work
+===========  =====  ==========================================================
+pulse        142    capture ``COST_BASE``, ``COST_PER_TOWER``, the bucket and
+                    rule settings of the bank of ``cond_event_i.tag``, and
+                    ``zs_count``
+pulse + 1    143    tick of every bucket: ``level = min(level + CREDIT,
+                    DEPTH)``, ageing of the rule histories, event cost
+                    ``COST_BASE + COST_PER_TOWER * zs_count``
+pulse + 2    144    bucket compares (``level >= cost``) and the rule check
+                    registered, and again in every later clock
+menu result  180    eligibility, busy, accept and veto into the decision
+                    register
+decision     181    ``decision_o.valid``, and on accept the charge of the
+                    global bucket and of every eligible item bucket and the
+                    shift of the accept into the rule histories
+===========  =====  ==========================================================
 
-The tick and the charge fall in different clocks, so a bucket level is only
-ever written by one of them. Levels are 24 bits and clear at reset.
+The unit relies on these port rules, and an assertion of ``vy_throttle``
+checks each one:
 
-Every setting the throttle uses is registered in clock 1 from the bank of
-the event. The bank holds still while the event is in flight, so the values
-are those that clocks 2 and 3 used to read from the settings port, and no
-path from the port goes further than these registers. The cost is first
-needed in clock 3, so its multiply and add take clock 2 from registered
-operands.
+* Every menu result has exactly one event pulse before it, with the same tag
+  (``a_menu_needs_event``, ``a_ticked_tag``).
+* The menu result comes at least 3 clocks after the event pulse of its event
+  (``a_menu_after_tick``, ``a_checks_settled``). In the chip the distance is
+  38 clocks.
+* The next event pulse comes at least 1 clock after the decision pulse
+  (``a_event_after_charge``). In the chip it comes 42 clocks after it.
+* Menu results are therefore at least 5 clocks apart (``a_result_spacing``).
 
-Clock 3 runs from the bucket levels and the cost through the accept to the
-charge of every bucket. Each bucket compares its level with the cost in two
-halves of 12 bits, decided side by side. Synthesis gates the cost with the
-charge ahead of the subtract, which puts the accept in front of the carry
-chain, so the subtract is also split. The upper half is formed for both
-borrows of the lower half and picked by it. Both splits give exactly the
-full-width results.
+A pulse in the decision clock itself would still give the same decisions,
+because the tick comes a clock after the pulse. The charge of the event would
+then be checked by ``a_level_after_charge`` against the depth of the next
+event's bank, so the rule keeps that clock free.
+
+Every setting the throttle uses is registered on the pulse from the bank of
+the event. The bank holds still while the event is in flight, from the release
+of its row 0 to its decision, so these are the values the settings port shows
+at the menu result, and no path from the port goes further than these
+registers. The cost takes the clock after the pulse from registered operands
+and is held until the next tick.
+
+The tick comes in the clock after the pulse and the charge in the clock of the
+decision. Under the port rules they never meet, so a bucket level is only ever
+written by one of them (``a_tick_apart_from_charge``). Levels are 24 bits and
+clear at reset.
+
+The accept clock starts at the menu port (``menu_fired_i``, 924 ps of input
+delay in the unit constraints). It runs through the AND with the registered
+``enough`` bits, the OR of the 32 eligible items and the AND with the global
+bucket, the rule check and busy into the decision register. The bucket
+compares and the AND of the four rule checks are registered in every clock,
+which takes their carry chains and the history select out of this clock.
+The charge in the next clock runs from the decision register (``accept`` and
+``eligible``) and the held cost. The compare and the subtract of a bucket are
+therefore plain 24-bit operations, each with a whole clock from registers.
+Halves decided side by side would gain nothing, because neither operation
+lies on the path from the menu port.
+
+In a synthesis of the unit alone (the synthesis script of ``tools/`` run by
+hand with ``vy_throttle`` as top, ASAP7 slow corner, RVT, 2,772 ps, ideal
+clocks and no wires), the worst path was the tick of a bucket with 692 ps of
+slack, and the worst path into the decision register started at the menu port
+with 1,256 ps. The estimate of synthesis with wires was 756 ps for the unit,
+and the layout met setup by 1,046.5 ps at the slow corner (*Layout
+results*).
 
 A rule keeps the ages, in events, of the last 16 accepts, newest first. Every
 tick adds one to each age, stopping at 4,095, the longest window. An accept
@@ -674,10 +750,10 @@ The history records every accept, whether or not the rule is enabled. A rule
 that is enabled or reprogrammed in a run is then checked against the real
 past.
 
-``daq_busy_i`` passes through ``vy_sync2``. The decision uses the synchronized
-level in clock 3, which is ``daq_busy_i`` as sampled by the rising edge that
-ends the ``menu_valid_i`` clock (phase 182 of the event, three clocks before
-the decision at phase 185).
+``daq_busy_i`` passes through ``vy_sync2``. The accept uses the synchronized
+level in the ``menu_valid_i`` clock, which is ``daq_busy_i`` as sampled by the
+rising edge two clocks earlier (the edge that ends phase 178 of the event,
+three clocks before the decision at phase 181).
 
 The decision carries ``eligible`` for every event, accepted or not. The veto
 bits are set only for an event with at least one fired item that was not
@@ -749,7 +825,11 @@ assertion                   checks
 ``a_cond_event_tag``        conditioner tag matches the event
 ``a_eg_tag``                e/γ counts held for the event of the masses
 ``a_tau_tag``               tau counts held for the event of the masses
-``a_menu_latency``          menu result exactly 3 clocks after the masses
+``a_menu_latency``          menu result exactly 1 clock after the masses
+``a_list_ahead_of_masses``  no jet list in the clock of the masses
+``a_masses_spacing``        masses at least 2 clocks apart
+``a_update_spacing``        prescaler updates at least 2 clocks apart
+``a_excess_held``           no excess load in the clock before an update
 ``a_held_fits``             prescaler sum fits when the item does not pass
 ``a_remainder_fits``        prescaler remainder fits when the item passes
 ``a_level_after_tick``      bucket level at most ``DEPTH`` after the tick
@@ -760,7 +840,17 @@ assertion                   checks
                             been the same for 8 ticks
 ``a_within_limit``          on accept, fewer than ``N`` earlier accepts younger
                             than ``W``, counted apart from the rule logic
-``a_one_decision``          one decision exactly 3 clocks after each menu result
+``a_menu_needs_event``      no menu result without an event pulse after the
+                            decision before
+``a_ticked_tag``            menu result tag equal to the tag of its event pulse
+``a_menu_after_tick``       no menu result in the clock of an event pulse or in
+                            the two clocks after it
+``a_checks_settled``        registered bucket compares and rule check equal to
+                            the live ones at the menu result
+``a_event_after_charge``    no event pulse from the pulse before up to and
+                            including the clock of its decision
+``a_result_spacing``        menu results at least 5 clocks apart
+``a_one_decision``          one decision exactly 1 clock after each menu result
 ``a_decision_from_menu``    no decision without a menu result
 ``a_veto_has_cause``        a fired event that was refused names a cause
 ==========================  ====================================================
@@ -802,9 +892,11 @@ Formal proof of the bucket
 ``formal/bucket`` proves ``vy_bucket`` at 8-bit levels and depth, a 4-bit
 credit and a 6-bit cost with SymbiYosys (``sby -f bucket.sby prove``). The
 harness drives the bucket as the throttle does. Credit and depth are fixed,
-the cost is free, ticks come at any time, and a charge comes at most once per
-event, in the clock after its tick, and only when the bucket holds the cost.
-It proves, for every reachable state:
+the cost is free and ticks come at any time. An event is open from its tick
+to its charge. A charge comes at most once per event, in any clock after its
+tick and before the next tick, and only when the bucket holds the cost. The
+throttle charges at least 3 clocks after the tick (38 in the chip), which this
+includes. It proves, for every reachable state:
 
 * the level is at most the depth at all times, and after every tick,
 * a charge never raises the level, so the level cannot wrap below zero,
@@ -813,11 +905,15 @@ It proves, for every reachable state:
 
 The byte bound alone is not inductive. The harness therefore also proves it
 for the newest 1, 2 and 3 events with the level added
-(``level + charged <= (j + 1) * CREDIT + DEPTH``), and with those the proof
-closes by k-induction at depth 2 in about 30 seconds (``make formal``). The
-``cover`` task shows a charge that empties a full bucket and a window that
-takes more bytes than the depth. The depth rule of the specification is not
-needed for these bounds, so the harness does not assume it.
+(``level + charged <= (j + 1) * CREDIT + DEPTH``), and that nothing has been
+charged to the newest event while it is open. With those the proof closes by
+k-induction at depth 2 in about 30 seconds (``make formal``). The ``cover``
+task shows a charge that empties a full bucket, a window that takes more
+bytes than the depth, and a charge two or more clocks after its tick. The
+depth rule of the specification is not needed for these bounds, so the
+harness does not assume it. In simulation the same bounds are the assertions
+``a_level_after_tick``, ``a_level_after_charge``, ``a_charge_covered`` and
+``a_rate_bound`` of ``vy_bucket``.
 
 Checks
 ------
