@@ -128,15 +128,15 @@ Results
 -------
 
 The ci suite ran under Verilator 5.052 in the ``make coverage`` stage of the
-CI run of the current tree (commit 7553b14, on the shared pool of 8 slots,
+CI run of the current tree (commit c8ee1d0, on the shared pool of 8 slots,
 with simulations of the long suite sharing the 8 cores), and every test
-passed. The totals and the files below are the same as on the RTL before the
-lock placement changed.
+passed. The menu and the throttle in one clock each add two lines, and the
+files below 90% are the same as before.
 
 ==========  =================  =================
 total       covered            points
 ==========  =================  =================
-lines       93.7%              875 of 934
+lines       93.7%              877 of 936
 branches    97.5%              879 of 902
 ==========  =================  =================
 

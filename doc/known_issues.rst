@@ -45,18 +45,18 @@ corner after layout (``make pnr``, see *Layout results*).
   and +6.6 ps with 20 ps. The gate-level runs use the synthesized netlist of
   the top and do not depend on these layouts.
 - The CI run (``.ci/run``) of the current tree ran once, on the 8-core
-  machine with the long suite and equivalence runs beside it (904 s, *CI
-  run*). It was not run on an idle machine nor held to two CPUs, where
-  version 1.3 took 4,127 s.
+  machine with the long suite beside it (1,623 s, *CI run*). It was not run
+  on an idle machine nor held to two CPUs, where version 1.3 took 4,127 s.
 - Synthesis of the whole top reports hold at the fast corner before any
-  repair, with ideal clocks and no wires (worst -40.5 ps, ``make synth``).
+  repair, with ideal clocks and no wires (worst -43.7 ps, ``make synth``).
   The repair is made in layout, which the top has not had.
-- Synthesis of the whole top meets the clock by only +5 ps by its estimate of
-  the layout, and by +99.3 ps under ideal clocks (``make synth``). The margin
-  moves by tens of picoseconds from one synthesis run to the next (the RTL
-  of version 1.4 before the lock change gave +5 ps and +48.2 ps, that of
-  version 1.3 +10 ps and +45.1 ps, and an earlier run on it +21 ps and
-  +77.4 ps), and every unit has at least +274 ps after its own layout.
+- Synthesis of the whole top meets the clock by only +18.7 ps under ideal
+  clocks, in a prescaler accumulator of the menu, and by +53 ps by its
+  estimate of the layout (``make synth``). The margin moves by tens of
+  picoseconds from one synthesis run to the next (the RTL of the lock change
+  gave +99.3 ps and +5 ps, that of version 1.4 before it +48.2 ps and +5 ps,
+  and that of version 1.3 +45.1 ps and +10 ps), and every unit has at least
+  +274 ps after its own layout (the menu +499.2 ps).
 - The trijet unit has the least setup margin of the laid-out units
   (+274.1 ps at the slow corner), on a path from a window limit of the
   settings port, through the bank select and a 24-bit code compare, into a
@@ -71,12 +71,11 @@ corner after layout (``make pnr``, see *Layout results*).
   target. The exceptions are the chip pins ``pready_o`` and ``pslverr_o`` of
   the register block and ``jet_tvalid_o`` of the record output, which are
   driven by logic and covered by the output delay of the SDC. The trace was
-  run on the RTL of version 1.2 for every unit, and again on the RTL of
-  version 1.3 for the six units that version changed or added, with the same
-  three exceptions and no other. It was not run on the RTL of version 1.4,
-  so the estimator and the five units it changed are not traced, nor on the
-  link of this RTL, whose outputs come from the same registers as before. It was not
-  run on the synthesized or routed unit netlists, nor on the glue of the top.
+  run on the RTL of this release (95d529f) for all 17 units, with the lane
+  receiver at lane 0, and found these three exceptions and no other. The
+  head of the lane receiver's skew FIFO is entry 0 of a flop array, which the
+  trace followed to its flops. It was not run on the synthesized or routed
+  unit netlists, nor on the glue of the top.
 - The bank copy strobe and the active bank bit drive the load enables of
   the bank flops (about 10,800 before version 1.4, and about 6,150 more for
   the cap, the mode and the three area tables of both banks), and the
@@ -98,10 +97,13 @@ Not built or not run
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
-- ``make test-long`` passed whole on the RTL and tests of the current tree
-  (71 of 71 runs, 770 tests) in one invocation with ``JOBS=5``, while the CI
-  run and equivalence runs shared the machine (43 minutes). It was not
-  repeated on an idle machine.
+- ``make test-long`` passed whole on the RTL of the current tree (71 of 71
+  runs, 792 tests) in one invocation with ``JOBS=5``, while the CI run and
+  other simulations shared the machine (115 minutes). The seeds of
+  ``top/long`` took 2,859 s to 3,186 s there, against their wall limit of
+  3,600 s. Three tests added after that run ran with ``+vy_long`` on two
+  seeds or one, not in a whole long suite. It was not repeated on an idle
+  machine.
 - ``make test-long`` passed whole on the RTL of version 1.3 (66 of 66 runs,
   663 tests), in one invocation while the CI run and other work shared the
   machine. The run of version 1.2 earlier in the same session, under a load
@@ -143,7 +145,7 @@ Weaknesses
   that starts in the first clock after the reset (the interface states both
   outcomes). A master on the same reset never does this.
 - The wrap of the 16-bit event number runs in the long suite only, in the
-  aligner unit testbench. It took 3,874 s in the ``make test-long`` of this
+  aligner unit testbench. It took 4,333 s in the ``make test-long`` of this
   release on the shared machine (2,641 s on an idle machine in version 1.1),
   the longest run of that suite, against its wall limit of 5,400 s.
 - An ``ORBIT`` write cannot complete at exactly ``q`` = 0 of a search that

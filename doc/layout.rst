@@ -5,7 +5,7 @@ We lay out Veery-L1T unit by unit in the ASAP7 PDK with the stock
 OpenROAD-flow-scripts, from one configuration and one SDC for every unit.
 ``make pnr`` synthesizes each unit at the slow corner, then places, builds
 the clock tree, routes and extracts it, and prints the table below. ``make
-pnr UNIT=name`` runs one unit. The whole top (1,150,130 cells and 42 macros
+pnr UNIT=name`` runs one unit. The whole top (1,144,723 cells and 42 macros
 after synthesis, ``make synth``) is not laid out in one piece, and we did not
 try it. The largest unit, ``vy_pair_mass``, took 46.3 minutes on four cores
 with other runs sharing the machine (load average about 24 on 8 cores). The

@@ -81,6 +81,7 @@ release of row ``r``        75 + r       rows 0 to 63 at 75 to 138
 ``RHO`` of the event        82           section *Event-level pile-up density*
 pair masses and sums        179          with ``MHT_PHI``, ``DPHI_MHT`` and the
                                          trijet window counts
+menu result                 180
 largest trijet code         181
 decision                    181          L = 114 to 120 clocks after the
                                          nominal trailer

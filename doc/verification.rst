@@ -1135,13 +1135,16 @@ for the four seeds of ``top/long``, 870 s and 879 s for ``unit/pair_mass/long``,
 a load average of about 25, ran 60 of 62 runs clean and passed 538 tests;
 seeds 13 and 14 of ``top/long`` reached the 3,600 s wall limit there.
 
-On the RTL and tests of the current tree, with the lanes on time from phase
--6 to 6 and both lock cases in ``unit/aligner/long`` and ``top/long``, we ran
-``make test-long`` whole in one invocation with ``JOBS=5``, while the CI run
-shared the 8-core machine for its first 15 minutes: all 71 runs were clean
-and all 770 tests passed, in 43 minutes. The longest runs took 1,602 s for
-the event-number wrap of the aligner, 947 s to 1,072 s for the four seeds of
-``top/long`` and 377 s and 383 s for ``top/forward/long``.
+On the RTL of the current tree, with the decision at phase 181, we ran
+``make test-long`` whole in one invocation with ``JOBS=5`` on a clean clone
+of commit 36ea290, while the CI run and other simulations shared the 8-core
+machine: all 71 runs were clean and all 792 tests passed, in 115 minutes.
+The longest runs took 4,333 s for the event-number wrap of the aligner,
+2,859 s to 3,186 s for the four seeds of ``top/long`` and 733 s and 736 s
+for ``top/forward/long``. The three tests added after that commit
+(``test_latency_after_lock_without_lanes``, ``test_commit_wait_after_copy``
+and the model checks of the lock) ran with ``+vy_long`` on seeds 11 and 12
+(link) and 11 (control), not inside a whole ``make test-long``.
 
 CI run
 ------
@@ -1188,15 +1191,16 @@ not yet started. The scheduler keeps the wall and CPU seconds of each job.
 A job that ends in an error, or never starts because what it waits for
 never ends, takes a failed result, so the run fails.
 
-The CI of the current tree (commit 7553b14) ran once on a clean clone with
+The CI of the current tree (commit c8ee1d0) ran once on a clean clone with
 an empty ``HOME`` on the 8-core machine, while ``make test-long`` with
-``JOBS=5`` and equivalence runs shared it. It passed in 904 s: lint and
-elaboration ended at 72 s, the proofs at 318 s, the tests at 455 s, the
-mutants at 664 s and coverage at 904 s, with 4,260 s of user CPU time. It
-passed 350 tests, 286 model checks and one expected failure, all 20 proof
-configurations, coverage of 93.7% of lines and 97.5% of branches with 341 of
-342 cover points, and the 111 mutant rows (87 caught, 22 proved equivalent,
-2 waived). It was not run held to two CPUs, and not on an idle machine.
+``JOBS=5`` shared it. It passed in 1,623 s: lint and elaboration ended at
+107 s, the proofs at 558 s, the tests at 827 s, the mutants at 1,262 s and
+coverage at 1,623 s, with 10,965 s of user CPU time. It passed 361 tests,
+290 model checks and one expected failure, all 20 proof configurations,
+coverage of 93.7% of lines and 97.5% of branches with 341 of 342 cover
+points, and the 117 mutant rows (93 caught, 22 proved equivalent, 2
+waived). Later commits change documents only. It was not run held to two
+CPUs, and not on an idle machine.
 
 We ran the whole CI of version 1.3 on a clean clone with an empty
 ``HOME`` on the idle 8-core machine, and once held to two CPUs with

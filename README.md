@@ -20,9 +20,11 @@ converted as *Veery-L1T interface*, section *Converting version 1.1
 settings*, gives. Word 0 of every record carries the format number 4 of the
 60-word record, whose word 9 holds the event's `RHO` and G since version 1.4.
 With the settings of the estimator at reset every result is that of version
-1.3, except for the timebase: a lane is on time with its header from 6 clocks
-before to 6 clocks after the lock, and every phase from the lane verdicts on
-comes 2 clocks later (decision at phase 185, L = 120).
+1.3, except for the timebase. A lane is on time with its header from 6 clocks
+before to 6 clocks after the lock, and every phase from the lane verdicts to
+the largest trijet code comes 2 clocks later. The menu result comes at phase
+180 and the decision at phase 181, at most 120 clocks after the nominal
+trailer.
 
 ## Block diagram
 
@@ -128,7 +130,8 @@ comes 2 clocks later (decision at phase 185, L = 120).
   each tied to an MHT threshold so that a vanishing MHT never decides.
 - 32 trigger items with fractional prescalers and masks, each combining jet,
   HT, MHT, mass-window, e/gamma, tau, trijet, jet-MHT and quality terms, 33
-  byte-based leaky buckets, 4 sliding-window trigger rules and DAQ busy.
+  byte-based leaky buckets, 4 sliding-window trigger rules and DAQ busy. The
+  menu and the throttle take one clock each after the pair masses.
 - A 60-word record per event with the jets, sums, masses, decision, both
   candidate lists, and the event's RHO and number of good lanes.
 - APB4 register block with two settings banks committed at event
@@ -148,7 +151,7 @@ named beside it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency L from the trailer at the lock | at most 120 clocks, the same for every event | 120 clocks (decision at phase 185 after the trailer at 65) on every event, clean, corrupt, saturated, full of candidates and full of forward towers, with trijet and jet-MHT items firing, and with RHO correcting jets and isolation; from the nominal trailer of a lane without skew 118 to 124 clocks, by where in their span the lock saw the headers (*Known issues*) | `make test` (top/e2e, top/clusters, top/forward, top/topo, top/rho, top/link) |
+| latency L from the nominal trailer | at most 120 clocks, the same for every event | decision at phase 181: 114 to 120 clocks after the nominal trailer by where in their span the lock saw the headers (120 when it saw them 4 clocks late, 116 on nominal headers, 114 at the jitter limit), the same for every event of a run, clean, corrupt, saturated, full of candidates and full of forward towers, with trijet and jet-MHT items firing, and with RHO correcting jets and isolation; after a lock taken with no lane enabled, lanes enabled later see 108 to 126 until `RESYNC` (*Known issues*) | `make test` (top/e2e, top/clusters, top/forward, top/topo, top/rho, top/link) |
 | throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 60-word record present, records back to back with `tready` high, also in RHO mode | `make test` (top/e2e, top/clusters, top/forward, top/topo, top/rho) |
 | m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.135 of 2^-11) over the random lists of the pair-mass test, 3.1e-5 over every pair of rows, and 1.85e-5 over the forward-occupancy events of the top, each against float64 from the row centres | `make test` (unit/pair_mass, top/forward) |
 | trijet m² accuracy | within 2^-11 relative of a float64 four-vector sum of the three jets | worst 6.4e-5 relative over 2,915 triplets of the trijet unit's random lists, and 1.8e-5 over 156 triplets of the random top-level events, 99 of them with a forward jet (`make test`); worst 6.85e-5 (0.140 of 2^-11) over about 49,000 triplets of the unit's long seeds and 2.8e-5 over the top-level long seeds (`make test-long`) | `make test` (unit/trijet, top/topo), `make test-long` |
@@ -157,16 +160,16 @@ named beside it.
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
 | lanes inside their span of jitter and skew | only late, missing or corrupt frames zeroed | every lane good in every event after the lock when all lanes sent at the jitter limit during the search and at skews 0 to 4 after it, and when one lane (0, 17, 35 and others) was disabled or sent bad CRCs through the whole search; lanes at 6 clocks before and after the lock good, at 7 late | `make test` (unit/aligner, top/link) |
 | broken lanes | only the broken lane zeroed, L unchanged, recovery at the next clean frame | met for stuck valid, back-to-back, over-long, doubled and unterminated frames | `make test` (top/hardening) |
-| line and branch coverage of the RTL | 90% each | 93.7% of lines (875/934), 97.5% of branches (879/902) over the ci suite (*Line and branch coverage*) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 93.7% of lines (877/936), 97.5% of branches (879/902) over the ci suite (*Line and branch coverage*) | `make coverage` |
 | cover points of the test plan | every point hit | 341 of 342 hit, the overflow verdict excluded because it is proved unreachable; all 37 cover properties inside the RTL reached | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 20 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 13 rows for any lane input, every frame-store read in its own event's bank, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, the pair compares of the candidate sorter, the trijet sum at a reduced width against the specified rule, the MHT direction at a 12-bit component width, the reset values of the trijet valids, the jet-MHT dPhi bound and the staging read register never reaching an output, the capped sum of the pile-up estimator at 2 lanes, 4 rows and 4 thresholds against the sum of ET at or below the cap over the good lanes, and the RHO that every valid candidate slot reads coming from a pulse since reset | `make formal` |
-| mutants | 30 one-line faults, each caught or proved equivalent | 111 rows (56 control, 55 data): 87 caught, 22 proved equivalent (seven on a miter of design and mutant, fifteen by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | 71 of 71 runs clean, 770 tests, in 43 minutes with `JOBS=5` on the RTL and tests of this tree, with the CI run sharing the machine for its first 15 minutes | `make test-long` |
-| synthesis of the whole top | 2,772 ps at the slow corner | met: +99.3 ps under ideal clocks, +5 ps by the layout estimate; 1,150,130 cells, 42 SRAM macros; fast-corner hold before repair -40.5 ps (*Synthesis results*) | `make synth` |
-| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 17 units: worst setup +274.1 ps (slow, trijet unit), worst hold +4.6 ps (fast, spy buffer and register block); the two units of the link laid out again on this RTL, the fifteen others as laid out for version 1.4, 1.3 or 1.2, their logic proved unchanged (*Layout results*, *Sign-off runs*) | `make pnr` |
-| equivalence of the routed units | each proved equal to its RTL | 17 of 17 proved: the routed lane receiver and aligner of this RTL in runs of this version, and the netlists of the previous RTL of the other 16 units proved equal to this RTL, so their routed netlists, proved equal to that RTL before, stand (*Sign-off runs*) | `make equiv` |
-| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record of format 4 as the model; from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | passed in 904 s on the 8-core machine while `make test-long` (5 jobs) and equivalence runs shared it (lint and elaboration 72 s, proofs 318 s, tests 455 s, mutants 664 s, coverage 904 s), 4,260 s of user CPU time; 350 tests, 286 model checks and one expected failure, 20 proof configurations. Not run held to 2 CPUs on this tree (*Known issues*); version 1.3 took 4,127 s so (*CI run*) | `.ci/run` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 117 rows (59 control, 58 data): 93 caught, 22 proved equivalent (seven on a miter of design and mutant, fifteen by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
+| long random suite | every seed passes | 71 of 71 runs clean, 792 tests, in 115 minutes with `JOBS=5` on the RTL of this tree, with the CI run and other simulations sharing the machine | `make test-long` |
+| synthesis of the whole top | 2,772 ps at the slow corner | met: +18.7 ps under ideal clocks (a prescaler accumulator of the menu, +499.2 ps once the unit is laid out), +53 ps by the layout estimate; 1,144,723 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
+| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 17 units: worst setup +274.1 ps (slow, trijet unit), worst hold +4.6 ps (fast, spy buffer and register block); the menu and the throttle laid out again on this RTL, the fifteen others as laid out for version 1.4, 1.3 or 1.2, their logic proved unchanged (*Layout results*, *Sign-off runs*) | `make pnr` |
+| equivalence of the routed units | each proved equal to its RTL | 17 of 17 proved: the routed menu and throttle of this RTL, and the netlists of the previous RTL of the other 15 units proved equal to this RTL and to the RTL they came from, so their routed netlists, proved equal to that RTL before, stand (*Sign-off runs*) | `make equiv` |
+| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record of format 4 as the model (6 kept, 1 dropped); from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
+| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | passed in 1,623 s on the 8-core machine while `make test-long` (5 jobs) shared it (lint and elaboration 107 s, proofs 558 s, tests 827 s, mutants 1,262 s, coverage 1,623 s), 10,965 s of user CPU time; 361 tests, 290 model checks and one expected failure, 20 proof configurations. Not run held to 2 CPUs on this tree (*Known issues*); version 1.3 took 4,127 s so (*CI run*) | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
@@ -179,8 +182,8 @@ DRC violations and 0 unrouted nets in each):
 | `vy_rho` | 42,660 | 1,370 | +694.2 ps | +8.9 ps | proved |
 | `vy_spy` | 10,713 | 1,429 | +931.5 ps | +4.6 ps | proved |
 | `vy_jet_out` | 75,390 | 4,306 | +1,165.6 ps | +10.6 ps | proved |
-| `vy_menu` | 46,902 | 12,265 | +553.1 ps | +8.8 ps | proved |
-| `vy_throttle` | 28,057 | 3,093 | +906.1 ps | +8.9 ps | proved |
+| `vy_menu` | 46,564 | 12,265 | +499.2 ps | +7.5 ps | proved |
+| `vy_throttle` | 26,401 | 3,093 | +1,046.5 ps | +9.0 ps | proved |
 | `vy_ctrl` | 211,561 | 22,515 | +946.7 ps | +4.6 ps | proved |
 | `vy_jet_finder` | 204,553 | 4,820 | +902.1 ps | +6.7 ps | proved |
 | `vy_jet_calib` | 40,307 | 1,592 | +863.7 ps | +8.4 ps | proved |
@@ -192,7 +195,7 @@ DRC violations and 0 unrouted nets in each):
 | `vy_cand_sort` (one of two) | 73,262 | 1,306 | +1,233.0 ps | +7.8 ps | proved |
 
 The pin counts include the two supply pins of each unit. The whole top is not
-laid out in one piece, and we have not tried it: at about 1,150,000 cells it
+laid out in one piece, and we have not tried it: at about 1,145,000 cells it
 is three times the largest unit laid out here (the pair-mass engine), so each
 of the 17 units of the top (one lane receiver for the 36, one candidate
 sorter for the two) is laid out alone at full size from the same
