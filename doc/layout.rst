@@ -119,7 +119,7 @@ reach them.
 The decision at phase 181 (commit 95d529f) changed the RTL of the menu and
 the throttle. Both were laid out again from it in one ``make pnr
 UNIT="vy_menu vy_throttle" PNR_THREADS=4``, in the work tree before the
-commit was made, with helpers' simulations sharing the machine, and both
+commit was made, with other simulations sharing the machine, and both
 met every target at the first run. The checksums beside both netlists match
 every RTL file of 95d529f. The other fifteen units were not laid out again.
 Their netlists synthesized from the RTL before the change (c29c434) were
