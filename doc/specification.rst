@@ -50,7 +50,7 @@ Event timebase
 The aligner owns an event counter that runs through phases 0 to 80. Phase 0
 of an event is the clock at which the header that won the lock (section
 *Lock*) reached the lane input, in the 81-clock rhythm fixed by the search.
-The other headers of its group came up to 6 clocks later. All other timing
+The headers that it counted came up to 6 clocks later. All other timing
 is given in phases of the event it belongs to, and phases past 80 belong to
 the same event while the next one has already started.
 
@@ -95,14 +95,16 @@ A lock on headers 4 clocks late gives L = 120, a lock on nominal headers
 gives 116, and a lock on headers at the jitter limit (phase 0 two clocks
 before nominal) gives 114. L changes only when the chip locks again.
 
-These figures hold when every lane keeps its headers inside its span during
-the search. A lane whose headers fall outside its span during the search
-only can win the lock with an earlier header, by up to 6 clocks more, so L
-can then be as low as 108. While more than half of the lanes taking part keep
-to their spans, no lock puts L above 120. A lock taken with no lane enabled
-(section *Lock*) is tied to no header. Lanes enabled after it are timed
-against its phase 0, so their L lies from 108 to 126, and software must write
-``RESYNC`` once it has enabled the lanes to bring L within 120.
+These figures hold whenever more than half of the lanes taking part keep
+their headers inside their spans during the search and each sends a clean
+frame in one of its two windows, with crossing IDs that follow one
+numbering, whatever the other lanes send. Phase 0 then falls on a header
+inside those spans (section *Lock*). Without such a majority the lock can
+fall outside the spans, lanes inside them can be late in every event, and L
+can lie outside 114 to 120 until the chip locks again. A lock taken with no
+lane enabled (section *Lock*) is tied to no header. Lanes enabled after it
+are timed against its phase 0, so their L lies from 108 to 126, and software
+must write ``RESYNC`` once it has enabled the lanes to bring L within 120.
 
 Lanes and frames
 ----------------
@@ -195,11 +197,17 @@ enabled lanes, so that no single lane can stop it.
    ``b_j = b_i - 9 * [h_j < h_i]`` (mod ``ORBIT``). The candidate's count is
    the number of taking part lanes with at least one record that belongs to
    it.
-#. The candidate with the highest count wins, and on equal counts the one
-   found first, in the order lane 0 window A, lane 0 window B, lane 1 window
-   A and so on. The lock is taken when the winning count is more than half
-   the number of lanes taking part. Otherwise the search starts again from
-   step 2, with ``q`` at 0 in the clock after the decision.
+#. A candidate holds a majority when its count is more than half the number
+   of lanes taking part. The candidates are taken in the order lane 0
+   window A, lane 0 window B, lane 1 window A and so on, and each one that
+   holds a majority takes the place of the winner so far when there is none
+   yet or when it is later. Candidate ``j`` is later than candidate ``i``
+   when ``d = (h_j - h_i) mod 81`` is from 1 to 40 and
+   ``b_j = b_i - 9 * [h_j < h_i]`` (mod ``ORBIT``), the relation of step 3
+   with 40 in place of 6. The winner at the end of the scan is taken, and
+   the lock is taken when a candidate holds a majority. Otherwise the search
+   starts again from step 2, with ``q`` at 0 in the clock after the
+   decision.
 #. The lanes' period then starts at every clock with ``q mod 81 = h`` of the
    winner, and phase 0 is 4 clocks later, at the winner's header. The
    expected crossing ID of the event whose period starts at ``q`` is
@@ -208,12 +216,19 @@ enabled lanes, so that no single lane can stop it.
    phase 0 comes at ``q`` from 409 to 489.
 
 A candidate counts every lane with a header from its own to 6 clocks later,
-a span of 7 clocks. When every lane keeps its headers in one span of 7
-clocks, the candidate of the earliest header counts every lane with a valid
-record and wins, and phase 0 falls on that header. Every lane is then on
-time afterwards wherever it moves inside its span (section *Event
-timebase*), also a lane that was disabled or sent only bad frames during the
-search.
+a span of 7 clocks. Suppose more than half of the lanes taking part keep
+their headers inside their spans through the search, and each has a valid
+record, with crossing IDs that follow one numbering. The earliest of their
+headers counts all of them and holds a majority. A candidate later than
+every one of their headers counts only the other lanes and holds none. Every
+candidate that holds a majority counts one of these lanes, so all of them
+lie within 12 clocks of each other, the relation of step 4 orders them, and
+the scan ends on the latest. Phase 0 therefore falls on a header from the
+earliest to the latest of theirs, inside their spans, whatever the other
+lanes sent during the search, early or late, clean or not. Every lane is
+then on time afterwards wherever it moves inside its span (section *Event
+timebase*), also a lane that was disabled, corrupt or outside its span
+during the search.
 
 The search counter ``q`` is 0 at the lane input in the first clock in which
 ``searching`` is high. ``searching`` and ``locked`` are the ``SEARCHING`` and

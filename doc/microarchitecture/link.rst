@@ -185,7 +185,7 @@ it directly.
   inside the window stores ``h = (q - 4) mod 81``, the header result (marker,
   lane number, slot) and ``e = crossing ID + 45 - 9 * floor((q - 4) / 81)``.
   ``h`` comes from ``qm_q``, a counter modulo 81 that runs ``PERIOD_LEAD``
-  clocks behind ``q`` (``a_qm_behind_q``). A header in the first 4 clocks of
+  clocks behind ``q`` (``a_qm_at_windows``). A header in the first 4 clocks of
   an 81-clock block of ``q`` has its period start in the block before, so its
   ``e`` takes 9 more than that of the rest of the window. The record becomes
   valid when the frame-end event of that frame is seen with ``q`` below 324
@@ -211,12 +211,21 @@ it directly.
   A and so on. A four-stage pipeline selects it, forms ``e - 9`` modulo
   ``ORBIT``, compares it with all 72 records at once and counts the lanes of
   ``search_enable_q`` with a matching record. Both lane counts of the search
-  (matching lanes and enabled lanes) are the common ``vy_popcount``.
+  (matching lanes and enabled lanes) are the common ``vy_popcount``. The
+  candidate's ``h``, ``e`` and ``e - 9`` go down the pipeline with it
+  (``c4_h_q``, ``c4_e_q`` and ``c4_e_prev_q`` at the last stage).
+* Best candidate. At the last stage a candidate holds a majority when twice
+  its count is above the number of lanes in ``search_enable_q``. Such a
+  candidate replaces the best when there is none yet (``best_found_q`` low)
+  or when it is later. It is later when ``d = (h - h_best) mod 81`` is from 1
+  to 40 and its ``e`` is the best's, or the best's ``e - 9``
+  (``best_e_prev_q``) when ``h`` is below ``h_best``, the form of the match
+  with 40 in place of 6. The bound keeps the relation one-way also at
+  ``ORBIT`` = 9, where ``e - 9`` equals ``e``. The best registers clear when
+  the search stops, restarts or decides without a majority.
 * Decision. When the counter reaches 400 (``q`` = 402 at the lane input) the
-  best count (the first of equal counts) is compared with the number of lanes
-  in ``search_enable_q``. The lock is taken when twice the count is above that
-  number, and always when that register is zero (then ``h`` = 0 and the
-  crossing ID 0).
+  lock is taken when ``best_found_q`` is set, and always when
+  ``search_enable_q`` is zero (then ``h`` = 0 and the crossing ID 0).
   Otherwise the search starts again with ``q`` = 0 in the next clock.
 
 On a lock the phase counter is set so that the period start (``phase_q`` =
@@ -230,12 +239,15 @@ the 2 clocks of jitter and the 4 of skew of a lane. The record deadline still
 leaves room for the latest frame: a header at the end of window B (``q`` =
 242) has its trailer at the lane input at ``q`` = 307 and its frame-end event
 at 309, below 324. A lane sends a frame every 81 clocks with a gap of 15, and
-lanes spread over a span of 7 clocks share a gap of 9 clocks. When every lane
-keeps its headers in one such span, the candidate of the earliest header
-counts every lane with a valid record and wins. Every lane then has its header from phase -6 to 6
+lanes spread over a span of 7 clocks share a gap of 9 clocks. When more than
+half of the lanes taking part keep their headers in one such span and have
+valid records with crossing IDs of one numbering, the earliest of their headers counts all of them and holds a
+majority, and every majority candidate counts at least one of them. The
+winner is then a header from the earliest to the latest of theirs, whatever
+the other lanes send. Every lane then has its header from phase -6 to 6
 wherever it moves in its span afterwards, so its frame is taken whole from
-the first event on, also when it was disabled or sent only bad frames during
-the search.
+the first event on, also when it was disabled, sent only bad frames or sent
+outside its span during the search.
 
 Lane tracking and verdicts
 --------------------------

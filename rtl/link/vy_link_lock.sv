@@ -29,6 +29,7 @@ module vy_link_lock
   localparam int unsigned MODULUS_W = LOCK_E_W + BCID_W;
   localparam int unsigned COUNT_W = LANE_W + 1;
   localparam int unsigned ENABLE_LOAD_Q = LOCK_RECORD_END - 1 - RX_DELAY;  // q = 323 at the lane input
+  localparam int unsigned LATER_REACH = EVENT_CLKS / 2;  // 40
 
   // SEARCH COUNTER
   // Words leave the receivers two clocks after the lane input, so the
@@ -185,14 +186,16 @@ module vy_link_lock
   logic c3_valid_q;
   logic [H_W-1:0] c3_h_q;
   bcid_t c3_e_q;
+  bcid_t c3_e_prev_q;
   logic [N_LANES-1:0] c3_hit_q;
   logic c4_valid_q;
   logic [H_W-1:0] c4_h_q;
   bcid_t c4_e_q;
+  bcid_t c4_e_prev_q;
   logic [COUNT_W-1:0] c4_count_q;
-  logic [COUNT_W-1:0] best_count_q;
   logic [H_W-1:0] best_h_q;
   bcid_t best_e_q;
+  bcid_t best_e_prev_q;  // e - 9 mod ORBIT
   logic [N_LANES-1:0] lane_hit;
   logic [COUNT_W-1:0] hit_count;
   logic [COUNT_W-1:0] enabled_count;
@@ -245,9 +248,11 @@ module vy_link_lock
       c2_e_prev_q <= '0;
       c3_h_q <= '0;
       c3_e_q <= '0;
+      c3_e_prev_q <= '0;
       c3_hit_q <= '0;
       c4_h_q <= '0;
       c4_e_q <= '0;
+      c4_e_prev_q <= '0;
       c4_count_q <= '0;
     end else begin
       // Select
@@ -266,12 +271,14 @@ module vy_link_lock
       c3_valid_q <= c2_valid_q && !clear;
       c3_h_q <= c2_h_q;
       c3_e_q <= c2_e_q;
+      c3_e_prev_q <= c2_e_prev_q;
       c3_hit_q <= lane_hit;
 
       // Count lanes
       c4_valid_q <= c3_valid_q && !clear;
       c4_h_q <= c3_h_q;
       c4_e_q <= c3_e_q;
+      c4_e_prev_q <= c3_e_prev_q;
       c4_count_q <= hit_count;
     end
   end
@@ -294,26 +301,43 @@ module vy_link_lock
   );
 
   // BEST CANDIDATE
-  // Only a strictly higher count replaces the best, so ties go to the
-  // candidate found first.
+  // A majority candidate replaces the best when it lies 1 to 40 clocks after
+  // it, with the best's e, or with the best's e minus 9 past the end of the
+  // 81-clock block.
+  logic c4_majority;
+  logic c4_wraps;
+  logic [H_W:0] c4_distance;
+  logic c4_later;
+  logic best_found_q;
+
+  assign c4_majority = {c4_count_q, 1'b0} > {1'b0, enabled_count};
+  assign c4_wraps = c4_h_q < best_h_q;
+  assign c4_distance = c4_wraps ? (H_W + 1)'(c4_h_q) + (H_W + 1)'(EVENT_CLKS) - (H_W + 1)'(best_h_q)
+                                : (H_W + 1)'(c4_h_q) - (H_W + 1)'(best_h_q);
+  assign c4_later = c4_distance != '0 && c4_distance <= (H_W + 1)'(LATER_REACH)
+      && c4_e_q == (c4_wraps ? best_e_prev_q : best_e_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      best_count_q <= '0;
+      best_found_q <= 1'b0;
       best_h_q <= '0;
       best_e_q <= '0;
+      best_e_prev_q <= '0;
     end else if (clear) begin
-      best_count_q <= '0;
+      best_found_q <= 1'b0;
       best_h_q <= '0;
       best_e_q <= '0;
-    end else if (c4_valid_q && c4_count_q > best_count_q) begin
-      best_count_q <= c4_count_q;
+      best_e_prev_q <= '0;
+    end else if (c4_valid_q && c4_majority && (!best_found_q || c4_later)) begin
+      best_found_q <= 1'b1;
       best_h_q <= c4_h_q;
       best_e_q <= c4_e_q;
+      best_e_prev_q <= c4_e_prev_q;
     end
   end
 
   // DECISION
-  assign lock_o = enabled_count == '0 || {best_count_q, 1'b0} > {1'b0, enabled_count};
+  assign lock_o = enabled_count == '0 || best_found_q;
   assign phase0_h_o = enabled_count == '0 ? '0 : best_h_q;
   assign bcid_o = enabled_count == '0 ? '0 : best_e_q;
 
@@ -329,8 +353,8 @@ module vy_link_lock
   `VY_ASSERT(a_pipeline_idle_at_decision,
              decide_o |-> !c1_valid_q && !c2_valid_q && !c3_valid_q && !c4_valid_q)
   `VY_ASSERT(a_search_enable_held, enable_hold |=> $stable(search_enable_q))
-  `VY_ASSERT(a_winner_below_orbit, decide_o && best_count_q != '0 |-> best_e_q < orbit_i)
-  `VY_ASSERT(a_best_bounded, best_count_q <= COUNT_W'(N_LANES))
+  `VY_ASSERT(a_winner_below_orbit, decide_o && best_found_q |-> best_e_q < orbit_i)
+  `VY_ASSERT(a_count_in_range, c4_valid_q |-> c4_count_q != '0 && c4_count_q <= enabled_count)
   `VY_ASSERT_KNOWN(a_decision_known, {decide_o, lock_o})
 
 endmodule
