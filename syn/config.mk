@@ -55,12 +55,12 @@ export HOLD_SLACK_MARGIN ?= 10
 # in, and the tower conditioner (-0.6 ps) once its arrays grew to 64 rows, so
 # both are repaired to 20 ps. The candidate unit is repaired to 20 ps as well,
 # because the routed hold slack of its row control delay line input ended at
-# -6.5 ps with 10 ps. The aligner kept only 0.1 ps of its 10 ps once its
-# phases counted from the lanes' period start, so it is repaired to 20 ps.
-ifneq ($(filter vy_jet_finder vy_spy vy_jet_out vy_tower_cond vy_cluster vy_aligner,$(DESIGN_NAME)),)
+# -6.5 ps with 10 ps. The aligner's ORBIT input path ended at -0.6 ps with
+# 20 ps, so the aligner is repaired to 30 ps as well.
+ifneq ($(filter vy_jet_finder vy_spy vy_jet_out vy_tower_cond vy_cluster,$(DESIGN_NAME)),)
   export HOLD_SLACK_MARGIN = 20
 endif
-ifeq ($(DESIGN_NAME),vy_pair_mass)
+ifneq ($(filter vy_pair_mass vy_aligner,$(DESIGN_NAME)),)
   export HOLD_SLACK_MARGIN = 30
 endif
 export TNS_END_PERCENT = 100
