@@ -558,17 +558,31 @@ against cases worked by hand from the specification: an enable turned off at
 ``q`` 321, 322 or 325, a lane disabled at its headers and enabled by
 ``q`` = 323, no lane enabled at ``q`` = 323, SLOT changed between two headers
 and ORBIT taken again at a restart. It also checks the record of a header
-(``h`` and ``b`` at the period start), headers on both sides of an 81-clock
-block, lanes spread over the 7 clocks of the lane budget (lock on the earliest
-header, every lane good) and over 8 clocks, the on-time limits of -6 and 6
+(``h`` and ``b`` at the period start), the order of the records (lane 0
+window A, lane 0 window B, lane 1 window A and so on), the rule for a later
+candidate on both sides of an 81-clock block and across the wrap of ORBIT,
+headers on both sides of an 81-clock block, lanes spread over the 7 clocks of
+the lane budget (lock on offset 1, the latest header that holds a majority,
+with every lane good) and over 8 clocks, the on-time limits of -6 and 6
 around the lock, the 13-row bound of the skew FIFO, the timebase against the
 package, and the two lock cases of L2 (*Veery-L1T design review*, section
 *Review of later changes*): jitter during the search, and a lane disabled or
-with CRC errors during it. For DR29 it puts lane 0 8 clocks before its
-nominal header during the search only, which wins the lock with every lane
-good afterwards and L = 108, and 9 clocks before it, which does not (L =
-114). It also checks L from the nominal trailer for locks at the jitter
-limit, on nominal headers and on headers 4 clocks late (114, 116 and 120).
+with CRC errors during it.
+
+For DR29 it puts lane 0 8 or 9 clocks before its nominal header during the
+search only. Neither wins the lock, which falls on the other 35 lanes at the
+jitter limit with L = 114. A lane X (0, 17 or 35) 1 to 6 clocks before the
+jitter limit during the search leaves the lock on the other 35 lanes, and
+every lane is good afterwards wherever it moves inside its span (L = 114).
+The same holds with X 1 to 6 clocks after the other lanes at 4 clocks late
+(L = 120), with the early headers of X in the 81-clock block before the
+others, and with X carrying the crossing ID of the next event. With two
+groups of lanes, 19 lanes 4 clocks late take the lock from 17 at the jitter
+limit and 18 do not. Groups 7 clocks apart lock with 19 lanes against 17 and
+fail with 18 against 18, and one disabled lane moves the lock by changing
+the number of lanes taking part. It also checks L from the nominal trailer
+for locks at the jitter limit, on nominal headers and on headers 4 clocks
+late (114, 116 and 120).
 
 ``dv/model/tests/test_spy_clear_model.py``
 checks the spy buffer word image, the figures each event adds to the counters

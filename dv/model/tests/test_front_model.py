@@ -208,15 +208,16 @@ def test_link():
             beats[lane] += [(start + i, w, i == frames.TRAILER_WORD) for i, w in enumerate(words)]
     lane_frames = link.parse_lanes(beats)
     lock = link.predict_lock(lane_frames, base - 100, 2, (1 << 36) - 1)
-    assert lock.locked and lock.count == 36
-    assert (lock.first_event - base) % 81 == 0
+    # skews 0, 1 and 2 count 36, 28 and 21 lanes, so the latest majority is at skew 2
+    assert lock.locked and lock.count == 21
+    assert (lock.first_event - base) % 81 == 2
     assert lock.first_period - (base - 100) >= link.START_MIN and lock.first_event - lock.first_period == 4
     first = (lock.first_event - base) // 81
     assert lock.first_bcid == (500 + 9 * first) % 3564
     verdicts = link.event_verdicts(lane_frames, lock.first_event, lock.first_bcid, 2, (1 << 36) - 1)
     assert verdicts == [0] * 36
     # lane 0 one clock past the on-time limit is late
-    shifted = [[(c + link.ON_TIME_LATE + 1, d, l) for c, d, l in beats[0]]]
+    shifted = [[(c + 2 + link.ON_TIME_LATE + 1, d, l) for c, d, l in beats[0]]]
     assert link.lane_verdict(link.parse_lanes(shifted)[0], lock.first_event, lock.first_bcid, 2, True) == towers.LATE
 
 

@@ -15,6 +15,7 @@ EVENT_CLKS = 81
 SKEW_MAX = 4                                    # lane header after its nominal one
 JITTER_MAX = 2                                  # lane header before its nominal one
 LOCK_SPAN = JITTER_MAX + SKEW_MAX               # 6
+LATER_MAX = EVENT_CLKS // 2                     # 40, the reach of a later candidate
 ON_TIME_EARLY = LOCK_SPAN
 ON_TIME_LATE = LOCK_SPAN
 RX_DELAY = 2
@@ -329,6 +330,25 @@ def lock_records(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
     return [rec for rec in search_records(lane_frames, q0, slot, orbit) if taking >> rec.lane & 1]
 
 
+def candidate_count(cand, records, orbit):
+    """Lanes with at least one record from the candidate's header to LOCK_SPAN clocks later."""
+    lanes = set()
+    for rec in records:
+        d = (rec.h - cand.h) % EVENT_CLKS
+        expect_b = (cand.b - BCID_STEP * (rec.h < cand.h)) % orbit
+        if d <= LOCK_SPAN and rec.b == expect_b:
+            lanes.add(rec.lane)
+    return len(lanes)
+
+
+def is_later(later, earlier, orbit):
+    """True when record later lies 1 to LATER_MAX clocks after record earlier, with b of the
+    same block or, past the end of the block, of the block before."""
+    d = (later.h - earlier.h) % EVENT_CLKS
+    expect_b = (earlier.b - BCID_STEP * (later.h < earlier.h)) % orbit
+    return 1 <= d <= LATER_MAX and later.b == expect_b
+
+
 def predict_lock(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
     """One search that started with q = 0 at clock q0.
 
@@ -344,18 +364,15 @@ def predict_lock(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
         b = (-BCID_STEP * (START_MIN // EVENT_CLKS)) % orbit
         return Lock(True, q0, START_MIN % EVENT_CLKS, b, 0, q0 + START_MIN + PERIOD_LEAD, 0, orbit, taking)
     records = lock_records(lane_frames, q0, slot, taking, orbit)
+    most = 0
     best = None
     for cand in records:
-        lanes = set()
-        for rec in records:
-            d = (rec.h - cand.h) % EVENT_CLKS
-            expect_b = (cand.b - BCID_STEP * (rec.h < cand.h)) % orbit
-            if d <= LOCK_SPAN and rec.b == expect_b:
-                lanes.add(rec.lane)
-        if best is None or len(lanes) > best[0]:
-            best = (len(lanes), cand)
-    if best is None or 2 * best[0] <= n_enabled:
-        return Lock(False, q0, count=0 if best is None else best[0], orbit=orbit, lanes=taking)
+        count = candidate_count(cand, records, orbit)
+        most = max(most, count)
+        if 2 * count > n_enabled and (best is None or is_later(cand, best[1], orbit)):
+            best = (count, cand)
+    if best is None:
+        return Lock(False, q0, count=most, orbit=orbit, lanes=taking)
     count, win = best
     start = START_MIN + (win.h - START_MIN) % EVENT_CLKS
     lock = Lock(True, q0, win.h, win.b, count, q0 + start + PERIOD_LEAD, orbit=orbit, lanes=taking)
