@@ -28,6 +28,18 @@ def sender_index(sc, exp):
     return (exp.phase0 - sc.base + 40) // EVENT_CLKS
 
 
+# Sender events before SEARCH_END reach the lock search of a RUN set in event 0 (its records end
+# at q = 324), so tests that place lanes against phase 0 send them at skew 0 and the lock falls
+# on those headers. The planned skews start with SEARCH_END, before the first event decided.
+SEARCH_END = 5
+
+
+def first_decided(sc, result):
+    first = sender_index(sc, result.expected[0])
+    assert first >= SEARCH_END, f"first event decided is sender event {first}, before the planned skews"
+    return first
+
+
 @cocotb.test()
 async def test_skew_limits(dut):
     """Lanes at skew 0 and exactly at the limit of 6 are good, a lane at 7 is late in every event (DR4)."""
@@ -35,7 +47,7 @@ async def test_skew_limits(dut):
     await sc.start(menu_settings())
     skews = [0 if lane % 2 else ON_TIME_LATE for lane in range(N_LANES)]
     skews[7] = ON_TIME_LATE + 1
-    sc.send(11, lambda k, lane: LaneFrame(skew=skews[lane]))
+    sc.send(11, lambda k, lane: LaneFrame(skew=skews[lane] if k >= SEARCH_END else 0))
     tb = sc.tb
     status = await tb.read(regs.STATUS)
     assert status & (regs.STATUS_LOCKED | regs.STATUS_SEARCHING) == 0, f"STATUS {status:#x} before RUN"
@@ -47,6 +59,7 @@ async def test_skew_limits(dut):
     status = await tb.read(regs.STATUS)
     assert status & regs.STATUS_LOCKED and not status & regs.STATUS_SEARCHING, f"STATUS {status:#x} when locked"
     result = await sc.finish()
+    first_decided(sc, result)
     expect_verdicts(result, lambda e, exp, lane: (LATE if lane == 7 else GOOD) if sender_index(sc, exp) < 11 else None)
 
 
@@ -62,10 +75,11 @@ async def test_early_limit(dut):
     skews = spread_skews(sc.rng)
     skews[0] = 0
     moved = {3: -ON_TIME_EARLY, 9: -ON_TIME_EARLY, 5: -ON_TIME_EARLY - 1}
-    sc.send(13, lambda k, lane: LaneFrame(skew=moved.get(lane, skews[lane]) if k >= EARLY_MOVE else skews[lane]))
+    sc.send(13, lambda k, lane: LaneFrame(skew=0 if k < SEARCH_END else
+                                          moved.get(lane, skews[lane]) if k >= EARLY_MOVE else skews[lane]))
     await sc.run_at(0, 10)
     result = await sc.finish(counters=True)
-    first = sender_index(sc, result.expected[0])
+    first = first_decided(sc, result)
     assert first < EARLY_MOVE - 1, f"first event decided is sender event {first}, after the lanes moved"
 
     def wanted(e, exp, lane):
@@ -91,9 +105,11 @@ async def test_trailer_deadline(dut):
             10: (0, 1, limit, GOOD), 12: (0, LAST_ROW_WORD, limit + 1, LATE)}
     skews = [plan[lane][0] if lane in plan else s for lane, s in enumerate(skews)]
     skews[0] = 0
-    sc.send(11, lambda k, lane: LaneFrame(skew=skews[lane], gaps={plan[lane][1]: plan[lane][2]} if lane in plan else None))
+    sc.send(11, lambda k, lane: LaneFrame(skew=skews[lane], gaps={plan[lane][1]: plan[lane][2]} if lane in plan else None)
+            if k >= SEARCH_END else LaneFrame(skew=0))
     await sc.run_at(0, 8)
     result = await sc.finish()
+    first_decided(sc, result)
     expect_verdicts(result, lambda e, exp, lane: (plan[lane][3] if lane in plan else GOOD)
                     if sender_index(sc, exp) < 11 else None)
 
@@ -211,8 +227,8 @@ async def test_bad_crc_while_searching(dut):
 @cocotb.test()
 async def test_lock_with_jitter(dut):
     """Headers jitter by up to 2 clocks around skews 0 to 2 in every event, search included, so
-    every lane stays in the 7 clocks from -2 to 4: the lock takes the earliest header it saw and
-    every lane is good in every event."""
+    every lane stays in the 7 clocks from -2 to 4: the lock takes a header inside them and every
+    lane is good in every event."""
     sc = Scenario(dut)
     await sc.start(menu_settings())
     skews = [lane % (SKEW_MAX - 1) for lane in range(N_LANES)]
