@@ -7,7 +7,7 @@ from vymodel import regs, spy, towers
 from vymodel.geometry import N_PHI, N_TOWERS
 from vymodel.settings import GLOBAL_BUCKET
 from vytb.clock import cycle
-from vytb.scenario import LONG, seed, spread_skews
+from vytb.scenario import LONG, lock_skew, seed, spread_skews
 from vytb.top import (EVENT_CLKS, LATENCY_AT_LOCK, ON_TIME_LATE, PHASE_TRAILER, RELEASE_ROW0, LaneFrame, assert_clean,
                       check_run, split_segments)
 
@@ -181,6 +181,8 @@ async def test_latency_and_throughput(dut):
     runs = Sessions(dut, budget=6000 + 81 * (n + 30))
     rng = np.random.default_rng(seed() * 37 + 11)
     skews = spread_skews(rng)
+    locked = lock_skew(skews)
+    late_skew = locked + ON_TIME_LATE + 1
     shapes = latency_shapes(rng)
     broken = {11: {3: "crc"}, 13: {LATE_LANE: "late"}, 14: {9: "crc", LATE_LANE: "late"}}
     if LONG:
@@ -190,7 +192,7 @@ async def test_latency_and_throughput(dut):
     def lane_frame(k, lane):
         kind = broken.get(k, {}).get(lane)
         if kind == "late":
-            return LaneFrame(skew=ON_TIME_LATE + 1)
+            return LaneFrame(skew=late_skew)
         return LaneFrame(skew=skews[lane], error=kind)
 
     result = await runs.run(always_settings(), lambda k: shapes.get(k, forward_random_towers(rng)), n,
@@ -204,6 +206,8 @@ async def test_latency_and_throughput(dut):
     steps = {b.cycle - a.cycle for a, b in zip(tb.decisions.seen, tb.decisions.seen[1:])}
     assert steps == {EVENT_CLKS}, f"decision spacing {steps}"
     assert not any(result.dropped) and len(tb.records) == len(tb.decisions.seen), "record dropped"
+    offsets = {exp.phase0 - runs.sc.phase0(k) for k, exp in by_sender(result).items()}
+    require(offsets == {locked}, f"phase 0 {sorted(offsets)} clocks after the nominal header")
     indices = set(by_sender(result))
     require({10, 11, 12, 13, 14} <= indices, f"special events decided {sorted(indices & set(range(10, 15)))}")
     flags = [exp.front.quality_flags for exp in events]

@@ -1,11 +1,11 @@
 import cocotb
 import numpy as np
 
-from forward.forward_bench import Sessions, Towers, always_settings, forward_random_towers, require, sent
+from forward.forward_bench import Sessions, Towers, always_settings, by_sender, forward_random_towers, require, sent
 from vymodel import clusters, regs, towers
 from vymodel.geometry import is_forward
 from vytb.clock import cycle
-from vytb.scenario import LONG, seed, spread_skews
+from vytb.scenario import LONG, lock_skew, seed, spread_skews
 from vytb.top import ON_TIME_LATE, LaneFrame, assert_clean, check_counters, check_run
 
 LEAD_IN = 8
@@ -77,12 +77,14 @@ async def test_forward_tower_conditioning(dut):
         return raw.astype(np.uint16)
 
     skews = spread_skews(rng)
+    locked = lock_skew(skews)
+    late_skew = locked + ON_TIME_LATE + 1
 
     def lane_frame(k, lane):
         if lane == CRC_LANE and k % 4 == 1:
             return LaneFrame(skew=skews[lane], error="crc")
         if lane == LATE_LANE and k == 12:
-            return LaneFrame(skew=ON_TIME_LATE + 1)
+            return LaneFrame(skew=late_skew)
         return LaneFrame(skew=skews[lane])
 
     await sc.start(s)
@@ -105,6 +107,8 @@ async def test_forward_tower_conditioning(dut):
     result.n_sent = sc.n_sent
 
     events = sent(result)
+    offsets = {exp.phase0 - sc.phase0(k) for k, exp in by_sender(result).items()}
+    require(offsets == {locked}, f"phase 0 {sorted(offsets)} clocks after the nominal header")
     flags = [exp.front.quality_flags for exp in events]
     require(any(f & towers.QF_AUTO_MASKED for f in flags), "no event with an auto-masked tower")
     require(any(f & towers.QF_PARITY for f in flags), "no parity error")

@@ -5,7 +5,7 @@ from cocotb.triggers import RisingEdge
 import vytb  # noqa: F401
 from hardening.brokenlanes import BrokenPlan, SpySampler, random_words, summarize
 from vymodel import towers
-from vytb.scenario import LONG, Scenario, menu_settings, seed, spread_skews
+from vytb.scenario import LONG, Scenario, first_after_search, menu_settings, seed, spread_skews
 from vytb.top import (EVENT_CLKS, FRAME_WORDS, N_LANES, ON_TIME_EARLY, ON_TIME_LATE, SKEW_MAX, assert_clean,
                       check_counters, check_run)
 
@@ -22,6 +22,21 @@ def without_last(words):
     return [(data, False) for data, _ in words]
 
 
+def nominal_search_frames(plan, run_phase):
+    """Move every clean frame of the events up to the end of the search to its nominal header.
+
+    The cases place their words against the nominal header, which is phase 0 only when the lock
+    is taken on nominal headers. Lanes keep their own skews from the returned event on, and the
+    first event decided must not come before it."""
+    switch = first_after_search(plan.sc, 0, run_phase)
+    for lane, lane_plan in enumerate(plan.lanes):
+        for k in range(min(switch, plan.n_events)):
+            if k not in lane_plan.omitted:
+                plan.omit(lane, [k])
+                plan.add(lane, plan.phase0(k), plan.frame(k, lane), broken=False, event=k)
+    return switch
+
+
 async def run_plan(dut, name, n_events, build, run_phase=20, first_checked=FIRST_BROKEN):
     """Schedule clean frames with the broken stretches that build() adds, run, and check every
     decision, record, counter and spy capture against the model."""
@@ -29,6 +44,7 @@ async def run_plan(dut, name, n_events, build, run_phase=20, first_checked=FIRST
     await sc.start(menu_settings(sc.rng))
     plan = BrokenPlan(sc, n_events, spread_skews(sc.rng))
     build(plan, sc.rng)
+    switch = nominal_search_frames(plan, run_phase)
     plan.schedule()
     tb = sc.tb
     await sc.run_at(0, run_phase)
@@ -44,6 +60,10 @@ async def run_plan(dut, name, n_events, build, run_phase=20, first_checked=FIRST
     await tb.drain()
     result = check_run(tb)
     if result.expected:
+        first = plan.sender_index(result.expected[0])
+        if first < switch:
+            result.errors.append(f"stimulus check: first event decided is {first}, before event {switch} where "
+                                 f"the lanes leave their nominal headers")
         result.errors += await check_counters(tb, result)
         result.errors += spy.check(result)
         seen, model_errors = plan.check_model(result, first_checked)

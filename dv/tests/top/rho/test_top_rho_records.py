@@ -8,7 +8,7 @@ from rho.rho_bench import (EG, KIND_NAMES, RHO_ONE, TAU, RhoRuns, candidate_at, 
                            require_levels, rho_settings, row_areas, spec_rho, term, towers_from)
 from vymodel import towers
 from vymodel.geometry import N_PHI
-from vytb.scenario import LONG, seed, spread_skews
+from vytb.scenario import LONG, lock_skew, seed, spread_skews
 from vytb.top import (EVENT_CLKS, LATENCY_AT_LOCK, PHASE_TRAILER, LaneFrame, assert_clean, check_counters, check_run,
                       split_segments)
 
@@ -36,6 +36,8 @@ def alternating_frames(skews):
     """A CRC error on one lane in every odd event, one lane missing in every fourth, and in the others a
     trailer at phase 72 after rows all on time, a short frame and a wrong crossing ID, so that lanes whose
     rows were counted are dropped at the release."""
+    locked = lock_skew(skews)
+
     def frame(k, lane):
         skew = skews[lane]
         if k % 2 and lane == CRC_LANE:
@@ -43,7 +45,7 @@ def alternating_frames(skews):
         if k % 4 == 3 and lane == LATE_LANE:
             return LaneFrame(error="missing")
         if k % 4 == 1 and lane == SLOW_LANE:
-            return LaneFrame(skew=skew, gaps={65: 7 - skew})
+            return LaneFrame(skew=skew, gaps={65: locked + 7 - skew})
         if k % 4 == 1 and lane == SHORT_LANE:
             return LaneFrame(skew=skew, error="short")
         if k % 4 == 1 and lane == HEADER_LANE:
@@ -104,6 +106,8 @@ async def test_rho_alternating_records(dut):
 
     exps = events(result)
     require(len(exps) >= n - 10, f"{len(exps)} of {n} sent events decided")
+    offsets = {exp.phase0 - runs.sc.phase0(k) for k, exp in exps.items()}
+    require(offsets == {lock_skew(skews)}, f"phase 0 {sorted(offsets)} clocks after the nominal header")
     low_rho, high_rho = require_levels(exps, lambda k: k % 2, "even against odd events")
     dut._log.info(f"RHO of the even events {[r / RHO_ONE for r in low_rho]}, odd {[r / RHO_ONE for r in high_rho]}")
     for k, exp in exps.items():

@@ -6,7 +6,7 @@ from run_changes.livesearch import (ExactWriter, check_rule_decides, common_offs
                                     outcome, start_offsets)
 from vymodel import link, regs, towers
 from vytb.clock import cycle
-from vytb.scenario import LONG, Scenario, menu_settings, physics_towers, seed
+from vytb.scenario import LONG, Scenario, first_after_search, menu_settings, physics_towers, seed
 from vytb.top import (EVENT_CLKS, N_LANES, PHASE_DECISION, RELEASE_LAST, SKEW_MAX, assert_clean, check_counters,
                       check_run, frame_words, last_started, split_segments, wait_decisions, write_at)
 
@@ -15,6 +15,7 @@ GOOD = towers.GOOD
 SLOT_A = 5
 SLOT_B = 11
 SKEWS = [lane % (SKEW_MAX + 1) for lane in range(N_LANES)]
+NOMINAL = [0] * N_LANES
 LAST_RELEASE = RELEASE_LAST
 
 
@@ -150,8 +151,10 @@ async def test_orbit_write_waits_for_next_search(dut):
         f"searches took ORBIT {[lock.orbit for lock in result.locks]} in the model"
     await check_all(dut, tb, result)
     assert len(result.segments) == 3, f"{len(result.segments)} runs of decisions, expected 3"
+    # The skews put phase 0 on the skew-2 headers, so the event grid of run 1 is the model's lock.
     got = result.segments[0][-1].cycle - PHASE_DECISION
-    assert got in last_started(sc.phase0(0), resync), f"run 1 ends with phase 0 at {got} after RESYNC at {resync}"
+    assert got in last_started(result.locks[0].first_event, resync), \
+        f"run 1 ends with phase 0 at {got} after RESYNC at {resync}"
     decided = check_intent(sc, result, ORBIT_SENT, lambda k, lane: GOOD, orbit_bcid)
     planned = set(range(6, 12)) | set(range(18, 24)) | set(range(31, ORBIT_SENT))
     assert decided == planned, f"sender events decided {sorted(decided)}, planned {sorted(planned)}"
@@ -515,6 +518,9 @@ async def test_orbit_write_at_search_start(dut):
     await sc.run_at(0, 40)
     first = await wait_decisions(tb, 1)
     event = sender_index(sc, first.cycle - PHASE_DECISION) + 2
+    # The skews put phase 0 on the skew-2 headers, so the end of a release is taken from the grid of the
+    # run's decisions, which the model's lock of that run is checked against below.
+    grid = first.cycle - PHASE_DECISION
     anchors = []
     for index, clock in enumerate(clocks):
         assert event + ORBIT_EVENTS < n_sent, "the searches ran past the frames sent"
@@ -527,19 +533,23 @@ async def test_orbit_write_at_search_start(dut):
             await tb.set_run(1)
         else:
             await tb.write(regs.RESYNC, 1)
-        anchors.append(sc.phase0(event) + LAST_RELEASE)
+        anchors.append(grid + EVENT_CLKS * (event - sender_index(sc, grid)) + LAST_RELEASE)
         value = ORBIT_VALUES[index % 2]
         orbit.log(await writer.write(regs.ORBIT, value, anchors[-1] + clock), value)
         for _ in range(40 * EVENT_CLKS):
             if tb.decisions.seen[-1].cycle > anchors[-1] + link.START_MIN:
                 break
             await RisingEdge(dut.clk_i)
-        event = sender_index(sc, tb.decisions.seen[-1].cycle - PHASE_DECISION) + 2
+        grid = tb.decisions.seen[-1].cycle - PHASE_DECISION
+        event = sender_index(sc, grid) + 2
     await tb.drain()
 
     result = check_run(tb, orbit=orbit)
     await check_all(dut, tb, result)
     assert len(result.segments) == len(clocks) + 1, f"{len(result.segments)} runs of decisions"
+    for anchor, lock in zip(anchors, result.locks):
+        assert (anchor - LAST_RELEASE - lock.first_event) % EVENT_CLKS == 0, \
+            f"release end taken as {anchor}, off the grid of the model's lock at {lock.first_event}"
     offsets = start_offsets(result, [None] + anchors)[1:]
     common = common_offsets(offsets)
     taken = set()
@@ -642,14 +652,18 @@ async def test_enable_and_slot_writes_at_phase_74(dut):
     writer = ExactWriter(tb)
     await writer.measure(regs.SLOT, SLOT_A)
     frames_ahead(sc)
+    # Nominal headers through the search put phase 0 on them, so the write phases count from the
+    # nominal header. The skews would put it on the skew-2 headers.
+    skewed = first_after_search(sc, 0, 40)
     for k in range(n_sent):
-        send(sc, k, plain_bcid(k))
+        send(sc, k, plain_bcid(k), NOMINAL if k < skewed else SKEWS)
     enable = link.Register(ALL)
     slot = link.Register(SLOT_A)
     await sc.run_at(0, 40)
     first = await wait_decisions(tb, 1)
     base = sender_index(sc, first.cycle - PHASE_DECISION) + 2
     assert (first.cycle - PHASE_DECISION - sc.base) % EVENT_CLKS == 0, "events off the sender's grid"
+    assert base - 2 >= skewed, f"first event decided is sender event {base - 2}, sent at skew 0 before {skewed}"
     assert base + 8 * len(phases) + 4 < n_sent
     writes = []                 # (event of the write, phase, register, value)
     for index, phase in enumerate(phases):

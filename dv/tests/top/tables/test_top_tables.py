@@ -8,7 +8,7 @@ from tables.race_model import CLEAR_OFFSETS_OPEN, PHASE_DECISION, RaceModel, hot
 from vymodel import frames, regs
 from vymodel.calib import et_bin
 from vytb.clock import cycle
-from vytb.scenario import LONG, Scenario, hot_settings, menu_settings, seed, spread_skews
+from vytb.scenario import LONG, Scenario, hot_settings, menu_settings, nominal_through_search, seed, spread_skews
 from vytb.top import EVENT_CLKS, N_PHI, N_ROWS, RELEASE_ROW0, LaneFrame, assert_clean, check_run, wait_decisions
 
 
@@ -30,6 +30,9 @@ def bins_by_row_mod4(settings):
 class TableRun:
     """One locked run with table accesses placed at phases of chosen events."""
 
+    RUN_EVENT = 0
+    RUN_PHASE = 10
+
     def __init__(self, dut, budget):
         self.dut = dut
         self.sc = Scenario(dut, backpressure=0.1, budget=budget)
@@ -37,18 +40,33 @@ class TableRun:
         self.race = RaceModel(self.tb)
         self.reads = []            # (table, start, done, addr, value, expected or None)
         self.first_event = None
+        self.first_skewed = None
 
     async def start(self, settings, n_events, towers_of):
         await self.sc.start(settings)
         skews = spread_skews(self.sc.rng)
-        self.sc.send(n_events, lambda k, lane: LaneFrame(skew=skews[lane]), towers_of=towers_of)
+        # The lock takes the latest header that a majority of lanes reaches, the skew-2 one with these
+        # skews. Every lane sends its nominal header through the search, so that phase 0 is the
+        # nominal header and the phases of every plan below are counted from it.
+        lane_frame, self.first_skewed = nominal_through_search(
+            self.sc, self.RUN_EVENT, self.RUN_PHASE, lambda k, lane: LaneFrame(skew=skews[lane]))
+        self.sc.send(n_events, lane_frame, towers_of=towers_of)
 
     async def lock(self):
-        await self.sc.run_at(0, 10)
+        await self.sc.run_at(self.RUN_EVENT, self.RUN_PHASE)
         first = await wait_decisions(self.tb, 1)
         offset = first.cycle - PHASE_DECISION - self.sc.base
         assert offset % EVENT_CLKS == 0, f"first decision at {first.cycle} is off the sender's event grid"
         self.first_event = offset // EVENT_CLKS
+        assert self.first_event >= self.first_skewed, (f"first event decided is sender event {self.first_event}, "
+                                                       f"sent at skew 0 before {self.first_skewed}")
+
+    def check_lock(self, result):
+        """The model's lock must put phase 0 on the nominal header that the plans count from."""
+        if result.lock is not None:
+            assert result.lock.first_event == self.sc.phase0(self.first_event), \
+                (f"model lock with phase 0 at {result.lock.first_event}, the plans count from the nominal "
+                 f"header at {self.sc.phase0(self.first_event)}")
 
     def phase0(self, index):
         """Phase 0 of the event index events after the second one decided."""
@@ -105,6 +123,7 @@ class TableRun:
         result.errors = errors + result.errors
         self.report(tables)
         assert_clean(self.dut, result)
+        self.check_lock(result)
         races = [o for o in self.race.outcomes if any(o.choice[t] or o.bounds[t][0] < o.bounds[t][1]
                                                       for t in tables)]
         assert len(races) >= races_needed, (f"only {len(races)} events had a write of {tables} in flight, "
@@ -582,6 +601,7 @@ async def test_hot_clear_at_conditioning_start(dut):
                                  f"the model allows {sorted(options.items())} (after event index)")
         worlds = [worlds[i] for i in fits] or worlds
     assert_clean(dut, result)
+    run.check_lock(result)
 
     got = await read_counters(tb)
     counter_fits = []

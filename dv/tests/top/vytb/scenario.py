@@ -1,15 +1,16 @@
+import dataclasses
 import os
 
 import cocotb
 import numpy as np
 
 import vytb
-from vymodel import frames, towers
+from vymodel import frames, link, towers
 from vymodel.mass import m2_code
 from vymodel.settings import Settings
 from vytb.clock import cycle, watchdog
-from vytb.top import (EVENT_CLKS, N_LANES, N_PHI, N_ROWS, SKEW_MAX, TopBench, assert_clean, check_counters, check_run,
-                      nominal_latency)
+from vytb.top import (EVENT_CLKS, JITTER_MAX, LOCK_SPAN, N_LANES, N_PHI, N_ROWS, SKEW_MAX, TopBench, assert_clean,
+                      check_counters, check_run, nominal_latency)
 
 LONG = vytb.long_run()
 SLOT = 5
@@ -114,6 +115,45 @@ def spread_skews(rng=None):
     if rng is not None:
         rng.shuffle(skews)
     return skews
+
+
+def lock_skew(skews):
+    """Skew of the headers that phase 0 falls on when every lane sends clean frames at these skews
+    through the search: the latest whose candidate counts more than half the lanes."""
+    for skew in sorted(set(skews), reverse=True):
+        count = sum(1 for other in skews if skew <= other <= skew + LOCK_SPAN)
+        if 2 * count > len(skews):
+            return skew
+    raise ValueError(f"no skew of {sorted(set(skews))} holds a majority")
+
+
+# Clocks from the target of run_at to q = 0 of its search, at the most
+SEARCH_START_LAG = 12
+
+
+def first_after_search(sc, run_event, run_phase):
+    """First sender event whose headers, at any skew from -JITTER_MAX to SKEW_MAX, all come after
+    window B of the search that sc.run_at(run_event, run_phase) starts."""
+    q0_latest = sc.phase0(run_event) + run_phase + SEARCH_START_LAG
+    window_b_end = link.WINDOW_B + EVENT_CLKS - 1
+    k = run_event
+    while sc.phase0(k) - JITTER_MAX - q0_latest <= window_b_end:
+        k += 1
+    return k
+
+
+def nominal_through_search(sc, run_event, run_phase, lane_frame):
+    """lane_frame with every lane moved to skew 0, its nominal header, in the sender events up to
+    the end of the search that sc.run_at(run_event, run_phase) starts, so that the lock puts phase 0
+    on the nominal header whatever skews the test uses afterwards. Returns the wrapped lane_frame and
+    the first event sent as lane_frame gives it. The test must check that the first event decided is
+    not earlier than that one."""
+    switch = first_after_search(sc, run_event, run_phase)
+
+    def frame(k, lane):
+        spec = lane_frame(k, lane)
+        return spec if k >= switch else dataclasses.replace(spec, skew=0)
+    return frame, switch
 
 
 class Scenario:
