@@ -52,6 +52,33 @@ def sender_event(base, exp):
     return (exp.phase0 - base + 40) // EVENT_CLKS
 
 
+# LOCK ON THE SENDERS' PHASE 0
+# Every lane sends at skew 0 until the lock records close, so that the lock puts phase 0 on
+# the senders' phase 0. With RUN set in sender event 0, windows A and B take the headers of
+# events 2 and 3, and event 4 comes after window B.
+SEARCH_EVENTS = 4
+
+
+def search_skew(k, skew):
+    """Skew of sender event k: 0 during the lock search, the lane's own skew from then on."""
+    return skew if k >= SEARCH_EVENTS else 0
+
+
+def lock_phase(skews):
+    """Sender phase of phase 0 for clean lanes at fixed skews, every lane enabled: the latest
+    header whose candidate holds a majority."""
+    span = PKG.params["LOCK_SPAN"]
+    held = [s for s in set(skews) if 2 * sum(s <= t <= s + span for t in skews) > len(skews)]
+    assert held and max(held) - min(held) <= EVENT_CLKS // 2, f"test: no clear lock for skews {skews}"
+    return max(held)
+
+
+def assert_after_search(base, tb):
+    assert tb.expected, "no event checked"
+    k = sender_event(base, tb.expected[0])
+    assert k >= SEARCH_EVENTS, f"test: first event checked is sender event {k}, before the skews apply"
+
+
 # SKEWS, TAG AND QUALITY
 @cocotb.test()
 async def test_skew_limits_and_tag(dut):
@@ -67,7 +94,8 @@ async def test_skew_limits_and_tag(dut):
         skews[lane] = skew
     base = first + 20
     count = 16 if LONG else 13
-    tb.send(base, 900, count, lambda k, lane: LaneFrame(skew=skews[lane], error="bcid_orbit" if lane == 20 else None))
+    tb.send(base, 900, count, lambda k, lane: LaneFrame(skew=search_skew(k, skews[lane]),
+                                                        error="bcid_orbit" if lane == 20 else None))
     for k in range(count + 2):
         tb.set_at(base + EVENT_CLKS * k + 30, active_bank_i=int(tb.rng.integers(0, 2)))
 
@@ -91,6 +119,7 @@ async def test_skew_limits_and_tag(dut):
         return [LATE if skews[lane] > ON_TIME_LATE else towers.HEADER if lane == 20 else GOOD
                 for lane in range(N_LANES)]
     tb.expect_verdicts(wanted)
+    assert_after_search(base, tb)
     assert any(sender_event(base, exp) == count + 1 for exp in tb.expected), "no event after the lanes stopped"
     wraps = [exp.bcid for exp in tb.expected]
     assert any(b < 100 for b in wraps) and any(b > 900 for b in wraps), f"no orbit wrap in {wraps}"
@@ -147,7 +176,8 @@ async def test_frame_errors(dut):
     skews[0] = 0
     base = first + 20
     count = 14
-    tb.send(base, 2000, count, lambda k, lane: error_frame(skews[lane], ERROR_PLAN.get(k, {}).get(lane)))
+    tb.send(base, 2000, count,
+            lambda k, lane: error_frame(search_skew(k, skews[lane]), ERROR_PLAN.get(k, {}).get(lane)))
     tb.set_at(base + 45, run_i=1)
     tb.set_at(base + EVENT_CLKS * (count - 1) + 20, run_i=0)
     await tb.wait_idle()
@@ -168,6 +198,7 @@ async def test_frame_errors(dut):
                 out.append(ERROR_VERDICT[ERROR_PLAN[k][lane]] if lane in ERROR_PLAN.get(k, {}) else GOOD)
         return out
     tb.expect_verdicts(wanted)
+    assert_after_search(base, tb)
     decided = {sender_event(base, exp) for exp in tb.expected}
     assert {7, 8, 9, 10, 11, 12} <= decided, f"error events not all released: {sorted(decided)}"
     tb.finish()
@@ -380,7 +411,9 @@ async def test_stop_at_period_start(dut):
     tb = AlignBench(dut, budget=9000)
     first = await start(tb, slot=6)
     skews = spread_skews(tb.rng)
-    skews[4] = skews[9] = -ON_TIME_EARLY
+    phase = lock_phase(skews)
+    skews[4] = skews[9] = phase - ON_TIME_EARLY
+    assert lock_phase(skews) == phase, "test: lanes 4 and 9 move the lock"
     base = first + 20
     count = 60
     tb.send(base, 1200, count, lambda k, lane: LaneFrame(skew=skews[lane]))
@@ -389,7 +422,7 @@ async def test_stop_at_period_start(dut):
 
     # first period start of the lock, in ARMED
     q0 = await wait_status(tb, 1, 1, 100)
-    period = base - PERIOD_LEAD
+    period = base + phase - PERIOD_LEAD
     armed = period + EVENT_CLKS * -(-(q0 + START_MIN - period) // EVENT_CLKS)
     tb.set_at(armed, run_i=0)
     tb.set_at(armed + 1, run_i=1)
@@ -411,6 +444,8 @@ async def test_stop_at_period_start(dut):
     dut._log.info(f"stops at period start clocks {stops}")
     tb.check_segment(first, cycle())
     tb.expect_verdicts(lambda exp: [GOOD] * N_LANES)
+    moved = [exp.phase0 for exp in tb.expected if (exp.phase0 - base - phase) % EVENT_CLKS]
+    assert not moved, f"test: phase 0 at {moved}, not at phase {phase} of the senders"
     started = [exp.phase0 for exp in tb.expected if exp.phase0 - PERIOD_LEAD in stops]
     assert not started, f"events started at the stop clocks {started}"
     assert len(tb.search_starts(first, cycle())) == 4, "not one search after each stop"
@@ -621,8 +656,8 @@ async def test_resync_during_search(dut):
 
 # LANE ENABLES AND SLOT WHILE LOCKED
 async def live_changes(tb, changes, slot_of=None, count=20):
-    """Lock on a skewed stream, then apply (sender event, phase, control, value) on exact clocks.
-    The bench takes lane_enable_i and slot_i of each event at its phase 74."""
+    """Lock with every lane at skew 0, then apply (sender event, phase, control, value) on exact
+    clocks to a skewed stream. The bench takes lane_enable_i and slot_i of each event at its phase 74."""
     first = await start(tb, slot=4)
     skews = spread_skews(tb.rng)
     skews = [max(s, 1) for s in skews]
@@ -631,7 +666,8 @@ async def live_changes(tb, changes, slot_of=None, count=20):
     for k in range(count):
         # frames are built with the slot the senders use for that event
         tb.controls["slot_i"] = slot_of(k) if slot_of else 4
-        tb.send(base + EVENT_CLKS * k, (700 + 9 * k) % 3564, 1, lambda _, lane: LaneFrame(skew=skews[lane]))
+        tb.send(base + EVENT_CLKS * k, (700 + 9 * k) % 3564, 1,
+                lambda _, lane: LaneFrame(skew=search_skew(k, skews[lane])))
     tb.controls["slot_i"] = 4
     tb.set_at(base + 30, run_i=1)
     await wait_status(tb, 0, 1, 1500)
@@ -644,6 +680,7 @@ async def live_changes(tb, changes, slot_of=None, count=20):
     await tb.wait_idle()
     tb.check_segment(first, cycle())
     assert len(tb.search_starts(first, cycle())) == 1, "the lock was not kept"
+    assert_after_search(base, tb)
     return base
 
 
@@ -721,9 +758,8 @@ SKEW_GROUPS = {   # lane -> (LaneFrame of even events, LaneFrame of odd events, 
     "last_late": (LaneFrame(skew=0, gaps={N_ROWS: LATEST + 1}), LaneFrame(skew=LATEST, gaps={N_ROWS: 1}), LATE),
     "row0_late": (LaneFrame(skew=0, gaps={1: LATEST + 1}), LaneFrame(skew=LATEST, gaps={1: 1}), LATE),
 }
-# Every lane sends at skew 0 until the records close, so that the lock puts phase 0 on the
-# senders' phase 0. Lanes spread over both limits give no clear majority.
-SEARCH_EVENTS = 4
+# Lanes spread over both limits give no clear majority, so they too send at skew 0 until the
+# lock records close (SEARCH_EVENTS).
 
 
 @cocotb.test()
