@@ -661,8 +661,11 @@ flight, so the fired bits are those of the three-clock menu.
 
 In clock 2 the accumulator of every item that was true (``item_true_q``)
 takes ``acc - excess`` if it passed and ``acc + 256`` if not. Neither the
-accumulator nor the excess changes in clock 1, so the update sees the pass
-bit that the event used. ``a_update_spacing`` and ``a_excess_held`` of the
+accumulator nor the excess changes in clock 1, so the pass bit registered
+there (``pass_q``) is the one that the event used, and the update selects
+with it. With the compare in the loop, the synthesis of the whole top built
+compare and adder in series (``acc_q`` missed by 30 ps under ideal clocks).
+``a_update_spacing``, ``a_excess_held`` and ``a_pass_of_event`` of the
 prescaler check this.
 
 Throttle

@@ -39,6 +39,7 @@ module vy_prescaler
   // ACCUMULATOR
   logic [  PRESCALE_W:0] advanced;
   logic                  pass;
+  logic                  pass_q;
   logic [  PRESCALE_W:0] remainder;
   logic [PRESCALE_W-1:0] acc_q;
 
@@ -49,12 +50,23 @@ module vy_prescaler
   assign remainder = {1'b0, acc_q} - {1'b0, excess_q};
 
   // The update follows the event clock, in which neither the accumulator
-  // nor the excess changes, so it sees the pass bit that the event used.
+  // nor the excess changes, so the pass bit registered there is the one
+  // that the event used. Taking it from the register keeps the compare out
+  // of the accumulator loop, where synthesis put it in series with the
+  // adder.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q <= 1'b0;
+    end else begin
+      pass_q <= pass;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q <= '0;
     end else if (update_i && true_i) begin
-      acc_q <= pass ? remainder[PRESCALE_W-1:0] : advanced[PRESCALE_W-1:0];
+      acc_q <= pass_q ? remainder[PRESCALE_W-1:0] : advanced[PRESCALE_W-1:0];
     end
   end
 
@@ -63,8 +75,9 @@ module vy_prescaler
   // ASSERTIONS
   // The accumulator stays below the larger of the old and new ratio, so
   // neither update can overflow it.
-  `VY_ASSERT(a_held_fits, update_i && true_i && !pass |-> !advanced[PRESCALE_W])
-  `VY_ASSERT(a_remainder_fits, update_i && true_i && pass |-> !remainder[PRESCALE_W])
+  `VY_ASSERT(a_held_fits, update_i && true_i && !pass_q |-> !advanced[PRESCALE_W])
+  `VY_ASSERT(a_remainder_fits, update_i && true_i && pass_q |-> !remainder[PRESCALE_W])
+  `VY_ASSERT(a_pass_of_event, update_i |-> pass_q == pass)
   `VY_ASSERT(a_update_spacing, update_i |=> !update_i)
   `VY_ASSERT(a_excess_held, update_i |-> !$past(load_i))
 
