@@ -29,8 +29,8 @@ First review
        for good.
      - high
      - Superseded by the majority lock of the second review (R2, R3): phase 0
-       is the earliest arrival among the agreeing lanes over two observation
-       windows, wherever the search starts.
+       is the latest header whose agreeing lanes over two observation windows
+       form a majority (DR29), wherever the search starts.
      - ``top/link`` test_run_at_every_phase, test_bad_crc_while_searching,
        ``unit/aligner`` test_run_at_many_clocks
    * - DR2
@@ -134,8 +134,8 @@ Second review
        the reference, so 35 lanes fail every header check. (d) A lane missing
        once during the lock becomes 5 clocks early for good and overflows.
      - high
-     - The crossing ID comes from the majority, and phase 0 from the earliest
-       agreeing arrival over both windows.
+     - The crossing ID comes from the majority, and phase 0 from the latest
+       header of a majority over both windows (DR29).
      - ``top/link`` test_lock_first_lane_wrong_crossing_id,
        test_lock_first_lane_misses_search_frame, ``unit/aligner``
        test_lock_cases
@@ -539,18 +539,25 @@ record output and the bucket proof, and found the other four.
        lanes. *Known issues* lists it.
      - ``top/link`` test_latency_after_lock_without_lanes
    * - DR29
-     - One lane sends 8 clocks before its nominal header during the search
-       only, and the other 35 at the jitter limit. Its early header wins the
-       lock, and L is 108, below the 114 that the specification gave as the
-       least.
-     - low
-     - The specification gives 114 to 120 for lanes inside their spans
-       during the search, and 108 to 120 when a lane leaves its span during
-       the search only. No lock puts L above 120 while more than half of the
-       lanes keep to their spans.
-     - ``dv/model/tests/test_lock_model.py``
-       test_out_of_span_lane_wins_the_lock,
-       test_lane_nine_early_does_not_win
+     - The 35 lanes other than one sit at the jitter limit during the search,
+       and that lane sends 1 to 6 clocks earlier still, outside its span.
+       Its header counts all 36 lanes, so a lock on the highest count takes
+       it. After the lock every lane whose header comes more than 6 clocks
+       after phase 0 is late in every event until ``RESYNC``: the 7 lanes at
+       skew 4 with the lane 1 clock early, all 36 lanes with it 6 clocks
+       early.
+     - high
+     - The latest candidate that holds a majority wins. While more than half
+       of the lanes taking part keep to their spans and send a clean frame,
+       the earliest of their headers holds a majority and no candidate after
+       all of their headers does, so phase 0 lies inside their spans, every
+       lane inside its span is on time and L stays from 114 to 120.
+     - ``top/link`` test_lock_early_lane_one_clock,
+       test_lock_early_lane_six_clocks, test_lock_late_lane_mirror,
+       ``unit/aligner`` test_early_lane_outside_span,
+       ``dv/model/tests/test_lock_model.py``
+       test_early_lane_outside_its_span,
+       test_out_of_span_early_lane_does_not_win
    * - DR30
      - The bucket proof allowed a charge only in the clock after its tick.
        The throttle now ticks 38 clocks before the decision, so no charge
@@ -560,3 +567,58 @@ record output and the bucket proof, and found the other four.
        the next tick, with the invariant that nothing is charged to an
        event that is still open.
      - ``formal/bucket``
+
+Review of the lock on the latest majority
+-----------------------------------------
+
+The lock takes the latest header that holds a majority (DR29). A reviewer
+who had no part in the change worked it through the early lane and its
+mirror, both sides of an 81-clock block, the wrap of ``ORBIT``, records that
+differ between the windows, groups of crossing IDs, lanes spread over 7 and
+8 clocks, enable writes near ``q`` = 323, restarts and the timing of the
+compare. The first form of the change ordered the candidates by ``h`` and
+``b`` alone, with no reach, and the review found the three faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR31
+     - ``ORBIT`` = 9, lanes 0 to 34 at the jitter limit and lane 35 1 to 6
+       clocks earlier. With ``ORBIT`` 9, ``b - 9`` equals ``b``, so of two
+       majority candidates each is later than the other and the scan ends
+       on the last one, lane 35's window B header. Phase 0 falls outside
+       the spans as in DR29.
+     - medium
+     - A later candidate lies 1 to 40 clocks after the winner so far, the
+       relation of the count with 40 in place of 6, so no two candidates
+       are later than each other.
+     - ``unit/aligner`` test_early_lane_outside_span,
+       ``dv/model/tests/test_lock_model.py``
+       test_early_lane_at_orbit_nine, test_later_candidate
+   * - DR32
+     - Every lane sends the crossing ID of the next event from window B on,
+       lane 0 has a bad CRC in window A, and lane 35 is early. Lane 35's
+       window A record lies 81 clocks minus its lead after lane 0's window B
+       record in the numbering of window A, so without a reach it was later
+       and won, with the old numbering.
+     - low
+     - The reach of DR31 leaves the lock on the jitter limit with the
+       numbering of window B.
+     - ``dv/model/tests/test_lock_model.py``
+       test_numbering_step_between_windows
+   * - DR33
+     - 19 lanes at the jitter limit, one of them with a wrong crossing ID,
+       and 17 lanes 40 clocks late. The specification said that the earliest
+       header of the lanes inside their spans holds a majority, but it
+       counts 18 of 36 and the search starts again.
+     - low
+     - The specification asks the lanes inside their spans for valid records
+       with crossing IDs of one numbering.
+     - ``dv/model/tests/test_lock_model.py``
+       test_majority_short_by_a_wrong_crossing_id

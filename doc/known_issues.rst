@@ -128,6 +128,17 @@ Not built or not run
 Weaknesses
 ----------
 
+- The lock keeps every lane inside its span on time only while more than
+  half of the lanes taking part keep to their spans during the search with
+  clean frames of one numbering. A majority that is itself outside its
+  spans during the search (for example 19 lanes 3 clocks early) puts phase
+  0 outside the spans of the others, which are then late in every event
+  until ``RESYNC``. No rule can tell such a majority from the lanes that are
+  inside their spans.
+- The aligner testbench reads the lane enables and ``SLOT`` at phase 74, so
+  for a write that completes at phase 73 or 74, where the specification lets
+  either event take it, it accepts only one of the two outcomes. Its tests
+  keep their writes out of those two clocks.
 - A lock taken with no lane enabled is tied to no header, so the lanes
   enabled after it are timed against a phase 0 that nothing chose. Their L
   then lies from 108 to 126 clocks after the nominal trailer until software

@@ -82,7 +82,15 @@ a lane budget of 2 clocks of jitter and 4 of skew, headers on time from 6
 clocks before phase 0 to 6 after it, the period start 4 clocks before phase
 0, release of row 0 at phase 75 and of row 63 at 138, busy sampled at phase
 178 and the decision at phase 181. Unless a test says otherwise the lanes
-send at skews 0 to 4. Before it compares anything, the run check makes sure
+send at skews 0 to 4 (lane mod 5), and the lock falls on the skew-2 headers,
+the latest whose candidate counts more than half the lanes. Tests that place
+lanes against a phase 0 on the nominal header (the table, hardening and
+on-time limit tests, the phase-74 write sweep) send every lane at skew 0
+through the search and their own skews after it, and check that the first
+event decided comes after the switch. Tests that keep their skews through
+the search place their late lanes against the skew that the lock rule gives
+(``lock_skew``) and check that the model's phase 0 lies there. Before it
+compares anything, the run check makes sure
 that the model has the same rows, frame length, lane budget, on-time limits,
 phases and latency bounds, and fails the test if not.
 
@@ -131,13 +139,16 @@ noted.
 =================================================  ==============  ================================================================
 test                                               ci seeds        checks
 =================================================  ==============  ================================================================
-link ``test_skew_limits``                          ci 1            lanes at skew 0 and exactly 6 from the search on good, a lane
-                                                                   at 7 late in every event (DR4), STATUS searching and locked
-                                                                   before RUN, during the search and once locked
-link ``test_early_limit``                          ci 1            lanes moved after the lock to 6 clocks before phase 0 good, a
+link ``test_skew_limits``                          ci 1            every lane at skew 0 through the search, then lanes at skew 0
+                                                                   and exactly 6 good and a lane at 7 late in every event (DR4),
+                                                                   STATUS searching and locked before RUN, during the search and
+                                                                   once locked
+link ``test_early_limit``                          ci 1            every lane at skew 0 through the search, lanes moved after the
+                                                                   lock to 6 clocks before phase 0 good, a
                                                                    lane moved to 7 clocks before it late in every event, its
                                                                    frames excess of the event before, and all counters
-link ``test_trailer_deadline``                     ci 1            trailers at phase 71 complete the frame, trailers at phase 72
+link ``test_trailer_deadline``                     ci 1            every lane at skew 0 through the search, then trailers at
+                                                                   phase 71 complete the frame, trailers at phase 72
                                                                    make the lane late with every row on time, and gaps in rows
                                                                    0, 20 and 63 leave a lane good while every row ``r`` is at
                                                                    the FIFO head by phase 9 + ``r`` and make it late once a row
@@ -157,17 +168,17 @@ link ``test_run_at_every_phase``                   ci 1            RUN set at ph
 link ``test_bad_crc_while_searching``              ci 1            every lane has a bad CRC in both search windows, the first
                                                                    search fails, the next one locks, lanes good (DR1)
 link ``test_lock_with_jitter``                     ci 1            headers jitter by up to 2 clocks around skews 0 to 2 in every
-                                                                   event, search included: the lock takes the earliest header,
-                                                                   every lane good in every event, L constant and at most 120
-                                                                   (115 on seed 1)
+                                                                   event, search included: the lock takes a header inside the
+                                                                   spans, every lane good in every event, L constant and at most
+                                                                   120 (118 on seed 1)
 link ``test_lock_one_lane_far_late``               ci 1            lock case (a): one enabled lane 40 clocks late, L constant and
-                                                                   at most 120 (116)
+                                                                   at most 120 (118)
 link ``test_lock_earliest_lane_bad_crc``           ci 1            lock case (b): the earliest lane has a CRC error in every
-                                                                   frame, L constant and at most 120 (117)
+                                                                   frame, L constant and at most 120 (118)
 link ``test_lock_first_lane_wrong_crossing_id``    ci 1            lock case (c): lane 0 first with a wrong crossing ID and a good
-                                                                   CRC, L constant and at most 120 (118)
+                                                                   CRC, L constant and at most 120 (119)
 link ``test_lock_first_lane_misses_search_frame``  ci 1            lock case (d): lane 0 at skew 0, the others at 2 to 4, lane 0
-                                                                   misses a frame in window A, L constant and at most 120 (116)
+                                                                   misses a frame in window A, L constant and at most 120 (119)
 link ``test_disabled_lanes_and_orbit``             ci 1            disabled lanes (some sending off-phase or bad frames) read as
                                                                    disabled, the crossing ID wraps at ORBIT = 1,000
 link ``test_no_lane_enabled``                      ci 1            first period start at q = 405 (phase 0 at 409) with crossing
@@ -597,6 +608,15 @@ point                                 hit when                                  
 ``c_lock_lane_window_b_only``         lock case (d): a lane has a valid window-B record   unit/aligner ``test_lock_cases``, spy (not link
                                       and no header in window A                           ``test_lock_first_lane_misses_search_frame``,
                                                                                           whose lane still has a header in window A)
+``c_lock_majority_passed_over``       a candidate that holds a majority lies before the   link ``test_lock_early_lane_one_clock``,
+                                      winner                                              ``test_lock_early_lane_six_clocks``,
+                                                                                          unit/aligner ``test_early_lane_outside_span``
+``c_lock_later_across_block``         the scan replaced a majority candidate by a later   unit/aligner ``test_majority_across_block``
+                                      one past the end of the 81-clock block (smaller
+                                      ``h``, ``b - 9``) and ended on the winner
+``c_lock_larger_count_passed_over``   a candidate that holds a majority counts more       link ``test_lock_early_lane_one_clock``,
+                                      lanes than the winner                               ``test_lock_early_lane_six_clocks``,
+                                                                                          unit/aligner ``test_early_lane_outside_span``
 ``c_lock_full_span``                  a valid record lags the winner's by exactly 6       link ``test_skew_limits``,
                                       clocks                                              ``test_lock_with_jitter``, unit/aligner
                                                                                           ``test_skew_limits_and_tag``
@@ -959,14 +979,13 @@ specification and the interface note:
   without taking the decision phase for granted, so it places phase 0 from
   the on-time limit of the lanes alone (seed 1: phase 0 at clock 889, LOCKED
   read low at 882 and high at 887).
-* ``test_out_of_span_lane_wins_the_lock`` and
+* ``test_out_of_span_early_lane_does_not_win`` and
   ``test_lane_nine_early_does_not_win`` in
   ``dv/model/tests/test_lock_model.py`` check the model. With lanes 1 to 35
-  at the jitter limit and lane 0 eight clocks before its nominal header
-  during the search only, the lock falls on lane 0's header with all 36
-  lanes, every lane is good afterwards and L = 108. At nine clocks lane 0
-  counts alone, the lock falls on the other 35 lanes and L stays at 114.
-  The model agrees with the specification.
+  at the jitter limit and lane 0 eight or nine clocks before its nominal
+  header during the search only, the lock falls on the other 35 lanes, L
+  is 114, and every lane is good afterwards wherever it moves inside its
+  span (DR29).
 * ``test_commit_wait_after_copy`` (control, in the table above) checks the
   wait of a commit behind a copy. On seed 1 the COMMIT that waited completed
   2 clocks after the copy and was copied 81 clocks after it, and the COMMIT
@@ -983,6 +1002,42 @@ checks, a wait of at most 108 clocks, and copy clocks one clock earlier than
 the bank rule gives (STATUS then shows the commit still pending in the copy
 clock). We did not run the other top-level directories, the unit tests, the
 long suite or the mutants on these additions.
+
+Lock on the latest majority
+---------------------------
+
+The lock takes the latest candidate that holds a majority (DR29, DR31 to
+DR33). The tests of that change were written from the specification, and
+we ran them on the RTL before it (8e3d5f7) and on the new RTL:
+
+* ``test_lock_early_lane_one_clock`` and ``test_lock_early_lane_six_clocks``
+  (link) failed on the old RTL in all six locks. With the lane 1 clock
+  early, phase 0 fell 3 clocks before the nominal header, L was 113 and the
+  7 lanes at skew 4 were late in every event (their late counters read 10).
+  With it 6 clocks early, L was 108 and all 36 lanes were late. Both pass on
+  the new RTL with L = 114 and every lane good. ``test_lock_late_lane_mirror``
+  passes on both, since both rules pick the skew-limit headers there.
+* The six new tests of ``test_aligner_search.py`` failed on the old RTL on
+  both seeds and pass on the new one. The first form of the new scan, with
+  no reach of 40 clocks, failed the ``ORBIT`` 9 run of
+  ``test_early_lane_outside_span`` (lock 3 clocks early).
+* The model checks pass (393 and the one expected failure). Copies of the
+  model outside the repository with the old rule, with ``h`` alone ordering
+  the candidates, with the last majority of the scan winning, with half of
+  the lanes taken as a majority and with ``b`` not compared failed 71, 8,
+  39, 6 and 12 of the 168 lock checks that the file then held. With the
+  order of ``h`` and ``b`` but no reach, 6 of the 177 checks now in the
+  file fail (the ``ORBIT`` 9 and numbering-step cases and the relation
+  itself).
+
+Tests built on a phase 0 at the skew-0 headers failed on the new RTL while
+the design matched the model: ``test_skew_limits``, ``test_early_limit``
+and ``test_trailer_deadline`` (link), five tests of ``test_aligner.py``, the
+seven table tests, two tests of ``top/run_changes``, the forward readout
+and tower tests, two hardening tests and ``test_rho_alternating_records``.
+They keep their checks and now send their lanes at skew 0 through the
+search, or place their special lanes against the phase 0 of the lock rule,
+as the testbench library section above describes.
 
 Run times
 ---------

@@ -323,86 +323,112 @@ in order under one tag, and that the statistics pulse lasts one clock.
 Tests
 ~~~~~
 
-===========================  =====================================================================
-test                         stimulus
-===========================  =====================================================================
-``skew_limits_and_tag``      lanes at skews -6, -1, 0 and 6 good and 7 late from the search on
-                             (DR4), ``ORBIT`` 1,000 with a wrap, a bank change in every event, RUN
-                             before ``INIT_DONE``, one lane sending its crossing ID plus ``ORBIT``,
-                             and two events after the lanes stop
-``frame_errors``             CRC, marker, lane number, slot, crossing ID, short and long frames,
-                             missing ``tlast``, a stray word, a missing frame, a row one clock late,
-                             a header 7 clocks early, a wrong header at phase 71 and at phase 72,
-                             and a trailer or length error at phase 72
-``run_at_many_clocks``       RUN set at 8 clocks of a skewed event stream (every other clock in
-                             the long suite), each run stopped after a few events, and a search
-                             stopped by RUN clear (DR1)
-``lock_cases``               one lane 40 clocks late, the earliest lane with a bad CRC, a first
-                             lane with a wrong crossing ID, a lane missing its frame in window A,
-                             no majority in the first search, disabled lanes, ``ORBIT`` 9, and
-                             no lane enabled (first period start at ``q`` = 405, phase 0 at 409,
-                             crossing ID 0)
-``stop_at_release_rows``     RUN clear and RESYNC at release rows 0, 1, 2, 3, 31, 55 and 63 (every
-                             row in the long suite), each with one release per started event and,
-                             for RESYNC, a new lock after the last release (DR2)
-``run_clear_and_set_again``  RUN cleared at phase 10 and set again at phase 40 of an event
-``stop_at_period_start``     RUN cleared for one clock at the first period start of a lock and at
-                             a later period start, and RESYNC at a period start, with two lanes
-                             at skew -6 whose headers leave their receivers at the period start:
-                             no event starts at these period starts, one search follows each
-                             stop, and every lane is good after each new lock, so no row taken
-                             at such a period start is left in a skew FIFO
-``reset_mid_traffic``        reset during a release, a word on every lane in the first clock
-                             after it, idle until RUN, then a lock with event numbers from 0
-``random_traffic``           jitter of up to 2 clocks within skews -2 to 4, random frame errors
-                             (lanes 7 to 14 clocks late among them) on 2 % of the frames,
-                             random bank changes, RUN clears, RESYNCs and resets (6 actions, 40 in
-                             the long suite)
-``resync_during_search``     RESYNC at q 30, 100, 190, 280 and 350 of successive searches (every 23
-                             in the long suite): each restart is taken after the delay of the RUN
-                             start, ``searching_o`` stays high in every clock, the lock and every
-                             row follow the last restart
-``enable_while_locked``      ``lane_enable_i`` changed at phase 72 (applies to the event), 75, 76,
-                             78 and 80 (the next event), a lane of the upper word, every lane off
-                             for one event, lock kept
-``slot_while_locked``        ``slot_i`` changed at phase 40 of the event whose frames first carry
-                             it, at phases 72 and 75, and at phase 5 among the headers: verdicts
-                             follow ``slot_i`` at phase 74 on every lane, lock kept
-``skew_limit_every_row``     after 4 events with every lane at skew 0 for the lock, lanes 6
-                             clocks late (on time in every row) and 7 late (zeroed as late),
-                             lanes 6 clocks early, lanes that jump between 6 late and 6 early
-                             from event to event in both orders, and lanes whose row 0, a middle
-                             row or row 63 reaches its due clock exactly or one clock after it,
-                             with row 0 of every event released at phase 75 and row 63 at phase
-                             138 (12 events, 20 long)
-``frame_store_reuse``        after 8 events with every lane at skew 0 for the lock, events back
-                             to back with every lane 6 clocks early, every lane 6
-                             late, every lane jumping between the two from event to event, and
-                             the lanes split between the two by parity and swapped, so that the
-                             next event writes each row of the 64-row frame store as soon as
-                             the limits allow after its release (15 events, 45 long)
-``jitter_during_search``     RUN set once ``INIT_DONE`` is, the other controls at their reset
-                             values, every lane 2 clocks early until ``locked_o`` is seen high and
-                             then at its static skew of lane mod 5: phase 0 two clocks before the
-                             nominal header, every lane good in every event, crossing IDs across
-                             the ``ORBIT`` wrap, at least 4 events after the lock
-                             (``test_aligner_search.py``)
-``lane_absent_from_search``  lanes 0, 17 and 35 in turn at the nominal header and the other 35
-                             lanes 4 clocks later, that lane disabled until ``locked_o`` is seen
-                             high, or sending its frames with one CRC bit flipped until then (six
-                             runs): phase 0 on the 35 lanes, that lane good with its header at
-                             phase -4 in every event once enabled, or from its first clean frame
-                             on (``test_aligner_search.py``)
-``event_number_wrap``        long suite only (``dv/tests/unit/aligner/wrap``, seed 11): no lane
-                             enabled, 65,544 events, row 0 of every event and every row of the 12
-                             events around the wrap, event number from 65,535 to 0
-===========================  =====================================================================
+===================================  =====================================================================
+test                                 stimulus
+===================================  =====================================================================
+``skew_limits_and_tag``              after 4 events with every lane at skew 0 for the lock, lanes at skews
+                                     -6, -1, 0 and 6 good and 7 late (DR4), ``ORBIT`` 1,000 with a wrap, a
+                                     bank change in every event, RUN before ``INIT_DONE``, one lane
+                                     sending its crossing ID plus ``ORBIT``, and two events after the
+                                     lanes stop
+``frame_errors``                     after 4 events with every lane at skew 0 for the lock, CRC, marker,
+                                     lane number, slot, crossing ID, short and long frames, missing
+                                     ``tlast``, a stray word, a missing frame, a row one clock late, a
+                                     header 7 clocks early, a wrong header at phase 71 and at phase 72,
+                                     and a trailer or length error at phase 72
+``run_at_many_clocks``               RUN set at 8 clocks of a skewed event stream (every other clock in
+                                     the long suite), each run stopped after a few events, and a search
+                                     stopped by RUN clear (DR1)
+``lock_cases``                       one lane 40 clocks late, the earliest lane with a bad CRC, a first
+                                     lane with a wrong crossing ID, a lane missing its frame in window A,
+                                     no majority in the first search, disabled lanes, ``ORBIT`` 9, and no
+                                     lane enabled (first period start at ``q`` = 405, phase 0 at 409,
+                                     crossing ID 0)
+``stop_at_release_rows``             RUN clear and RESYNC at release rows 0, 1, 2, 3, 31, 55 and 63 (every
+                                     row in the long suite), each with one release per started event and,
+                                     for RESYNC, a new lock after the last release (DR2)
+``run_clear_and_set_again``          RUN cleared at phase 10 and set again at phase 40 of an event
+``stop_at_period_start``             RUN cleared for one clock at the first period start of a lock and at
+                                     a later period start, and RESYNC at a period start, with two lanes 6
+                                     clocks before the phase 0 that the lock rule gives for the skews of
+                                     the others, whose headers leave their receivers at the period start:
+                                     no event starts at these period starts, one search follows each stop,
+                                     and every lane is good after each new lock, so no row taken at such a
+                                     period start is left in a skew FIFO
+``reset_mid_traffic``                reset during a release, a word on every lane in the first clock after
+                                     it, idle until RUN, then a lock with event numbers from 0
+``random_traffic``                   jitter of up to 2 clocks within skews -2 to 4, random frame errors
+                                     (lanes 7 to 14 clocks late among them) on 2 % of the frames, random
+                                     bank changes, RUN clears, RESYNCs and resets (6 actions, 40 in the
+                                     long suite)
+``resync_during_search``             RESYNC at q 30, 100, 190, 280 and 350 of successive searches (every
+                                     23 in the long suite): each restart is taken after the delay of the
+                                     RUN start, ``searching_o`` stays high in every clock, the lock and
+                                     every row follow the last restart
+``enable_while_locked``              after 4 events with every lane at skew 0 for the lock,
+                                     ``lane_enable_i`` changed at phase 72 (applies to the event), 75, 76,
+                                     78 and 80 (the next event), a lane of the upper word, every lane off
+                                     for one event, lock kept
+``slot_while_locked``                after 4 events with every lane at skew 0 for the lock, ``slot_i``
+                                     changed at phase 40 of the event whose frames first carry it, at
+                                     phases 72 and 75, and at phase 5 among the headers: verdicts follow
+                                     ``slot_i`` at phase 74 on every lane, lock kept
+``skew_limit_every_row``             after 4 events with every lane at skew 0 for the lock, lanes 6 clocks
+                                     late (on time in every row) and 7 late (zeroed as late), lanes 6
+                                     clocks early, lanes that jump between 6 late and 6 early from event
+                                     to event in both orders, and lanes whose row 0, a middle row or row
+                                     63 reaches its due clock exactly or one clock after it, with row 0 of
+                                     every event released at phase 75 and row 63 at phase 138 (12 events,
+                                     20 long)
+``frame_store_reuse``                after 8 events with every lane at skew 0 for the lock, events back to
+                                     back with every lane 6 clocks early, every lane 6 late, every lane
+                                     jumping between the two from event to event, and the lanes split
+                                     between the two by parity and swapped, so that the next event writes
+                                     each row of the 64-row frame store as soon as the limits allow after
+                                     its release (15 events, 45 long)
+``jitter_during_search``             RUN set once ``INIT_DONE`` is, the other controls at their reset
+                                     values, every lane 2 clocks early until ``locked_o`` is seen high and
+                                     then at its static skew of lane mod 5: phase 0 two clocks before the
+                                     nominal header, every lane good in every event, crossing IDs across
+                                     the ``ORBIT`` wrap, at least 4 events after the lock
+                                     (``test_aligner_search.py``)
+``lane_absent_from_search``          lanes 0, 17 and 35 in turn at the nominal header and the other 35
+                                     lanes 4 clocks later, that lane disabled until ``locked_o`` is seen
+                                     high, or sending its frames with one CRC bit flipped until then (six
+                                     runs): phase 0 on the 35 lanes, that lane good with its header at
+                                     phase -4 in every event once enabled, or from its first clean frame
+                                     on (``test_aligner_search.py``)
+``early_lane_outside_span``          one lane 1, 3 or 6 clocks before the jitter limit and the other 35 at
+                                     it during the search (1 to 6 on lanes 0, 17 and 35 in the long
+                                     suite), and lane 35 at ``ORBIT`` 9: phase 0 on the 35 lanes, every
+                                     lane good at skew lane mod 5 after the lock
+                                     (``test_aligner_search.py``)
+``majority_across_block``            majority candidates at ``h`` 80 and 0 in both scan orders, and at
+                                     ``h`` 75, 78 and 0, with ``b`` wrapping below 0: phase 0 on the ``h``
+                                     0 lanes at ``q`` = 409 with their crossing ID
+                                     (``test_aligner_search.py``)
+``majority_threshold``               19 lanes 4 clocks after 17 (lock on the 19), 18 after 18 (lock on the
+                                     earlier), and 18 and 18 lanes 7 clocks apart: no lock, and a second
+                                     search locks once the late lanes are at skew 4
+                                     (``test_aligner_search.py``)
+``early_candidates_counting_fewer``  three lanes early with a crossing ID 9 low (lock at skew 3, header
+                                     verdict on them), and a lane early with a bad CRC that still takes
+                                     part, so 18 of 36 is no majority (``test_aligner_search.py``)
+``disabled_lanes_set_majority``      6 or 7 lanes disabled with clean frames at skew 0: 16 of 30 and 15 of
+                                     29 at skew 4 win, 14 of 29 do not (``test_aligner_search.py``)
+``equal_headers_scan_order``         groups of 12 at -2, 0 and 2 with the winner first or last in the
+                                     scan, and 19 lanes whose crossing ID rises by 27 from window B: lock
+                                     at skew 0 on the window A numbering (``test_aligner_search.py``)
+``event_number_wrap``                long suite only (``dv/tests/unit/aligner/wrap``, seed 11): no lane
+                                     enabled, 65,544 events, row 0 of every event and every row of the 12
+                                     events around the wrap, event number from 65,535 to 0
+===================================  =====================================================================
 
 Results
 ~~~~~~~
 
-The test files hold 16 tests, 14 in ``test_aligner.py`` and 2 in
-``test_aligner_search.py``. The ci suite runs all 16 on seeds 1 and 2
+The test files hold 22 tests, 14 in ``test_aligner.py`` and 8 in
+``test_aligner_search.py``. The ci suite runs all 22 on seeds 1 and 2
 (``make test``), the long suite (``dv/tests/unit/aligner/long``,
 ``+vy_long``) runs them on seeds 11 and 12, and ``dv/tests/unit/aligner/wrap``
 runs the one test of ``test_aligner_wrap.py`` on seed 11. These are counts of
@@ -580,9 +606,12 @@ others, and with X carrying the crossing ID of the next event. With two
 groups of lanes, 19 lanes 4 clocks late take the lock from 17 at the jitter
 limit and 18 do not. Groups 7 clocks apart lock with 19 lanes against 17 and
 fail with 18 against 18, and one disabled lane moves the lock by changing
-the number of lanes taking part. It also checks L from the nominal trailer
-for locks at the jitter limit, on nominal headers and on headers 4 clocks
-late (114, 116 and 120).
+the number of lanes taking part. For DR31 to DR33 it checks the early lane
+at ``ORBIT`` 9, a step of the crossing IDs between the two windows with an
+early lane and a bad CRC in window A, and 19 lanes at the jitter limit of
+which one sends a wrong crossing ID, which leave no majority. It also checks
+L from the nominal trailer for locks at the jitter limit, on nominal headers
+and on headers 4 clocks late (114, 116 and 120).
 
 ``dv/model/tests/test_spy_clear_model.py``
 checks the spy buffer word image, the figures each event adds to the counters
