@@ -70,11 +70,13 @@ Decision
 --------
 
 ``dec_valid_o`` is high for one clock per event, at phase 181 of the event
-(L clocks after its nominal trailer, with L at most 120 and the same for every
-event of a run, see *Veery-L1T functional specification*, sections *Event
-timebase* and *Outputs*). After a lock taken with no lane enabled, software
-must write ``RESYNC`` once it has enabled the lanes, or L is not held within
-120 (the same section). ``dec_accept_o``,
+(L clocks after its nominal trailer, the same for every event of a run, see
+*Veery-L1T functional specification*, sections *Event timebase* and
+*Outputs*). L is at most 120 whenever more than half of the lanes taking
+part keep their headers inside their spans during the lock search, whatever
+the others send. After a lock taken with no lane enabled, software must
+write ``RESYNC`` once it has enabled the lanes, or L is not held within 120
+(the same section). ``dec_accept_o``,
 ``dec_bcid_o`` and ``dec_items_o`` are valid only in that clock. ``dec_items_o`` carries the
 fired items, after prescale and ``ITEM_MASK``, whether or not the event was
 accepted. ``daq_busy_i`` passes a two-flop synchronizer before the throttle
