@@ -128,16 +128,16 @@ Results
 -------
 
 The ci suite ran under Verilator 5.052 in the ``make coverage`` stage of the
-CI run of the current tree (commit c8ee1d0, on the shared pool of 8 slots,
+CI run of the current tree (commit 7093d04, on the shared pool of 8 slots,
 with simulations of the long suite sharing the 8 cores), and every test
-passed. The menu and the throttle in one clock each add two lines, and the
-files below 90% are the same as before.
+passed. The lock scan and the registered pass bit of the prescaler add one
+line and four branches, and the files below 90% are the same as before.
 
 ==========  =================  =================
 total       covered            points
 ==========  =================  =================
-lines       93.7%              877 of 936
-branches    97.5%              879 of 902
+lines       93.7%              878 of 937
+branches    97.5%              883 of 906
 ==========  =================  =================
 
 Files below 90% in lines or branches:

@@ -32,31 +32,33 @@ corner after layout (``make pnr``, see *Layout results*).
   budgets of the SDC (a third of the period on each side), not through real
   wires.
 - The hold margin at the fast corner is thin in several routed units:
-  ``vy_ctrl`` and ``vy_spy`` (+4.6 ps), ``vy_aligner`` (+6.6 ps),
-  ``vy_jet_finder`` (+6.7 ps) and ``vy_cluster`` (+7.2 ps). The jet
-  finder, the spy buffer, the record output, the tower conditioner, the
-  candidate unit and the aligner reach it only with a
-  repair margin of 20 ps instead of 10 ps, and the pair-mass engine with
-  30 ps (``syn/config.mk``). With 10 ps the record output missed by 3.7 ps
-  and the tower conditioner by 0.6 ps in the layouts of version 1.2.
-  The candidate unit missed by 6.5 ps with 10 ps in its first layout of
-  version 1.4, and its netlist of the 20 ps run is proved. The aligner kept
-  +0.1 ps with 10 ps once its phases counted from the lanes' period start,
-  and +6.6 ps with 20 ps. The gate-level runs use the synthesized netlist of
-  the top and do not depend on these layouts.
+  ``vy_ctrl`` and ``vy_spy`` (+4.6 ps), ``vy_jet_finder`` (+6.7 ps),
+  ``vy_cluster`` (+7.2 ps) and ``vy_menu`` (+8.0 ps). The jet finder, the
+  spy buffer, the record output, the tower conditioner and the candidate
+  unit reach it only with a repair margin of 20 ps instead of 10 ps, and the
+  pair-mass engine and the aligner with 30 ps (``syn/config.mk``). With
+  10 ps the record output missed by 3.7 ps and the tower conditioner by
+  0.6 ps in the layouts of version 1.2. The candidate unit missed by 6.5 ps
+  with 10 ps in its first layout of version 1.4, and its netlist of the
+  20 ps run is proved. The aligner kept +0.1 ps with 10 ps once its phases
+  counted from the lanes' period start, and missed by 0.6 ps with 20 ps on
+  the lock on the latest majority (+18.6 ps with 30 ps). The gate-level runs
+  use the synthesized netlist of the top and do not depend on these
+  layouts.
 - The CI run (``.ci/run``) of the current tree ran once, on the 8-core
   machine with the long suite beside it (1,623 s, *CI run*). It was not run
   on an idle machine nor held to two CPUs, where version 1.3 took 4,127 s.
 - Synthesis of the whole top reports hold at the fast corner before any
   repair, with ideal clocks and no wires (worst -43.7 ps, ``make synth``).
   The repair is made in layout, which the top has not had.
-- Synthesis of the whole top meets the clock by only +18.7 ps under ideal
-  clocks, in a prescaler accumulator of the menu, and by +53 ps by its
-  estimate of the layout (``make synth``). The margin moves by tens of
-  picoseconds from one synthesis run to the next (the RTL of the lock change
-  gave +99.3 ps and +5 ps, that of version 1.4 before it +48.2 ps and +5 ps,
-  and that of version 1.3 +45.1 ps and +10 ps), and every unit has at least
-  +274 ps after its own layout (the menu +499.2 ps).
+- Synthesis of the whole top meets the clock by +66.7 ps under ideal
+  clocks, in the skew FIFOs of the lane receivers, and by only +6 ps by its
+  estimate of the layout, in the tower conditioner (``make synth``). The
+  margin moves by tens of picoseconds from one synthesis run to the next,
+  and the same menu RTL that gave +18.7 ps under ideal clocks in the run of
+  the decision at phase 181 missed by 30.1 ps in that of the lock on the
+  latest majority, until the prescaler took its update's pass bit from a
+  register. Every unit has at least +274 ps after its own layout.
 - The trijet unit has the least setup margin of the laid-out units
   (+274.1 ps at the slow corner), on a path from a window limit of the
   settings port, through the bank select and a 24-bit code compare, into a

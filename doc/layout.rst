@@ -128,10 +128,27 @@ reach them, and their rows stand: the two units of the lock change, five from
 the earlier runs of version 1.4, three from version 1.3 and five from
 version 1.2 (*History*).
 
+The lock on the latest majority (commit 03a8a03) changed the RTL of the lock
+search inside the aligner, and the registered pass bit of the prescaler
+(commit 85665c0) that of the menu. The aligner was laid out from a clean
+copy of commit f0e9c30 and the menu from one of 85665c0, one ``make pnr
+UNIT=name PNR_THREADS=4`` each, with other simulations sharing the machine.
+The aligner files are the same in both commits, and the only RTL file that
+differs between them is the prescaler, which the aligner does not use. A
+first aligner run on the lock change, with the 20 ps hold repair margin,
+missed hold at the fast corner by 0.6 ps on the ``ORBIT`` input path, so
+the aligner was moved to the 30 ps margin in ``syn/config.mk``. The table
+gives the run with 30 ps, and both units met every target. The checksums
+beside the two netlists match every RTL file of their commits. The other
+fifteen units were not laid out again. Their netlists synthesized from the
+RTL before the change (8e3d5f7) were proved equal to the RTL of 85665c0
+(*Sign-off runs*), so their rows stand.
+
 ``scripts/layout_report.py``, which fails on a missing figure or a missed
 target, printed the table of each run. It failed for the first
-``vy_cluster`` run on its hold slack and passed for every other run,
-including the aligner's run with 0.1 ps. It has not been run over all 17,
+``vy_cluster`` run and the first aligner run of the latest majority on their
+hold slack and passed for every other run, including the aligner's run with
+0.1 ps. It has not been run over all 17,
 because the older summaries are not kept in the build folder of the latest
 run.
 
@@ -146,19 +163,21 @@ The checksums kept beside each of the six netlists of version 1.4
 of the second candidate run match the RTL of the work tree at 352a05f, which
 is the same. Those beside the two netlists of the lock change match every
 RTL file of commit 8cf00f0. The column "version" gives the version whose run
-the row comes from, and the rows of ``vy_link_rx`` and ``vy_aligner`` are
-the runs of the lock change.
+the row comes from. The row of ``vy_link_rx`` is the run of the lock change,
+those of ``vy_aligner`` and ``vy_menu`` the runs of the lock on the latest
+majority and the prescaler, and that of ``vy_throttle`` the run of the
+decision at phase 181.
 
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
 unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC (ps)  DRC  unrouted  minutes  version
 ==================  =======  ======  ======  ==========  =============  ============  ===  ========  =======  =======
 ``vy_link_rx``      4,107    109     0       533         +1,024.6       +8.9          0    0         0.7      1.4
-``vy_aligner``      47,902   5,092   10      21,292      +683.3         +6.6          0    0         1.3      1.4
+``vy_aligner``      50,220   5,092   10      21,499      +674.4         +18.6         0    0         1.3      1.4
 ``vy_tower_cond``   84,229   3,854   6       19,703      +882.2         +10.6         0    0         5.9      1.2
 ``vy_rho``          42,660   1,370   0       5,436       +694.2         +8.9          0    0         1.9      1.4
 ``vy_spy``          10,713   1,429   5       8,749       +931.5         +4.6          0    0         4.2      1.2
 ``vy_jet_out``      75,390   4,306   0       9,444       +1,165.6       +10.6         0    0         1.4      1.4
-``vy_menu``         46,564   12,265  0       5,255       +499.2         +7.5          0    0         2.2      1.4
+``vy_menu``         45,492   12,265  0       5,144       +479.2         +8.0          0    0         1.4      1.4
 ``vy_throttle``     26,401   3,093   0       3,479       +1,046.5       +9.0          0    0         1.1      1.4
 ``vy_ctrl``         211,561  22,515  0       29,569      +946.7         +4.6          0    0         3.7      1.4
 ``vy_jet_finder``   204,553  4,820   16      51,218      +902.1         +6.7          0    0         4.5      1.4
@@ -173,8 +192,8 @@ unit                cells    pins    macros  area (um²)  setup WC (ps)  hold BC
 
 The minutes of the version 1.4 runs in the table split into synthesis and
 layout as follows. The machine was shared with simulations of other work,
-at load averages from under 1 to 13 on its 8 cores, and from 5 to 10 in the
-runs of the lock change. Each earlier run was alone among the layouts, and
+at load averages from under 1 to 13 on its 8 cores, from 5 to 10 in the
+runs of the lock change, and from 5 to 15 in those of the latest majority. Each earlier run was alone among the layouts, and
 the synthesis of the top ran beside the second aligner run. The second
 candidate run started at a five-minute load average of 1.9. The same unit
 can take several times as long from one run to the next (``vy_ctrl`` took
@@ -185,22 +204,22 @@ version, see *History*).
 unit                cores  synthesis (s)    layout (s)
 ==================  =====  ===============  ==============
 ``vy_link_rx``      4      1                43
-``vy_aligner``      4      3                77
+``vy_aligner``      4      3                76
 ``vy_rho``          4      9                105
 ``vy_jet_out``      4      3                82
 ``vy_cluster``      3      9                163
 ``vy_jet_finder``   4      13               258
 ``vy_ctrl``         4      12               209
-``vy_menu``         4      7                125
+``vy_menu``         4      3                81
 ``vy_throttle``     4      2                64
 ==================  =====  ===============  ==============
 
-The other two corners are met as well. In the run of the decision at phase
-181, setup at the fast corner is met by +1,159.6 ps in the menu and
-+1,513.5 ps in the throttle, and hold at the slow corner by +60.9 ps and
-+58.0 ps. In the runs of the lock change, setup
-at the fast corner is met by +1,248.8 ps in the aligner and +1,425.8 ps in
-the lane receiver, and hold at the slow corner by +46.0 ps and +60.5 ps. In
+The other two corners are met as well. In the runs of the latest majority,
+setup at the fast corner is met by +1,248.0 ps in the aligner and
++1,152.6 ps in the menu, and hold at the slow corner by +47.4 ps and
++55.7 ps. In the run of the decision at phase 181 the throttle met them by
++1,513.5 ps and +58.0 ps, and in the run of the lock change the lane
+receiver by +1,425.8 ps and +60.5 ps. In
 the earlier runs of version 1.4 setup at the fast corner is met by at least
 1,262.8 ps (``vy_rho``). Hold at the slow corner is met by 28.2 ps in the
 second candidate run and by at least 4.2 ps in the other four, whose own
@@ -211,20 +230,20 @@ and 40.2 ps, and the version 1.2 runs by 1,171 ps and 24.2 ps.
 The tightest setup figure is that of the trijet unit (+274.1 ps). Its worst
 path starts at a window setting port, after the 924 ps input delay, and runs
 through the bank select and a window's 24-bit code compare into the window
-count. The menu (+499.2 ps), the sums (+503.6 ps) and the pair-mass engine
+count. The menu (+479.2 ps), the sums (+503.6 ps) and the pair-mass engine
 (+566.4 ps) follow. The tightest figures are otherwise the hold slacks at
-the fast corner of ``vy_ctrl`` and ``vy_spy`` (+4.6 ps), ``vy_aligner``
-(+6.6 ps), ``vy_jet_finder`` (+6.7 ps) and ``vy_cluster`` (+7.2 ps). The
+the fast corner of ``vy_ctrl`` and ``vy_spy`` (+4.6 ps), ``vy_jet_finder``
+(+6.7 ps) and ``vy_cluster`` (+7.2 ps). The
 flow repairs hold to a 10 ps margin on the estimated wires, and the
 extracted wires take part of that margin back. ``vy_jet_finder``,
-``vy_spy``, ``vy_jet_out``, ``vy_tower_cond``, ``vy_cluster`` and
-``vy_aligner`` are repaired to a 20 ps margin, because their input
-registers, macro address and data pins and row control delay line sit right
-behind the ports, and ``vy_pair_mass`` to 30 ps (see *History*). The worst
+``vy_spy``, ``vy_jet_out``, ``vy_tower_cond`` and ``vy_cluster`` are
+repaired to a 20 ps margin, because their input registers, macro address
+and data pins and row control delay line sit right behind the ports, and
+``vy_pair_mass`` and ``vy_aligner`` to 30 ps (see *History*). The worst
 hold path of the candidate unit still runs from a row control port
 (``row_ctl_i[30]``) through a rebuffer and two hold buffers into
 ``u_ctl_delay.stage_q[30]``, and that of the aligner from a lane port
-(``rx_i[64]``) into a data pin of a frame-store macro.
+(``rx_i[1524]``) into the state register of lane 24 (+18.6 ps).
 
 For the equivalence check, each unit leaves its routed netlist without SDC,
 the synthesized netlist, the intermediate stages of synthesis and the
@@ -322,3 +341,17 @@ table.
   run of version 1.4 before the lock change gave 50,180 cells, 21,416 um²,
   +948.9 ps of setup slack and +1.8 ps of hold slack at the fast corner in
   1.7 minutes (3 s of synthesis and 98 s of layout).
+* The decision at phase 181 laid out the menu and the throttle again with
+  the existing configuration, and both met every target in their first run.
+  The menu gave 46,564 cells, 5,255 um², +499.2 ps of setup slack and
+  +7.5 ps of hold slack at the fast corner in 2.2 minutes.
+* After the lock on the latest majority the aligner was laid out again. Its
+  first run, with the 20 ps margin and the first form of the new scan, met
+  setup by +584.6 ps but missed hold at the fast corner by 0.6 ps on the
+  path from ``orbit_i[7]`` through a port buffer, an AO32 and a hold buffer
+  into ``orbit_q[7]``, at 49,591 cells and 21,439 um² in 1.1 minutes. With
+  the margin raised to 30 ps in ``syn/config.mk`` the aligner met every
+  target, and that path kept +51.1 ps. The aligner's run of the lock change
+  before it gave 47,902 cells, +683.3 ps and +6.6 ps with 20 ps. The menu
+  was laid out again once its prescalers took the update's pass bit from a
+  register, and met every target in its first run.

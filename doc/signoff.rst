@@ -35,52 +35,52 @@ time-out or a crash fails the unit. The wall budget is 900 s unless a unit
 is given a larger one, as seven units are. The table gives the budget of
 each unit in the run.
 
-The menu and the throttle were laid out on the RTL of commit 95d529f
-(*Layout results*), and their routed netlists were proved in one run of
-``make equiv`` with ``EQUIV_UNITS="vy_menu vy_throttle"``, one unit at a
-time, in the work tree at commit 36ea290, whose RTL is that of 95d529f. The
-summary gives both units' RTL as synthesized. Their rows give that run.
+The aligner was laid out on the RTL of commit f0e9c30 and the menu on that
+of 85665c0 (*Layout results*). Both routed netlists were proved equal to the
+RTL of 85665c0 in a clean copy of that commit, one ``make equiv`` each, the
+aligner's with ``EQUIV_NETLISTS`` at the layout of f0e9c30. The aligner's
+files are the same in both commits. The summaries give both units' RTL as
+synthesized, and their rows give those runs.
 
-The other fifteen units were not laid out again. To show that the change
-does not reach them, each of the fifteen was synthesized from the RTL before
-the change (commit c29c434, ``make equiv-units``), and those netlists were
-proved equal to the RTL of 95d529f in one run of ``make equiv`` with
-``EQUIV_NETLISTS`` at them, two units at a time. The same netlists were also
+The other fifteen units were not laid out again. To show that the changes
+do not reach them, each of the fifteen was synthesized from the RTL before
+them (commit 8e3d5f7, ``make equiv-units``), and those netlists were proved
+equal to the RTL of 85665c0 in one run of ``make equiv`` with
+``EQUIV_NETLISTS`` at them, one unit at a time. The same netlists were also
 proved equal to the RTL they came from, in a second run in a clean copy of
-c29c434, so the step does not rest on synthesis. All 15 were proved in both
+8e3d5f7, so the step does not rest on synthesis. All 15 were proved in both
 runs. Cells are those of the synthesized netlists, times are wall times on 2
-threads a unit, and every unit had the budget that it has in the table of
-routed netlists below.
+threads a unit with other runs sharing the machine, and every unit had the
+budget that it has in the table of routed netlists below.
 
 ==================  =======  ======  ===================  ======================
 unit                cells    result  time, this RTL (s)   time, RTL before (s)
 ==================  =======  ======  ===================  ======================
-``vy_link_rx``      2,615    proved  3                    4
-``vy_aligner``      29,071   proved  27                   41
-``vy_tower_cond``   55,630   proved  45                   52
-``vy_rho``          35,545   proved  29                   54
-``vy_spy``          2,517    proved  4                    5
-``vy_jet_finder``   128,445  proved  86                   122
-``vy_jet_calib``    32,256   proved  31                   43
-``vy_jet_sort``     35,704   proved  24                   42
-``vy_energy_sums``  33,741   proved  36                   64
-``vy_pair_mass``    272,573  proved  239                  217
-``vy_trijet``       21,258   proved  12                   17
-``vy_jet_out``      40,527   proved  20                   37
-``vy_ctrl``         140,481  proved  100                  103
-``vy_cluster``      114,710  proved  82                   137
-``vy_cand_sort``    54,944   proved  42                   55
+``vy_link_rx``      2,615    proved  1                    2
+``vy_tower_cond``   55,630   proved  20                   38
+``vy_rho``          35,545   proved  18                   19
+``vy_spy``          2,517    proved  2                    2
+``vy_jet_finder``   128,445  proved  54                   78
+``vy_jet_calib``    32,256   proved  16                   21
+``vy_jet_sort``     35,704   proved  15                   22
+``vy_energy_sums``  33,741   proved  20                   26
+``vy_pair_mass``    272,573  proved  137                  128
+``vy_trijet``       21,258   proved  5                    9
+``vy_throttle``     16,731   proved  8                    10
+``vy_jet_out``      40,527   proved  9                    20
+``vy_ctrl``         140,481  proved  46                   37
+``vy_cluster``      114,710  proved  48                   60
+``vy_cand_sort``    54,944   proved  20                   19
 ==================  =======  ======  ===================  ======================
 
 Each routed netlist of these fifteen units was proved equal to the RTL it
-was laid out from: the lane receiver and the aligner on the RTL of the lock
-change (8cf00f0), the others on that of version 1.4 before the lock change,
-1.3 or 1.2. Those units kept their own RTL files into version 1.4 and used
-nothing that its package changes touched (*Layout results*), their netlists
-of the RTL before the lock change were proved equal to the RTL of 8cf00f0,
-and no RTL changed between 8cf00f0 and c29c434. Their rows are therefore the
-``make equiv`` runs of those layouts, and they stand for the RTL of
-95d529f.
+was laid out from: the throttle on the RTL of the decision at phase 181
+(95d529f), the lane receiver on that of the lock change (8cf00f0), the
+others on that of version 1.4 before the lock change, 1.3 or 1.2. Each step
+since then was shown not to reach them in the same way, by netlists of the
+RTL before the step proved equal to the RTL after it, and the step above
+does so for 85665c0. Their rows are therefore the ``make equiv`` runs of
+those layouts, and they stand for the RTL of 85665c0.
 
 Cells are the instances of the routed netlist, macros included, so a unit
 with macros counts that many more than in *Layout results*. Times are wall
@@ -91,7 +91,7 @@ gate-level test among them).
 unit                cells    result  time (s)  budget (s)  note       version
 ==================  =======  ======  ========  ==========  =========  =======
 ``vy_link_rx``      4,107    proved  1         900                    1.4
-``vy_aligner``      47,912   proved  15        3,600       undefined  1.4
+``vy_aligner``      50,230   proved  12        3,600       undefined  1.4
 ``vy_tower_cond``   84,235   proved  96        3,600                  1.2
 ``vy_rho``          42,660   proved  15        900                    1.4
 ``vy_spy``          10,718   proved  5         900                    1.2
@@ -101,7 +101,7 @@ unit                cells    result  time (s)  budget (s)  note       version
 ``vy_energy_sums``  42,701   proved  215       900                    1.3
 ``vy_pair_mass``    351,242  proved  1,270     5,400                  1.3
 ``vy_trijet``       24,729   proved  36        900                    1.3
-``vy_menu``         46,564   proved  18        900                    1.4
+``vy_menu``         45,492   proved  14        900                    1.4
 ``vy_throttle``     26,401   proved  11        900                    1.4
 ``vy_jet_out``      75,390   proved  11        1,800       undefined  1.4
 ``vy_ctrl``         211,561  proved  41        1,800       undefined  1.4
@@ -109,8 +109,8 @@ unit                cells    result  time (s)  budget (s)  note       version
 ``vy_cand_sort``    73,262   proved  53        900                    1.2
 ==================  =======  ======  ========  ==========  =========  =======
 
-All 17 units are proved (``make equiv``), the menu and the throttle on the
-RTL of this release.
+All 17 units are proved (``make equiv``), the aligner and the menu on the
+RTL of this tree.
 
 Units marked "undefined" have a place where the RTL leaves a value as ``x``:
 an explicit ``x`` constant (aligner, output buffer, control block, candidate
@@ -130,7 +130,7 @@ time, both proved.
 Gate-level test of the top
 --------------------------
 
-The netlist of ``make synth`` (1,144,723 cells and 42 macros) runs on the
+The netlist of ``make synth`` (1,144,428 cells and 42 macros) runs on the
 simulator with the ASAP7 functional cell models, without timing, and with
 the macro models of ``rtl/common/macro_models``. The harness of the
 top-level tests (``dv/tests/top/tb/vy_tb_top.sv``) is used unchanged with the
@@ -150,26 +150,35 @@ as the RTL suite does. It is in neither the ci nor the long suite.
 
 A netlist clock takes from about a third of a second to over a second of
 wall time through the cocotb interface, depending on the other runs sharing
-the machine (1,969 clocks in 1,394 s of test time in this run, 672 s in the
-run of the lock change and 2,502 s in that of version 1.3), so the test
+the machine (1,969 clocks in 794 s of test time in this run, 1,394 s in the
+run of the decision at phase 181, 672 s in that of the lock change and
+2,502 s in that of version 1.3), so the test
 skips the read-back of the counters. The start from unknown state, which
-runs without that interface, takes 3 s in all.
+runs without that interface, takes 3 to 5 s in all.
 
 ========================  =====================================================
-netlist                   synthesized from the RTL of commit 95d529f
-                          (1,144,723 cells, 42 macros)
-events sent, decided      11 sent, 7 decided after the lock at clock 991
+netlist                   synthesized from the RTL of commit 85665c0
+                          (1,144,428 cells, 42 macros)
+events sent, decided      11 sent, 7 decided after the lock at clock 993
 lane errors               in 5 of the 7 decided events (CRC, header, length
                           and late verdicts)
-records                   6 kept and 1 dropped at 30 % backpressure, as
-                          the model predicts for the 60-word record of
-                          format 4 with the decision at phase 181, the last
-                          at clock 1,807
+records                   7 of 60 words kept and none dropped at 30 %
+                          backpressure, as the model predicts, the last at
+                          clock 1,850
 result                    pass, every decision and record as the model
-wall time                 1,422 s (``make gls``), with the long suite and
+wall time                 818 s (``make gls``), with the long suite and
                           other simulations sharing the machine
 ========================  =====================================================
 
+The lock on the latest majority puts phase 0 on the skew-2 headers of the
+test's lanes (clock 993, 2 clocks after the skew-0 headers), so the records
+leave 2 clocks later than in the run of the decision at phase 181, whose
+netlist (1,144,723 cells) passed the same test with the lock at clock 991 and
+6 records kept and 1 dropped. The netlist of the lock on the latest
+majority before the prescaler change (commit f0e9c30) passed it as well,
+with the same figures as this run, once the model of the same change was in
+the tree; in the work tree of f0e9c30 itself, whose model still took the
+highest count, the test found the lock 2 clocks off the model and failed.
 The netlist of the lock change (1,150,130 cells) passed the same test with
 7 decided events, lane errors in 5 of them, and 7 records of 60 words, none
 dropped. The decision then came at phase 185. In this run the model, taking

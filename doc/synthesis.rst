@@ -21,21 +21,20 @@ Totals
 =============================================  ===================
 figure                                         value
 =============================================  ===================
-cells                                          1,144,723
-registers                                      213,677
-area                                           237,014 um²
+cells                                          1,144,428
+registers                                      213,740
+area                                           237,029 um²
 macros (``fakeram7_64x256``)                   42
-setup slack, estimate of the layout            +53 ps
-worst setup slack, ideal clocks                +18.7 ps
+setup slack, estimate of the layout            +6 ps
+worst setup slack, ideal clocks                +66.7 ps
 total negative setup slack, ideal clocks       0
-worst hold slack, fast corner, ideal clocks    -43.7 ps
-total negative hold slack, fast corner         -1,775,436 ps
+worst hold slack, fast corner, ideal clocks    -40.5 ps
+total negative hold slack, fast corner         -1,768,451 ps
 =============================================  ===================
 
-The run took 297 s of CPU time and 3,858 MB at its peak. Its wall time was
-not recorded. It read the work tree at commit 36ea290, whose RTL is that of
-95d529f, the decision at phase 181. The long suite and simulations of other
-work ran beside it.
+The run took 221 s of CPU time, 155 s of wall time and 3,872 MB at its
+peak, in a clean copy of commit 85665c0, with the long suite and other
+simulations beside it.
 
 Hold is timed under ideal clocks and without wires, before any hold repair,
 so nearly every short path misses by part of the 50 ps clock uncertainty
@@ -71,42 +70,53 @@ before hold repair.
 ==================  ==============  =========  =============  ================
 instance            setup WC (ps)   endpoints  hold BC (ps)   hold failing
 ==================  ==============  =========  =============  ================
-``u_menu``          19              1,830      -12.5          1,117
-``g_lane`` (x36)    191             26,028     -30.7          22,979
-``u_trijet``        230             2,480      -19.2          272
-``u_energy_sums``   235             3,795      -28.3          2,330
-``u_jet_sort``      369             4,344      -28.3          2,287
-``u_cluster``       378             23,200     -28.3          14,012
-``u_jet_finder``    385             36,248     -38.8          26,084
-``u_rho``           399             4,779      -16.6          1,663
-``u_pair_mass``     417             32,137     -28.3          12,822
-``u_aligner``       487             7,422      -39.0          4,174
-``u_tau_sort``      524             5,905      -28.3          3,110
-``u_jet_out``       640             11,651     -18.0          11,206
-``u_tower_cond``    658             11,315     -40.5          9,435
-``u_throttle``      702             3,209      -19.2          1,302
-``u_eg_sort``       739             5,905      -28.3          3,064
-``u_jet_calib``     902             4,172      -28.3          1,441
-``u_ctrl``          918             37,544     -28.5          21,670
-``u_spy``           1,152           1,386      -43.7          1,299
+``g_lane`` (x36)    67              26,028     -27.7          22,858
+``u_energy_sums``   233             3,795      -28.3          2,314
+``u_rho``           248             4,779      -14.5          1,381
+``u_cluster``       364             23,200     -28.3          13,763
+``u_jet_finder``    389             36,248     -38.8          25,968
+``u_jet_sort``      428             4,344      -28.3          2,169
+``u_pair_mass``     429             32,137     -28.3          12,795
+``u_menu``          454             1,862      -13.6          1,137
+``u_trijet``        543             2,480      -19.2          270
+``u_jet_out``       564             11,651     -17.6          11,361
+``u_aligner``       637             7,453      -38.9          4,145
+``u_throttle``      644             3,209      -19.2          1,263
+``u_tower_cond``    652             11,315     -40.5          9,491
+``u_tau_sort``      662             5,905      -28.3          3,053
+``u_eg_sort``       683             5,905      -28.3          2,707
+``u_jet_calib``     887             4,172      -28.3          1,425
+``u_ctrl``          929             37,544     -28.5          21,978
+``u_spy``           1,316           1,386      -37.9          1,308
 ==================  ==============  =========  =============  ================
 
 The output ports meet hold without repair (at least +9.3 ps), and the reset
 synchronizer misses by 19.2 ps like the other short register paths.
 
-The worst register under ideal clocks is in the menu (+18.7 ps, the
-prescaler accumulator of item 3). Its clock holds the pass compare and the
-subtract of the accumulator, both from registers, and synthesis of the whole
-design builds both as ripple chains because it trades spare time for area.
-The lane receivers follow at +190.5 ps. The menu has far more at the slow
-corner once laid out (+499.2 ps, ``make pnr``, *Layout results*), and so do
-the lane receivers (+1,024.6 ps). Where a path has room, synthesis picks
-smaller and slower cells, so such a path can come out close to the clock. We
-take the routed figure as the one that counts. The estimate of the layout
-has its worst path in the tower conditioner (the eta scale product), at
-+53 ps.
+The worst registers under ideal clocks are the skew FIFO words of the lane
+receivers (+66.7 ps). Their path starts at the aligner's due-row register,
+which reaches all 36 lanes through nets of fan-out 21 to 74 that synthesis
+leaves unbuffered. The lane receivers have far more at the slow corner once
+laid out (+1,024.6 ps, ``make pnr``, *Layout results*), and so has the
+aligner (+674.4 ps). Where a path has room, synthesis picks smaller and
+slower cells, so such a path can come out close to the clock. We take the
+routed figure as the one that counts. The estimate of the layout has its
+worst path in the tower conditioner (the eta scale product), at +6 ps.
 
-The run of the RTL before the decision at phase 181 (commit 8cf00f0) gave
+The prescaler accumulators of the menu now reach +658 ps under ideal clocks.
+In the run of the lock on the latest majority before the prescaler change
+(commit f0e9c30: 1,144,669 cells, 213,708 registers, 42 macros) the
+accumulator of item 2 missed by 30.1 ps. Synthesis had shared one adder
+between ``acc - excess`` and ``acc + 256`` and selected its operand with the
+pass compare, so the 24-bit compare and the 24-bit ripple adder ran in
+series. The update now selects with the pass bit registered in the event
+clock (*Pair masses, menu and throttle*, section *Trigger menu*). Hold before
+repair was -40.5 ps there too.
+
+The run of the decision at phase 181 (commit 95d529f) gave 1,144,723
+cells, 213,677 registers, +18.7 ps under ideal clocks (in the same
+prescaler accumulator, of item 3) and +53 ps by the estimate. The run of the
+RTL before the decision at phase 181 (commit 8cf00f0) gave
 1,150,130 cells, 213,797 registers, +99.3 ps under ideal clocks (in the same
 prescaler accumulator, of item 12) and +5 ps by the estimate. The change
 took 92 registers out of the menu and 28 out of the throttle. The run of

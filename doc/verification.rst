@@ -1246,16 +1246,15 @@ not yet started. The scheduler keeps the wall and CPU seconds of each job.
 A job that ends in an error, or never starts because what it waits for
 never ends, takes a failed result, so the run fails.
 
-The CI of the current tree (commit c8ee1d0) ran once on a clean clone with
-an empty ``HOME`` on the 8-core machine, while ``make test-long`` with
-``JOBS=5`` shared it. It passed in 1,623 s: lint and elaboration ended at
-107 s, the proofs at 558 s, the tests at 827 s, the mutants at 1,262 s and
-coverage at 1,623 s, with 10,965 s of user CPU time. It passed 361 tests,
-290 model checks and one expected failure, all 20 proof configurations,
-coverage of 93.7% of lines and 97.5% of branches with 341 of 342 cover
-points, and the 117 mutant rows (93 caught, 22 proved equivalent, 2
-waived). Later commits change documents only. It was not run held to two
-CPUs, and not on an idle machine.
+The CI of the current tree (commit 7093d04) ran on a clean clone with an
+empty ``HOME`` on the 8-core machine, while ``make test-long`` with
+``JOBS=5`` and the sign-off runs shared it. It passed in 1,306 s: lint and
+elaboration ended at 94 s, the proofs at 384 s, the tests at 772 s, the
+mutants at 1,146 s and coverage at 1,306 s. It passed 376 tests, 393 model
+checks and one expected failure, all 20 proof configurations, coverage of
+93.7% of lines and 97.5% of branches with 344 of 345 cover points, and the
+119 mutant rows (95 caught, 22 proved equivalent, 2 waived). Later commits
+change documents only.
 
 We ran the whole CI of version 1.3 on a clean clone with an empty
 ``HOME`` on the idle 8-core machine, and once held to two CPUs with

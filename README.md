@@ -90,12 +90,15 @@ trailer.
 - 36 lane receivers with CRC-32, header, length and skew checks, and a
   majority lock over two observation windows that no single bad lane can
   stop.
-- Alignment to a common row index at fixed latency. A lane is on time with
-  its header from 6 clocks before to 6 clocks after the lock, so every lane
-  that keeps to its 7-clock span of jitter and skew is on time whatever the
-  search saw, also a lane that was disabled or sent bad frames during the
-  search. A late, missing or corrupt frame zeroes its lane for that event
-  and is flagged in the quality word.
+- Alignment to a common row index at fixed latency. The lock takes the
+  latest header that a majority of the lanes agrees with, so while more
+  than half of the lanes keep to their 7-clock spans of jitter and skew
+  during the search, phase 0 falls inside those spans. A lane is on time
+  with its header from 6 clocks before to 6 clocks after phase 0, so every
+  lane that keeps to its span is on time whatever the other lanes sent
+  during the search, also a lane that was disabled, sent bad frames or sent
+  outside its span then. A late, missing or corrupt frame zeroes its lane
+  for that event and is flagged in the quality word.
 - Forward towers: 4 rows on each side, 3, 5, 7 and 9 units of 0.087 wide, in
   every frame, sum, window and list, with a banked seed-row range that keeps
   forward jets under pile-up from pushing central jets out of the list.
@@ -151,25 +154,25 @@ named beside it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency L from the nominal trailer | at most 120 clocks, the same for every event | decision at phase 181: 114 to 120 clocks after the nominal trailer by where in their span the lock saw the headers (120 when it saw them 4 clocks late, 116 on nominal headers, 114 at the jitter limit), the same for every event of a run, clean, corrupt, saturated, full of candidates and full of forward towers, with trijet and jet-MHT items firing, and with RHO correcting jets and isolation; after a lock taken with no lane enabled, lanes enabled later see 108 to 126 until `RESYNC` (*Known issues*) | `make test` (top/e2e, top/clusters, top/forward, top/topo, top/rho, top/link) |
+| latency L from the nominal trailer | at most 120 clocks, the same for every event | decision at phase 181: 114 to 120 clocks after the nominal trailer by where in their span the lock saw the headers (120 when it saw them 4 clocks late, 116 on nominal headers, 114 at the jitter limit), whatever one lane sent outside its span during the search, the same for every event of a run, clean, corrupt, saturated, full of candidates and full of forward towers, with trijet and jet-MHT items firing, and with RHO correcting jets and isolation; after a lock taken with no lane enabled, lanes enabled later see 108 to 126 until `RESYNC` (*Known issues*) | `make test` (top/e2e, top/clusters, top/forward, top/topo, top/rho, top/link) |
 | throughput | one event every 81 clocks, none dropped | events back to back every 81 clocks, every decision and 60-word record present, records back to back with `tready` high, also in RHO mode | `make test` (top/e2e, top/clusters, top/forward, top/topo, top/rho) |
 | m² accuracy | within 2^-11 relative of float64 | worst 6.6e-5 relative (0.135 of 2^-11) over the random lists of the pair-mass test, 3.1e-5 over every pair of rows, and 1.85e-5 over the forward-occupancy events of the top, each against float64 from the row centres | `make test` (unit/pair_mass, top/forward) |
 | trijet m² accuracy | within 2^-11 relative of a float64 four-vector sum of the three jets | worst 6.4e-5 relative over 2,915 triplets of the trijet unit's random lists, and 1.8e-5 over 156 triplets of the random top-level events, 99 of them with a forward jet (`make test`); worst 6.85e-5 (0.140 of 2^-11) over about 49,000 triplets of the unit's long seeds and 2.8e-5 over the top-level long seeds (`make test-long`) | `make test` (unit/trijet, top/topo), `make test-long` |
 | RHO against the exact mean | truncated to 12 fraction bits, below the mean by less than 2^-12 (specification) | every RHO exactly floor(4096 × mean) of the specification, for G from 0 to 36, every cap from 0 to 15 and every verdict kind; every record's RHO and G as the model in the top-level tests | `make test` (unit/rho, top/rho) |
 | hot tower masked | within the programmed window plus two events | within the bound, also with a corrupt-lane event inside the window | `make test` (unit/tower_cond) |
 | accepts at cost 1,500, credit 12 | one every 125 ticks | one every 125 ticks | `make test` (unit/throttle) |
-| lanes inside their span of jitter and skew | only late, missing or corrupt frames zeroed | every lane good in every event after the lock when all lanes sent at the jitter limit during the search and at skews 0 to 4 after it, and when one lane (0, 17, 35 and others) was disabled or sent bad CRCs through the whole search; lanes at 6 clocks before and after the lock good, at 7 late | `make test` (unit/aligner, top/link) |
+| lanes inside their span of jitter and skew | only late, missing or corrupt frames zeroed | every lane good in every event after the lock when all lanes sent at the jitter limit during the search and at skews 0 to 4 after it, when one lane (0, 17, 35 and others) was disabled or sent bad CRCs through the whole search, when one lane (0, 17, 35) sent 1 or 6 clocks before its span during the search with the others at the jitter limit (L = 114), and when one lane sent 1 to 6 clocks after its span with the others at skew 4 (L = 120); lanes at 6 clocks before and after the lock good, at 7 late | `make test` (unit/aligner, top/link) |
 | broken lanes | only the broken lane zeroed, L unchanged, recovery at the next clean frame | met for stuck valid, back-to-back, over-long, doubled and unterminated frames | `make test` (top/hardening) |
-| line and branch coverage of the RTL | 90% each | 93.7% of lines (877/936), 97.5% of branches (879/902) over the ci suite (*Line and branch coverage*) | `make coverage` |
-| cover points of the test plan | every point hit | 341 of 342 hit, the overflow verdict excluded because it is proved unreachable; all 37 cover properties inside the RTL reached | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 93.7% of lines (878/937), 97.5% of branches (883/906) over the ci suite (*Line and branch coverage*) | `make coverage` |
+| cover points of the test plan | every point hit | 344 of 345 hit, the overflow verdict excluded because it is proved unreachable; all 37 cover properties inside the RTL reached | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 20 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 13 rows for any lane input, every frame-store read in its own event's bank, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, the pair compares of the candidate sorter, the trijet sum at a reduced width against the specified rule, the MHT direction at a 12-bit component width, the reset values of the trijet valids, the jet-MHT dPhi bound and the staging read register never reaching an output, the capped sum of the pile-up estimator at 2 lanes, 4 rows and 4 thresholds against the sum of ET at or below the cap over the good lanes, and the RHO that every valid candidate slot reads coming from a pulse since reset | `make formal` |
-| mutants | 30 one-line faults, each caught or proved equivalent | 117 rows (59 control, 58 data): 93 caught, 22 proved equivalent (seven on a miter of design and mutant, fifteen by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
+| mutants | 30 one-line faults, each caught or proved equivalent | 119 rows (60 control, 59 data): 95 caught, 22 proved equivalent (seven on a miter of design and mutant, fifteen by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
 | long random suite | every seed passes | 71 of 71 runs clean, 792 tests, in 115 minutes with `JOBS=5` on the RTL of this tree, with the CI run and other simulations sharing the machine | `make test-long` |
-| synthesis of the whole top | 2,772 ps at the slow corner | met: +18.7 ps under ideal clocks (a prescaler accumulator of the menu, +499.2 ps once the unit is laid out), +53 ps by the layout estimate; 1,144,723 cells, 42 SRAM macros; fast-corner hold before repair -43.7 ps (*Synthesis results*) | `make synth` |
-| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 17 units: worst setup +274.1 ps (slow, trijet unit), worst hold +4.6 ps (fast, spy buffer and register block); the menu and the throttle laid out again on this RTL, the fifteen others as laid out for version 1.4, 1.3 or 1.2, their logic proved unchanged (*Layout results*, *Sign-off runs*) | `make pnr` |
-| equivalence of the routed units | each proved equal to its RTL | 17 of 17 proved: the routed menu and throttle of this RTL, and the netlists of the previous RTL of the other 15 units proved equal to this RTL and to the RTL they came from, so their routed netlists, proved equal to that RTL before, stand (*Sign-off runs*) | `make equiv` |
-| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record of format 4 as the model (6 kept, 1 dropped); from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | passed in 1,623 s on the 8-core machine while `make test-long` (5 jobs) shared it (lint and elaboration 107 s, proofs 558 s, tests 827 s, mutants 1,262 s, coverage 1,623 s), 10,965 s of user CPU time; 361 tests, 290 model checks and one expected failure, 20 proof configurations. Not run held to 2 CPUs on this tree (*Known issues*); version 1.3 took 4,127 s so (*CI run*) | `.ci/run` |
+| synthesis of the whole top | 2,772 ps at the slow corner | met: +66.7 ps under ideal clocks (the skew FIFOs of the lane receivers, +1,024.6 ps once the unit is laid out), +6 ps by the layout estimate (tower conditioner); 1,144,428 cells, 42 SRAM macros; fast-corner hold before repair -40.5 ps (*Synthesis results*) | `make synth` |
+| layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 17 units: worst setup +274.1 ps (slow, trijet unit), worst hold +4.6 ps (fast, spy buffer and register block); the aligner (+674.4 ps, +18.6 ps) and the menu (+479.2 ps, +8.0 ps) laid out again at full size on this RTL, with no ECO and so no ECO scripts, the fifteen others as laid out before, their logic proved unchanged (*Layout results*, *Sign-off runs*) | `make pnr` |
+| equivalence of the routed units | each proved equal to its RTL | 17 of 17 proved: the routed aligner and menu against this RTL, and the netlists of the previous RTL of the other 15 units proved equal to this RTL and to the RTL they came from, so their routed netlists, proved equal to that RTL before, stand (*Sign-off runs*) | `make equiv` |
+| gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record of format 4 as the model (7 kept, none dropped); from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
+| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | passed in 1,306 s on the 8-core machine while `make test-long` (5 jobs) and the sign-off runs shared it (lint and elaboration 94 s, proofs 384 s, tests 772 s, mutants 1,146 s, coverage 1,306 s); 376 tests, 393 model checks and one expected failure, 20 proof configurations, 93.7% of lines and 97.5% of branches, 344 of 345 cover points. Held to 2 CPUs: see *CI run* | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
