@@ -225,6 +225,22 @@ link ``test_latency_after_lock_without_lanes``     ci 1            RUN with ever
                                                                    L = 120 for every event, one decision for every slot before
                                                                    and after RESYNC, every lane good, quality words clean, all
                                                                    counters
+link ``test_lock_early_lane_one_clock``            ci 1            default settings and RUN once ``INIT_DONE`` is set, lanes 0, 17
+                                                                   and 35 in turn 3 clocks before the nominal header until LOCKED
+                                                                   reads 1 and the other 35 at the jitter limit, then every lane
+                                                                   at skew lane mod 5: phase 0 on the jitter limit, every lane
+                                                                   good in every event (quality words and late counters), L = 114
+                                                                   for every event, one decision for every slot, all as the
+                                                                   model. It fails on the RTL before the lock on the latest
+                                                                   majority (L = 113, the 7 lanes at skew 4 late) (DR29)
+link ``test_lock_early_lane_six_clocks``           ci 1            the same with the outside lane 8 clocks before the nominal
+                                                                   header, where its candidate counts all 36 lanes: the same
+                                                                   checks. It fails on the RTL before the change (L = 108, all
+                                                                   36 lanes late) (DR29)
+link ``test_lock_late_lane_mirror``                ci 1            lanes 0 and 35 at 5 and 10 clocks after the nominal header and
+                                                                   lane 17 at 5 to 10, one lock each, until LOCKED reads 1, the
+                                                                   others at the skew limit, then lane l at l mod 7 - 2: phase 0
+                                                                   on the skew limit, every lane good in every event, L = 120
 run_control ``test_resync_at_release_rows``        ci 1            RESYNC at release rows 0, 3, 14, 27 and 63 (every third row
                                                                    long), then once more during the following search: every
                                                                    started event decided once, nothing more, and a new lock (DR2)
