@@ -45,9 +45,10 @@ corner after layout (``make pnr``, see *Layout results*).
   the lock on the latest majority (+18.6 ps with 30 ps). The gate-level runs
   use the synthesized netlist of the top and do not depend on these
   layouts.
-- The CI run (``.ci/run``) of the current tree ran once, on the 8-core
-  machine with the long suite beside it (1,623 s, *CI run*). It was not run
-  on an idle machine nor held to two CPUs, where version 1.3 took 4,127 s.
+- The CI run (``.ci/run``) of the current tree ran on the 8-core machine
+  with the long suite beside it (1,306 s) and held to two CPUs of it
+  (2,628 s, *CI run*), but not on an idle machine nor on a machine of two
+  cores of its own.
 - Synthesis of the whole top reports hold at the fast corner before any
   repair, with ideal clocks and no wires (worst -43.7 ps, ``make synth``).
   The repair is made in layout, which the top has not had.
@@ -99,13 +100,12 @@ Not built or not run
 - The Verilator runs of ``make coverage`` start every register at zero,
   because assertions fire on random state in the first clock edge there. The
   simulator runs of ``make test`` start from random state.
-- ``make test-long`` passed whole on the RTL of the current tree (71 of 71
-  runs, 792 tests) in one invocation with ``JOBS=5``, while the CI run and
-  other simulations shared the machine (115 minutes). The seeds of
-  ``top/long`` took 2,859 s to 3,186 s there, against their wall limit of
-  3,600 s. Three tests added after that run ran with ``+vy_long`` on two
-  seeds or one, not in a whole long suite. It was not repeated on an idle
-  machine.
+- ``make test-long`` passed whole on the current tree (71 of 71 runs, 812
+  tests) in one invocation with ``JOBS=5``, while the CI runs and the
+  sign-off runs shared the machine (54 minutes). The seeds of ``top/long``
+  took 973 s to 1,762 s there, against their wall limit of 3,600 s, and
+  2,859 s to 3,186 s in the run of the decision at phase 181 on a more
+  loaded machine. It was not repeated on an idle machine.
 - ``make test-long`` passed whole on the RTL of version 1.3 (66 of 66 runs,
   663 tests), in one invocation while the CI run and other work shared the
   machine. The run of version 1.2 earlier in the same session, under a load
@@ -158,9 +158,10 @@ Weaknesses
   that starts in the first clock after the reset (the interface states both
   outcomes). A master on the same reset never does this.
 - The wrap of the 16-bit event number runs in the long suite only, in the
-  aligner unit testbench. It took 4,333 s in the ``make test-long`` of this
-  release on the shared machine (2,641 s on an idle machine in version 1.1),
-  the longest run of that suite, against its wall limit of 5,400 s.
+  aligner unit testbench. It took 2,295 s in the ``make test-long`` of this
+  tree on the shared machine (4,333 s in that of the decision at phase 181,
+  2,641 s on an idle machine in version 1.1), the longest run of that suite,
+  against its wall limit of 5,400 s.
 - An ``ORBIT`` write cannot complete at exactly ``q`` = 0 of a search that
   ``RUN`` starts from idle, since the earliest write after the ``RUN`` write
   completes after that search has started. ``ORBIT`` at the start of a

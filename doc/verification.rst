@@ -1206,16 +1206,21 @@ for the four seeds of ``top/long``, 870 s and 879 s for ``unit/pair_mass/long``,
 a load average of about 25, ran 60 of 62 runs clean and passed 538 tests;
 seeds 13 and 14 of ``top/long`` reached the 3,600 s wall limit there.
 
-On the RTL of the current tree, with the decision at phase 181, we ran
+On the RTL of the current tree, with the lock on the latest majority, we ran
 ``make test-long`` whole in one invocation with ``JOBS=5`` on a clean clone
-of commit 36ea290, while the CI run and other simulations shared the 8-core
-machine: all 71 runs were clean and all 792 tests passed, in 115 minutes.
-The longest runs took 4,333 s for the event-number wrap of the aligner,
-2,859 s to 3,186 s for the four seeds of ``top/long`` and 733 s and 736 s
-for ``top/forward/long``. The three tests added after that commit
-(``test_latency_after_lock_without_lanes``, ``test_commit_wait_after_copy``
-and the model checks of the lock) ran with ``+vy_long`` on seeds 11 and 12
-(link) and 11 (control), not inside a whole ``make test-long``.
+of commit 85665c0, while the CI runs and the sign-off runs shared the 8-core
+machine: all 71 runs were clean and all 812 tests passed, in 54 minutes.
+The longest runs took 2,295 s for the event-number wrap of the aligner,
+973 s to 1,762 s for the four seeds of ``top/long`` and 909 s and 1,015 s
+for ``top/forward/long``. Later commits change documents only. An earlier
+invocation on commit 438ca57, before the aligner unit tests were brought
+to the new lock, was stopped after the prescaler change. It had passed 705
+tests and failed the five aligner tests of that commit in
+``unit/aligner/long``.
+
+The run of the decision at phase 181 (commit 36ea290) passed all 71 runs
+and 792 tests in 115 minutes, with the seeds of ``top/long`` at 2,859 s to
+3,186 s and the wrap at 4,333 s on a more loaded machine.
 
 CI run
 ------
@@ -1271,6 +1276,14 @@ checks and one expected failure, all 20 proof configurations, coverage of
 93.7% of lines and 97.5% of branches with 344 of 345 cover points, and the
 119 mutant rows (95 caught, 22 proved equivalent, 2 waived). Later commits
 change documents only.
+
+The same tree ran the whole CI once more on a clean clone with an empty
+``HOME``, held to two CPUs (``taskset -c 6,7 bash .ci/run``, ``nproc``
+reports 2). It passed in 2,628 s with the same results: lint and
+elaboration ended at 85 s, the tests at 1,570 s, the mutants at 2,333 s,
+coverage at 2,616 s and the proofs at 2,628 s. The long suite and the
+8-core CI ran on the other six cores for its first 50 minutes. It was not
+run on an idle machine.
 
 We ran the whole CI of version 1.3 on a clean clone with an empty
 ``HOME`` on the idle 8-core machine, and once held to two CPUs with
