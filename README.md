@@ -24,7 +24,8 @@ With the settings of the estimator at reset every result is that of version
 before to 6 clocks after the lock, and every phase from the lane verdicts to
 the largest trijet code comes 2 clocks later. The menu result comes at phase
 180 and the decision at phase 181, at most 120 clocks after the nominal
-trailer.
+trailer while more than half of the lanes keep to their spans during the
+lock search.
 
 ## Block diagram
 
