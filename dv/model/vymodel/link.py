@@ -330,23 +330,27 @@ def lock_records(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
     return [rec for rec in search_records(lane_frames, q0, slot, orbit) if taking >> rec.lane & 1]
 
 
+def clocks_after(rec, ref, orbit):
+    """Clocks from record ref to record rec (0 to 80) when rec has the b of ref's block or,
+    past the end of that block, of the block before; None for another numbering."""
+    expect_b = (ref.b - BCID_STEP * (rec.h < ref.h)) % orbit
+    return (rec.h - ref.h) % EVENT_CLKS if rec.b == expect_b else None
+
+
 def candidate_count(cand, records, orbit):
     """Lanes with at least one record from the candidate's header to LOCK_SPAN clocks later."""
     lanes = set()
     for rec in records:
-        d = (rec.h - cand.h) % EVENT_CLKS
-        expect_b = (cand.b - BCID_STEP * (rec.h < cand.h)) % orbit
-        if d <= LOCK_SPAN and rec.b == expect_b:
+        d = clocks_after(rec, cand, orbit)
+        if d is not None and d <= LOCK_SPAN:
             lanes.add(rec.lane)
     return len(lanes)
 
 
 def is_later(later, earlier, orbit):
-    """True when record later lies 1 to LATER_MAX clocks after record earlier, with b of the
-    same block or, past the end of the block, of the block before."""
-    d = (later.h - earlier.h) % EVENT_CLKS
-    expect_b = (earlier.b - BCID_STEP * (later.h < earlier.h)) % orbit
-    return 1 <= d <= LATER_MAX and later.b == expect_b
+    """True when record later lies 1 to LATER_MAX clocks after record earlier."""
+    d = clocks_after(later, earlier, orbit)
+    return d is not None and 1 <= d <= LATER_MAX
 
 
 def predict_lock(lane_frames, q0, slot, enable_mask, orbit=ORBIT_DEFAULT):
