@@ -118,7 +118,13 @@ module vy_link_lock_cover
   logic disabled_lane;
   logic frames_bad_lane;
   logic [H_W-1:0] lag;
-  logic record_valid;
+  logic [N_LANES-1:0][1:0] record_ok;
+
+  for (genvar l = 0; l < N_LANES; l++) begin : g_record_ok
+    for (genvar w = 0; w < 2; w++) begin : g_window
+      assign record_ok[l][w] = search_enable_q[l] && seen_q[l][w] && !open_q[l][w] && good_q[l][w];
+    end
+  end
   logic earliest_bad;
   logic earliest_outvoted;
 
@@ -130,19 +136,17 @@ module vy_link_lock_cover
     disabled_lane    = 1'b0;
     frames_bad_lane  = 1'b0;
     lag              = '0;
-    record_valid     = 1'b0;
     for (int l = 0; l < N_LANES; l++) begin
       for (int w = 0; w < 2; w++) begin
         lag = (h_q[l][w] >= phase0_h_o) ? h_q[l][w] - phase0_h_o
             : H_W'(EVENT_CLKS) - phase0_h_o + h_q[l][w];
-        record_valid = search_enable_q[l] && seen_q[l][w] && !open_q[l][w] && good_q[l][w];
-        if (record_valid && lag > H_W'(LOCK_SPAN) && lag <= H_W'(LAG_MAX)) begin
+        if (record_ok[l][w] && lag > H_W'(LOCK_SPAN) && lag <= H_W'(LAG_MAX)) begin
           late_lane = 1'b1;
         end
-        if (record_valid && lag == H_W'(LOCK_SPAN)) begin
+        if (record_ok[l][w] && lag == H_W'(LOCK_SPAN)) begin
           span_lane = 1'b1;
         end
-        if (record_valid && block_start_q[l][w] && lag <= H_W'(LOCK_SPAN)) begin
+        if (record_ok[l][w] && block_start_q[l][w] && lag <= H_W'(LOCK_SPAN)) begin
           block_start_lane = 1'b1;
         end
       end
@@ -198,8 +202,7 @@ module vy_link_lock_cover
         same_events(h, b, than_h, than_b, orbit);
   endfunction
 
-  logic [N_LANES-1:0][1:0] record_ok;
-  logic [N_LANES-1:0][1:0] majority;
+  logic majority;
   logic [H_W-1:0] cand_h;
   bcid_t cand_b;
   int taking;
@@ -218,8 +221,7 @@ module vy_link_lock_cover
   logic larger_passed_over;
 
   always_comb begin
-    record_ok = '0;
-    majority = '0;
+    majority = 1'b0;
     cand_h = '0;
     cand_b = '0;
     taking = 0;
@@ -238,12 +240,9 @@ module vy_link_lock_cover
       winner_b = bcid_back(bcid_o, FIRST_EVENT_STEPS, orbit_i);
       for (int l = 0; l < N_LANES; l++) begin
         if (search_enable_q[l]) taking = taking + 1;
-        for (int w = 0; w < 2; w++) begin
-          record_ok[l][w] = search_enable_q[l] && seen_q[l][w] && !open_q[l][w] && good_q[l][w];
-        end
       end
 
-      // Counts
+      // Count each candidate, then scan it in record order
       for (int l = 0; l < N_LANES; l++) begin
         for (int w = 0; w < 2; w++) begin
           cand_h = h_q[l][w];
@@ -258,25 +257,18 @@ module vy_link_lock_cover
             end
             if (lane_counted) count = count + 1;
           end
-          majority[l][w] = record_ok[l][w] && 2 * count > taking;
-          if (majority[l][w] && count > count_most) count_most = count;
-          if (majority[l][w] && cand_h == phase0_h_o && cand_b == winner_b) count_winner = count;
-        end
-      end
+          majority = record_ok[l][w] && 2 * count > taking;
+          if (majority && count > count_most) count_most = count;
+          if (majority && cand_h == phase0_h_o && cand_b == winner_b) count_winner = count;
 
-      // Scan in record order
-      for (int l = 0; l < N_LANES; l++) begin
-        for (int w = 0; w < 2; w++) begin
-          cand_h   = h_q[l][w];
-          cand_b   = b_q[l][w];
           replaces = !scan_found || later(cand_h, cand_b, scan_h, scan_b, orbit_i);
-          if (majority[l][w] && replaces) begin
+          if (majority && replaces) begin
             if (scan_found && cand_h < scan_h) scan_across = 1'b1;
             scan_found = 1'b1;
             scan_h = cand_h;
             scan_b = cand_b;
           end
-          if (majority[l][w] && later(phase0_h_o, winner_b, cand_h, cand_b, orbit_i)) begin
+          if (majority && later(phase0_h_o, winner_b, cand_h, cand_b, orbit_i)) begin
             passed_over = 1'b1;
           end
         end
