@@ -1212,7 +1212,7 @@ of commit 85665c0, while the CI runs and the sign-off runs shared the 8-core
 machine: all 71 runs were clean and all 812 tests passed, in 54 minutes.
 The longest runs took 2,295 s for the event-number wrap of the aligner,
 973 s to 1,762 s for the four seeds of ``top/long`` and 909 s and 1,015 s
-for ``top/forward/long``. Later commits change documents only. An earlier
+for ``top/forward/long``. An earlier
 invocation on commit 438ca57, before the aligner unit tests were brought
 to the new lock, was stopped after the prescaler change. It had passed 705
 tests and failed the five aligner tests of that commit in
@@ -1267,7 +1267,8 @@ not yet started. The scheduler keeps the wall and CPU seconds of each job.
 A job that ends in an error, or never starts because what it waits for
 never ends, takes a failed result, so the run fails.
 
-The CI of the current tree (commit 7093d04) ran on a clean clone with an
+The CI of commit 7093d04, the RTL and tests of this tree, ran on a clean
+clone with an
 empty ``HOME`` on the 8-core machine, while ``make test-long`` with
 ``JOBS=5`` and the sign-off runs shared it. It passed in 1,306 s: lint and
 elaboration ended at 94 s, the proofs at 384 s, the tests at 772 s, the
@@ -1275,7 +1276,12 @@ mutants at 1,146 s and coverage at 1,306 s. It passed 376 tests, 393 model
 checks and one expected failure, all 20 proof configurations, coverage of
 93.7% of lines and 97.5% of branches with 344 of 345 cover points, and the
 119 mutant rows (95 caught, 22 proved equivalent, 2 waived). Later commits
-change documents only.
+change documents, and two of them restructure the model's relation of two
+lock records and the lock cover module without a change of result. After
+those two we ran the model checks (393 and the expected failure), the ci
+suite of ``unit/aligner`` and ``top/link`` (68 of 68 tests) and ``make
+coverage``, in which every lock cover point was hit as often as in the CI
+run.
 
 The same tree ran the whole CI once more on a clean clone with an empty
 ``HOME``, held to two CPUs (``taskset -c 6,7 bash .ci/run``, ``nproc``

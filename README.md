@@ -168,12 +168,12 @@ named beside it.
 | cover points of the test plan | every point hit | 344 of 345 hit, the overflow verdict excluded because it is proved unreachable; all 37 cover properties inside the RTL reached | `make coverage` |
 | formal proofs | aligner latency and bucket bounds at small sizes | proved by k-induction (unbounded) in 20 configurations, each with a cover task and a time limit of its own: aligner release timing at 66-word frames with the registered receiver boundary, bucket bounds, skew FIFO never above 13 rows for any lane input, every frame-store read in its own event's bank, every counter at its limit, the shared saturating adder, spy address wrap at 8,191 and no register read in the first clock after reset, settings banks in flight, pair-mass code exponent at most 59, row positions of the listed jets, record word index inside the record, candidates only in central rows, the central-row flag of the seed search, the pair compares of the candidate sorter, the trijet sum at a reduced width against the specified rule, the MHT direction at a 12-bit component width, the reset values of the trijet valids, the jet-MHT dPhi bound and the staging read register never reaching an output, the capped sum of the pile-up estimator at 2 lanes, 4 rows and 4 thresholds against the sum of ET at or below the cap over the good lanes, and the RHO that every valid candidate slot reads coming from a pulse since reset | `make formal` |
 | mutants | 30 one-line faults, each caught or proved equivalent | 119 rows (60 control, 59 data): 95 caught, 22 proved equivalent (seven on a miter of design and mutant, fifteen by proofs that the changed value never reaches an output), 2 waived as equivalent with reasons (*Mutants*, `dv/mutants`) | `make mutants` |
-| long random suite | every seed passes | 71 of 71 runs clean, 812 tests, in 54 minutes with `JOBS=5` on this tree, with the CI runs and the sign-off runs sharing the machine | `make test-long` |
+| long random suite | every seed passes | 71 of 71 runs clean, 812 tests, in 54 minutes with `JOBS=5` on commit 85665c0 (the RTL and tests of this tree), with the CI runs and the sign-off runs sharing the machine | `make test-long` |
 | synthesis of the whole top | 2,772 ps at the slow corner | met: +66.7 ps under ideal clocks (the skew FIFOs of the lane receivers, +1,024.6 ps once the unit is laid out), +6 ps by the layout estimate (tower conditioner); 1,144,428 cells, 42 SRAM macros; fast-corner hold before repair -40.5 ps (*Synthesis results*) | `make synth` |
 | layout, unit by unit at full size | every net routed, no DRC violation, no negative setup (slow corner) or hold (fast corner) slack | met by all 17 units: worst setup +274.1 ps (slow, trijet unit), worst hold +4.6 ps (fast, spy buffer and register block); the aligner (+674.4 ps, +18.6 ps) and the menu (+479.2 ps, +8.0 ps) laid out again at full size on this RTL, with no ECO and so no ECO scripts, the fifteen others as laid out before, their logic proved unchanged (*Layout results*, *Sign-off runs*) | `make pnr` |
 | equivalence of the routed units | each proved equal to its RTL | 17 of 17 proved: the routed aligner and menu against this RTL, and the netlists of the previous RTL of the other 15 units proved equal to this RTL and to the RTL they came from, so their routed netlists, proved equal to that RTL before, stand (*Sign-off runs*) | `make equiv` |
 | gate-level run of the synthesized top | one top-level test passes; every control output known after reset from unknown state | passes on the netlist of this RTL: 11 events sent with lane errors and backpressure, 7 decided, 5 of them with a lane error, every decision and 60-word record of format 4 as the model (7 kept, none dropped); from unknown state, every control output known in all 600 clocks after reset (*Sign-off runs*) | `make gls` |
-| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | passed in 1,306 s on the 8-core machine while `make test-long` (5 jobs) and the sign-off runs shared it (lint and elaboration 94 s, proofs 384 s, tests 772 s, mutants 1,146 s, coverage 1,306 s); 376 tests, 393 model checks and one expected failure, 20 proof configurations, 93.7% of lines and 97.5% of branches, 344 of 345 cover points; held to 2 CPUs of the same machine (`taskset -c 6,7`) it passed in 2,628 s with the same results (*CI run*) | `.ci/run` |
+| CI run on a clean clone, empty `HOME` | about half an hour on 8 cores, well inside two hours on 2 | commit 7093d04 (the RTL and tests of this tree; two later commits restructure the model and a cover module without a change of result, *CI run*) passed in 1,306 s on the 8-core machine while `make test-long` (5 jobs) and the sign-off runs shared it (lint and elaboration 94 s, proofs 384 s, tests 772 s, mutants 1,146 s, coverage 1,306 s); 376 tests, 393 model checks and one expected failure, 20 proof configurations, 93.7% of lines and 97.5% of branches, 344 of 345 cover points; held to 2 CPUs of the same machine (`taskset -c 6,7`) it passed in 2,628 s with the same results (*CI run*) | `.ci/run` |
 
 Layout per unit at 2,772 ps (`make pnr`, every unit at full size, 0 router
 DRC violations and 0 unrouted nets in each):
