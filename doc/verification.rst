@@ -1268,10 +1268,9 @@ A job that ends in an error, or never starts because what it waits for
 never ends, takes a failed result, so the run fails.
 
 The CI of commit 7093d04, the RTL and tests of this tree, ran on a clean
-clone with an
-empty ``HOME`` on the 8-core machine, while ``make test-long`` with
-``JOBS=5`` and the sign-off runs shared it. It passed in 1,306 s: lint and
-elaboration ended at 94 s, the proofs at 384 s, the tests at 772 s, the
+clone with an empty ``HOME`` on the 8-core machine, while ``make test-long``
+with ``JOBS=5`` and the sign-off runs shared it. It passed in 1,306 s: lint
+and elaboration ended at 94 s, the proofs at 384 s, the tests at 772 s, the
 mutants at 1,146 s and coverage at 1,306 s. It passed 376 tests, 393 model
 checks and one expected failure, all 20 proof configurations, coverage of
 93.7% of lines and 97.5% of branches with 344 of 345 cover points, and the
